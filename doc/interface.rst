@@ -1,0 +1,944 @@
+Mangalia-DPI interface specification
+====================================
+
+Mangalia-DPI sits between a 100GbE MAC and the forwarding pipeline. Every
+frame that enters on the ingress stream leaves on the egress stream unchanged,
+or is dropped, after a verdict that depends on its headers, its flow and the
+signatures found in its TCP or UDP payload. This document gives everything
+that can be seen at the ports and registers. The flow tracker's behaviour is
+specified in the flow-tracking specification (doc/flow_tracker.rst), and the
+microarchitecture is described in doc/architecture.rst.
+
+Widths below are those of the full-size build. The ``make pnr`` build
+(``MGD_CFG_PNR``) has 2 engine slices and tables for 1,024 signatures, and the
+widths that change are listed in `Build configurations`_.
+
+Ports
+-----
+
+Every port is synchronous to ``clk`` (400 MHz). There is one reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 400 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous active-low reset. Deassertion is synchronized inside
+   * - ``time_ns``
+     - in
+     - 64
+     - Free-running time in nanoseconds, sampled for timestamps
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` is non-zero
+   * - ``ingress_t*``
+     - in
+     - 512
+     - AXI4-Stream from the MAC: ``tdata``, ``tkeep`` (64), ``tlast``,
+       ``tuser`` (3), ``tvalid``, and ``tready`` (out)
+   * - ``egress_t*``
+     - out
+     - 512
+     - AXI4-Stream to the forwarding pipeline: ``tdata``, ``tkeep`` (64),
+       ``tlast``, ``tuser`` (4), ``tvalid``, and ``tready`` (in)
+   * - ``dram_*``
+     - master
+     - 256
+     - AXI4 master to the flow table in DRAM, 40-bit address, 5-bit ID
+   * - ``host_*``
+     - master
+     - 128
+     - AXI4 master to host memory (table images, alert ring), 64-bit
+       address, 4-bit ID
+   * - ``csr_*``
+     - slave
+     - 32
+     - AXI4-Lite register slave, 16-bit byte address
+
+The AXI4 masters use the signal names of the AXI4 specification with the
+prefix and an underscore (``dram_arvalid``, ``host_rdata``). They drive every
+AXI4 signal except the optional ``lock``, ``cache``, ``prot``, ``qos``,
+``region`` and ``user`` signals. Bursts are INCR with full-width beats.
+The AXI4-Lite slave has ``awaddr``, ``awvalid``, ``awready``, ``wdata``,
+``wstrb``, ``wvalid``, ``wready``, ``bresp``, ``bvalid``, ``bready``,
+``araddr``, ``arvalid``, ``arready``, ``rdata``, ``rresp``, ``rvalid`` and
+``rready``.
+
+Streams
+~~~~~~~
+
+A frame is carried in 64-byte beats, with byte 0 of the frame in
+``tdata[7:0]``. Every beat but the last has all ``tkeep`` bits set, and the
+last beat's ``tkeep`` is a contiguous run from bit 0. Frames are 60 to 9,216
+bytes long, with the FCS already removed by the MAC. A frame outside that
+range is a MAC error.
+
+.. list-table:: ``tuser`` fields
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Stream
+     - Bits
+     - Meaning
+   * - ingress
+     - [1:0]
+     - MAC port, valid on every beat, constant within a frame
+   * - ingress
+     - [2]
+     - MAC error (bad FCS, runt, overrun), looked at on the last beat only
+   * - egress
+     - [1:0]
+     - ingress port of the frame
+   * - egress
+     - [3:2]
+     - status: 0 scanned and clean, 1 scanned and alerted, 2 not scanned
+
+Ingress ``tready`` is low during reset, during the flow index sweep after
+reset, and while the packet buffer has less than 9,216 bytes free. The MAC
+source is expected to hold a frame while ``tready`` is low. Egress follows
+``tready`` on every beat, and a frame's beats are sent back to back whenever
+``tready`` allows. Frames of different flows can leave in a different order
+from the one they arrived in. Frames of one flow always leave in arrival
+order.
+
+Until the flow tracker is built, each packet is its own flow, so no order is
+kept between any two packets (see the README's known issues).
+
+Packet classes
+--------------
+
+The parser looks at the first 256 bytes of each frame and puts the frame in
+one class. The class decides whether the payload is scanned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 47 25
+
+   * - Code
+     - Class
+     - Condition
+     - Default action
+   * - 0
+     - TCP
+     - IPv4 or IPv6, not a fragment, TCP, all lengths consistent
+     - scanned
+   * - 1
+     - UDP
+     - the same with UDP
+     - scanned
+   * - 2
+     - not IP
+     - EtherType (after the VLAN tags) is not IPv4 or IPv6, or the IP
+       version field does not match
+     - forward unscanned
+   * - 3
+     - not L4
+     - IP, not a fragment, protocol is neither TCP nor UDP
+     - forward unscanned
+   * - 4
+     - fragment
+     - IPv4 with MF set or a non-zero fragment offset, or an IPv6 fragment
+       header with either
+     - forward unscanned
+   * - 5
+     - truncated
+     - the frame ends inside a header
+     - drop
+   * - 6
+     - bad length
+     - a length field is inconsistent
+     - drop
+   * - 7
+     - too deep
+     - a third VLAN tag, a fifth IPv6 extension header, or a header that
+       ends past byte 256
+     - drop
+   * - 8
+     - MAC error
+     - MAC error on the last beat
+     - drop (fixed)
+
+Classes 2 to 7 take their action from ``CLASS_ACTION``. Every class has its
+own packet counter, and every drop is counted.
+
+The parse runs in this order, and the first rule that applies decides the
+class. ``n`` is the frame length and ``o`` the offset of the next header.
+
+#. If the MAC error bit is set on the last beat, the class is MAC error.
+#. Ethernet: 14 bytes. EtherType ``0x8100`` or ``0x88A8`` starts a 4-byte
+   VLAN tag whose last two bytes are the next EtherType. A third tag is too
+   deep. Each header is checked in turn: if it would end past byte 256 the
+   frame is too deep, otherwise if it would end past ``n`` the frame is
+   truncated.
+#. EtherType ``0x0800`` is IPv4 and ``0x86DD`` is IPv6, anything else is not
+   IP.
+#. IPv4: the fixed 20 bytes are checked for depth and truncation, then the
+   version must be 4 (else not IP) and IHL at least 5 (else bad length). The
+   IHL*4 bytes with options are checked for depth and truncation. The total
+   length must be at least IHL*4 and ``o + total length`` at most ``n``,
+   else bad length. The IP end ``e`` is ``o + total length``. MF or a
+   non-zero offset makes a fragment. Protocol 6 is TCP, 17 is UDP, others
+   are not L4.
+#. IPv6: the 40 bytes are checked for depth and truncation, the version must
+   be 6 (else not IP), and ``o + 40 + payload length`` must be at most
+   ``n`` (else bad length), which gives ``e``. Next headers 0 (hop-by-hop),
+   43 (routing) and 60 (destination options) are ``8 * (ext_len + 1)``
+   bytes long, and 44 (fragment) is 8 bytes. Each is checked for depth and
+   truncation, and must end at or before ``e`` (else bad length). A fifth
+   extension header is too deep. A fragment header with a non-zero offset
+   or M set makes a fragment. Next header 6 is TCP, 17 is UDP, and anything
+   else is not L4.
+#. TCP: the fixed 20 bytes are checked for depth and truncation, then the
+   data offset must be at least 5 (else bad length). The ``4 * data offset``
+   bytes are checked for depth and truncation and must end at or before
+   ``e`` (else bad length).
+#. UDP: the 8 bytes are checked for depth and truncation and must end at or
+   before ``e``. The UDP length must equal ``e - o`` (else bad length).
+
+The payload starts after the L4 header and ends at ``e``, so Ethernet padding
+is not scanned. A TCP or UDP frame with an empty payload is scanned and gets
+a pass verdict.
+
+Descriptor fields seen in alerts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+IPv4 addresses are written as IPv4-mapped IPv6 addresses
+(``::ffff:a.b.c.d``, so bits [127:32] are ``0x0000_0000_0000_0000_0000_ffff``).
+Ports are zero for classes other than TCP and UDP. The timestamp is
+``time_ns`` in the cycle the first beat is accepted.
+
+Scanning
+--------
+
+The scanned stream of a packet is its payload, preceded by up to three
+carried bytes of its flow when the packet continues an in-order TCP stream
+under the same table image (the carry-in rules are in the flow-tracking
+specification). Stream positions count from 0. ``c`` is the number of carried
+bytes and ``L`` the stream length, so the payload is positions ``c`` to
+``L-1``.
+
+An occurrence of signature ``s`` (length ``len``, 1 to 128 bytes) that ends
+at stream position ``e-1`` is an event ``(s, e - c)`` when ``e > c``. The
+value ``e - c`` is the end offset, between 1 and the payload length.
+Occurrences that end inside the carried bytes belong to the previous packet
+and are not reported again. Every occurrence is reported exactly once,
+whether or not it overlaps, nests in or shares a prefix with another one.
+
+Only TCP and UDP classes are scanned. Scan time is
+``ceil(L / 4) + SCAN_FIXED_CYCLES`` cycles for every payload, whatever its
+contents.
+
+Rules and verdict
+~~~~~~~~~~~~~~~~~
+
+Every signature has one rule, stored with it in the table image.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``end_min``
+     - 14
+     - smallest end offset that qualifies
+   * - ``end_max``
+     - 14
+     - largest end offset that qualifies. ``end_min = end_max = 0`` means
+       the window is open
+   * - ``protocols``
+     - 2
+     - bit 0 TCP, bit 1 UDP. The packet's protocol bit must be set
+   * - ``port_groups``
+     - 16
+     - zero for any port, else at least one bit must be set in the packet's
+       port-group mask
+   * - ``prio``
+     - 8
+     - higher wins
+   * - ``action``
+     - 2
+     - 0 pass, 1 alert, 2 drop, 3 drop-flow
+   * - ``stat_group``
+     - 5
+     - statistics group counted when this signature decides the verdict
+
+A rule written as an offset and depth (the occurrence must lie in
+``[offset, offset + depth)`` of the payload) is stored as
+``end_min = offset + len`` and ``end_max = offset + depth``. An occurrence
+that began in an earlier segment then never qualifies for a closed window,
+because its end offset is below ``len``.
+
+The packet's port-group mask is computed once per packet from the 32 port
+ranges of the image. Bit ``g`` is set when a valid range of group ``g``
+holds the source port or the destination port.
+
+An event qualifies when its protocol, port-group and window tests pass. The
+verdict is the action of the qualifying event with the highest ``prio``.
+Among events of equal ``prio`` the stronger action wins (drop-flow, drop,
+alert, pass in that order), and among those the first in scan order decides.
+A packet with no qualifying event gets pass.
+
+Scan order sorts events by step position, then by detector kind, then by
+signature ID. The step position of an occurrence ending at ``e`` is
+``e - r`` with ``r = len mod 4``, or ``e - 4`` when ``len`` is a multiple of
+4. The detector kinds are ordered as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Order
+     - Kind
+     - Signatures
+   * - 0
+     - short 1
+     - length 1
+   * - 1
+     - short 2
+     - length 2
+   * - 2
+     - short 3
+     - length 3
+   * - 3
+     - suffix 1
+     - length 4k + 1, k at least 1
+   * - 4
+     - suffix 2
+     - length 4k + 2, k at least 1
+   * - 5
+     - suffix 3
+     - length 4k + 3, k at least 1
+   * - 6
+     - chunk
+     - length 4
+   * - 7
+     - whole chunks
+     - length 4k, k at least 2
+
+The verdict record keeps the first 16 qualifying events in scan order, each
+as signature ID and end offset, and exact counts of all occurrences and of
+all qualifying events. Nothing is lost when a packet has more events.
+
+Table image
+-----------
+
+The host loads a table image into the idle epoch and the block switches to
+it between packets. An image is a byte string in host memory. Word ``w`` is
+bytes ``16w`` to ``16w + 15`` read as a little-endian 128-bit number, and a
+packed field at bit ``b`` of a multi-word item sits in word ``b / 128`` of
+the item, bit ``b mod 128``.
+
+Layout
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Section
+     - Words
+     - Contents
+   * - header
+     - 4
+     - see below
+   * - seeds
+     - 14
+     - 8 seed slots of 32 bits for each of the 7 hashed detectors, four to
+       a word. Detector ``d`` slot ``s`` is word ``4 + 2d + s / 4``, bits
+       ``32 (s mod 4)``. Slots ``0`` to ``U-1`` seed the levels and slot
+       ``U`` seeds the low-node tag. Unused slots are zero
+   * - port ranges
+     - 32
+     - one range a word, ``{group[3:0], hi[15:0], lo[15:0], valid}`` from
+       bit 36 down to bit 0
+   * - detectors
+     - see below
+     - chunk, short 2, short 3, pair, suffix 1, suffix 2, suffix 3, each as
+       level sections 0 to ``U-1``, then the low section, then the items
+   * - short 1 items
+     - 256
+     - one item a word, indexed by the byte value
+   * - trailer
+     - 1
+     - bits [31:0] hold the CRC-32, the rest is zero
+
+The detector order ``d`` is 0 chunk, 1 short 2, 2 short 3, 3 pair, 4
+suffix 1, 5 suffix 2, 6 suffix 3.
+
+.. list-table:: Header
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [31:0]
+     - magic ``0x4D474449``
+   * - 0
+     - [39:32]
+     - format version, 1
+   * - 0
+     - [47:40]
+     - build configuration, 0 full size, 1 ``make pnr``
+   * - 0
+     - [95:64]
+     - image length in bytes, header and trailer included
+   * - 0
+     - [127:96]
+     - number of signatures
+   * - 1
+     - [7:0], [15:8], ... [63:56]
+     - geometry in bytes 0 to 7: signature ID width, then the address
+       widths of the chunk, short 2, short 3, pair and suffix detectors,
+       then the pair and suffix slot counts
+   * - 2
+     - [31:0]
+     - image serial, free for software, not checked
+   * - 2, 3
+     - other bits
+     - zero
+
+The CRC-32 is the IEEE 802.3 CRC (reflected, polynomial ``0xEDB88320``,
+initial value and final XOR ``0xFFFFFFFF``, as zlib computes it) over every
+byte before the trailer. The table manager rejects an image when the magic,
+version or configuration differs, when any geometry byte differs from the
+build's, when the header length differs from ``TABLE_LEN`` or from the length
+the geometry gives, when the CRC differs, or when a host read returns an
+error. A rejected image changes no table that a packet uses.
+
+TriBiCa detectors
+~~~~~~~~~~~~~~~~~
+
+The chunk, short 2, short 3, pair and suffix detectors are trie-bitmap
+minimal perfect hashes, as in the TriBiCa paper ("A 10-Gbps High-Speed
+Single-Chip Network Intrusion Detection and Prevention System", sections IV
+and V). A detector with address width ``A`` has ``U = (A - 3) / 2``
+(integer division) aggregated levels of 4-ary nodes and one level of
+compressed low nodes of ``2^c`` items, ``c = A - 2U``.
+
+Each level ``l`` has ``4^l`` nodes of ``2^(A + 1 - 2l)`` bins, so
+``2^(A+1)`` entries in all. An entry has a data bit (some item of the node
+falls in this bin) and a 2-bit next-node field (the child that holds every
+item of this bin). In the image an entry is 4 bits, data bit in bit 0,
+next-node in bits [2:1], bit 3 zero, 32 entries to a word, entry ``i`` at
+word ``i / 32`` bits ``4 (i mod 32)``. Entry index is
+``node * 2^(A + 1 - 2l) + bin``.
+
+The low section has ``2^A`` slots of 32 bits, four to a word, slot ``i`` at
+word ``i / 4``, bits ``32 (i mod 4)``. A slot has a 16-bit tag in bits
+[15:0] and a valid bit in bit 16. Low node ``n`` owns slots ``n * 2^c`` to
+``n * 2^c + 2^c - 1``.
+
+The item section has ``2^A`` items, each padded to a whole number of words.
+
+Keys are at most 32 bits and are zero-extended. The level hash is
+
+.. code-block:: text
+
+   hash(key, seed):
+     x = key ^ seed
+     x = x + (x << 10)      all arithmetic modulo 2^32
+     x = x ^ (x >> 6)
+     x = x + (x << 3)
+     x = x ^ (x >> 11)
+     x = x + (x << 15)
+     x = x ^ (x >> 13)
+     return x
+
+A lookup walks the levels, then compares tags in the low node, then compares
+the whole key with the item.
+
+.. code-block:: text
+
+   node = 0
+   for l in 0 .. U-1:
+     bin = hash(key, seed[l]) >> (32 - (A + 1 - 2l))
+     entry = level[l][node * 2^(A + 1 - 2l) + bin]
+     if entry.data == 0: miss
+     node = node * 4 + entry.next
+   tag = hash(key, seed[U]) >> 16
+   find s in 0 .. 2^c - 1 with low[node * 2^c + s] valid and its tag == tag
+   if there is none: miss
+   address = node * 2^c + s
+   if item[address].key != key: miss
+   hit: address and item[address]
+
+The compiler must leave at most one matching tag in a low node, and reseeds a
+level when it cannot partition a node. The address of a hit is the item's ID
+(chunk ID, short ID).
+
+Keys and items
+~~~~~~~~~~~~~~
+
+Bytes are taken in stream order, the first byte in the lowest bits. Struct
+fields are listed from bit 0 up. Full-size widths are shown, with signature
+ID width ``S`` (13), chunk address width ``C`` (14) and state width
+``C + 1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Detector
+     - Key
+     - Item fields from bit 0
+   * - chunk
+     - 4 bytes
+     - key 32, first 1, output
+   * - short 2
+     - 2 bytes
+     - key 24 (upper 8 bits zero), output
+   * - short 3
+     - 3 bytes
+     - key 24, output
+   * - short 1
+     - the byte (direct index)
+     - output
+   * - pair
+     - ``prev_chunk | cur_chunk << C``
+     - key ``2C``, default state ``C+1``, 8 pair slots
+   * - suffix ``j``
+     - ``prev_chunk | short << C``, where ``short`` is the byte for
+       ``j = 1`` and the short ID for ``j = 2, 3``
+     - key ``C`` + short 3 address width, 4 suffix slots
+
+An output is ``valid 1, sig S, rule 61`` (rule fields from bit 0:
+``end_min``, ``end_max``, ``protocols``, ``port_groups``, ``prio``,
+``action``, ``stat_group``). A pair slot is ``valid 1, is_output 1, lo C+1,
+hi C+1, payload S+61``. An exception's payload holds the target state in its
+low ``C+1`` bits and the relative flag above them. An output's payload holds
+the signature ID in its low ``S`` bits and the rule above. A suffix slot is
+``valid 1, lo C+1, hi C+1, sig S, rule 61``. A chunk item's ``first`` bit
+says the chunk starts some signature of two or more chunks or is a 4-byte
+signature, so its one-chunk state exists.
+
+Chain states
+~~~~~~~~~~~~
+
+A signature of ``len`` bytes is split into ``len / 4`` chunks and a suffix of
+``len mod 4`` bytes. Signatures of 1 to 3 bytes are short strings. Each
+prefix of one or more whole chunks of a signature is a chain state. A
+one-chunk state is numbered with its chunk ID. Multi-chunk states are
+numbered ``2^C + k``, with ``k`` the preorder index of the state in a
+depth-first walk of the failure tree (the tree in which a state's parent is
+its longest proper chunk-suffix that is a chain state, or the root). The
+root is the all-ones state. All states that have a multi-chunk state ``Q`` as
+a chunk-suffix, ``Q`` included, then form one range of numbers.
+
+Lane ``a`` of a scan engine sees stream positions ``4t + a``. Its chain state
+is the longest chain state that ends at the lane's last chunk. Each cycle it
+steps as follows, ``prev`` being the lane's previous chunk and ``cur`` the
+chunk at the new position.
+
+.. code-block:: text
+
+   step(state, prev, cur):
+     if cur is not a stored chunk, or runs past the stream end: ROOT
+     one = cur.first ? cur.id : ROOT
+     if state == ROOT or prev is not a stored chunk: one
+     entry = pair(prev.id, cur.id)
+     if entry misses: one
+     for each valid exception slot in slot order:
+       if lo <= state <= hi:
+         return relative ? (state + target) mod 2^(C+1) : target
+     return entry.default_state
+
+A pair entry's output slots name signatures of two or more whole chunks. Each
+fires when ``lo <= new state <= hi`` and the new state is not the root. A
+suffix entry's slots fire when ``lo <= state <= hi`` for the lane's state
+before the step (the state that ends at ``prev``), the state is not the root,
+``prev`` is a stored chunk, the ``j`` suffix bytes are a stored short string
+(always true for ``j = 1``) and they end inside the stream. Short and chunk
+signatures come from their detectors' outputs directly. The compiler orders a
+pair entry's output slots and a suffix entry's slots by signature ID.
+
+The image is rejected by the compiler when any capacity is exceeded, with the
+name of the capacity. They are the detector sizes (``2^A`` items each), the
+multi-chunk states (``2^C - 1``), 8 slots in a pair entry, 4 slots in a
+suffix entry, the signature count and 32 port ranges.
+
+Carry between packets
+~~~~~~~~~~~~~~~~~~~~~
+
+The carry of a flow holds its last three stream bytes (fewer when the flow
+has seen fewer), and for each alignment ``k`` (0 to 3) the chain state and
+the last chunk ID of the lane that ended at that alignment, tagged with the
+TCP sequence number that follows the packet and the 16-bit image generation.
+The alignment of stream position ``p`` is ``(start + p) mod 4``, where
+``start`` is the TCP sequence number of stream position 0, so lane ``a``
+serves alignment ``(start + a) mod 4``. A lane that completes no chunk in a
+packet carries its incoming state and chunk on unchanged. A carry-in is used
+only when its sequence tag equals the packet's sequence number and its image
+generation equals the one of the packet's epoch. Otherwise the lanes start at
+the root with no carried bytes, and ``CARRY_MISMATCH`` counts a carry that was
+offered and refused.
+
+Table load and epochs
+---------------------
+
+Software writes ``TABLE_ADDR`` and ``TABLE_LEN`` and sets ``TABLE_CTRL.start``.
+The table manager reads the image with 128-bit bursts that do not cross a
+4 KB boundary, checks it as it streams, and writes every word into the idle
+epoch of every slice. A load into an epoch waits until no packet still uses
+that epoch. A good image becomes the active epoch between packets, and the
+image generation (``TABLE_STATUS[31:16]``) is incremented. Each engine stamps
+the active epoch on a packet when it takes it, and every lookup of that
+packet uses that epoch. A bad image sets ``TABLE_STATUS.result`` and the
+load-error interrupt, and leaves the active epoch in use.
+
+Until the first good image, no packet is scanned. TCP and UDP packets are
+then handled by the overload policy and counted as ``NO_TABLE``.
+
+.. list-table:: ``TABLE_STATUS.result``
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Code
+     - Meaning
+   * - 0
+     - no load since reset
+   * - 1
+     - good image, switched
+   * - 2
+     - bad magic or format version
+   * - 3
+     - configuration or geometry differs from the build
+   * - 4
+     - length differs from ``TABLE_LEN`` or from the geometry
+   * - 5
+     - CRC mismatch
+   * - 6
+     - host read error
+
+Overload policy
+---------------
+
+When the packet buffer holds more cells than ``OVERLOAD_THRESHOLD``, a newly
+arriving TCP or UDP packet is not scanned. With ``CONTROL.fail_closed``
+clear it is forwarded with status 2 (not scanned), and with the bit set it is
+dropped. Both cases are counted. A packet that is not scanned leaves its
+flow's sequence and carry unchanged.
+
+Registers
+---------
+
+Registers are 32 bits, at byte addresses. Unlisted addresses read zero and
+ignore writes, and every access gets an OKAY response.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 60
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - ``0x4D474401``
+   * - 0x004
+     - ``CONFIG``
+     - RO
+     - [7:0] slices, [15:8] build configuration, [23:16] signature ID
+       width
+   * - 0x008
+     - ``CONTROL``
+     - RW
+     - [0] enable scanning (reset 1), [1] fail_closed (reset 0)
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - [0] ready (reset sweep done), [1] active epoch, [2] image valid,
+       [3] load busy
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - [0] load done, [1] load error, [2] alert records written, [3] alert
+       dropped
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - same bits, reset 0
+   * - 0x018
+     - ``CLASS_ACTION``
+     - RW
+     - bit ``k`` for class ``k`` (2 to 7): 1 drop, 0 forward unscanned.
+       Reset ``0xE0``
+   * - 0x01C
+     - ``OVERLOAD_THRESHOLD``
+     - RW
+     - [12:0] cells in use, reset 7,168
+   * - 0x020
+     - ``FLOW_SEED0``
+     - RW
+     - flow hash seeds, see the flow-tracking specification
+   * - 0x024
+     - ``FLOW_SEED1``
+     - RW
+     -
+   * - 0x028
+     - ``FLOW_SEED2``
+     - RW
+     -
+   * - 0x02C
+     - ``FLOW_TIMEOUT``
+     - RW
+     - idle time after which a flow record counts as free, in units of
+       2^20 ns
+   * - 0x030
+     - ``TABLE_ADDR_LO``
+     - RW
+     - image address [31:0], 16-byte aligned
+   * - 0x034
+     - ``TABLE_ADDR_HI``
+     - RW
+     - image address [63:32]
+   * - 0x038
+     - ``TABLE_LEN``
+     - RW
+     - image length in bytes, a multiple of 16
+   * - 0x03C
+     - ``TABLE_CTRL``
+     - WO
+     - [0] start
+   * - 0x040
+     - ``TABLE_STATUS``
+     - RO
+     - [3:0] result, [8] busy, [31:16] image generation
+   * - 0x050
+     - ``RING_BASE_LO``
+     - RW
+     - alert ring address [31:0], 64-byte aligned
+   * - 0x054
+     - ``RING_BASE_HI``
+     - RW
+     - alert ring address [63:32]
+   * - 0x058
+     - ``RING_SIZE``
+     - RW
+     - ring entries, a power of two from 2 to 65,536; 0 disables alerts
+   * - 0x05C
+     - ``RING_PRODUCER``
+     - RO
+     - next entry the block writes
+   * - 0x060
+     - ``RING_CONSUMER``
+     - RW
+     - next entry software reads
+   * - 0x064
+     - ``COALESCE_COUNT``
+     - RW
+     - records that raise the interrupt, reset 1
+   * - 0x068
+     - ``COALESCE_TIME``
+     - RW
+     - ns after the oldest unsignalled record that raise it, reset 0 (off)
+   * - 0x070
+     - ``COUNTER_CLEAR``
+     - WO
+     - [0] clear every counter and the scan profile
+   * - 0x080
+     - ``SCAN_PROFILE``
+     - RO
+     - [15:0] smallest and [31:16] largest value of scan cycles less
+       ``ceil(L / 4)`` over the packets scanned since clear (0xFFFF and 0
+       before the first)
+   * - 0x1000
+     - counters
+     - RO
+     - 64-bit counters, counter ``i`` low word at ``0x1000 + 8i``, high
+       word at ``0x1004 + 8i``
+
+Reading a counter's low word latches its high word, so a low read followed
+by a high read gives one consistent value. Counters wrap at 2^64.
+
+.. list-table:: Counters
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Index
+     - Counts
+   * - 0 to 3
+     - frames received, per port
+   * - 4 to 7
+     - frames sent, per port
+   * - 8 to 11
+     - frames dropped for a MAC error, per port
+   * - 12 to 20
+     - frames of each class, class code order
+   * - 21 to 24
+     - scan verdicts pass, alert, drop, drop-flow
+   * - 25
+     - packets forwarded unscanned by the overload policy
+   * - 26
+     - packets dropped by the overload policy
+   * - 27
+     - packets forwarded unscanned with no valid image
+   * - 28
+     - packets dropped with no valid image
+   * - 29
+     - packets dropped by a class action
+   * - 30
+     - carries refused (``CARRY_MISMATCH``)
+   * - 31
+     - alert records written
+   * - 32
+     - alert records dropped on a full ring
+   * - 33
+     - flow records replaced (collisions)
+   * - 34 to 37
+     - TCP gaps, retransmissions, overlaps, resends of a dropped segment
+   * - 38
+     - packets dropped by a flow's drop-flow flag
+   * - 39
+     - qualifying events not recorded (past the 16th)
+   * - 64 to 95
+     - packets decided by each statistics group
+
+Alerts
+------
+
+Alert, drop and drop-flow verdicts produce an alert record of two 64-byte
+ring entries. The producer index moves by two per record and is written only
+after the write responses of both entries are in. A record that finds fewer
+than two free entries is dropped and counted.
+
+.. list-table:: Alert record, first entry
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Bytes
+     - Size
+     - Field
+   * - 0
+     - 16
+     - source address
+   * - 16
+     - 16
+     - destination address
+   * - 32
+     - 2
+     - source port
+   * - 34
+     - 2
+     - destination port
+   * - 36
+     - 1
+     - IP protocol
+   * - 37
+     - 1
+     - [0] IPv6, [2:1] ingress port
+   * - 38
+     - 1
+     - verdict action
+   * - 39
+     - 1
+     - recorded events (0 to 16)
+   * - 40
+     - 8
+     - ingress timestamp (ns)
+   * - 48
+     - 4
+     - occurrences
+   * - 52
+     - 4
+     - qualifying events
+   * - 56
+     - 2
+     - deciding signature
+   * - 58
+     - 2
+     - image generation
+   * - 60
+     - 4
+     - TCP sequence number
+
+The second entry holds the recorded events, four bytes each: signature ID in
+bytes 0 and 1 and end offset in bytes 2 and 3. Unused events are zero. All
+fields are little-endian.
+
+Reset
+-----
+
+``rst_n`` resets the whole block. While it is low and for the two cycles the
+synchronizer needs after it rises, every ``ready`` and ``valid`` output is
+low and no transfer is accepted. After reset the registers hold their reset
+values, counters are zero, no image is valid, the packet buffer is empty and
+the flow index sweep runs. Packets in the block are lost, and the MAC source
+and sink models must expect that. A transfer offered in the first cycle after
+reset is accepted as soon as its ``ready`` rises.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Two packets of one flow
+     - scanned one at a time, in arrival order, and released in arrival
+       order
+   * - Packets of different flows
+     - order free
+   * - ``TABLE_CTRL.start`` while a load runs
+     - ignored
+   * - ``TABLE_ADDR`` or ``TABLE_LEN`` written while a load runs
+     - the register takes the value, the running load keeps the values it
+       started with
+   * - Load completes while packets are in scan
+     - they finish under their stamped epoch, later packets take the new one
+   * - Second load while packets still use the idle epoch
+     - the load waits for them before it writes a word
+   * - Counter increment and counter read in one cycle
+     - the read returns the value before the increment
+   * - Counter increment and ``COUNTER_CLEAR`` in one cycle
+     - the counter ends at the increment
+   * - AXI4-Lite read and write in one cycle
+     - the write is served first
+   * - ``CLASS_ACTION`` or ``CONTROL`` written while packets are in flight
+     - a packet takes the value in force when its descriptor is issued
+   * - ``RING_CONSUMER`` written while a record is written
+     - the record is dropped only if the value before the write left no room
+
+Build configurations
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Parameter
+     - Full size
+     - ``make pnr``
+   * - Engine slices
+     - 10
+     - 2
+   * - Signature ID width ``S``
+     - 13
+     - 10
+   * - Chunk and pair address width
+     - 14
+     - 11
+   * - Short 2, short 3 address width
+     - 12, 13
+     - 9, 10
+   * - Suffix address width
+     - 12
+     - 9

@@ -1,0 +1,406 @@
+// Mangalia-DPI shared types, parameters and table geometry
+package mgd_pkg;
+
+  // Build configuration
+`ifdef MGD_CFG_PNR
+  localparam int unsigned SLICES = 2;
+  localparam int unsigned SIG_ID_W = 10;
+  localparam int unsigned CHUNK_ADDR_W = 11;
+  localparam int unsigned SHORT2_ADDR_W = 9;
+  localparam int unsigned SHORT3_ADDR_W = 10;
+  localparam int unsigned PAIR_ADDR_W = 11;
+  localparam int unsigned SUFFIX_ADDR_W = 9;
+  localparam logic [7:0] CONFIG_ID = 8'h01;
+`else
+  localparam int unsigned SLICES = 10;
+  localparam int unsigned SIG_ID_W = 13;
+  localparam int unsigned CHUNK_ADDR_W = 14;
+  localparam int unsigned SHORT2_ADDR_W = 12;
+  localparam int unsigned SHORT3_ADDR_W = 13;
+  localparam int unsigned PAIR_ADDR_W = 14;
+  localparam int unsigned SUFFIX_ADDR_W = 12;
+  localparam logic [7:0] CONFIG_ID = 8'h00;
+`endif
+
+  localparam int unsigned SIGNATURES = 1 << SIG_ID_W;
+  localparam int unsigned SLICE_W = (SLICES > 1) ? $clog2(SLICES) : 1;
+
+  // Stream interfaces
+  localparam int unsigned DATA_W = 512;
+  localparam int unsigned BEAT_BYTES = DATA_W / 8;
+  localparam int unsigned PORT_W = 2;
+  localparam int unsigned PORTS = 1 << PORT_W;
+  localparam int unsigned MAX_PKT_BYTES = 9216;
+  localparam int unsigned MIN_PKT_BYTES = 60;
+  localparam int unsigned PKT_LEN_W = 14;
+  localparam int unsigned PARSE_WINDOW_BYTES = 256;
+
+  localparam int unsigned DRAM_DATA_W = 256;
+  localparam int unsigned DRAM_ADDR_W = 40;
+  localparam int unsigned DRAM_ID_W = 5;
+  localparam int unsigned HOST_DATA_W = 128;
+  localparam int unsigned HOST_ADDR_W = 64;
+  localparam int unsigned HOST_ID_W = 4;
+  localparam int unsigned CSR_ADDR_W = 16;
+  localparam int unsigned CSR_DATA_W = 32;
+
+  // Packet buffer
+  localparam int unsigned CELL_BYTES = 64;
+  localparam int unsigned BANKS = 8;
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned BANK_CELLS = 1024;
+  localparam int unsigned BANK_CELL_W = $clog2(BANK_CELLS);
+  localparam int unsigned CELLS = BANKS * BANK_CELLS;
+  localparam int unsigned CELL_W = BANK_W + BANK_CELL_W;
+  localparam int unsigned PKT_GEN_W = 8;
+  localparam int unsigned MAX_PKT_CELLS = (MAX_PKT_BYTES + CELL_BYTES - 1) / CELL_BYTES;
+
+  // Scan engine geometry
+  localparam int unsigned LANES = 4;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned CARRY_BYTES = 3;
+  localparam int unsigned STATE_W = CHUNK_ADDR_W + 1;
+  localparam logic [STATE_W-1:0] STATE_ROOT = '1;
+  localparam int unsigned CHUNKS = 1 << CHUNK_ADDR_W;
+  localparam int unsigned MULTI_STATES = CHUNKS - 1;
+  localparam int unsigned PAIR_SLOTS = 8;
+  localparam int unsigned SUFFIX_SLOTS = 4;
+  localparam int unsigned SHORT1_ADDR_W = 8;
+
+  // TriBiCa lookup geometry: upper levels resolve two address bits each,
+  // the low node resolves the remaining three or four bits by tag compare
+  localparam int unsigned TRIBICA_LEVEL_BITS = 2;
+  localparam int unsigned TRIBICA_ENTRY_W = 1 + TRIBICA_LEVEL_BITS;
+  localparam int unsigned TRIBICA_TAG_W = 16;
+  localparam int unsigned TRIBICA_SLOT_W = 1 + TRIBICA_TAG_W;
+  localparam int unsigned SEED_W = 32;
+  localparam int unsigned KEY_W = 32;
+  localparam int unsigned MAX_LEVELS = 8;
+
+  function automatic int unsigned tribica_levels(input int unsigned addr_w);
+    return (addr_w - 3) / TRIBICA_LEVEL_BITS;
+  endfunction
+
+  function automatic int unsigned tribica_low_bits(input int unsigned addr_w);
+    return addr_w - TRIBICA_LEVEL_BITS * tribica_levels(addr_w);
+  endfunction
+
+  // Bin index width at one level, which is the level memory address width
+  // less the node bits already resolved
+  function automatic int unsigned tribica_bin_w(input int unsigned addr_w,
+                                                input int unsigned level);
+    return addr_w + 1 - TRIBICA_LEVEL_BITS * level;
+  endfunction
+
+  // Keyed level hash. Three add-shift rounds, so each round fits one
+  // pipeline stage at the target clock; the bins are the top bits.
+  function automatic logic [31:0] tribica_hash(input logic [KEY_W-1:0] key,
+                                               input logic [SEED_W-1:0] seed);
+    logic [31:0] x;
+    x = key ^ seed;
+    x = x + (x << 10);
+    x = x ^ (x >> 6);
+    x = x + (x << 3);
+    x = x ^ (x >> 11);
+    x = x + (x << 15);
+    x = x ^ (x >> 13);
+    return x;
+  endfunction
+
+  // Rules
+  localparam int unsigned PORT_GROUPS = 16;
+  localparam int unsigned PORT_GROUP_W = $clog2(PORT_GROUPS);
+  localparam int unsigned PORT_RANGES = 32;
+  localparam int unsigned PRIORITY_W = 8;
+  localparam int unsigned STAT_GROUPS = 32;
+  localparam int unsigned STAT_GROUP_W = $clog2(STAT_GROUPS);
+  localparam int unsigned RECORD_EVENTS = 16;
+  localparam int unsigned RECORD_COUNT_W = $clog2(RECORD_EVENTS + 1);
+  localparam int unsigned EVENT_COUNT_W = 20;
+  localparam int unsigned IMAGE_GEN_W = 16;
+  localparam int unsigned EPOCHS = 2;
+
+  typedef enum logic [1:0] {
+    ACTION_PASS = 2'd0,
+    ACTION_ALERT = 2'd1,
+    ACTION_DROP = 2'd2,
+    ACTION_DROP_FLOW = 2'd3
+  } action_e;
+
+  // Protocol mask bits of a rule
+  localparam int unsigned PROTO_TCP_BIT = 0;
+  localparam int unsigned PROTO_UDP_BIT = 1;
+
+  typedef struct packed {
+    logic [STAT_GROUP_W-1:0] stat_group;
+    action_e action;
+    logic [PRIORITY_W-1:0] prio;
+    logic [PORT_GROUPS-1:0] port_groups;
+    logic [1:0] protocols;
+    logic [PKT_LEN_W-1:0] end_max;
+    logic [PKT_LEN_W-1:0] end_min;
+  } rule_t;
+
+  localparam int unsigned RULE_W = $bits(rule_t);
+
+  // One signature output: the signature and its rule
+  typedef struct packed {
+    rule_t rule;
+    logic [SIG_ID_W-1:0] sig;
+    logic valid;
+  } sig_out_t;
+
+  // Table items, as stored in item memory and in the image
+  typedef struct packed {
+    sig_out_t out;
+    logic first;
+    logic [31:0] key;
+  } chunk_item_t;
+
+  typedef struct packed {
+    sig_out_t out;
+    logic [23:0] key;
+  } short_item_t;
+
+  typedef struct packed {
+    sig_out_t out;
+  } short1_item_t;
+
+  // Pair slot: an exception (lo, hi, target, relative) or an output range
+  typedef struct packed {
+    logic [RULE_W+SIG_ID_W-1:0] payload;
+    logic [STATE_W-1:0] hi;
+    logic [STATE_W-1:0] lo;
+    logic is_output;
+    logic valid;
+  } pair_slot_t;
+
+  typedef struct packed {
+    logic relative;
+    logic [STATE_W-1:0] target;
+  } pair_exception_t;
+
+  typedef struct packed {
+    pair_slot_t [PAIR_SLOTS-1:0] slots;
+    logic [STATE_W-1:0] default_state;
+    logic [2*CHUNK_ADDR_W-1:0] key;
+  } pair_item_t;
+
+  typedef struct packed {
+    rule_t rule;
+    logic [SIG_ID_W-1:0] sig;
+    logic [STATE_W-1:0] hi;
+    logic [STATE_W-1:0] lo;
+    logic valid;
+  } suffix_slot_t;
+
+  typedef struct packed {
+    suffix_slot_t [SUFFIX_SLOTS-1:0] slots;
+    logic [CHUNK_ADDR_W+SHORT3_ADDR_W-1:0] key;
+  } suffix_item_t;
+
+  typedef struct packed {
+    logic [PORT_GROUP_W-1:0] group;
+    logic [15:0] hi;
+    logic [15:0] lo;
+    logic valid;
+  } port_range_t;
+
+  // Packet identity: head cell and its allocation generation
+  typedef struct packed {
+    logic [PKT_GEN_W-1:0] gen;
+    logic [CELL_W-1:0] head;
+  } pkt_id_t;
+
+  typedef enum logic [3:0] {
+    CLASS_TCP = 4'd0,
+    CLASS_UDP = 4'd1,
+    CLASS_NOT_IP = 4'd2,
+    CLASS_NOT_L4 = 4'd3,
+    CLASS_FRAGMENT = 4'd4,
+    CLASS_TRUNCATED = 4'd5,
+    CLASS_BAD_LENGTH = 4'd6,
+    CLASS_TOO_DEEP = 4'd7,
+    CLASS_MAC_ERROR = 4'd8
+  } pkt_class_e;
+
+  localparam int unsigned CLASSES = 9;
+
+  typedef struct packed {
+    logic [127:0] src_ip;
+    logic [127:0] dst_ip;
+    logic [15:0] src_port;
+    logic [15:0] dst_port;
+    logic [7:0] protocol;
+    logic ipv6;
+  } five_tuple_t;
+
+  // Parser to dispatcher, issued after the last beat
+  typedef struct packed {
+    pkt_id_t id;
+    logic [PORT_W-1:0] port;
+    pkt_class_e pkt_class;
+    five_tuple_t tuple;
+    logic [PKT_LEN_W-1:0] pkt_len;
+    logic [PKT_LEN_W-1:0] payload_offset;
+    logic [PKT_LEN_W-1:0] payload_len;
+    logic [31:0] tcp_seq;
+    logic [7:0] tcp_flags;
+    logic [63:0] timestamp;
+  } pkt_desc_t;
+
+  // Cross-packet scan context of one flow
+  typedef struct packed {
+    logic [CHUNK_ADDR_W-1:0] last_chunk;
+    logic last_chunk_valid;
+    logic [STATE_W-1:0] state;
+  } lane_carry_t;
+
+  typedef struct packed {
+    logic [IMAGE_GEN_W-1:0] image_gen;
+    logic [31:0] next_seq;
+    lane_carry_t [LANES-1:0] lanes;
+    logic [1:0] byte_count;
+    logic [CARRY_BYTES*8-1:0] bytes;
+    logic valid;
+  } carry_t;
+
+  // Dispatcher to engine slice
+  typedef struct packed {
+    pkt_id_t id;
+    logic [PKT_LEN_W-1:0] payload_offset;
+    logic [PKT_LEN_W-1:0] payload_len;
+    logic [1:0] protocols;
+    logic [15:0] src_port;
+    logic [15:0] dst_port;
+    logic [31:0] tcp_seq;
+    logic carry_out_en;
+    carry_t carry_in;
+  } scan_job_t;
+
+  typedef struct packed {
+    logic [SIG_ID_W-1:0] sig;
+    logic [PKT_LEN_W-1:0] end_offset;
+  } event_t;
+
+  typedef struct packed {
+    event_t evt;
+    rule_t rule;
+    logic valid;
+  } lane_event_t;
+
+  // Engine slice verdict, a fixed number of cycles after the scan ends
+  typedef struct packed {
+    pkt_id_t id;
+    action_e action;
+    logic matched;
+    logic [PRIORITY_W-1:0] prio;
+    logic [SIG_ID_W-1:0] deciding_sig;
+    logic [STAT_GROUP_W-1:0] stat_group;
+    logic [EVENT_COUNT_W-1:0] occurrences;
+    logic [EVENT_COUNT_W-1:0] qualifying;
+    logic [RECORD_COUNT_W-1:0] recorded;
+    event_t [RECORD_EVENTS-1:0] events;
+    logic carry_mismatch;
+    logic epoch;
+    logic [IMAGE_GEN_W-1:0] image_gen;
+  } verdict_t;
+
+  // Table image words broadcast by the table manager into the idle epoch.
+  // Sections of a detector: levels 0 to U-1, then TABLE_SECTION_LOW and
+  // TABLE_SECTION_ITEMS. Item words arrive in order, lowest word first.
+  localparam int unsigned TABLE_WORD_W = 128;
+  localparam int unsigned TABLE_WORD_ADDR_W = 20;
+
+  typedef enum logic [3:0] {
+    TABLE_CHUNK = 4'd0,
+    TABLE_SHORT2 = 4'd1,
+    TABLE_SHORT3 = 4'd2,
+    TABLE_PAIR = 4'd3,
+    TABLE_SUFFIX1 = 4'd4,
+    TABLE_SUFFIX2 = 4'd5,
+    TABLE_SUFFIX3 = 4'd6,
+    TABLE_SHORT1 = 4'd7
+  } table_id_e;
+
+  localparam int unsigned HASHED_DETECTORS = 7;
+  localparam logic [3:0] TABLE_SECTION_LOW = 4'd14;
+  localparam logic [3:0] TABLE_SECTION_ITEMS = 4'd15;
+
+  typedef struct packed {
+    logic [TABLE_WORD_W-1:0] data;
+    logic [TABLE_WORD_ADDR_W-1:0] word;
+    logic [3:0] section;
+    table_id_e table_id;
+    logic epoch;
+    logic valid;
+  } table_write_t;
+
+  typedef logic [SEED_W-1:0] detector_seeds_t[MAX_LEVELS];
+
+  // Engine to resolver to verdict unit, one cycle of four positions.
+  // Event slots per lane in scan order: short 1, short 2, short 3,
+  // suffix 1, 2 and 3 slots, chunk, whole-chunk slots.
+  localparam int unsigned EVENTS_PER_LANE = 3 + 3 * SUFFIX_SLOTS + 1 + PAIR_SLOTS;
+  localparam int unsigned EVENTS_PER_CYCLE = LANES * EVENTS_PER_LANE;
+
+  typedef struct packed {
+    pkt_id_t id;
+    logic [1:0] protocols;
+    logic [15:0] src_port;
+    logic [15:0] dst_port;
+    logic epoch;
+    logic [IMAGE_GEN_W-1:0] image_gen;
+    logic carry_mismatch;
+    logic [PKT_LEN_W-1:0] payload_len;
+  } scan_packet_t;
+
+  // Packet buffer read port of an engine: grant in the request cycle,
+  // data BUFFER_READ_LATENCY cycles after the grant
+  localparam int unsigned BUFFER_READ_LATENCY = 2;
+
+  // Egress status in tuser
+  typedef enum logic [1:0] {
+    STATUS_SCANNED = 2'd0,
+    STATUS_ALERTED = 2'd1,
+    STATUS_UNSCANNED = 2'd2
+  } egress_status_e;
+
+  typedef struct packed {
+    logic mac_error;
+    logic [PORT_W-1:0] port;
+  } ingress_user_t;
+
+  typedef struct packed {
+    egress_status_e status;
+    logic [PORT_W-1:0] port;
+  } egress_user_t;
+
+  // Packet disposition from the dispatcher or a slice to release
+  typedef enum logic [2:0] {
+    DROP_NONE = 3'd0,
+    DROP_VERDICT = 3'd1,
+    DROP_CLASS = 3'd2,
+    DROP_MAC_ERROR = 3'd3,
+    DROP_OVERLOAD = 3'd4,
+    DROP_FLOW_FLAG = 3'd5,
+    DROP_NO_TABLE = 3'd6
+  } drop_reason_e;
+
+  typedef struct packed {
+    pkt_id_t id;
+    pkt_id_t pred;
+    logic pred_valid;
+    logic [PKT_LEN_W-1:0] pkt_len;
+    logic [PORT_W-1:0] port;
+  } release_link_t;
+
+  typedef struct packed {
+    pkt_id_t id;
+    logic drop;
+    drop_reason_e reason;
+    egress_status_e status;
+    action_e action;
+  } release_verdict_t;
+
+endpackage
