@@ -1,4 +1,5 @@
 // Mangalia-DPI shared types, parameters and table geometry
+/* verilator lint_off UNUSEDPARAM */  // shared constants, each build uses a subset
 package mgd_pkg;
 
   // Build configuration
@@ -162,9 +163,7 @@ package mgd_pkg;
     logic [23:0] key;
   } short_item_t;
 
-  typedef struct packed {
-    sig_out_t out;
-  } short1_item_t;
+  typedef struct packed {sig_out_t out;} short1_item_t;
 
   // Pair slot: an exception (lo, hi, target, relative) or an output range
   typedef struct packed {
@@ -279,14 +278,14 @@ package mgd_pkg;
   } scan_job_t;
 
   typedef struct packed {
-    logic [SIG_ID_W-1:0] sig;
+    logic [SIG_ID_W-1:0]  sig;
     logic [PKT_LEN_W-1:0] end_offset;
   } event_t;
 
   typedef struct packed {
     event_t evt;
-    rule_t rule;
-    logic valid;
+    rule_t  rule;
+    logic   valid;
   } lane_event_t;
 
   // Engine slice verdict, a fixed number of cycles after the scan ends
@@ -361,8 +360,8 @@ package mgd_pkg;
 
   // Egress status in tuser
   typedef enum logic [1:0] {
-    STATUS_SCANNED = 2'd0,
-    STATUS_ALERTED = 2'd1,
+    STATUS_SCANNED   = 2'd0,
+    STATUS_ALERTED   = 2'd1,
     STATUS_UNSCANNED = 2'd2
   } egress_status_e;
 
@@ -403,4 +402,70 @@ package mgd_pkg;
     action_e action;
   } release_verdict_t;
 
+  // Register map byte offsets
+  localparam logic [CSR_ADDR_W-1:0] REG_ID = 16'h0000;
+  localparam logic [CSR_ADDR_W-1:0] REG_CONFIG = 16'h0004;
+  localparam logic [CSR_ADDR_W-1:0] REG_CONTROL = 16'h0008;
+  localparam logic [CSR_ADDR_W-1:0] REG_STATUS = 16'h000C;
+  localparam logic [CSR_ADDR_W-1:0] REG_IRQ_STATUS = 16'h0010;
+  localparam logic [CSR_ADDR_W-1:0] REG_IRQ_ENABLE = 16'h0014;
+  localparam logic [CSR_ADDR_W-1:0] REG_CLASS_ACTION = 16'h0018;
+  localparam logic [CSR_ADDR_W-1:0] REG_OVERLOAD_THRESHOLD = 16'h001C;
+  localparam logic [CSR_ADDR_W-1:0] REG_FLOW_SEED0 = 16'h0020;
+  localparam logic [CSR_ADDR_W-1:0] REG_FLOW_SEED1 = 16'h0024;
+  localparam logic [CSR_ADDR_W-1:0] REG_FLOW_SEED2 = 16'h0028;
+  localparam logic [CSR_ADDR_W-1:0] REG_FLOW_TIMEOUT = 16'h002C;
+  localparam logic [CSR_ADDR_W-1:0] REG_TABLE_ADDR_LO = 16'h0030;
+  localparam logic [CSR_ADDR_W-1:0] REG_TABLE_ADDR_HI = 16'h0034;
+  localparam logic [CSR_ADDR_W-1:0] REG_TABLE_LEN = 16'h0038;
+  localparam logic [CSR_ADDR_W-1:0] REG_TABLE_CTRL = 16'h003C;
+  localparam logic [CSR_ADDR_W-1:0] REG_TABLE_STATUS = 16'h0040;
+  localparam logic [CSR_ADDR_W-1:0] REG_RING_BASE_LO = 16'h0050;
+  localparam logic [CSR_ADDR_W-1:0] REG_RING_BASE_HI = 16'h0054;
+  localparam logic [CSR_ADDR_W-1:0] REG_RING_SIZE = 16'h0058;
+  localparam logic [CSR_ADDR_W-1:0] REG_RING_PRODUCER = 16'h005C;
+  localparam logic [CSR_ADDR_W-1:0] REG_RING_CONSUMER = 16'h0060;
+  localparam logic [CSR_ADDR_W-1:0] REG_COALESCE_COUNT = 16'h0064;
+  localparam logic [CSR_ADDR_W-1:0] REG_COALESCE_TIME = 16'h0068;
+  localparam logic [CSR_ADDR_W-1:0] REG_COUNTER_CLEAR = 16'h0070;
+  localparam logic [CSR_ADDR_W-1:0] REG_SCAN_PROFILE = 16'h0080;
+  localparam logic [CSR_ADDR_W-1:0] REG_COUNTER_BASE = 16'h1000;
+
+  localparam logic [31:0] BLOCK_ID = 32'h4D47_4401;
+  localparam logic [7:0] CLASS_ACTION_RESET = 8'hE0;
+  localparam int unsigned OVERLOAD_THRESHOLD_RESET = 7168;
+
+  // Interrupt cause bits
+  localparam int unsigned IRQ_LOAD_DONE = 0;
+  localparam int unsigned IRQ_LOAD_ERROR = 1;
+  localparam int unsigned IRQ_ALERT = 2;
+  localparam int unsigned IRQ_ALERT_DROP = 3;
+  localparam int unsigned IRQ_BITS = 4;
+
+  // Counter indices
+  localparam int unsigned COUNTERS = 96;
+  localparam int unsigned COUNTER_W = $clog2(COUNTERS);
+  localparam int unsigned CNT_RX_PORT = 0;
+  localparam int unsigned CNT_TX_PORT = 4;
+  localparam int unsigned CNT_MAC_ERROR_PORT = 8;
+  localparam int unsigned CNT_CLASS = 12;
+  localparam int unsigned CNT_ACTION = 21;
+  localparam int unsigned CNT_OVERLOAD_FORWARD = 25;
+  localparam int unsigned CNT_OVERLOAD_DROP = 26;
+  localparam int unsigned CNT_NO_TABLE_FORWARD = 27;
+  localparam int unsigned CNT_NO_TABLE_DROP = 28;
+  localparam int unsigned CNT_CLASS_DROP = 29;
+  localparam int unsigned CNT_CARRY_MISMATCH = 30;
+  localparam int unsigned CNT_ALERT_WRITTEN = 31;
+  localparam int unsigned CNT_ALERT_DROPPED = 32;
+  localparam int unsigned CNT_FLOW_COLLISION = 33;
+  localparam int unsigned CNT_TCP_GAP = 34;
+  localparam int unsigned CNT_TCP_RETRANSMIT = 35;
+  localparam int unsigned CNT_TCP_OVERLAP = 36;
+  localparam int unsigned CNT_TCP_DROPPED_RESEND = 37;
+  localparam int unsigned CNT_DROP_FLOW = 38;
+  localparam int unsigned CNT_UNRECORDED = 39;
+  localparam int unsigned CNT_STAT_GROUP = 64;
+
 endpackage
+/* verilator lint_on UNUSEDPARAM */
