@@ -637,7 +637,9 @@ Registers
 ---------
 
 Registers are 32 bits, at byte addresses. Unlisted addresses read zero and
-ignore writes, and every access gets an OKAY response.
+ignore writes, a write whose ``wstrb`` is not all ones is ignored, and every
+access gets an OKAY response. The C header ``include/mgd_regs.h`` holds the
+same map.
 
 .. list-table::
    :header-rows: 1
