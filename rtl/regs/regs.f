@@ -1,0 +1,2 @@
+// top: mgd_regs
+rtl/regs/mgd_regs.sv
