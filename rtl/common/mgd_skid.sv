@@ -1,0 +1,81 @@
+// Two-entry skid buffer with registered ready
+//
+// The output register feeds the consumer, and the skid register catches the
+// one transfer that arrives in the cycle the consumer stalls. Input ready is
+// a register that is low in reset and high whenever the skid register is
+// empty, so no combinational path runs from out_ready to in_ready.
+module mgd_skid #(
+    parameter int unsigned WIDTH = 32
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  logic [WIDTH-1:0] in_data,
+    output logic             out_valid,
+    input  logic             out_ready,
+    output logic [WIDTH-1:0] out_data
+);
+
+  logic [WIDTH-1:0] out_data_q;
+  logic [WIDTH-1:0] skid_data_q;
+  logic out_valid_q;
+  logic skid_valid_q;
+  logic in_ready_q;
+  logic out_valid_next;
+  logic skid_valid_next;
+  logic out_load;
+  logic skid_load;
+  logic in_fire;
+  logic out_free;
+
+  assign in_fire  = in_valid && in_ready_q;
+  assign out_free = !out_valid_q || out_ready;
+
+  // Next state
+  always_comb begin
+    out_valid_next = out_valid_q;
+    skid_valid_next = skid_valid_q;
+    out_load = 1'b0;
+    skid_load = 1'b0;
+    if (out_free) begin
+      out_valid_next = skid_valid_q || in_fire;
+      out_load = skid_valid_q || in_fire;
+      skid_valid_next = 1'b0;
+    end else if (in_fire) begin
+      skid_valid_next = 1'b1;
+      skid_load = 1'b1;
+    end
+  end
+
+  // Control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q  <= 1'b0;
+      skid_valid_q <= 1'b0;
+      in_ready_q   <= 1'b0;
+    end else begin
+      out_valid_q  <= out_valid_next;
+      skid_valid_q <= skid_valid_next;
+      in_ready_q   <= !skid_valid_next;
+    end
+  end
+
+  // Data
+  always_ff @(posedge clk) begin
+    if (out_load) begin
+      out_data_q <= skid_valid_q ? skid_data_q : in_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (skid_load) begin
+      skid_data_q <= in_data;
+    end
+  end
+
+  assign in_ready  = in_ready_q;
+  assign out_valid = out_valid_q;
+  assign out_data  = out_data_q;
+
+endmodule
