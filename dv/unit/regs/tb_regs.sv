@@ -7,7 +7,8 @@ module tb_regs;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+  initial #1 rst_n = 1'b0;
   always #1 clk = ~clk;
 
   logic [CSR_ADDR_W-1:0] csr_awaddr;
@@ -66,8 +67,8 @@ module tb_regs;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no progress after %0d cycles", cycle);
-    if (regs_table_start) table_start_pulses <= table_start_pulses + 1;
+    if (cycle > 64'(WATCHDOG_CYCLES)) $fatal(1, "watchdog: no progress after %0d cycles", cycle);
+    if (rst_n && regs_table_start) table_start_pulses <= table_start_pulses + 1;
   end
 
   task automatic check(input string what, input logic [63:0] got, input logic [63:0] want);
@@ -122,8 +123,8 @@ module tb_regs;
   task automatic read_counter(input int index, output logic [63:0] value);
     logic [31:0] low;
     logic [31:0] high;
-    csr_read(16'(REG_COUNTER_BASE + 8 * index), low);
-    csr_read(16'(REG_COUNTER_BASE + 8 * index + 4), high);
+    csr_read(REG_COUNTER_BASE + 16'(8 * index), low);
+    csr_read(REG_COUNTER_BASE + 16'(8 * index + 4), high);
     value = {high, low};
   endtask
 

@@ -1,0 +1,65 @@
+# Mangalia-DPI checks. The commands of the synthesis, layout, simulation and
+# equivalence tools stand in tools/tools.mk.
+
+SHELL := /bin/bash
+
+UNITS := common parser buffer dispatch release engine verdict table regs
+PACKAGE := rtl/mgd_pkg.sv
+COMMON_LIST := rtl/common/common.f
+TOP_LISTS := rtl/mgd_top.f rtl/mgd_top_pnr.f
+
+# A unit folder that holds RTL must have its own file list
+UNIT_LISTS := $(foreach unit,$(UNITS),$(if $(wildcard rtl/$(unit)/*.sv),rtl/$(unit)/$(unit).f))
+LINT_LISTS := $(if $(wildcard $(TOP_LISTS)),$(TOP_LISTS),$(UNIT_LISTS))
+ELAB_LISTS := $(if $(wildcard rtl/top/*.sv),rtl/mgd_top.f,$(UNIT_LISTS))
+
+NPROC := $(shell nproc)
+BUILD_JOBS ?= $(shell echo $$(( $(NPROC) < 4 ? $(NPROC) : 4 )))
+TEST_JOBS ?= $(shell echo $$(( $(NPROC) > 1 ? $(NPROC) / 2 : 1 )))
+
+# Runs a command for every top of every list in $(1), with $$sources and
+# $$top set. Top-level lists name the package themselves and build mgd_top.
+# A unit list holds its own folder's files and names its tops in a first line
+# "// top: mgd_xxx"; the package and the wrappers are read ahead of it.
+define for_each_top
+status=0; \
+for list in $(1); do \
+  if [ ! -f $$list ]; then echo "missing file list $$list"; status=1; continue; fi; \
+  tops=$$(sed -n '1s|^// top:||p' $$list); \
+  case $$list in \
+    rtl/mgd_top*.f) sources="-f $$list"; tops=mgd_top ;; \
+    $(COMMON_LIST)) sources="$(PACKAGE) -f $$list" ;; \
+    *) sources="$(PACKAGE) -f $(COMMON_LIST) -f $$list" ;; \
+  esac; \
+  if [ -z "$$tops" ]; then echo "$$list: first line must be '// top: mgd_xxx'"; status=1; fi; \
+  for top in $$tops; do \
+    echo "== $$top ($$list)"; \
+    $(2) || { echo "FAILED $$top ($$list)"; status=1; }; \
+  done; \
+done; \
+exit $$status
+endef
+
+.PHONY: ci lint test model mutants clean
+
+ci: lint test elab mutants
+
+lint:
+	@$(call for_each_top,$(LINT_LISTS),verilator --lint-only -Wall --quiet $$sources --top-module $$top && slang -q -Werror $$sources --top $$top)
+
+test:
+	@status=0; \
+	if [ -d dv/ref/tests ]; then (cd dv/ref && python3 -m pytest -q tests) || status=1; fi; \
+	python3 dv/run_tests.py -j $(TEST_JOBS) --build-jobs $(BUILD_JOBS) --summary build/sim/summary.txt || status=1; \
+	exit $$status
+
+model:
+	bash dv/murphi/run.sh
+
+mutants:
+	python3 dv/mutants/run.py -j $(TEST_JOBS) --build-jobs $(BUILD_JOBS)
+
+clean:
+	rm -rf build
+
+include tools/tools.mk

@@ -1,0 +1,130 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the enabled units to a copy of the tree and run its test."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+TABLE = ROOT / "dv/mutants/mutants.csv"
+ENABLED = ROOT / "dv/mutants/enabled.txt"
+WORK = ROOT / "build/mutants"
+MAX_WAIVED = 2
+
+
+def read_rows(table):
+    lines = [line for line in table.read_text().splitlines() if not line.startswith("#")]
+    return list(csv.DictReader(lines))
+
+
+def read_enabled():
+    units = []
+    for line in ENABLED.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            units.append(line.strip())
+    return units
+
+
+def prepare(row, args):
+    """Copy rtl/ and dv/ to build/mutants/<id>/ and apply the row there."""
+    copy = args.work / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    ignore = shutil.ignore_patterns("__pycache__", "*.pyc")
+    for folder in ("rtl", "dv"):
+        shutil.copytree(ROOT / folder, copy / folder, ignore=ignore)
+    target = copy / row["file"]
+    if not target.exists():
+        return None, "line gone (file missing)"
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].rstrip("\n") != row["old"]:
+        return None, f"line gone ({row['file']}:{number} no longer holds the old text)"
+    lines[number - 1] = row["new"] + "\n"
+    target.write_text("".join(lines))
+    return copy, None
+
+
+def judge(row, args):
+    copy, problem = prepare(row, args)
+    if problem:
+        return "LINE GONE", problem
+    test = row["test"]
+    command = [sys.executable, "dv/run_tests.py", "--filter", f"^{re.escape(test)}$",
+               "--build-jobs", str(args.build_jobs), "--timeout", str(args.timeout)]
+    result = subprocess.run(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True)
+    (copy / "run.log").write_text(result.stdout)
+    for line in result.stdout.splitlines():
+        words = line.split(None, 2)
+        if len(words) < 2 or words[1] != test:
+            continue
+        reason = words[2].strip("()") if len(words) > 2 else ""
+        if words[0] in ("PASS", "XPASS"):
+            return "SURVIVED", f"{test} passed"
+        if words[0] == "XFAIL":
+            return "NO VERDICT", f"{test} is a known failure without the mutant"
+        if reason.startswith("build failed"):
+            return "DOES NOT BUILD", f"see {copy}/build/sim"
+        if reason.startswith("time-out"):
+            return "TIMED OUT", f"{test}: {reason}, which is no kill"
+        return "KILLED", f"{test}: {reason}"
+    return "NO VERDICT", f"no result for {test}, see {copy}/run.log"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--units", help="comma-separated units (default: dv/mutants/enabled.txt)")
+    parser.add_argument("--ids", help="comma-separated row ids to run")
+    parser.add_argument("-j", type=int, default=1, dest="jobs", help="mutants run in parallel")
+    parser.add_argument("--build-jobs", type=int, default=min(4, os.cpu_count() or 1))
+    parser.add_argument("--work", type=Path, default=WORK, help="where the copies go")
+    parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per test")
+    args = parser.parse_args()
+
+    rows = read_rows(args.table)
+    waived_rows = [row for row in rows if row["status"].startswith("waived:")]
+    if len(waived_rows) > MAX_WAIVED:
+        print(f"error: {len(waived_rows)} waived rows, at most {MAX_WAIVED} are allowed")
+        return 1
+    units = args.units.split(",") if args.units else read_enabled()
+    selected = [row for row in rows if row["unit"] in units]
+    if args.ids:
+        ids = set(args.ids.split(","))
+        selected = [row for row in selected if row["id"] in ids]
+    if not units:
+        print("mutants: no unit is enabled in dv/mutants/enabled.txt, so none ran")
+        return 0
+    if not selected:
+        print(f"error: no row of {args.table.name} belongs to {', '.join(units)}")
+        return 1
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        verdicts = list(pool.map(lambda row: judge(row, args), selected))
+
+    counts = {}
+    failed = False
+    for row, (verdict, detail) in zip(selected, verdicts):
+        if verdict == "SURVIVED" and row["status"].startswith("waived:"):
+            verdict = "WAIVED"
+            detail = row["status"]
+        counts[verdict] = counts.get(verdict, 0) + 1
+        failed |= verdict not in ("KILLED", "WAIVED")
+        where = f"{row['unit']} {row['file']}:{row['line']}"
+        print(f"{verdict} {row['id']} ({where}) {detail}")
+    order = ["KILLED", "SURVIVED", "WAIVED", "DOES NOT BUILD", "TIMED OUT", "LINE GONE",
+             "NO VERDICT"]
+    print("mutants: " + ", ".join(f"{counts.get(name, 0)} {name.lower()}" for name in order))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
