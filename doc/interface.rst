@@ -80,9 +80,12 @@ Streams
 
 A frame is carried in 64-byte beats, with byte 0 of the frame in
 ``tdata[7:0]``. Every beat but the last has all ``tkeep`` bits set, and the
-last beat's ``tkeep`` is a contiguous run from bit 0. Frames are 60 to 9,216
-bytes long, with the FCS already removed by the MAC. A frame outside that
-range is a MAC error.
+last beat's ``tkeep`` is a contiguous run from bit 0. The FCS is removed by
+the MAC, so the packet sizes of 64 to 9,216 bytes on the wire are frames of
+60 to 9,212 bytes on the stream. The MAC flags any other frame as a MAC
+error, and frames longer than 9,216 bytes are not supported. At 100 Gb/s a
+frame of ``n`` stream bytes takes ``n + 24`` byte times on the wire (FCS,
+preamble and minimum gap).
 
 .. list-table:: ``tuser`` fields
    :header-rows: 1
@@ -195,7 +198,8 @@ class. ``n`` is the frame length and ``o`` the offset of the next header.
    ``n`` (else bad length), which gives ``e``. Next headers 0 (hop-by-hop),
    43 (routing) and 60 (destination options) are ``8 * (ext_len + 1)``
    bytes long, and 44 (fragment) is 8 bytes. Each is checked for depth and
-   truncation, and must end at or before ``e`` (else bad length). A fifth
+   truncation first at its 8-byte minimum and then at its full length, and
+   must end at or before ``e`` (else bad length). A fifth
    extension header is too deep. A fragment header with a non-zero offset
    or M set makes a fragment. Next header 6 is TCP, 17 is UDP, and anything
    else is not L4.
@@ -289,7 +293,9 @@ An event qualifies when its protocol, port-group and window tests pass. The
 verdict is the action of the qualifying event with the highest ``prio``.
 Among events of equal ``prio`` the stronger action wins (drop-flow, drop,
 alert, pass in that order), and among those the first in scan order decides.
-A packet with no qualifying event gets pass.
+A packet with no qualifying event gets pass, with ``matched``, ``prio``,
+``deciding_sig`` and ``stat_group`` zero. Recorded events past the count
+are zero.
 
 Scan order sorts events by step position, then by detector kind, then by
 signature ID. The step position of an occurrence ending at ``e`` is
@@ -523,8 +529,8 @@ hi C+1, payload S+61``. An exception's payload holds the target state in its
 low ``C+1`` bits and the relative flag above them. An output's payload holds
 the signature ID in its low ``S`` bits and the rule above. A suffix slot is
 ``valid 1, lo C+1, hi C+1, sig S, rule 61``. A chunk item's ``first`` bit
-says the chunk starts some signature of two or more chunks or is a 4-byte
-signature, so its one-chunk state exists.
+says the chunk is the first chunk of some signature of 4 or more bytes, so
+its one-chunk state exists.
 
 Chain states
 ~~~~~~~~~~~~
@@ -547,7 +553,8 @@ chunk at the new position.
 .. code-block:: text
 
    step(state, prev, cur):
-     if cur is not a stored chunk, or runs past the stream end: ROOT
+     if cur runs past the stream end: no step, state and prev stay
+     if cur is not a stored chunk: ROOT
      one = cur.first ? cur.id : ROOT
      if state == ROOT or prev is not a stored chunk: one
      entry = pair(prev.id, cur.id)
@@ -569,7 +576,10 @@ pair entry's output slots and a suffix entry's slots by signature ID.
 The image is rejected by the compiler when any capacity is exceeded, with the
 name of the capacity. They are the detector sizes (``2^A`` items each), the
 multi-chunk states (``2^C - 1``), 8 slots in a pair entry, 4 slots in a
-suffix entry, the signature count and 32 port ranges.
+suffix entry, the signature count and 32 port ranges. A set with two
+signatures of the same bytes is rejected as a duplicate, and a window whose
+``end_max`` does not fit 14 bits is rejected. A window with depth 0 and a
+non-zero offset is kept and never qualifies.
 
 Carry between packets
 ~~~~~~~~~~~~~~~~~~~~~
@@ -587,6 +597,14 @@ generation equals the one of the packet's epoch. Otherwise the lanes start at
 the root with no carried bytes, and ``CARRY_MISMATCH`` counts a carry that was
 offered and refused.
 
+In ``carry_t`` the bytes are in stream order with the oldest in bits [7:0],
+the ``byte_count`` valid bytes in the low bits and unused bits zero. Lane
+carry ``k`` belongs to the lane whose chunks start at positions ``p`` with
+``(start + p) mod 4 = k``. A lane with no carried state and no whole chunk in
+the packet carries out the root with ``last_chunk_valid`` clear, and
+``last_chunk_valid`` is clear whenever the lane's last chunk is not a stored
+chunk (``last_chunk`` is then zero).
+
 Table load and epochs
 ---------------------
 
@@ -596,8 +614,8 @@ The table manager reads the image with 128-bit bursts that do not cross a
 epoch of every slice. A load into an epoch waits until no packet still uses
 that epoch. A good image becomes the active epoch between packets, and the
 image generation (``TABLE_STATUS[31:16]``) is incremented. Each engine stamps
-the active epoch on a packet when it takes it, and every lookup of that
-packet uses that epoch. A bad image sets ``TABLE_STATUS.result`` and the
+the active epoch on a packet in the cycle its job handshake completes, and
+every lookup of that packet uses that epoch. A bad image sets ``TABLE_STATUS.result`` and the
 load-error interrupt, and leaves the active epoch in use.
 
 Until the first good image, no packet is scanned. TCP and UDP packets are
@@ -776,15 +794,16 @@ by a high read gives one consistent value. Counters wrap at 2^64.
    * - Index
      - Counts
    * - 0 to 3
-     - frames received, per port
+     - frames received, per port, MAC errors included
    * - 4 to 7
      - frames sent, per port
    * - 8 to 11
-     - frames dropped for a MAC error, per port
+     - frames dropped for a MAC error, per port (also counted in class 8)
    * - 12 to 20
      - frames of each class, class code order
    * - 21 to 24
-     - scan verdicts pass, alert, drop, drop-flow
+     - scan verdicts pass, alert, drop, drop-flow (a drop-flow packet is
+       itself dropped and counted here, not under 38)
    * - 25
      - packets forwarded unscanned by the overload policy
    * - 26
@@ -804,7 +823,8 @@ by a high read gives one consistent value. Counters wrap at 2^64.
    * - 33
      - flow records replaced (collisions)
    * - 34 to 37
-     - TCP gaps, retransmissions, overlaps, resends of a dropped segment
+     - TCP gaps, retransmissions and overlaps at lookup, and completions
+       turned into drops because they overlap the flow's dropped range
    * - 38
      - packets dropped by a flow's drop-flow flag
    * - 39
@@ -871,8 +891,13 @@ than two free entries is dropped and counted.
      - TCP sequence number
 
 The second entry holds the recorded events, four bytes each: signature ID in
-bytes 0 and 1 and end offset in bytes 2 and 3. Unused events are zero. All
-fields are little-endian.
+bytes 0 and 1 and end offset in bytes 2 and 3. Unused events are zero.
+Addresses are in network byte order, as in the packet (an IPv4 address is
+the IPv4-mapped form, so bytes 10 and 11 are ``0xFF`` and bytes 12 to 15
+hold the address). Ports and every other field are little-endian. The TCP
+sequence number is zero for UDP. ``RING_PRODUCER`` and ``RING_CONSUMER``
+are entry indices from 0 to ``RING_SIZE - 1`` and wrap, and the ring is full
+when fewer than two entries lie between the producer and the consumer.
 
 Reset
 -----
@@ -882,7 +907,8 @@ synchronizer needs after it rises, every ``ready`` and ``valid`` output is
 low and no transfer is accepted. After reset the registers hold their reset
 values, counters are zero, no image is valid, the packet buffer is empty and
 the flow index sweep runs. Packets in the block are lost, and the MAC source
-and sink models must expect that. A transfer offered in the first cycle after
+and sink models must expect that. Nothing is assumed about DRAM contents at
+start. A transfer offered in the first cycle after
 reset is accepted as soon as its ``ready`` rises.
 
 Requests that meet
@@ -899,6 +925,9 @@ Requests that meet
        order
    * - Packets of different flows
      - order free
+   * - Frames of classes other than TCP and UDP
+     - each is its own flow, order free. Only TCP and UDP packets reach the
+       flow tracker
    * - ``TABLE_CTRL.start`` while a load runs
      - ignored
    * - ``TABLE_ADDR`` or ``TABLE_LEN`` written while a load runs
