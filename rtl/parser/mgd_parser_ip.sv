@@ -1,0 +1,150 @@
+// Header walk stage: Ethernet checks and the IPv4 or IPv6 fixed header
+module mgd_parser_ip
+  import mgd_pkg::*;
+  import mgd_parser_pkg::*;
+(
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         walk_valid_s0,
+    input  parse_state_t walk_state_s0,
+    input  window_t      walk_window_s0,
+    output logic         walk_valid_s1,
+    output parse_state_t walk_state_s1,
+    output window_t      walk_window_s1
+);
+
+  localparam int unsigned SUM_W = 17;
+  localparam logic [PKT_LEN_W-1:0] FRAME_MIN = PKT_LEN_W'(MIN_PKT_BYTES);
+  localparam logic [PKT_LEN_W-1:0] FRAME_MAX = PKT_LEN_W'(MAX_PKT_BYTES);
+
+  logic [OFFSET_W-1:0] offset;
+  logic [SUM_W-1:0] frame_len;
+  logic [31:0] word[IPV6_BYTES/4];
+
+  logic [3:0] version;
+  logic [3:0] ihl;
+  logic [SUM_W-1:0] ihl_bytes;
+  logic [SUM_W-1:0] v4_total_len;
+  logic v4_more_fragments;
+  logic [12:0] v4_fragment_offset;
+  logic [SUM_W-1:0] v4_fixed_end;
+  logic [SUM_W-1:0] v4_header_end;
+  logic [SUM_W-1:0] v4_ip_end;
+  logic [SUM_W-1:0] v6_fixed_end;
+  logic [SUM_W-1:0] v6_ip_end;
+  logic [SUM_W-1:0] ethernet_end;
+
+  parse_state_t state;
+  window_t window_forward;
+
+  assign offset = walk_state_s0.offset;
+  assign frame_len = SUM_W'(walk_state_s0.frame_len);
+
+  for (genvar w = 0; w < IPV6_BYTES / 4; w++) begin : g_words
+    assign word[w] = window_word(walk_window_s0, offset + OFFSET_W'(4 * w));
+  end
+
+  // Header fields
+  assign version = word[0][31:28];
+  assign ihl = word[0][27:24];
+  assign ihl_bytes = SUM_W'({ihl, 2'b00});
+  assign v4_total_len = SUM_W'(word[0][15:0]);
+  assign v4_more_fragments = word[1][13];
+  assign v4_fragment_offset = word[1][12:0];
+
+  // Header ends
+  assign ethernet_end = SUM_W'(offset);
+  assign v4_fixed_end = SUM_W'(offset) + SUM_W'(IPV4_BYTES);
+  assign v4_header_end = SUM_W'(offset) + ihl_bytes;
+  assign v4_ip_end = SUM_W'(offset) + v4_total_len;
+  assign v6_fixed_end = SUM_W'(offset) + SUM_W'(IPV6_BYTES);
+  assign v6_ip_end = v6_fixed_end + SUM_W'(word[1][31:16]);
+
+  // Walk step. A frame outside the legal lengths is a MAC error as well.
+  always_comb begin
+    state = walk_state_s0;
+    state.mac_error = walk_state_s0.mac_error || (walk_state_s0.frame_len < FRAME_MIN) ||
+        (walk_state_s0.frame_len > FRAME_MAX);
+    if (!walk_state_s0.done) begin
+      if (ethernet_end > frame_len) begin
+        state.done = 1'b1;
+        state.pkt_class = CLASS_TRUNCATED;
+      end else if (walk_state_s0.third_tag) begin
+        state.done = 1'b1;
+        state.pkt_class = CLASS_TOO_DEEP;
+      end else if (walk_state_s0.ethertype == ETHERTYPE_IPV4) begin
+        if (v4_fixed_end > frame_len) begin
+          state.done = 1'b1;
+          state.pkt_class = CLASS_TRUNCATED;
+        end else if (version != 4'd4) begin
+          state.done = 1'b1;
+          state.pkt_class = CLASS_NOT_IP;
+        end else begin
+          state.src_ip = {IPV4_MAPPED_PREFIX, word[3]};
+          state.dst_ip = {IPV4_MAPPED_PREFIX, word[4]};
+          state.next_header = word[2][23:16];
+          state.offset = OFFSET_W'(v4_header_end);
+          state.ip_end = PKT_LEN_W'(v4_ip_end);
+          state.done = 1'b1;
+          if (ihl < 4'd5) begin
+            state.pkt_class = CLASS_BAD_LENGTH;
+          end else if (v4_header_end > frame_len) begin
+            state.pkt_class = CLASS_TRUNCATED;
+          end else if ((v4_total_len < ihl_bytes) || (v4_ip_end > frame_len)) begin
+            state.pkt_class = CLASS_BAD_LENGTH;
+          end else if (v4_more_fragments || (v4_fragment_offset != '0)) begin
+            state.pkt_class = CLASS_FRAGMENT;
+          end else begin
+            state.done = 1'b0;
+          end
+        end
+      end else if (walk_state_s0.ethertype == ETHERTYPE_IPV6) begin
+        if (v6_fixed_end > frame_len) begin
+          state.done = 1'b1;
+          state.pkt_class = CLASS_TRUNCATED;
+        end else if (version != 4'd6) begin
+          state.done = 1'b1;
+          state.pkt_class = CLASS_NOT_IP;
+        end else begin
+          state.ipv6 = 1'b1;
+          state.src_ip = {word[2], word[3], word[4], word[5]};
+          state.dst_ip = {word[6], word[7], word[8], word[9]};
+          state.next_header = word[1][15:8];
+          state.offset = OFFSET_W'(v6_fixed_end);
+          state.ip_end = PKT_LEN_W'(v6_ip_end);
+          if (v6_ip_end > frame_len) begin
+            state.done = 1'b1;
+            state.pkt_class = CLASS_BAD_LENGTH;
+          end
+        end
+      end else begin
+        state.done = 1'b1;
+        state.pkt_class = CLASS_NOT_IP;
+      end
+    end
+  end
+
+  // Later stages read only from the first possible L4 offset on, so the bytes
+  // before it are not carried and their flops drop out at synthesis.
+  always_comb begin
+    window_forward = walk_window_s0;
+    window_forward[L4_MIN_OFFSET-1:0] = '0;
+  end
+
+  // Stage registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_valid_s1 <= 1'b0;
+    end else begin
+      walk_valid_s1 <= walk_valid_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_valid_s0) begin
+      walk_state_s1  <= state;
+      walk_window_s1 <= window_forward;
+    end
+  end
+
+endmodule
