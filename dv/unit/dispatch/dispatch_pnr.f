@@ -1,0 +1,2 @@
++define+MGD_CFG_PNR
+-f dv/unit/dispatch/dispatch.f
