@@ -83,7 +83,8 @@ A frame is carried in 64-byte beats, with byte 0 of the frame in
 last beat's ``tkeep`` is a contiguous run from bit 0. The FCS is removed by
 the MAC, so the packet sizes of 64 to 9,216 bytes on the wire are frames of
 60 to 9,212 bytes on the stream. The MAC flags any other frame as a MAC
-error, and frames longer than 9,216 bytes are not supported. At 100 Gb/s a
+error, and the block itself classes a frame shorter than 60 or longer than
+9,216 bytes as a MAC error. At 100 Gb/s a
 frame of ``n`` stream bytes takes ``n + 24`` byte times on the wire (FCS,
 preamble and minimum gap).
 
@@ -219,7 +220,10 @@ Descriptor fields seen in alerts
 
 IPv4 addresses are written as IPv4-mapped IPv6 addresses
 (``::ffff:a.b.c.d``, so bits [127:32] are ``0x0000_0000_0000_0000_0000_ffff``).
-Ports are zero for classes other than TCP and UDP. The timestamp is
+The whole 5-tuple, the payload offset and length and the TCP fields are zero
+for every class other than TCP and UDP. Such packets never reach the flow
+tracker. Unscanned packets get a pass action with the forward status, or a
+drop action with their drop reason. The timestamp is
 ``time_ns`` in the cycle the first beat is accepted.
 
 Scanning
