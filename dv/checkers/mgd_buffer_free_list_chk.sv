@@ -1,0 +1,38 @@
+// Bound checker of mgd_buffer_free_list
+module mgd_buffer_free_list_chk
+  import mgd_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 walker_list_push,
+    input logic                 list_writer_valid,
+    input logic                 writer_list_take,
+    input logic [BANK_CELL_W:0] list_free_count,
+    input logic                 fetch_valid_s2,
+    input logic                 prefetch_in_ready
+);
+
+  a_take_when_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) writer_list_take |-> list_writer_valid);
+  a_prefetch_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid_s2 |-> prefetch_in_ready);
+  a_push_below_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walker_list_push |-> 32'(list_free_count) < BANK_CELLS);
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(list_free_count) <= BANK_CELLS);
+  a_valid_has_cells :
+  assert property (@(posedge clk) disable iff (!rst_n) list_writer_valid |-> list_free_count != '0);
+
+endmodule
+
+bind mgd_buffer_free_list mgd_buffer_free_list_chk u_buffer_free_list_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .walker_list_push(walker_list_push),
+    .list_writer_valid(list_writer_valid),
+    .writer_list_take(writer_list_take),
+    .list_free_count(list_free_count),
+    .fetch_valid_s2(fetch_valid_s2),
+    .prefetch_in_ready(prefetch_in_ready)
+);
