@@ -4,7 +4,12 @@ package mgd_pkg;
 
   // Build configuration
 `ifdef MGD_CFG_PNR
+`ifdef MGD_SLICES
+  // Top-level tests run the small tables with the full slice count
+  localparam int unsigned SLICES = `MGD_SLICES;
+`else
   localparam int unsigned SLICES = 2;
+`endif
   localparam int unsigned SIG_ID_W = 10;
   localparam int unsigned CHUNK_ADDR_W = 11;
   localparam int unsigned SHORT2_ADDR_W = 9;

@@ -58,10 +58,11 @@ module mgd_regs
 
     // Statistics
     input logic [             COUNTERS-1:0] counter_increment,
+    input logic [                SLICE_W:0] carry_mismatch_amount,
     input logic                             unrecorded_valid,
     input logic [EVENT_COUNT_W+SLICE_W-1:0] unrecorded_amount,
     input logic [               SLICES-1:0] profile_valid,
-    input logic [                     15:0] profile_value    [SLICES]
+    input logic [                     15:0] profile_value        [SLICES]
 );
 
   typedef enum logic [1:0] {
@@ -244,6 +245,7 @@ module mgd_regs
       counter_addend[index] = {31'd0, counter_add_one[index]};
     end
     counter_addend[CNT_UNRECORDED] = unrecorded_valid ? 32'(unrecorded_amount) : 32'd0;
+    counter_addend[CNT_CARRY_MISMATCH] = 32'(carry_mismatch_amount);
   end
 
   for (genvar index = 0; index < COUNTERS; index++) begin : g_counter

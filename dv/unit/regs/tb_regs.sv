@@ -54,6 +54,7 @@ module tb_regs;
   logic [IRQ_BITS-1:0] irq_event = '0;
   logic irq;
   logic [COUNTERS-1:0] counter_increment = '0;
+  logic [SLICE_W:0] carry_mismatch_amount = '0;
   logic unrecorded_valid = 1'b0;
   logic [EVENT_COUNT_W+SLICE_W-1:0] unrecorded_amount = '0;
   logic [SLICES-1:0] profile_valid = '0;
@@ -280,6 +281,17 @@ module tb_regs;
     repeat (3) @(posedge clk);
     read_counter(CNT_UNRECORDED, value);
     check("unrecorded counter", value, 64'(600) * 64'((1 << (EVENT_COUNT_W + SLICE_W)) - 1));
+
+    // Carry mismatches arrive from several slices in one cycle
+    for (int step = 0; step < 5; step++) begin
+      @(negedge clk);
+      carry_mismatch_amount = (SLICE_W + 1)'(SLICES);
+    end
+    @(negedge clk);
+    carry_mismatch_amount = '0;
+    repeat (3) @(posedge clk);
+    read_counter(CNT_CARRY_MISMATCH, value);
+    check("carry mismatch counter", value, 64'(5 * SLICES));
 
     // Clear, with an increment in the same cycle
     @(negedge clk);
