@@ -782,6 +782,18 @@ same map.
      - [15:0] smallest and [31:16] largest value of scan cycles less
        ``ceil(L / 4)`` over the packets scanned since clear (0xFFFF and 0
        before the first)
+   * - 0x090
+     - ``FLOW_TABLE_BASE_LO``
+     - RW
+     - DRAM address of the flow table [31:0], 64-byte aligned
+   * - 0x094
+     - ``FLOW_TABLE_BASE_HI``
+     - RW
+     - DRAM address of the flow table [39:32]
+   * - 0x098
+     - ``FLOW_SWEEP_INTERVAL``
+     - RW
+     - cycles between two buckets of the table sweep, 0 stops it
    * - 0x1000
      - counters
      - RO
@@ -833,6 +845,8 @@ by a high read gives one consistent value. Counters wrap at 2^64.
      - packets dropped by a flow's drop-flow flag
    * - 39
      - qualifying events not recorded (past the 16th)
+   * - 40 to 53
+     - flow tracker counters, named in the flow-tracking specification
    * - 64 to 95
      - packets decided by each statistics group
 

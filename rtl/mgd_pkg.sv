@@ -434,6 +434,9 @@ package mgd_pkg;
   localparam logic [CSR_ADDR_W-1:0] REG_COALESCE_TIME = 16'h0068;
   localparam logic [CSR_ADDR_W-1:0] REG_COUNTER_CLEAR = 16'h0070;
   localparam logic [CSR_ADDR_W-1:0] REG_SCAN_PROFILE = 16'h0080;
+  localparam logic [CSR_ADDR_W-1:0] REG_FLOW_TABLE_BASE_LO = 16'h0090;
+  localparam logic [CSR_ADDR_W-1:0] REG_FLOW_TABLE_BASE_HI = 16'h0094;
+  localparam logic [CSR_ADDR_W-1:0] REG_FLOW_SWEEP_INTERVAL = 16'h0098;
   localparam logic [CSR_ADDR_W-1:0] REG_COUNTER_BASE = 16'h1000;
 
   localparam logic [31:0] BLOCK_ID = 32'h4D47_4401;

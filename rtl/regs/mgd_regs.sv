@@ -34,7 +34,7 @@ module mgd_regs
     output logic                   regs_fail_closed,
     output logic [    CLASSES-1:0] regs_class_drop,
     output logic [       CELL_W:0] regs_overload_threshold,
-    output logic [           31:0] regs_flow_seed         [3],
+    output logic [           31:0] regs_flow_seed          [3],
     output logic [           31:0] regs_flow_timeout,
     output logic [HOST_ADDR_W-1:0] regs_table_addr,
     output logic [           31:0] regs_table_len,
@@ -44,6 +44,8 @@ module mgd_regs
     output logic [           15:0] regs_ring_consumer,
     output logic [           15:0] regs_coalesce_count,
     output logic [           31:0] regs_coalesce_time,
+    output logic [DRAM_ADDR_W-1:0] regs_flow_table_base,
+    output logic [           31:0] regs_flow_sweep_interval,
 
     // Status
     input  logic                   status_ready,
@@ -170,6 +172,8 @@ module mgd_regs
       regs_ring_consumer <= '0;
       regs_coalesce_count <= 16'd1;
       regs_coalesce_time <= '0;
+      regs_flow_table_base <= '0;
+      regs_flow_sweep_interval <= '0;
       irq_enable <= '0;
     end else if (bus_write_fire && write_full) begin
       unique case (bus_write_addr)
@@ -196,6 +200,10 @@ module mgd_regs
         REG_RING_CONSUMER: regs_ring_consumer <= bus_write_data[15:0];
         REG_COALESCE_COUNT: regs_coalesce_count <= bus_write_data[15:0];
         REG_COALESCE_TIME: regs_coalesce_time <= bus_write_data;
+        REG_FLOW_TABLE_BASE_LO: regs_flow_table_base[31:0] <= bus_write_data;
+        REG_FLOW_TABLE_BASE_HI:
+        regs_flow_table_base[DRAM_ADDR_W-1:32] <= bus_write_data[DRAM_ADDR_W-33:0];
+        REG_FLOW_SWEEP_INTERVAL: regs_flow_sweep_interval <= bus_write_data;
         default: ;
       endcase
     end
@@ -365,6 +373,9 @@ module mgd_regs
         REG_COALESCE_COUNT: bus_read_data = 32'(regs_coalesce_count);
         REG_COALESCE_TIME: bus_read_data = regs_coalesce_time;
         REG_SCAN_PROFILE: bus_read_data = {profile_max, profile_min};
+        REG_FLOW_TABLE_BASE_LO: bus_read_data = regs_flow_table_base[31:0];
+        REG_FLOW_TABLE_BASE_HI: bus_read_data = 32'(regs_flow_table_base[DRAM_ADDR_W-1:32]);
+        REG_FLOW_SWEEP_INTERVAL: bus_read_data = regs_flow_sweep_interval;
         default: bus_read_data = '0;
       endcase
     end

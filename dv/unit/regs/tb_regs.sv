@@ -43,6 +43,8 @@ module tb_regs;
   logic [15:0] regs_ring_consumer;
   logic [15:0] regs_coalesce_count;
   logic [31:0] regs_coalesce_time;
+  logic [DRAM_ADDR_W-1:0] regs_flow_table_base;
+  logic [31:0] regs_flow_sweep_interval;
 
   logic status_ready = 1'b1;
   logic status_active_epoch = 1'b0;
@@ -151,8 +153,9 @@ module tb_regs;
       REG_RING_CONSUMER, REG_COALESCE_COUNT: return 32'hFFFF;
       REG_FLOW_SEED0, REG_FLOW_SEED1, REG_FLOW_SEED2, REG_FLOW_TIMEOUT, REG_TABLE_ADDR_LO,
       REG_TABLE_ADDR_HI, REG_TABLE_LEN, REG_RING_BASE_LO, REG_RING_BASE_HI,
-      REG_COALESCE_TIME:
+      REG_COALESCE_TIME, REG_FLOW_TABLE_BASE_LO, REG_FLOW_SWEEP_INTERVAL:
       return 32'hFFFF_FFFF;
+      REG_FLOW_TABLE_BASE_HI: return 32'hFF;
       default: return 32'h0;
     endcase
   endfunction
@@ -162,7 +165,7 @@ module tb_regs;
     logic [63:0] value;
     int random_ops;
     int seed;
-    logic [15:0] writable[15];
+    logic [15:0] writable[18];
 
     csr_awvalid = 1'b0;
     csr_wvalid  = 1'b0;
@@ -348,7 +351,10 @@ module tb_regs;
         REG_RING_BASE_LO,
         REG_RING_SIZE,
         REG_RING_CONSUMER,
-        REG_COALESCE_TIME
+        REG_COALESCE_TIME,
+        REG_FLOW_TABLE_BASE_LO,
+        REG_FLOW_TABLE_BASE_HI,
+        REG_FLOW_SWEEP_INTERVAL
     };
     foreach (writable[index]) begin
       csr_read(writable[index], data);
@@ -357,7 +363,7 @@ module tb_regs;
     for (int op = 0; op < random_ops; op++) begin
       logic [15:0] addr;
       logic [31:0] wdata;
-      addr = writable[$urandom_range(0, 14)];
+      addr = writable[$urandom_range(0, 17)];
       if ($urandom_range(0, 1) == 1) begin
         wdata = $urandom();
         csr_write(addr, wdata);
