@@ -236,16 +236,22 @@ specification). Stream positions count from 0. ``c`` is the number of carried
 bytes and ``L`` the stream length, so the payload is positions ``c`` to
 ``L-1``.
 
-An occurrence of signature ``s`` (length ``len``, 1 to 128 bytes) that ends
-at stream position ``e-1`` is an event ``(s, e - c)`` when ``e > c``. The
-value ``e - c`` is the end offset, between 1 and the payload length.
-Occurrences that end inside the carried bytes belong to the previous packet
-and are not reported again. Every occurrence is reported exactly once,
+Occurrences are found in the flow's in-order byte stream since its carry
+chain began (the last packet that was scanned without an accepted carry-in),
+so a long signature can start several packets back. An occurrence of
+signature ``s`` (length ``len``, 1 to 128 bytes) whose last byte is at
+position ``e-1`` of this packet's stream is an event ``(s, e - c)`` when
+``e > c``. The value ``e - c`` is the end offset, between 1 and the payload
+length. Occurrences that end inside the carried bytes belong to the previous
+packet and are not reported again. Every occurrence is reported exactly once,
 whether or not it overlaps, nests in or shares a prefix with another one.
 
 Only TCP and UDP classes are scanned. Scan time is
-``ceil(L / 4) + SCAN_FIXED_CYCLES`` cycles for every payload, whatever its
-contents.
+``max(1, ceil(L / 4)) + SCAN_FIXED_CYCLES`` cycles for every payload,
+whatever its contents. ``SCAN_FIXED_CYCLES`` is 28 in the full-size build and
+26 in the ``make pnr`` build. The scan reads the payload from the buffer, so
+a scanned packet's payload offset is at least 3 (every parsed TCP or UDP
+payload starts at byte 42 or later).
 
 Rules and verdict
 ~~~~~~~~~~~~~~~~~

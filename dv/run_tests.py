@@ -13,6 +13,11 @@ ROOT = Path(__file__).resolve().parent.parent
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-DECLFILENAME", "-Wno-UNUSEDSIGNAL", "-Wno-UNUSEDPARAM",
+    # Checkers look back over a whole lookup latency with $past
+    "-Wno-TICKCOUNT",
+    # Split evaluation functions and keep modules apart, so that the large
+    # testbenches compile in minutes rather than tens of minutes
+    "--output-split-cfuncs", "400", "-fno-inline",
 ]
 PASS_LINE = "TEST PASSED"
 
