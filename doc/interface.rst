@@ -436,6 +436,16 @@ build's, when the header length differs from ``TABLE_LEN`` or from the length
 the geometry gives, when the CRC differs, or when a host read returns an
 error. A rejected image changes no table that a packet uses.
 
+The checks run in a fixed order, and the first fault decides the result. A
+``TABLE_LEN`` below 32 or not a multiple of 16 gives 4 with no read. A host
+read error on any beat gives 6. Header word 0 is checked for magic and
+version (2), then the configuration and geometry (3), then the header length
+against ``TABLE_LEN`` and the geometry (4), and only the first two header
+words are read when the length is wrong. The CRC (5) is checked after the
+trailer. Once a fault is found, outstanding bursts are drained and no further
+word is written. The idle epoch counts as invalid from its first written word
+until a good load completes.
+
 TriBiCa detectors
 ~~~~~~~~~~~~~~~~~
 

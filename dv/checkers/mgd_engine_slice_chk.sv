@@ -1,0 +1,82 @@
+// Bound checker of mgd_engine_slice
+module mgd_engine_slice_chk
+  import mgd_pkg::*;
+  import mgd_engine_pkg::*;
+#(
+    parameter int unsigned SLICE_INDEX = 0
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       job_valid,
+    input logic                       job_ready,
+    input scan_job_t                  job,
+    input logic                       verdict_valid,
+    input logic                       verdict_ready,
+    input verdict_t                   verdict,
+    input logic                       unit_verdict_valid,
+    input logic                       verdict_in_ready,
+    input logic      [INFLIGHT_W-1:0] inflight_q,
+    input logic                       scan_start,
+    input logic                       scan_start_allow,
+    input logic      [           4:0] epoch_count_0,
+    input logic      [           4:0] epoch_count_1,
+    input logic                       job_take,
+    input logic      [    EPOCHS-1:0] epoch_busy,
+    input logic                       carry_valid
+);
+
+  // Handshakes
+  a_job_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(job_valid));
+  a_job_data_known :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> !$isunknown(job));
+  a_verdict_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && !verdict_ready |=> verdict_valid && $stable(
+      verdict
+  ));
+  a_closed_in_reset :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !job_ready && !verdict_valid && !carry_valid);
+
+  // The verdict unit is never stalled
+  a_verdict_room :
+  assert property (@(posedge clk) disable iff (!rst_n) unit_verdict_valid |-> verdict_in_ready)
+  else $error("slice %0d: verdict queue full", SLICE_INDEX);
+  a_take :
+  assert property (@(posedge clk) disable iff (!rst_n) job_take == (job_valid && job_ready));
+  a_inflight_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(inflight_q) <= VERDICT_QUEUE_DEPTH);
+  a_start_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_start |-> scan_start_allow);
+
+  // Epoch use counts
+  a_epoch_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_count_0 < 5'd31 && epoch_count_1 < 5'd31);
+  a_epoch_leave_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict_ready |-> epoch_busy[verdict.epoch]);
+
+endmodule
+
+bind mgd_engine_slice mgd_engine_slice_chk #(
+    .SLICE_INDEX(SLICE_INDEX)
+) u_mgd_engine_slice_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .job_valid         (job_valid),
+    .job_ready         (job_ready),
+    .job               (job),
+    .verdict_valid     (verdict_valid),
+    .verdict_ready     (verdict_ready),
+    .verdict           (verdict),
+    .unit_verdict_valid(unit_verdict_valid),
+    .verdict_in_ready  (verdict_in_ready),
+    .inflight_q        (inflight_q),
+    .scan_start        (scan_start),
+    .scan_start_allow  (scan_start_allow),
+    .epoch_count_0     (epoch_count_q[0]),
+    .epoch_count_1     (epoch_count_q[1]),
+    .job_take          (job_take),
+    .epoch_busy        (epoch_busy),
+    .carry_valid       (carry_valid)
+);

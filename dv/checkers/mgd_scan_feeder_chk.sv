@@ -1,0 +1,109 @@
+// Bound checker of mgd_scan_feeder
+module mgd_scan_feeder_chk
+  import mgd_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 job_valid,
+    input logic                 job_ready,
+    input logic                 buffer_read_valid,
+    input logic [   CELL_W-1:0] buffer_read_cell,
+    input logic                 buffer_read_ready,
+    input logic                 queue_pop,
+    input logic [PKT_LEN_W-1:0] queue_payload_offset,
+    input logic [PKT_LEN_W-1:0] queue_payload_len,
+    input logic                 scan_active_q,
+    input logic                 scan_last,
+    input logic [  PKT_LEN_W:0] scan_remaining_q,
+    input logic [          5:0] scan_offset_q,
+    input logic [          8:0] scan_cells_left_q,
+    input logic [          8:0] scan_stream_cells,
+    input logic [          2:0] slot_count_q,
+    input logic                 cell_push,
+    input logic [          1:0] cell_pop_count,
+    input logic [          8:0] lookahead_q
+);
+
+  localparam int unsigned CELL_SLOTS = 6;
+  localparam int unsigned WINDOW = 7;
+
+  logic [6:0] bytes_needed;
+  logic [6:0] window_end;
+  logic scan_starved;
+
+  // Cells the current window reads from
+  assign bytes_needed = (scan_remaining_q > (PKT_LEN_W + 1)'(WINDOW)) ? 7'(WINDOW) :
+      7'(scan_remaining_q);
+  assign window_end = 7'(scan_offset_q) + bytes_needed;
+  assign scan_starved = scan_active_q && (scan_stream_cells != '0) &&
+      ((slot_count_q == '0) || ((window_end > 7'(CELL_BYTES)) && (slot_count_q < 3'd2)));
+
+  // The scan never waits for a cell
+  a_never_starved :
+  assert property (@(posedge clk) disable iff (!rst_n) !scan_starved);
+
+  // While a packet still has cells to come, twelve cycles of its data are queued
+  a_lookahead_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_active_q && (scan_cells_left_q > 9'(slot_count_q)) |->
+      32'(lookahead_q) >= 12 * LANES);
+
+  // Cell queue
+  a_slots_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(slot_count_q) <= CELL_SLOTS);
+  a_push_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cell_push |-> (32'(slot_count_q) + 1 - 32'(cell_pop_count)) <= CELL_SLOTS);
+  a_pop_has_cells :
+  assert property (@(posedge clk) disable iff (!rst_n) 3'(cell_pop_count) <= slot_count_q);
+  a_last_pops_rest :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_last |-> scan_cells_left_q <= 9'd2);
+  a_lookahead_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(lookahead_q) <= 32'(slot_count_q) * CELL_BYTES);
+
+  // Read request held until granted
+  a_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buffer_read_valid && !buffer_read_ready |=> buffer_read_valid && $stable(
+      buffer_read_cell
+  ));
+  a_read_cell_known :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_read_valid |-> !$isunknown(
+      buffer_read_cell
+  ));
+
+  // Carried bytes overwrite header bytes, so the payload never starts at byte 0 to 2
+  a_offset_covers_carry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_pop && (queue_payload_len != '0) |-> queue_payload_offset >= PKT_LEN_W'(CARRY_BYTES));
+
+  a_job_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(job_valid));
+  a_job_ready_in_reset :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !job_ready);
+
+endmodule
+
+bind mgd_scan_feeder mgd_scan_feeder_chk u_mgd_scan_feeder_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .job_valid           (job_valid),
+    .job_ready           (job_ready),
+    .buffer_read_valid   (buffer_read_valid),
+    .buffer_read_cell    (buffer_read_cell),
+    .buffer_read_ready   (buffer_read_ready),
+    .queue_pop           (queue_pop),
+    .queue_payload_offset(queue_out.job.payload_offset),
+    .queue_payload_len   (queue_out.job.payload_len),
+    .scan_active_q       (scan_active_q),
+    .scan_last           (scan_last),
+    .scan_remaining_q    (scan_remaining_q),
+    .scan_offset_q       (scan_offset_q),
+    .scan_cells_left_q   (scan_cells_left_q),
+    .scan_stream_cells   (scan_desc_q.stream_cells),
+    .slot_count_q        (slot_count_q),
+    .cell_push           (cell_push),
+    .cell_pop_count      (cell_pop_count),
+    .lookahead_q         (lookahead_q)
+);

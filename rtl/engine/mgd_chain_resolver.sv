@@ -1,0 +1,359 @@
+// Chain and suffix resolver: four chain lanes and the packet bookkeeping
+// around them.
+//
+// The window stage sends a packet context with the first window of each
+// packet and the last stream bytes with its last window. Small queues carry
+// these to the stages that need them: carried chunk IDs to the detect stage,
+// carried states to the step stage, and the packet fields and carry tags to
+// the compare stage. At the last step of a packet the lanes' states and
+// chunks are rotated from lane order back to stream alignment for the
+// carry-out.
+module mgd_chain_resolver
+  import mgd_pkg::*;
+  import mgd_engine_pkg::*;
+(
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    // Window stage
+    input  scan_meta_t                           window_meta,
+    input  scan_context_t                        window_context,
+    input  scan_tail_t                           window_tail,
+    // Detect stage
+    input  lane_detect_t  [           LANES-1:0] detect,
+    // Tables
+    input  table_write_t                         table_write,
+    input  logic          [          SEED_W-1:0] pair_seeds     [EPOCHS][MAX_LEVELS],
+    input  logic          [          SEED_W-1:0] suffix_seeds   [     3][    EPOCHS][MAX_LEVELS],
+    // Events to the verdict unit
+    output logic                                 scan_valid,
+    output logic                                 scan_first,
+    output logic                                 scan_last,
+    output scan_packet_t                         scan_packet,
+    output lane_event_t   [EVENTS_PER_CYCLE-1:0] scan_events,
+    // Carry-out and statistics
+    output logic                                 carry_valid,
+    output pkt_id_t                              carry_id,
+    output carry_t                               carry,
+    output logic                                 scan_done_pulse,
+    output logic          [                15:0] scan_overhead
+);
+
+  localparam int unsigned COUNT_W = $clog2(CONTEXT_QUEUE_DEPTH + 1);
+
+  typedef struct packed {
+    lane_carry_t [LANES-1:0] lanes;
+    logic [1:0] start_align;
+  } lanes_entry_t;
+
+  typedef struct packed {
+    logic [LANES-1:0][STATE_W-1:0] states;
+    logic [1:0] start_align;
+  } states_entry_t;
+
+  typedef struct packed {
+    scan_packet_t packet;
+    logic carry_out_en;
+    logic [31:0] next_seq;
+    logic [PKT_LEN_W-1:0] len_cycles;
+    logic [15:0] start_cycle;
+  } packet_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // Stage meta
+
+  scan_meta_t meta_detect;
+  scan_meta_t meta_step;
+  scan_meta_t meta_compare;
+
+  function automatic scan_meta_t qualify(input logic valid, input scan_meta_t meta);
+    scan_meta_t result;
+    result = meta;
+    result.valid = valid;
+    return result;
+  endfunction
+
+  logic detect_valid;
+  scan_meta_t detect_data;
+  logic step_valid;
+  scan_meta_t step_data;
+  logic compare_valid;
+  scan_meta_t compare_data;
+
+  mgd_engine_delay #(
+      .DEPTH(DETECT_STAGES),
+      .WIDTH($bits(scan_meta_t))
+  ) u_meta_detect (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (window_meta.valid),
+      .in_data  (window_meta),
+      .out_valid(detect_valid),
+      .out_data (detect_data)
+  );
+
+  mgd_engine_delay #(
+      .DEPTH(CHAIN_STAGES),
+      .WIDTH($bits(scan_meta_t))
+  ) u_meta_step (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (meta_detect.valid),
+      .in_data  (meta_detect),
+      .out_valid(step_valid),
+      .out_data (step_data)
+  );
+
+  mgd_engine_delay #(
+      .DEPTH(1),
+      .WIDTH($bits(scan_meta_t))
+  ) u_meta_compare (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (meta_step.valid),
+      .in_data  (meta_step),
+      .out_valid(compare_valid),
+      .out_data (compare_data)
+  );
+
+  assign meta_detect  = qualify(detect_valid, detect_data);
+  assign meta_step    = qualify(step_valid, step_data);
+  assign meta_compare = qualify(compare_valid, compare_data);
+
+  // ---------------------------------------------------------------------------
+  // Packet queues
+
+  logic [15:0] cycle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+    end
+  end
+
+  logic window_first;
+  logic window_last;
+  logic detect_first;
+  logic step_first;
+  logic compare_first;
+  logic compare_last;
+
+  assign window_first  = window_meta.valid && window_meta.first;
+  assign window_last   = window_meta.valid && window_meta.last;
+  assign detect_first  = meta_detect.valid && meta_detect.first;
+  assign step_first    = meta_step.valid && meta_step.first;
+  assign compare_first = meta_compare.valid && meta_compare.first;
+  assign compare_last  = meta_compare.valid && meta_compare.last;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // queue status is read by the bound checker
+  logic lanes_in_ready;
+  logic lanes_out_valid;
+  logic [COUNT_W-1:0] lanes_count;
+  logic states_in_ready;
+  logic states_out_valid;
+  logic [COUNT_W-1:0] states_count;
+  logic packet_in_ready;
+  logic packet_out_valid;
+  logic [COUNT_W-1:0] packet_count;
+  logic tail_in_ready;
+  logic tail_out_valid;
+  logic [COUNT_W-1:0] tail_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lanes_entry_t lanes_in;
+  lanes_entry_t lanes_head;
+
+  assign lanes_in.lanes = window_context.lanes;
+  assign lanes_in.start_align = window_context.start_align;
+
+  mgd_fifo #(
+      .DEPTH(CONTEXT_QUEUE_DEPTH),
+      .WIDTH($bits(lanes_entry_t))
+  ) u_lanes_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (window_first),
+      .in_ready (lanes_in_ready),
+      .in_data  (lanes_in),
+      .out_valid(lanes_out_valid),
+      .out_ready(detect_first),
+      .out_data (lanes_head),
+      .count    (lanes_count)
+  );
+
+  states_entry_t states_in;
+  states_entry_t states_head;
+
+  always_comb begin
+    for (int a = 0; a < LANES; a++) begin
+      states_in.states[a] = lanes_head.lanes[a].state;
+    end
+    states_in.start_align = lanes_head.start_align;
+  end
+
+  mgd_fifo #(
+      .DEPTH(CONTEXT_QUEUE_DEPTH),
+      .WIDTH($bits(states_entry_t))
+  ) u_states_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (detect_first),
+      .in_ready (states_in_ready),
+      .in_data  (states_in),
+      .out_valid(states_out_valid),
+      .out_ready(step_first),
+      .out_data (states_head),
+      .count    (states_count)
+  );
+
+  packet_entry_t packet_in;
+  packet_entry_t packet_head;
+
+  assign packet_in.packet = window_context.packet;
+  assign packet_in.carry_out_en = window_context.carry_out_en;
+  assign packet_in.next_seq = window_context.next_seq;
+  assign packet_in.len_cycles = window_context.len_cycles;
+  assign packet_in.start_cycle = cycle_q;
+
+  mgd_fifo #(
+      .DEPTH(CONTEXT_QUEUE_DEPTH),
+      .WIDTH($bits(packet_entry_t))
+  ) u_packet_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (window_first),
+      .in_ready (packet_in_ready),
+      .in_data  (packet_in),
+      .out_valid(packet_out_valid),
+      .out_ready(compare_last),
+      .out_data (packet_head),
+      .count    (packet_count)
+  );
+
+  scan_tail_t tail_head;
+
+  mgd_fifo #(
+      .DEPTH(CONTEXT_QUEUE_DEPTH),
+      .WIDTH($bits(scan_tail_t))
+  ) u_tail_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (window_last),
+      .in_ready (tail_in_ready),
+      .in_data  (window_tail),
+      .out_valid(tail_out_valid),
+      .out_ready(compare_last),
+      .out_data (tail_head),
+      .count    (tail_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Lanes
+
+  lane_carry_t [LANES-1:0] carry_lanes;
+  lane_event_t [LANES-1:0][EVENTS_PER_LANE-1:0] lane_events;
+
+  for (genvar a = 0; a < LANES; a++) begin : g_lane
+    mgd_chain_lane #(
+        .LANE(a)
+    ) u_lane (
+        .clk                     (clk),
+        .rst_n                   (rst_n),
+        .meta_detect             (meta_detect),
+        .detect                  (detect[a]),
+        .carry_chunk_valid_detect(lanes_head.lanes[a].last_chunk_valid),
+        .carry_chunk_detect      (lanes_head.lanes[a].last_chunk),
+        .meta_step               (meta_step),
+        .carry_state_step        (states_head.states[a]),
+        .carry_out               (carry_lanes[a]),
+        .meta_compare            (meta_compare),
+        .events                  (lane_events[a]),
+        .table_write             (table_write),
+        .pair_seeds              (pair_seeds),
+        .suffix_seeds            (suffix_seeds)
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Carry-out lanes, back in stream alignment
+
+  // The lanes hold their carry-out in the cycle after the last step, which is
+  // the compare stage of the last cycle. The next packet's first step writes
+  // the alignment register only at the end of that cycle.
+  logic [1:0] step_align_q;
+
+  always_ff @(posedge clk) begin
+    if (step_first) begin
+      step_align_q <= states_head.start_align;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Event stage outputs
+
+  scan_packet_t scan_packet_q;
+  logic carry_valid_q;
+  carry_t carry_q;
+  pkt_id_t carry_id_q;
+  logic done_q;
+  logic [15:0] overhead_q;
+
+  always_ff @(posedge clk) begin
+    if (compare_first) begin
+      scan_packet_q <= packet_head.packet;
+    end
+  end
+
+  logic event_valid_q;
+  logic event_first_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_valid_q <= 1'b0;
+      event_first_q <= 1'b0;
+      carry_valid_q <= 1'b0;
+      done_q <= 1'b0;
+    end else begin
+      event_valid_q <= meta_compare.valid;
+      event_first_q <= compare_first;
+      carry_valid_q <= compare_last && packet_head.carry_out_en;
+      done_q <= compare_last;
+    end
+  end
+
+  // Scan cycles run from the first window to the last event stage
+  always_ff @(posedge clk) begin
+    if (compare_last) begin
+      carry_id_q <= packet_head.packet.id;
+      carry_q.valid <= 1'b1;
+      carry_q.image_gen <= packet_head.packet.image_gen;
+      carry_q.next_seq <= packet_head.next_seq;
+      for (int k = 0; k < LANES; k++) begin
+        carry_q.lanes[k] <= carry_lanes[LANE_W'(k)-step_align_q];
+      end
+      carry_q.byte_count <= tail_head.byte_count;
+      carry_q.bytes <= tail_head.bytes;
+      overhead_q <= cycle_q + 16'd2 - packet_head.start_cycle - 16'(packet_head.len_cycles);
+    end
+  end
+
+  assign scan_valid = event_valid_q;
+  assign scan_first = event_first_q;
+  assign scan_last = done_q;
+  assign scan_packet = scan_packet_q;
+  assign carry_valid = carry_valid_q;
+  assign carry_id = carry_id_q;
+  assign carry = carry_q;
+  assign scan_done_pulse = done_q;
+  assign scan_overhead = overhead_q;
+
+  always_comb begin
+    for (int a = 0; a < LANES; a++) begin
+      for (int s = 0; s < EVENTS_PER_LANE; s++) begin
+        scan_events[a*EVENTS_PER_LANE+s] = lane_events[a][s];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,508 @@
+// Scan feeder: job queue, cell fetch and the four-position stream window.
+//
+// We stamp each job with the active epoch as it is taken, then walk its cell
+// list in job order, skipping header cells, into a six-cell queue that runs
+// ahead of the scan and on into the next packet. A packet starts only once its
+// first three cells (or all of them) are queued, so from then on the window
+// moves four stream positions a cycle until the packet ends, and the next
+// packet can follow in the very next cycle. Carried bytes are put in front of
+// the payload by overwriting the header bytes just before it.
+module mgd_scan_feeder
+  import mgd_pkg::*;
+  import mgd_engine_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    // Jobs
+    input  logic                               job_valid,
+    output logic                               job_ready,
+    input  scan_job_t                          job,
+    input  logic                               active_epoch,
+    input  logic          [   IMAGE_GEN_W-1:0] epoch_image_gen     [EPOCHS],
+    output logic                               job_take,
+    output logic                               job_take_epoch,
+    output logic                               carry_mismatch_pulse,
+    // Packet buffer
+    output logic                               buffer_read_valid,
+    output logic          [        CELL_W-1:0] buffer_read_cell,
+    output logic                               buffer_read_urgent,
+    input  logic                               buffer_read_ready,
+    input  logic                               buffer_data_valid,
+    input  logic          [        DATA_W-1:0] buffer_data,
+    input  logic          [        CELL_W-1:0] buffer_data_next,
+    // Scan start
+    input  logic                               scan_start_allow,
+    output logic                               scan_start,
+    // Window stage
+    output scan_meta_t                         window_meta,
+    output logic          [WINDOW_BYTES*8-1:0] window_bytes,
+    output scan_context_t                      window_context,
+    output scan_tail_t                         window_tail
+);
+
+  localparam int unsigned CELL_SLOTS = 6;
+  localparam int unsigned SLOT_W = $clog2(CELL_SLOTS);
+  localparam int unsigned SLOT_COUNT_W = $clog2(CELL_SLOTS + 1);
+  localparam int unsigned CELL_OFFSET_W = $clog2(CELL_BYTES);
+  localparam int unsigned CELL_INDEX_W = PKT_LEN_W - CELL_OFFSET_W;
+  localparam int unsigned LOOKAHEAD_W = $clog2(CELL_SLOTS * CELL_BYTES + 1);
+  // Three cells hold at least 129 stream bytes whatever the first offset. A
+  // read turns urgent below two cells of look-ahead and is then granted within
+  // 11 cycles, so more than 12 cycles of data are still queued when it lands.
+  localparam int unsigned START_CELLS = 3;
+  localparam int unsigned URGENT_BYTES = 2 * CELL_BYTES;
+  localparam int unsigned STREAM_W = PKT_LEN_W + 1;
+
+  typedef struct packed {
+    logic epoch;
+    logic carry_accept;
+    logic [IMAGE_GEN_W-1:0] image_gen;
+    scan_job_t job;
+  } queued_job_t;
+
+  // Everything the scan needs about one packet
+  typedef struct packed {
+    scan_packet_t packet;
+    lane_carry_t [LANES-1:0] lanes;
+    logic [1:0] start_align;
+    logic carry_out_en;
+    logic [31:0] next_seq;
+    logic [1:0] carry_count;
+    logic [CARRY_BYTES*8-1:0] carry_bytes;
+    logic [STREAM_W-1:0] stream_len;
+    logic [CELL_OFFSET_W-1:0] first_offset;
+    logic [CELL_INDEX_W:0] stream_cells;
+  } scan_desc_t;
+
+  // ---------------------------------------------------------------------------
+  // Job queue
+
+  queued_job_t queue_in;
+  queued_job_t queue_out;
+  logic queue_valid;
+  logic queue_pop;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  logic [1:0] queue_count;
+  logic [1:0] desc_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The carry-in tags are checked as the job is taken, which keeps the compare
+  // out of the descriptor arithmetic behind the queue.
+  assign queue_in.epoch = active_epoch;
+  assign queue_in.image_gen = epoch_image_gen[active_epoch];
+  assign queue_in.carry_accept = job.carry_in.valid && (job.carry_in.next_seq == job.tcp_seq) &&
+      (job.carry_in.image_gen == epoch_image_gen[active_epoch]);
+  assign queue_in.job = job;
+
+  mgd_fifo #(
+      .DEPTH(2),
+      .WIDTH($bits(queued_job_t))
+  ) u_job_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (job_valid),
+      .in_ready (job_ready),
+      .in_data  (queue_in),
+      .out_valid(queue_valid),
+      .out_ready(queue_pop),
+      .out_data (queue_out),
+      .count    (queue_count)
+  );
+
+  assign job_take = job_valid && job_ready;
+  assign job_take_epoch = active_epoch;
+
+  // ---------------------------------------------------------------------------
+  // Descriptor of the job at the queue head
+
+  scan_desc_t take_desc;
+  logic take_accept;
+  logic [1:0] take_carry_count;
+  logic [PKT_LEN_W-1:0] take_stream_start;
+  logic [PKT_LEN_W-1:0] take_stream_end;
+  logic [1:0] take_start_align;
+  logic [CELL_INDEX_W-1:0] take_first_cell;
+  logic [CELL_INDEX_W-1:0] take_last_cell;
+  logic take_has_cells;
+
+  always_comb begin
+    scan_job_t j;
+    j = queue_out.job;
+
+    take_accept = queue_out.carry_accept;
+    take_carry_count = take_accept ? j.carry_in.byte_count : 2'd0;
+    take_start_align = j.tcp_seq[1:0] - take_carry_count;
+
+    // Stream bytes in the packet, the payload and the header bytes the carry overwrites
+    take_stream_start = j.payload_offset - PKT_LEN_W'(take_carry_count);
+    take_stream_end = j.payload_offset + j.payload_len - 1'b1;
+    take_has_cells = (j.payload_len != '0);
+    take_first_cell = take_stream_start[PKT_LEN_W-1:CELL_OFFSET_W];
+    take_last_cell = take_stream_end[PKT_LEN_W-1:CELL_OFFSET_W];
+
+    take_desc.packet.id = j.id;
+    take_desc.packet.protocols = j.protocols;
+    take_desc.packet.src_port = j.src_port;
+    take_desc.packet.dst_port = j.dst_port;
+    take_desc.packet.epoch = queue_out.epoch;
+    take_desc.packet.image_gen = queue_out.image_gen;
+    take_desc.packet.carry_mismatch = j.carry_in.valid && !take_accept;
+    take_desc.packet.payload_len = j.payload_len;
+    take_desc.start_align = take_start_align;
+    take_desc.carry_out_en = j.carry_out_en;
+    take_desc.next_seq = j.tcp_seq + 32'(j.payload_len);
+    take_desc.carry_count = take_carry_count;
+    take_desc.carry_bytes = j.carry_in.bytes;
+    take_desc.stream_len = STREAM_W'(j.payload_len) + STREAM_W'(take_carry_count);
+    take_desc.first_offset = take_stream_start[CELL_OFFSET_W-1:0];
+    take_desc.stream_cells = take_has_cells ?
+        (CELL_INDEX_W + 1)'(take_last_cell - take_first_cell) + 1'b1 : '0;
+
+    // Carried lanes, rotated so lane a gets alignment (start + a) mod 4
+    for (int a = 0; a < LANES; a++) begin
+      if (take_accept) begin
+        take_desc.lanes[a] = j.carry_in.lanes[LANE_W'(take_start_align+LANE_W'(a))];
+      end else begin
+        take_desc.lanes[a].state = STATE_ROOT;
+        take_desc.lanes[a].last_chunk_valid = 1'b0;
+        take_desc.lanes[a].last_chunk = '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cell walk
+
+  typedef enum logic [1:0] {
+    WALK_IDLE,
+    WALK_REQUEST,
+    WALK_WAIT
+  } walk_state_e;
+
+  walk_state_e walk_state_q;
+  logic [CELL_W-1:0] walk_cell_q;
+  logic [CELL_INDEX_W-1:0] walk_index_q;
+  logic [CELL_INDEX_W-1:0] walk_first_q;
+  logic [CELL_INDEX_W-1:0] walk_last_q;
+  logic [CELL_OFFSET_W-1:0] walk_first_offset_q;
+  logic [CELL_OFFSET_W-1:0] walk_last_offset_q;
+  logic walk_stream_q;
+  logic walk_is_stream;
+  logic walk_credit;
+  logic walk_grant;
+  logic walk_arrive;
+  logic desc_push;
+  logic desc_in_ready;
+
+  logic [SLOT_COUNT_W-1:0] slot_count_q;
+  logic [LOOKAHEAD_W-1:0] lookahead_q;
+
+  assign queue_pop = queue_valid && (walk_state_q == WALK_IDLE) && desc_in_ready;
+  assign desc_push = queue_pop;
+  assign carry_mismatch_pulse = queue_pop && take_desc.packet.carry_mismatch;
+
+  assign walk_is_stream = (walk_index_q >= walk_first_q);
+  assign walk_credit = (slot_count_q < SLOT_COUNT_W'(CELL_SLOTS));
+  assign buffer_read_valid = (walk_state_q == WALK_REQUEST) && (!walk_is_stream || walk_credit);
+  assign buffer_read_cell = walk_cell_q;
+  assign buffer_read_urgent = buffer_read_valid && (lookahead_q < LOOKAHEAD_W'(URGENT_BYTES));
+  assign walk_grant = buffer_read_valid && buffer_read_ready;
+  assign walk_arrive = (walk_state_q == WALK_WAIT) && buffer_data_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_state_q <= WALK_IDLE;
+    end else begin
+      unique case (walk_state_q)
+        WALK_IDLE: begin
+          if (queue_pop && take_has_cells) begin
+            walk_state_q <= WALK_REQUEST;
+          end
+        end
+        WALK_REQUEST: begin
+          if (walk_grant) begin
+            walk_state_q <= WALK_WAIT;
+          end
+        end
+        WALK_WAIT: begin
+          if (walk_arrive) begin
+            walk_state_q <= (walk_index_q == walk_last_q) ? WALK_IDLE : WALK_REQUEST;
+          end
+        end
+        default: walk_state_q <= WALK_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_pop) begin
+      walk_cell_q <= queue_out.job.id.head;
+      walk_index_q <= '0;
+      walk_first_q <= take_first_cell;
+      walk_last_q <= take_last_cell;
+      walk_first_offset_q <= take_stream_start[CELL_OFFSET_W-1:0];
+      walk_last_offset_q <= take_stream_end[CELL_OFFSET_W-1:0];
+    end else if (walk_arrive) begin
+      walk_cell_q  <= buffer_data_next;
+      walk_index_q <= walk_index_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_grant) begin
+      walk_stream_q <= walk_is_stream;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cell queue
+
+  logic [DATA_W-1:0] cell_data_q[CELL_SLOTS];
+  logic [SLOT_W-1:0] slot_write_q;
+  logic [SLOT_W-1:0] slot_read_q;
+  logic [SLOT_W-1:0] slot_next;
+  logic cell_push;
+  logic [CELL_OFFSET_W:0] cell_push_bytes;
+  logic [1:0] cell_pop_count;
+  logic [2:0] scan_consumed;
+
+  function automatic logic [SLOT_W-1:0] slot_add(input logic [SLOT_W-1:0] slot,
+                                                 input logic [1:0] step);
+    logic [SLOT_W:0] sum;
+    sum = (SLOT_W + 1)'(slot) + (SLOT_W + 1)'(step);
+    return (sum >= (SLOT_W + 1)'(CELL_SLOTS)) ? SLOT_W'(sum - (SLOT_W + 1)'(CELL_SLOTS)) :
+        SLOT_W'(sum);
+  endfunction
+
+  assign cell_push = walk_arrive && walk_stream_q;
+  assign slot_next = slot_add(slot_read_q, 2'd1);
+
+  // Stream bytes the arriving cell holds
+  always_comb begin
+    logic [CELL_OFFSET_W:0] low;
+    logic [CELL_OFFSET_W:0] high;
+    low = (walk_index_q == walk_first_q) ? (CELL_OFFSET_W + 1)'(walk_first_offset_q) : '0;
+    high = (walk_index_q == walk_last_q) ? (CELL_OFFSET_W + 1)'(walk_last_offset_q) :
+        (CELL_OFFSET_W + 1)'(CELL_BYTES - 1);
+    cell_push_bytes = high - low + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (cell_push) begin
+      cell_data_q[slot_write_q] <= buffer_data;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_write_q <= '0;
+      slot_read_q  <= '0;
+      slot_count_q <= '0;
+      lookahead_q  <= '0;
+    end else begin
+      if (cell_push) begin
+        slot_write_q <= slot_add(slot_write_q, 2'd1);
+      end
+      slot_read_q <= slot_add(slot_read_q, cell_pop_count);
+      slot_count_q <= slot_count_q + SLOT_COUNT_W'(cell_push) - SLOT_COUNT_W'(cell_pop_count);
+      lookahead_q <= lookahead_q + LOOKAHEAD_W'(cell_push ? cell_push_bytes : '0) -
+          LOOKAHEAD_W'(scan_consumed);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Descriptor queue between the walk and the scan
+
+  scan_desc_t desc_head;
+  logic desc_valid;
+  logic desc_pop;
+
+  mgd_fifo #(
+      .DEPTH(2),
+      .WIDTH($bits(scan_desc_t))
+  ) u_desc_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (desc_push),
+      .in_ready (desc_in_ready),
+      .in_data  (take_desc),
+      .out_valid(desc_valid),
+      .out_ready(desc_pop),
+      .out_data (desc_head),
+      .count    (desc_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scan
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the first offset is only read at the start
+  scan_desc_t scan_desc_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic scan_active_q;
+  logic [PKT_LEN_W-1:0] scan_position_q;
+  logic [STREAM_W-1:0] scan_remaining_q;
+  logic [CELL_OFFSET_W-1:0] scan_offset_q;
+  logic [CELL_INDEX_W:0] scan_cells_left_q;
+  logic [LANES*8-1:0] scan_previous_q;
+  logic scan_last;
+  logic scan_cross;
+  logic [CELL_OFFSET_W:0] scan_offset_step;
+  logic [SLOT_COUNT_W-1:0] slot_count_after;
+  logic [CELL_INDEX_W:0] start_cells_needed;
+  logic start_ready;
+
+  assign scan_last = scan_active_q && (scan_remaining_q <= STREAM_W'(LANES));
+  assign scan_offset_step = (CELL_OFFSET_W + 1)'(scan_offset_q) + (CELL_OFFSET_W + 1)'(LANES);
+  assign scan_cross = scan_offset_step[CELL_OFFSET_W];
+
+  always_comb begin
+    cell_pop_count = 2'd0;
+    if (scan_last) begin
+      cell_pop_count = scan_cells_left_q[1:0];
+    end else if (scan_active_q && scan_cross) begin
+      cell_pop_count = 2'd1;
+    end
+  end
+
+  always_comb begin
+    scan_consumed = 3'd0;
+    if (scan_active_q && (scan_desc_q.stream_cells != '0)) begin
+      scan_consumed = scan_last ? 3'(scan_remaining_q) : 3'(LANES);
+    end
+  end
+
+  // A packet may start once its first cells are queued, or all of them
+  assign slot_count_after = slot_count_q - SLOT_COUNT_W'(cell_pop_count);
+  assign start_cells_needed = (desc_head.stream_cells < (CELL_INDEX_W + 1)'(START_CELLS)) ?
+      desc_head.stream_cells : (CELL_INDEX_W + 1)'(START_CELLS);
+  assign start_ready = desc_valid && scan_start_allow &&
+      ((CELL_INDEX_W + 1)'(slot_count_after) >= start_cells_needed);
+  assign scan_start = (!scan_active_q || scan_last) && start_ready;
+  assign desc_pop = scan_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_active_q <= 1'b0;
+    end else if (scan_start) begin
+      scan_active_q <= 1'b1;
+    end else if (scan_last) begin
+      scan_active_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_start) begin
+      scan_desc_q <= desc_head;
+      scan_position_q <= '0;
+      scan_remaining_q <= desc_head.stream_len;
+      scan_offset_q <= desc_head.first_offset;
+      scan_cells_left_q <= desc_head.stream_cells;
+    end else if (scan_active_q) begin
+      scan_position_q <= scan_position_q + PKT_LEN_W'(LANES);
+      scan_remaining_q <= scan_remaining_q - STREAM_W'(LANES);
+      scan_offset_q <= scan_offset_step[CELL_OFFSET_W-1:0];
+      scan_cells_left_q <= scan_cells_left_q - (CELL_INDEX_W + 1)'(cell_pop_count);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window
+
+  logic [2*DATA_W-1:0] window_cells;
+  logic [2*DATA_W-1:0] window_shifted;
+  logic [WINDOW_BYTES*8-1:0] window_next;
+  logic [3:0] window_remaining;
+  scan_meta_t meta_next;
+  scan_tail_t tail_next;
+
+  // Head cell and the one after it, selected slot by slot because six is no power of two
+  always_comb begin
+    window_cells = '0;
+    for (int i = 0; i < CELL_SLOTS; i++) begin
+      if (slot_read_q == SLOT_W'(i)) begin
+        window_cells[DATA_W-1:0] = cell_data_q[i];
+      end
+      if (slot_next == SLOT_W'(i)) begin
+        window_cells[2*DATA_W-1:DATA_W] = cell_data_q[i];
+      end
+    end
+  end
+
+  assign window_shifted   = window_cells >> {scan_offset_q, 3'b000};
+  assign window_remaining = (scan_remaining_q > STREAM_W'(8)) ? 4'd8 : 4'(scan_remaining_q);
+
+  // Carried bytes first, nothing past the stream end
+  always_comb begin
+    for (int i = 0; i < WINDOW_BYTES; i++) begin
+      if ((scan_position_q == '0) && (i < int'(scan_desc_q.carry_count))) begin
+        window_next[i*8+:8] = scan_desc_q.carry_bytes[i*8+:8];
+      end else if (i >= int'(window_remaining)) begin
+        window_next[i*8+:8] = 8'h00;
+      end else begin
+        window_next[i*8+:8] = window_shifted[i*8+:8];
+      end
+    end
+  end
+
+  always_comb begin
+    meta_next.valid = scan_active_q;
+    meta_next.first = (scan_position_q == '0);
+    meta_next.last = scan_last;
+    meta_next.epoch = scan_desc_q.packet.epoch;
+    meta_next.position = scan_position_q;
+    meta_next.carry_count = scan_desc_q.carry_count;
+    meta_next.remaining = window_remaining;
+  end
+
+  // Last three stream bytes from this window and the one before it
+  always_comb begin
+    logic [2*LANES*8-1:0] recent;
+    logic [1:0] count;
+    logic [3:0] base;
+    recent = {window_next[LANES*8-1:0], scan_previous_q};
+    count = (scan_desc_q.stream_len >= STREAM_W'(CARRY_BYTES)) ? 2'(CARRY_BYTES) :
+        2'(scan_desc_q.stream_len);
+    base = 4'(LANES) + window_remaining - 4'(count);
+    tail_next.byte_count = count;
+    for (int i = 0; i < CARRY_BYTES; i++) begin
+      tail_next.bytes[i*8+:8] = 8'h00;
+      for (int k = 0; k < 2 * LANES; k++) begin
+        if ((i < int'(count)) && (4'(k) == base + 4'(i))) begin
+          tail_next.bytes[i*8+:8] = recent[k*8+:8];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_active_q) begin
+      scan_previous_q <= window_next[LANES*8-1:0];
+    end
+  end
+
+  // Window stage registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_meta <= '0;
+    end else begin
+      window_meta <= scan_active_q ? meta_next : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_active_q) begin
+      window_bytes <= window_next;
+      window_tail  <= tail_next;
+    end
+    if (scan_active_q && meta_next.first) begin
+      window_context.packet <= scan_desc_q.packet;
+      window_context.lanes <= scan_desc_q.lanes;
+      window_context.start_align <= scan_desc_q.start_align;
+      window_context.carry_out_en <= scan_desc_q.carry_out_en;
+      window_context.next_seq <= scan_desc_q.next_seq;
+      window_context.len_cycles <= PKT_LEN_W'((scan_desc_q.stream_len + STREAM_W'(LANES - 1)) >>
+                                              LANE_W);
+    end
+  end
+
+endmodule
