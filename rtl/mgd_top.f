@@ -1,0 +1,11 @@
+rtl/mgd_pkg.sv
+-f rtl/common/common.f
+-f rtl/regs/regs.f
+-f rtl/table/table.f
+-f rtl/buffer/buffer.f
+-f rtl/parser/parser.f
+-f rtl/dispatch/dispatch.f
+-f rtl/verdict/verdict.f
+-f rtl/engine/engine.f
+-f rtl/release/release.f
+rtl/top/mgd_top.sv

@@ -1,0 +1,629 @@
+// Mangalia-DPI top level
+//
+// Frames are stored in the packet buffer while the parser classifies them.
+// The dispatcher hands scannable packets to the engine slices, and the
+// release scheduler sends each packet to egress or drops it once its verdict
+// is in. The table manager loads images over the host master into the idle
+// epoch of every slice. The flow tracker and the alert DMA are not built yet,
+// so the DRAM master and the host write channels stay idle.
+module mgd_top
+  import mgd_pkg::*;
+(
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic [63:0] time_ns,
+    output logic        irq,
+
+    // Ingress AXI4-Stream
+    input  logic [    DATA_W-1:0] ingress_tdata,
+    input  logic [BEAT_BYTES-1:0] ingress_tkeep,
+    input  logic                  ingress_tlast,
+    input  logic [           2:0] ingress_tuser,
+    input  logic                  ingress_tvalid,
+    output logic                  ingress_tready,
+
+    // Egress AXI4-Stream
+    output logic [    DATA_W-1:0] egress_tdata,
+    output logic [BEAT_BYTES-1:0] egress_tkeep,
+    output logic                  egress_tlast,
+    output logic [           3:0] egress_tuser,
+    output logic                  egress_tvalid,
+    input  logic                  egress_tready,
+
+    // DRAM AXI4 master
+    output logic [    DRAM_ID_W-1:0] dram_awid,
+    output logic [  DRAM_ADDR_W-1:0] dram_awaddr,
+    output logic [              7:0] dram_awlen,
+    output logic [              2:0] dram_awsize,
+    output logic [              1:0] dram_awburst,
+    output logic                     dram_awvalid,
+    input  logic                     dram_awready,
+    output logic [  DRAM_DATA_W-1:0] dram_wdata,
+    output logic [DRAM_DATA_W/8-1:0] dram_wstrb,
+    output logic                     dram_wlast,
+    output logic                     dram_wvalid,
+    input  logic                     dram_wready,
+    input  logic [    DRAM_ID_W-1:0] dram_bid,
+    input  logic [              1:0] dram_bresp,
+    input  logic                     dram_bvalid,
+    output logic                     dram_bready,
+    output logic [    DRAM_ID_W-1:0] dram_arid,
+    output logic [  DRAM_ADDR_W-1:0] dram_araddr,
+    output logic [              7:0] dram_arlen,
+    output logic [              2:0] dram_arsize,
+    output logic [              1:0] dram_arburst,
+    output logic                     dram_arvalid,
+    input  logic                     dram_arready,
+    input  logic [    DRAM_ID_W-1:0] dram_rid,
+    input  logic [  DRAM_DATA_W-1:0] dram_rdata,
+    input  logic [              1:0] dram_rresp,
+    input  logic                     dram_rlast,
+    input  logic                     dram_rvalid,
+    output logic                     dram_rready,
+
+    // Host AXI4 master
+    output logic [    HOST_ID_W-1:0] host_awid,
+    output logic [  HOST_ADDR_W-1:0] host_awaddr,
+    output logic [              7:0] host_awlen,
+    output logic [              2:0] host_awsize,
+    output logic [              1:0] host_awburst,
+    output logic                     host_awvalid,
+    input  logic                     host_awready,
+    output logic [  HOST_DATA_W-1:0] host_wdata,
+    output logic [HOST_DATA_W/8-1:0] host_wstrb,
+    output logic                     host_wlast,
+    output logic                     host_wvalid,
+    input  logic                     host_wready,
+    input  logic [    HOST_ID_W-1:0] host_bid,
+    input  logic [              1:0] host_bresp,
+    input  logic                     host_bvalid,
+    output logic                     host_bready,
+    output logic [    HOST_ID_W-1:0] host_arid,
+    output logic [  HOST_ADDR_W-1:0] host_araddr,
+    output logic [              7:0] host_arlen,
+    output logic [              2:0] host_arsize,
+    output logic [              1:0] host_arburst,
+    output logic                     host_arvalid,
+    input  logic                     host_arready,
+    input  logic [    HOST_ID_W-1:0] host_rid,
+    input  logic [  HOST_DATA_W-1:0] host_rdata,
+    input  logic [              1:0] host_rresp,
+    input  logic                     host_rlast,
+    input  logic                     host_rvalid,
+    output logic                     host_rready,
+
+    // AXI4-Lite registers
+    input  logic [  CSR_ADDR_W-1:0] csr_awaddr,
+    input  logic                    csr_awvalid,
+    output logic                    csr_awready,
+    input  logic [  CSR_DATA_W-1:0] csr_wdata,
+    input  logic [CSR_DATA_W/8-1:0] csr_wstrb,
+    input  logic                    csr_wvalid,
+    output logic                    csr_wready,
+    output logic [             1:0] csr_bresp,
+    output logic                    csr_bvalid,
+    input  logic                    csr_bready,
+    input  logic [  CSR_ADDR_W-1:0] csr_araddr,
+    input  logic                    csr_arvalid,
+    output logic                    csr_arready,
+    output logic [  CSR_DATA_W-1:0] csr_rdata,
+    output logic [             1:0] csr_rresp,
+    output logic                    csr_rvalid,
+    input  logic                    csr_rready
+);
+
+  // Reset
+  logic core_rst_n;
+
+  mgd_reset_sync u_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sync_rst_n(core_rst_n)
+  );
+
+  // Registers
+  logic regs_scan_enable;
+  logic regs_fail_closed;
+  logic [CLASSES-1:0] regs_class_drop;
+  logic [CELL_W:0] regs_overload_threshold;
+  logic [31:0] regs_flow_seed[3];
+  logic [31:0] regs_flow_timeout;
+  logic [HOST_ADDR_W-1:0] regs_table_addr;
+  logic [31:0] regs_table_len;
+  logic regs_table_start;
+  logic [HOST_ADDR_W-1:0] regs_ring_base;
+  logic [16:0] regs_ring_size;
+  logic [15:0] regs_ring_consumer;
+  logic [15:0] regs_coalesce_count;
+  logic [31:0] regs_coalesce_time;
+  logic [DRAM_ADDR_W-1:0] regs_flow_table_base;
+  logic [31:0] regs_flow_sweep_interval;
+  logic [COUNTERS-1:0] counter_increment;
+  logic [SLICE_W:0] carry_mismatch_amount;
+  logic unrecorded_valid;
+  logic [EVENT_COUNT_W+SLICE_W-1:0] unrecorded_amount;
+
+  // Table manager
+  logic table_load_busy;
+  logic [3:0] table_load_result;
+  logic table_load_done;
+  logic table_load_error;
+  logic table_active_epoch;
+  logic table_image_valid;
+  logic [EPOCHS-1:0] table_epoch_image_valid;
+  logic [IMAGE_GEN_W-1:0] table_image_gen;
+  logic [IMAGE_GEN_W-1:0] table_epoch_image_gen[EPOCHS];
+  logic [EPOCHS-1:0] slice_epoch_busy[SLICES];
+  table_write_t table_write;
+  logic [SEED_W-1:0] table_seeds[EPOCHS][HASHED_DETECTORS][MAX_LEVELS];
+  port_range_t table_port_ranges[EPOCHS][PORT_RANGES];
+
+  // Packet buffer and parser
+  logic buffer_beat_valid;
+  pkt_id_t buffer_ingress_id;
+  logic [CELL_W:0] buffer_cells_used;
+  logic parser_ready;
+  logic release_sweep_done;
+  logic parser_desc_valid;
+  logic parser_desc_ready;
+  pkt_desc_t parser_desc;
+
+  // Engine slices
+  logic [SLICES-1:0] slice_job_valid;
+  logic [SLICES-1:0] slice_job_ready;
+  scan_job_t dispatch_job;
+  logic [SLICES-1:0] slice_done;
+  logic [SLICES-1:0] slice_read_valid;
+  logic [SLICES-1:0] slice_read_urgent;
+  logic [CELL_W-1:0] slice_read_cell[SLICES];
+  logic [SLICES-1:0] slice_read_ready;
+  logic [SLICES-1:0] slice_data_valid;
+  logic [DATA_W-1:0] slice_data[SLICES];
+  logic [CELL_W-1:0] slice_data_next[SLICES];
+  logic [SLICES-1:0] slice_verdict_valid;
+  logic [SLICES-1:0] slice_verdict_ready;
+  verdict_t slice_verdict[SLICES];
+  logic [SLICES-1:0] slice_carry_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // carry goes to the flow tracker, not built yet
+  pkt_id_t slice_carry_id[SLICES];
+  carry_t slice_carry[SLICES];
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SLICES-1:0] slice_carry_mismatch;
+  logic [SLICES-1:0] slice_scan_done;
+  logic [15:0] slice_scan_overhead[SLICES];
+  logic [SLICES-1:0] slice_unrecorded_valid;
+  logic [EVENT_COUNT_W-1:0] slice_unrecorded[SLICES];
+
+  // Dispatcher to release
+  logic dispatch_link_valid;
+  logic dispatch_link_ready;
+  release_link_t dispatch_link;
+  logic dispatch_direct_valid;
+  logic dispatch_direct_ready;
+  release_verdict_t dispatch_direct;
+  logic count_class_valid;
+  pkt_class_e count_class;
+  logic count_mac_error_valid;
+  logic [PORT_W-1:0] count_mac_error_port;
+  logic count_overload_forward;
+  logic count_overload_drop;
+  logic count_no_table_forward;
+  logic count_no_table_drop;
+  logic count_class_drop;
+
+  // Release, egress and cell free
+  logic egress_job_valid;
+  logic egress_job_ready;
+  pkt_id_t egress_job_id;
+  logic [PKT_LEN_W-1:0] egress_job_len;
+  egress_user_t egress_job_user;
+  logic release_drop_valid;
+  logic release_drop_ready;
+  pkt_id_t release_drop_id;
+  logic [PKT_LEN_W-1:0] release_drop_len;
+  drop_reason_e release_drop_reason;
+  logic release_notice_valid;
+  pkt_id_t release_notice_id;
+  logic count_verdict_valid;
+  action_e count_verdict_action;
+  logic count_group_valid;
+  logic [STAT_GROUP_W-1:0] count_group;
+  logic count_flow_drop_valid;
+  logic egress_link_valid;
+  logic [CELL_W-1:0] egress_link_cell;
+  logic [CELL_W-1:0] egress_link_next;
+  logic egress_read_valid;
+  logic [CELL_W-1:0] egress_read_cell;
+  logic egress_read_ready;
+  logic egress_data_valid;
+  logic [DATA_W-1:0] egress_data;
+  /* verilator lint_off UNUSEDSIGNAL */  // egress walks the link port instead
+  logic [CELL_W-1:0] egress_data_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic egress_free_valid;
+  logic egress_free_ready;
+  logic [CELL_W-1:0] egress_free_head;
+  logic count_sent_valid;
+  logic [PORT_W-1:0] count_sent_port;
+  egress_user_t egress_user;
+
+  mgd_regs u_regs (
+      .clk                     (clk),
+      .rst_n                   (core_rst_n),
+      .csr_awaddr              (csr_awaddr),
+      .csr_awvalid             (csr_awvalid),
+      .csr_awready             (csr_awready),
+      .csr_wdata               (csr_wdata),
+      .csr_wstrb               (csr_wstrb),
+      .csr_wvalid              (csr_wvalid),
+      .csr_wready              (csr_wready),
+      .csr_bresp               (csr_bresp),
+      .csr_bvalid              (csr_bvalid),
+      .csr_bready              (csr_bready),
+      .csr_araddr              (csr_araddr),
+      .csr_arvalid             (csr_arvalid),
+      .csr_arready             (csr_arready),
+      .csr_rdata               (csr_rdata),
+      .csr_rresp               (csr_rresp),
+      .csr_rvalid              (csr_rvalid),
+      .csr_rready              (csr_rready),
+      .regs_scan_enable        (regs_scan_enable),
+      .regs_fail_closed        (regs_fail_closed),
+      .regs_class_drop         (regs_class_drop),
+      .regs_overload_threshold (regs_overload_threshold),
+      .regs_flow_seed          (regs_flow_seed),
+      .regs_flow_timeout       (regs_flow_timeout),
+      .regs_table_addr         (regs_table_addr),
+      .regs_table_len          (regs_table_len),
+      .regs_table_start        (regs_table_start),
+      .regs_ring_base          (regs_ring_base),
+      .regs_ring_size          (regs_ring_size),
+      .regs_ring_consumer      (regs_ring_consumer),
+      .regs_coalesce_count     (regs_coalesce_count),
+      .regs_coalesce_time      (regs_coalesce_time),
+      .regs_flow_table_base    (regs_flow_table_base),
+      .regs_flow_sweep_interval(regs_flow_sweep_interval),
+      .status_ready            (release_sweep_done),
+      .status_active_epoch     (table_active_epoch),
+      .status_image_valid      (table_image_valid),
+      .status_load_busy        (table_load_busy),
+      .status_table_result     (table_load_result),
+      .status_image_gen        (table_image_gen),
+      .status_ring_producer    (16'd0),
+      .irq_event               ({2'b00, table_load_error, table_load_done}),
+      .irq                     (irq),
+      .counter_increment       (counter_increment),
+      .carry_mismatch_amount   (carry_mismatch_amount),
+      .unrecorded_valid        (unrecorded_valid),
+      .unrecorded_amount       (unrecorded_amount),
+      .profile_valid           (slice_scan_done),
+      .profile_value           (slice_scan_overhead)
+  );
+
+  mgd_table_manager u_table_manager (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .table_addr       (regs_table_addr),
+      .table_len        (regs_table_len),
+      .table_start      (regs_table_start),
+      .load_busy        (table_load_busy),
+      .load_result      (table_load_result),
+      .load_done_pulse  (table_load_done),
+      .load_error_pulse (table_load_error),
+      .active_epoch     (table_active_epoch),
+      .image_valid      (table_image_valid),
+      .epoch_image_valid(table_epoch_image_valid),
+      .image_gen        (table_image_gen),
+      .epoch_image_gen  (table_epoch_image_gen),
+      .slice_epoch_busy (slice_epoch_busy),
+      .table_write      (table_write),
+      .seeds            (table_seeds),
+      .port_ranges      (table_port_ranges),
+      .host_arid        (host_arid),
+      .host_araddr      (host_araddr),
+      .host_arlen       (host_arlen),
+      .host_arsize      (host_arsize),
+      .host_arburst     (host_arburst),
+      .host_arvalid     (host_arvalid),
+      .host_arready     (host_arready),
+      .host_rid         (host_rid),
+      .host_rdata       (host_rdata),
+      .host_rresp       (host_rresp),
+      .host_rlast       (host_rlast),
+      .host_rvalid      (host_rvalid),
+      .host_rready      (host_rready)
+  );
+
+  // Ingress opens once the release table sweep after reset is done
+  mgd_packet_buffer u_packet_buffer (
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .ingress_tvalid    (ingress_tvalid),
+      .ingress_tready    (ingress_tready),
+      .ingress_tdata     (ingress_tdata),
+      .ingress_tkeep     (ingress_tkeep),
+      .ingress_tlast     (ingress_tlast),
+      .ingress_tuser     (ingress_user_t'(ingress_tuser)),
+      .admit_enable      (parser_ready && release_sweep_done),
+      .ingress_beat_valid(buffer_beat_valid),
+      .ingress_id        (buffer_ingress_id),
+      .cells_used        (buffer_cells_used),
+      .read_valid        (slice_read_valid),
+      .read_urgent       (slice_read_urgent),
+      .read_cell         (slice_read_cell),
+      .read_ready        (slice_read_ready),
+      .read_data_valid   (slice_data_valid),
+      .read_data         (slice_data),
+      .read_data_next    (slice_data_next),
+      .egress_read_valid (egress_read_valid),
+      .egress_read_cell  (egress_read_cell),
+      .egress_read_ready (egress_read_ready),
+      .egress_data_valid (egress_data_valid),
+      .egress_data       (egress_data),
+      .egress_data_next  (egress_data_next),
+      .egress_link_valid (egress_link_valid),
+      .egress_link_cell  (egress_link_cell),
+      .egress_link_next  (egress_link_next),
+      .egress_free_valid (egress_free_valid),
+      .egress_free_ready (egress_free_ready),
+      .egress_free_head  (egress_free_head),
+      .drop_free_valid   (release_drop_valid),
+      .drop_free_ready   (release_drop_ready),
+      .drop_free_head    (release_drop_id.head)
+  );
+
+  mgd_parser u_parser (
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .ingress_beat_valid(buffer_beat_valid),
+      .ingress_data      (ingress_tdata),
+      .ingress_keep      (ingress_tkeep),
+      .ingress_last      (ingress_tlast),
+      .ingress_user      (ingress_user_t'(ingress_tuser)),
+      .ingress_id        (buffer_ingress_id),
+      .time_ns           (time_ns),
+      .desc_valid        (parser_desc_valid),
+      .desc_ready        (parser_desc_ready),
+      .desc              (parser_desc),
+      .parser_ready      (parser_ready)
+  );
+
+  mgd_dispatcher u_dispatcher (
+      .clk                   (clk),
+      .rst_n                 (core_rst_n),
+      .desc_valid            (parser_desc_valid),
+      .desc_ready            (parser_desc_ready),
+      .desc                  (parser_desc),
+      .scan_enable           (regs_scan_enable),
+      .fail_closed           (regs_fail_closed),
+      .class_drop            (regs_class_drop),
+      .overload_threshold    (regs_overload_threshold),
+      .buffer_cells_used     (buffer_cells_used),
+      .image_valid           (table_image_valid),
+      .job_valid             (slice_job_valid),
+      .job_ready             (slice_job_ready),
+      .job                   (dispatch_job),
+      .slice_done            (slice_done),
+      .link_valid            (dispatch_link_valid),
+      .link_ready            (dispatch_link_ready),
+      .link                  (dispatch_link),
+      .direct_valid          (dispatch_direct_valid),
+      .direct_ready          (dispatch_direct_ready),
+      .direct                (dispatch_direct),
+      .count_class_valid     (count_class_valid),
+      .count_class           (count_class),
+      .count_mac_error_valid (count_mac_error_valid),
+      .count_mac_error_port  (count_mac_error_port),
+      .count_overload_forward(count_overload_forward),
+      .count_overload_drop   (count_overload_drop),
+      .count_no_table_forward(count_no_table_forward),
+      .count_no_table_drop   (count_no_table_drop),
+      .count_class_drop      (count_class_drop)
+  );
+
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+    mgd_engine_slice #(
+        .SLICE_INDEX(slice)
+    ) u_engine_slice (
+        .clk                     (clk),
+        .rst_n                   (core_rst_n),
+        .job_valid               (slice_job_valid[slice]),
+        .job_ready               (slice_job_ready[slice]),
+        .job                     (dispatch_job),
+        .active_epoch            (table_active_epoch),
+        .epoch_image_gen         (table_epoch_image_gen),
+        .epoch_busy              (slice_epoch_busy[slice]),
+        .table_write             (table_write),
+        .seeds                   (table_seeds),
+        .port_ranges             (table_port_ranges),
+        .buffer_read_valid       (slice_read_valid[slice]),
+        .buffer_read_cell        (slice_read_cell[slice]),
+        .buffer_read_urgent      (slice_read_urgent[slice]),
+        .buffer_read_ready       (slice_read_ready[slice]),
+        .buffer_data_valid       (slice_data_valid[slice]),
+        .buffer_data             (slice_data[slice]),
+        .buffer_data_next        (slice_data_next[slice]),
+        .verdict_valid           (slice_verdict_valid[slice]),
+        .verdict_ready           (slice_verdict_ready[slice]),
+        .verdict                 (slice_verdict[slice]),
+        .carry_valid             (slice_carry_valid[slice]),
+        .carry_id                (slice_carry_id[slice]),
+        .carry                   (slice_carry[slice]),
+        .carry_mismatch_pulse    (slice_carry_mismatch[slice]),
+        .scan_done_pulse         (slice_scan_done[slice]),
+        .scan_overhead           (slice_scan_overhead[slice]),
+        .verdict_unrecorded_valid(slice_unrecorded_valid[slice]),
+        .verdict_unrecorded      (slice_unrecorded[slice])
+    );
+
+    assign slice_done[slice] = slice_verdict_valid[slice] && slice_verdict_ready[slice];
+  end
+
+  mgd_release u_release (
+      .clk                  (clk),
+      .rst_n                (core_rst_n),
+      .sweep_done           (release_sweep_done),
+      .link_valid           (dispatch_link_valid),
+      .link_ready           (dispatch_link_ready),
+      .link                 (dispatch_link),
+      .direct_valid         (dispatch_direct_valid),
+      .direct_ready         (dispatch_direct_ready),
+      .direct               (dispatch_direct),
+      .slice_verdict_valid  (slice_verdict_valid),
+      .slice_verdict_ready  (slice_verdict_ready),
+      .slice_verdict        (slice_verdict),
+      .egress_job_valid     (egress_job_valid),
+      .egress_job_ready     (egress_job_ready),
+      .egress_job_id        (egress_job_id),
+      .egress_job_len       (egress_job_len),
+      .egress_job_user      (egress_job_user),
+      .drop_valid           (release_drop_valid),
+      .drop_ready           (release_drop_ready),
+      .drop_id              (release_drop_id),
+      .drop_len             (release_drop_len),
+      .drop_reason          (release_drop_reason),
+      .release_notice_valid (release_notice_valid),
+      .release_notice_id    (release_notice_id),
+      .count_verdict_valid  (count_verdict_valid),
+      .count_verdict_action (count_verdict_action),
+      .count_group_valid    (count_group_valid),
+      .count_group          (count_group),
+      .count_flow_drop_valid(count_flow_drop_valid)
+  );
+
+  mgd_egress u_egress (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .egress_job_valid (egress_job_valid),
+      .egress_job_ready (egress_job_ready),
+      .egress_job_id    (egress_job_id),
+      .egress_job_len   (egress_job_len),
+      .egress_job_user  (egress_job_user),
+      .egress_link_valid(egress_link_valid),
+      .egress_link_cell (egress_link_cell),
+      .egress_link_next (egress_link_next),
+      .egress_read_valid(egress_read_valid),
+      .egress_read_cell (egress_read_cell),
+      .egress_read_ready(egress_read_ready),
+      .egress_data_valid(egress_data_valid),
+      .egress_data      (egress_data),
+      .egress_free_valid(egress_free_valid),
+      .egress_free_ready(egress_free_ready),
+      .egress_free_head (egress_free_head),
+      .egress_tvalid    (egress_tvalid),
+      .egress_tready    (egress_tready),
+      .egress_tdata     (egress_tdata),
+      .egress_tkeep     (egress_tkeep),
+      .egress_tlast     (egress_tlast),
+      .egress_tuser     (egress_user),
+      .count_sent_valid (count_sent_valid),
+      .count_sent_port  (count_sent_port)
+  );
+
+  assign egress_tuser = egress_user;
+
+  // Counter increments
+  ingress_user_t ingress_user;
+  assign ingress_user = ingress_user_t'(ingress_tuser);
+
+  always_comb begin
+    counter_increment = '0;
+    if (buffer_beat_valid && ingress_tlast) begin
+      counter_increment[CNT_RX_PORT+int'(ingress_user.port)] = 1'b1;
+    end
+    if (count_sent_valid) begin
+      counter_increment[CNT_TX_PORT+int'(count_sent_port)] = 1'b1;
+    end
+    if (count_mac_error_valid) begin
+      counter_increment[CNT_MAC_ERROR_PORT+int'(count_mac_error_port)] = 1'b1;
+    end
+    if (count_class_valid) begin
+      counter_increment[CNT_CLASS+int'(count_class)] = 1'b1;
+    end
+    if (count_verdict_valid) begin
+      counter_increment[CNT_ACTION+int'(count_verdict_action)] = 1'b1;
+    end
+    counter_increment[CNT_OVERLOAD_FORWARD] = count_overload_forward;
+    counter_increment[CNT_OVERLOAD_DROP] = count_overload_drop;
+    counter_increment[CNT_NO_TABLE_FORWARD] = count_no_table_forward;
+    counter_increment[CNT_NO_TABLE_DROP] = count_no_table_drop;
+    counter_increment[CNT_CLASS_DROP] = count_class_drop;
+    counter_increment[CNT_DROP_FLOW] = count_flow_drop_valid;
+    if (count_group_valid) begin
+      counter_increment[CNT_STAT_GROUP+int'(count_group)] = 1'b1;
+    end
+  end
+
+  // Slices can report in the same cycle, so their amounts are summed
+  logic [SLICE_W:0] carry_mismatch_sum;
+  logic [EVENT_COUNT_W+SLICE_W-1:0] unrecorded_sum;
+
+  always_comb begin
+    carry_mismatch_sum = '0;
+    unrecorded_sum = '0;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      carry_mismatch_sum = carry_mismatch_sum + (SLICE_W + 1)'(slice_carry_mismatch[slice]);
+      if (slice_unrecorded_valid[slice]) begin
+        unrecorded_sum = unrecorded_sum + (EVENT_COUNT_W + SLICE_W)'(slice_unrecorded[slice]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      carry_mismatch_amount <= '0;
+      unrecorded_valid <= 1'b0;
+      unrecorded_amount <= '0;
+    end else begin
+      carry_mismatch_amount <= carry_mismatch_sum;
+      unrecorded_valid <= |slice_unrecorded_valid;
+      unrecorded_amount <= unrecorded_sum;
+    end
+  end
+
+  // Flow tracker and alert DMA are not built, so their ports stay idle
+  assign dram_awid = '0;
+  assign dram_awaddr = '0;
+  assign dram_awlen = '0;
+  assign dram_awsize = '0;
+  assign dram_awburst = '0;
+  assign dram_awvalid = 1'b0;
+  assign dram_wdata = '0;
+  assign dram_wstrb = '0;
+  assign dram_wlast = 1'b0;
+  assign dram_wvalid = 1'b0;
+  assign dram_bready = 1'b1;
+  assign dram_arid = '0;
+  assign dram_araddr = '0;
+  assign dram_arlen = '0;
+  assign dram_arsize = '0;
+  assign dram_arburst = '0;
+  assign dram_arvalid = 1'b0;
+  assign dram_rready = 1'b1;
+  assign host_awid = '0;
+  assign host_awaddr = '0;
+  assign host_awlen = '0;
+  assign host_awsize = '0;
+  assign host_awburst = '0;
+  assign host_awvalid = 1'b0;
+  assign host_wdata = '0;
+  assign host_wstrb = '0;
+  assign host_wlast = 1'b0;
+  assign host_wvalid = 1'b0;
+  assign host_bready = 1'b1;
+
+  // Inputs and outputs of units not built yet, gathered for lint
+  /* verilator lint_off UNUSEDSIGNAL */  // flow tracker and alert DMA not built yet
+  logic unused_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_idle = ^{
+      dram_awready, dram_wready, dram_bid, dram_bresp, dram_bvalid, dram_arready, dram_rid,
+      dram_rdata, dram_rresp, dram_rlast, dram_rvalid, host_awready, host_wready, host_bid,
+      host_bresp, host_bvalid, regs_flow_seed[0], regs_flow_seed[1], regs_flow_seed[2],
+      regs_flow_timeout, regs_ring_base, regs_ring_size, regs_ring_consumer, regs_coalesce_count,
+      regs_coalesce_time, regs_flow_table_base, regs_flow_sweep_interval, table_epoch_image_valid, slice_carry_valid, release_drop_id.gen,
+      release_drop_len, release_drop_reason, release_notice_valid, release_notice_id,
+      ingress_user.mac_error
+  };
+
+endmodule
