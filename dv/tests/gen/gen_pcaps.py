@@ -1,0 +1,605 @@
+#!/usr/bin/env python3
+"""Write the top-level test pcaps, their ingress side files and signature sets."""
+
+import argparse
+import random
+from pathlib import Path
+
+from scapy.all import (ARP, ICMP, IP, IPv6, TCP, UDP, Dot1AD, Dot1Q, Ether,
+                       ICMPv6EchoRequest, IPOption, IPv6ExtHdrDestOpt,
+                       IPv6ExtHdrFragment, IPv6ExtHdrHopByHop,
+                       IPv6ExtHdrRouting, LLC, PadN, Raw, wrpcap)
+
+CASES = Path(__file__).resolve().parents[1] / "cases"
+SCRIPT = "dv/tests/gen/gen_pcaps.py"
+
+# pcap time of the first packet of every file; one microsecond apart after it
+TIME_BASE = 1_000_000
+MIN_FRAME = 60
+MAX_FRAME = 9212
+MAC_A = "02:00:00:00:00:01"
+MAC_B = "02:00:00:00:00:02"
+
+
+# Class names in code order, as the parser assigns them
+CLASS_NAMES = ("tcp", "udp", "not_ip", "not_l4", "fragment", "truncated", "bad_length",
+               "too_deep", "mac_error")
+
+
+class Frame:
+    def __init__(self, data, port=0, mac_error=False, note="", expect=None):
+        self.data = bytes(data)
+        self.port = port
+        self.mac_error = mac_error
+        self.note = note
+        self.expect = expect
+
+
+def pad(data):
+    data = bytes(data)
+    return data + bytes(max(0, MIN_FRAME - len(data)))
+
+
+def ether(ethertype=None):
+    if ethertype is None:
+        return Ether(src=MAC_A, dst=MAC_B)
+    return Ether(src=MAC_A, dst=MAC_B, type=ethertype)
+
+
+def hop_by_hop(length, nh=None):
+    header = IPv6ExtHdrHopByHop(options=[PadN(optdata=bytes(length - 4))])
+    if nh is not None:
+        header.nh = nh
+    return header
+
+
+def dest_opts(length, nh=None):
+    header = IPv6ExtHdrDestOpt(options=[PadN(optdata=bytes(length - 4))])
+    if nh is not None:
+        header.nh = nh
+    return header
+
+
+def atomic_fragment(nh=None):
+    header = IPv6ExtHdrFragment(offset=0, m=0, id=0x1234)
+    if nh is not None:
+        header.nh = nh
+    return header
+
+
+def ipv4(src="10.0.0.1", dst="10.0.1.1", **fields):
+    fields.setdefault("id", 1)
+    fields.setdefault("ttl", 64)
+    return IP(src=src, dst=dst, **fields)
+
+
+def ipv6(src="2001:db8::1", dst="2001:db8::2", **fields):
+    fields.setdefault("hlim", 64)
+    return IPv6(src=src, dst=dst, **fields)
+
+
+class TcpFlow:
+    """One direction of a TCP connection with its own sequence space."""
+
+    def __init__(self, src, dst, sport, dport, seq, v6=False, port=0):
+        self.src = src
+        self.dst = dst
+        self.sport = sport
+        self.dport = dport
+        self.seq = seq
+        self.v6 = v6
+        self.port = port
+
+    def segment(self, payload, seq=None, flags="PA", advance=True, note=""):
+        seq = self.seq if seq is None else seq
+        network = ipv6(self.src, self.dst) if self.v6 else ipv4(self.src, self.dst)
+        packet = ether() / network / TCP(
+            sport=self.sport, dport=self.dport, seq=seq, ack=1, flags=flags,
+            window=8192) / Raw(payload)
+        if advance:
+            self.seq = (seq + len(payload)) & 0xFFFFFFFF
+        return Frame(pad(packet), port=self.port, note=note, expect="tcp")
+
+
+def random_bytes(rng, count, alphabet=None):
+    if alphabet is None:
+        return bytes(rng.getrandbits(8) for _ in range(count))
+    return bytes(rng.choice(alphabet) for _ in range(count))
+
+
+def tcp_payload_room(frame_len, v6=False):
+    return frame_len - 14 - (40 if v6 else 20) - 20
+
+
+# Header cases
+
+def header_cases():
+    frames = []
+    body = b"mangalia header case payload 0123456789"
+
+    def add(packet, note, port=0):
+        expect = "tcp" if TCP in packet else "udp"
+        frames.append(Frame(pad(packet), port=port, note=note, expect=expect))
+
+    add(ether() / ipv4() / TCP(sport=1024, dport=80, seq=100, flags="PA") / body, "ipv4 tcp")
+    add(ether() / ipv4() / UDP(sport=5353, dport=53) / body, "ipv4 udp", port=1)
+    add(ether() / Dot1Q(vlan=10) / ipv4() / TCP(sport=1025, dport=80, seq=200) / body,
+        "vlan 8100 ipv4 tcp", port=2)
+    add(ether(0x88A8) / Dot1AD(vlan=20) / Dot1Q(vlan=30) / ipv4() / UDP(sport=4000, dport=4001) / body,
+        "vlan 88a8 8100 ipv4 udp", port=3)
+    add(ether() / Dot1Q(vlan=40) / Dot1Q(vlan=41) / ipv6() / TCP(sport=1026, dport=443, seq=300) / body,
+        "vlan 8100 8100 ipv6 tcp")
+    add(ether(0x88A8) / Dot1AD(vlan=50) / ipv6() / UDP(sport=4002, dport=4003) / body,
+        "vlan 88a8 ipv6 udp")
+
+    # IPv4 options of 4 to 40 bytes
+    for words in (1, 2, 5, 10):
+        option = IPOption(b"\x07" + bytes([words * 4 - 1, 4]) + bytes(words * 4 - 3))
+        add(ether() / ipv4(options=[option]) / TCP(sport=2000 + words, dport=80, seq=400) / body,
+            f"ipv4 options {words * 4} bytes")
+    add(ether() / ipv4(options=[IPOption(b"\x01" * 8)]) / UDP(sport=2100, dport=53) / body,
+        "ipv4 nop options udp")
+
+    # IPv6 extension chains of zero to four headers
+    chains = [
+        [],
+        [hop_by_hop(8)],
+        [hop_by_hop(8), IPv6ExtHdrRouting()],
+        [hop_by_hop(16), IPv6ExtHdrRouting(), dest_opts(8)],
+        [hop_by_hop(8), IPv6ExtHdrRouting(), dest_opts(24), atomic_fragment()],
+        [dest_opts(8), IPv6ExtHdrRouting(), dest_opts(8)],
+    ]
+    for index, chain in enumerate(chains):
+        for l4 in ("tcp", "udp"):
+            packet = ether() / ipv6()
+            for header in chain:
+                packet = packet / header.copy()
+            if l4 == "tcp":
+                packet = packet / TCP(sport=3000 + index, dport=8080, seq=500 + index) / body
+            else:
+                packet = packet / UDP(sport=3100 + index, dport=5000) / body
+            add(packet, f"ipv6 {len(chain)} extension headers {l4}")
+
+    # TCP options
+    tcp_options = [
+        [("MSS", 1460)],
+        [("MSS", 1460), ("SAckOK", b""), ("Timestamp", (1, 2)), ("NOP", None), ("WScale", 7)],
+        [("NOP", None), ("NOP", None), ("Timestamp", (3, 4)),
+         ("SAck", (100, 200, 300, 400, 500, 600))],
+        [("NOP", None)] * 40,
+    ]
+    for index, options in enumerate(tcp_options):
+        add(ether() / ipv4() / TCP(sport=3500 + index, dport=80, seq=600, options=options) / body,
+            f"tcp options set {index}")
+        add(ether() / ipv6() / TCP(sport=3600 + index, dport=80, seq=700, options=options) / body,
+            f"ipv6 tcp options set {index}")
+
+    # Flags, empty payloads and Ethernet padding
+    for index, flags in enumerate(("S", "SA", "A", "FA", "R", "PAU", "")):
+        add(ether() / ipv4() / TCP(sport=3700 + index, dport=22, seq=800, flags=flags),
+            f"tcp flags '{flags}' no payload")
+    add(ether() / ipv4() / UDP(sport=3800, dport=53) / b"ab", "udp two bytes padded")
+    add(ether() / ipv4() / UDP(sport=3801, dport=53), "udp empty padded")
+    add(ether() / ipv4() / TCP(sport=3802, dport=80, seq=900) / b"x", "tcp one byte padded")
+
+    # Maximum sizes
+    jumbo_room = MAX_FRAME - 14 - 20 - 20
+    jumbo = bytes((i * 7 + 3) & 0xFF for i in range(jumbo_room))
+    add(ether() / ipv4() / TCP(sport=3900, dport=80, seq=1000) / jumbo, "tcp 9212-byte frame, the largest")
+    add(ether() / ipv4() / TCP(sport=3901, dport=80, seq=2000) / jumbo[:1460], "tcp 1514-byte frame")
+    return frames
+
+
+# Truncated headers. A frame cut short with its IP length left whole is a bad length,
+# so the IP length is set to the cut frame wherever the cut lies past the IP header.
+
+def truncated_cases():
+    frames = []
+    body = bytes(range(64))
+
+    def cut(packet, length, note, expect, fix_ip_length=True):
+        packet = packet.copy()
+        whole = len(bytes(packet))
+        if fix_ip_length and IP in packet:
+            offset = whole - len(bytes(packet[IP]))
+            packet[IP].len = length - offset
+            del packet[IP].chksum
+        if fix_ip_length and IPv6 in packet:
+            offset = whole - len(bytes(packet[IPv6]))
+            packet[IPv6].plen = length - offset - 40
+        data = bytes(packet)[:length]
+        assert len(data) == length
+        frames.append(Frame(data, note=note, expect=expect))
+
+    options40 = [IPOption(b"\x07" + bytes([39, 4]) + bytes(37))]
+    tcp_options40 = [("NOP", None)] * 40
+    tagged = ether() / Dot1Q(vlan=1) / Dot1Q(vlan=2)
+    cut(tagged / ipv4(options=options40) / TCP(sport=1, dport=2) / body, 70,
+        "cut inside ipv4 options", "truncated", fix_ip_length=False)
+    cut(tagged / ipv6() / TCP(sport=1, dport=2) / body, 60,
+        "cut inside ipv6 header", "truncated", fix_ip_length=False)
+    cut(ether() / ipv4(options=options40) / TCP(sport=1, dport=2, options=tcp_options40) / body,
+        110, "cut inside tcp options", "truncated")
+    cut(ether() / ipv4(options=options40) / TCP(sport=1, dport=2, options=tcp_options40) / body,
+        110, "cut inside tcp options, ip length whole", "bad_length", fix_ip_length=False)
+    cut(ether() / ipv4(options=options40) / TCP(sport=1, dport=2, options=tcp_options40) / body,
+        80, "cut inside tcp fixed header", "truncated")
+    cut(ether() / ipv6() / hop_by_hop(8) / TCP(sport=1, dport=2) / body, 60,
+        "cut inside the first 8 bytes of hop-by-hop", "truncated")
+    cut(ether() / ipv6() / hop_by_hop(64) / TCP(sport=1, dport=2) / body, 100,
+        "cut inside hop-by-hop header", "truncated")
+    cut(ether() / ipv6() / hop_by_hop(64) / TCP(sport=1, dport=2) / body, 100,
+        "cut inside hop-by-hop header, ip length whole", "bad_length", fix_ip_length=False)
+    cut(ether() / ipv6() / hop_by_hop(8) / TCP(sport=1, dport=2) / body, 70,
+        "cut inside tcp header", "truncated")
+    cut(ether() / ipv6() / hop_by_hop(8) / dest_opts(8) / UDP(sport=1, dport=2) / body, 74,
+        "cut inside udp header", "truncated")
+    cut(ether() / ipv4(options=options40) / UDP(sport=1, dport=2) / body, 78,
+        "cut inside udp header ipv4", "truncated")
+    cut(ether() / ipv6() / hop_by_hop(8) / TCP(sport=1, dport=2, options=[("MSS", 1460)] * 10) / body,
+        90, "cut inside ipv6 tcp options", "truncated")
+    cut(ether() / ipv4() / TCP(sport=1, dport=2) / body, 60,
+        "cut inside tcp payload, ip length whole", "bad_length", fix_ip_length=False)
+    return frames
+
+
+def bad_length_cases():
+    frames = []
+    body = bytes(range(48))
+
+    def add(packet, note, expect="bad_length"):
+        frames.append(Frame(pad(packet), note=note, expect=expect))
+
+    tcp = TCP(sport=1111, dport=80, seq=10, flags="PA")
+    add(ether() / ipv4(len=1000) / tcp / body, "ipv4 total length past frame")
+    add(ether() / ipv4(len=30) / tcp / body, "ipv4 total length below headers")
+    add(ether() / ipv4(len=16) / tcp / body, "ipv4 total length below ihl")
+    add(ether() / ipv4(ihl=4) / tcp / body, "ipv4 ihl 4")
+    add(ether() / ipv4(ihl=0) / tcp / body, "ipv4 ihl 0")
+    add(ether() / ipv4() / TCP(sport=1111, dport=80, dataofs=4) / body, "tcp data offset 4")
+    add(ether() / ipv4() / TCP(sport=1111, dport=80, dataofs=0) / body, "tcp data offset 0")
+    add(ether() / ipv4() / TCP(sport=1111, dport=80, dataofs=15) / bytes(12),
+        "tcp data offset past frame", "truncated")
+    frames.append(Frame(bytes(ether() / ipv4() / TCP(sport=1111, dport=80, dataofs=15) / bytes(12))
+                        + bytes(40), note="tcp data offset past ip end, inside padding",
+                        expect="bad_length"))
+    add(ether() / ipv4() / UDP(sport=2222, dport=53, len=200) / body, "udp length past ip end")
+    add(ether() / ipv4() / UDP(sport=2222, dport=53, len=4) / body, "udp length below 8")
+    add(ether() / ipv4() / UDP(sport=2222, dport=53, len=20) / body, "udp length short of ip end")
+    add(ether() / ipv6(plen=900) / tcp / body, "ipv6 payload length past frame")
+    add(ether() / ipv6(plen=10) / tcp / body, "ipv6 payload length below tcp header")
+    add(ether() / ipv6() / UDP(sport=2222, dport=53, len=300) / body, "ipv6 udp length past ip end")
+    return frames
+
+
+def too_deep_cases():
+    frames = []
+    body = b"deep chain payload"
+
+    def add(packet, note, expect="too_deep"):
+        frames.append(Frame(pad(packet), note=note, expect=expect))
+
+    add(ether(0x88A8) / Dot1AD(vlan=1) / Dot1Q(vlan=2) / Dot1Q(vlan=3) / ipv4() /
+        TCP(sport=1, dport=2) / body, "three vlan tags")
+    add(ether() / Dot1Q(vlan=1) / Dot1Q(vlan=2) / Dot1Q(vlan=3) / ipv4() /
+        UDP(sport=1, dport=2) / body, "three 8100 tags")
+    add(ether() / ipv6() / hop_by_hop(8) / dest_opts(8) / IPv6ExtHdrRouting() / dest_opts(8) /
+        atomic_fragment() / TCP(sport=1, dport=2) / body, "five ipv6 extension headers")
+    add(ether() / ipv6() / hop_by_hop(8) / dest_opts(8) / IPv6ExtHdrRouting() / dest_opts(8) /
+        dest_opts(8) / UDP(sport=1, dport=2) / body, "five ipv6 extension headers udp")
+
+    # Header ends at 254 and at 258 bytes, either side of the parse window
+    add(ether() / ipv6() / hop_by_hop(160) / TCP(sport=1, dport=2, options=[("NOP", None)] * 20) / body,
+        "l4 header ends at byte 254", "tcp")
+    add(ether() / ipv6() / hop_by_hop(184) / TCP(sport=1, dport=2) / body,
+        "l4 header ends at byte 258")
+    add(ether() / ipv6() / hop_by_hop(200) / UDP(sport=1, dport=2) / body,
+        "udp header ends at byte 262")
+    short = ether() / ipv6(plen=46) / hop_by_hop(256) / TCP(sport=1, dport=2)
+    frames.append(Frame(bytes(short)[:100], note="hop-by-hop past byte 256 in a short frame",
+                        expect="too_deep"))
+    return frames
+
+
+def fragment_cases():
+    frames = []
+    body = bytes(range(96))
+
+    def add(packet, note, expect="fragment"):
+        frames.append(Frame(pad(packet), note=note, expect=expect))
+
+    add(ether() / ipv4(flags="MF", frag=0, id=77) / TCP(sport=1, dport=2) / body,
+        "ipv4 first fragment")
+    add(ether() / ipv4(flags="MF", frag=16, id=77, proto=6) / body, "ipv4 middle fragment")
+    add(ether() / ipv4(flags=0, frag=32, id=77, proto=6) / body, "ipv4 last fragment")
+    add(ether() / ipv4(flags="DF") / TCP(sport=1, dport=2) / body, "ipv4 dont-fragment set", "tcp")
+    add(ether() / ipv6() / IPv6ExtHdrFragment(offset=0, m=1, id=9) / UDP(sport=1, dport=2) / body,
+        "ipv6 first fragment")
+    add(ether() / ipv6() / IPv6ExtHdrFragment(offset=8, m=0, id=9, nh=17) / body,
+        "ipv6 last fragment")
+    add(ether() / ipv6() / hop_by_hop(8) / IPv6ExtHdrFragment(offset=4, m=1, id=10, nh=6) / body,
+        "ipv6 middle fragment after hop-by-hop")
+    add(ether() / ipv6() / atomic_fragment() / TCP(sport=1, dport=2) / body,
+        "ipv6 atomic fragment", "tcp")
+    return frames
+
+
+def non_l4_cases():
+    frames = []
+
+    def add(packet, note, expect="not_ip"):
+        frames.append(Frame(pad(packet), note=note, expect=expect))
+
+    add(ether() / ARP(op=1, psrc="10.0.0.1", pdst="10.0.0.2", hwsrc=MAC_A), "arp request")
+    add(ether() / Dot1Q(vlan=5) / ARP(op=2, psrc="10.0.0.2", pdst="10.0.0.1", hwsrc=MAC_B),
+        "vlan arp reply")
+    add(Ether(src=MAC_A, dst=MAC_B, type=0x88CC) / bytes(46), "lldp ethertype")
+    add(Ether(src=MAC_A, dst=MAC_B, type=0x8847) / bytes(46), "mpls ethertype")
+    add(Ether(src=MAC_A, dst=MAC_B, type=46) / LLC(dsap=0x42, ssap=0x42, ctrl=3) / bytes(43),
+        "802.3 llc frame")
+    add(ether() / ipv4() / ICMP(type=8, id=1, seq=1) / b"ping payload", "icmp echo", "not_l4")
+    add(ether() / ipv6() / ICMPv6EchoRequest(id=1, seq=1, data=b"ping6"), "icmpv6 echo", "not_l4")
+    add(ether() / ipv4(proto=47) / bytes(24), "ipv4 gre", "not_l4")
+    add(ether() / ipv4(proto=132) / bytes(24), "ipv4 sctp", "not_l4")
+    add(ether() / ipv6(nh=59) / bytes(8), "ipv6 no next header", "not_l4")
+    add(ether() / ipv6() / hop_by_hop(8, nh=58) / ICMPv6EchoRequest(id=2, seq=2), "ipv6 hbh icmpv6", "not_l4")
+    add(ether(0x0800) / ipv6() / UDP(sport=1, dport=2) / b"version 6 in ipv4", "ipv4 ethertype version 6")
+    add(ether(0x86DD) / ipv4() / UDP(sport=1, dport=2) / bytes(40), "ipv6 ethertype version 4")
+    add(ether() / ipv4(proto=51) / bytes(24), "ipv4 ah", "not_l4")
+    return frames
+
+
+# Signature corner cases
+
+CORNER_SIGNATURES = [
+    # id, bytes, rule fields, note
+    (1, b"SPLITSIG", "", "split inside a chunk"),
+    (2, b"Zq#", "", "three bytes split across segments"),
+    (3, b"aaaa", "action=pass prio=1 stat=1", "self-overlapping run"),
+    (4, b"abcab", "stat=3", "self-overlapping period 3"),
+    (5, b"XYXYXYXYXY", "", "self-overlapping period 2"),
+    (6, b"!", "offset=0 depth=4", "one byte, first four payload bytes only"),
+    (7, b"~#", "proto=udp", "two bytes, UDP only"),
+    (8, b"%&@", "action=drop prio=2 stat=2", "three bytes"),
+    (9, b"RETRANSMIT", "action=drop prio=3", "retransmission probe"),
+    (10, b"GAPFILLER", "action=drop-flow prio=4", "resend probe"),
+    (11, b"B" * 128, "", "longest periodic"),
+    (12, b"abcd", "groups=0x1", "one chunk, port group 0"),
+    (13, b"bcd", "", "suffix of a chunk"),
+    (14, b"abc", "", "prefix of a chunk"),
+]
+CORNER_PORT_RANGES = [(0, 80, 80)]
+
+# Long signatures that random IMIX payloads do not hold
+SPARSE_SIGNATURES = [
+    (1, b"mangalia-probe-1", "", "sixteen bytes"),
+    (2, b"\x00\x01\x02\x03\x04\x05\x06\x07\x08", "action=drop", "nine bytes"),
+    (3, b"GET /evil", "action=alert prio=2", "text"),
+]
+
+FILLER = b"....----____::::"
+
+
+def filler(rng, count):
+    return bytes(rng.choice(FILLER) for _ in range(count))
+
+
+def split_chunk_cases():
+    rng = random.Random(11)
+    frames = []
+    signature = b"SPLITSIG"
+    flows = []
+    for index in range(8):
+        flows.append(TcpFlow(f"10.1.0.{index + 1}", "10.1.1.1", 40000 + index, 80,
+                             seq=1000 * (index + 1), port=index % 4))
+
+    # Every cut of the signature and every stream alignment, interleaving flows so
+    # consecutive segments of one flow can land on different engines
+    for cut_at in range(1, len(signature)):
+        for lead in range(4):
+            flow = flows[(cut_at + lead) % len(flows)]
+            first = filler(rng, 20 + lead) + signature[:cut_at]
+            second = signature[cut_at:] + filler(rng, 17)
+            frames.append(flow.segment(first, note=f"cut {cut_at} lead {lead} first"))
+            other = flows[(cut_at + lead + 3) % len(flows)]
+            frames.append(other.segment(filler(rng, 9), note="other flow between"))
+            frames.append(flow.segment(second, note=f"cut {cut_at} lead {lead} second"))
+
+    # Three-byte signature cut 1+2 and 2+1
+    flow = flows[0]
+    frames.append(flow.segment(filler(rng, 13) + b"Z", note="Zq# cut 1"))
+    frames.append(flow.segment(b"q#" + filler(rng, 8), note="Zq# cut 1 second"))
+    frames.append(flow.segment(filler(rng, 14) + b"Zq", note="Zq# cut 2"))
+    frames.append(flow.segment(b"#" + filler(rng, 8), note="Zq# cut 2 second"))
+
+    # Same cut on UDP, which carries nothing across packets
+    frames.append(Frame(pad(ether() / ipv4("10.1.0.99", "10.1.1.1") /
+                            UDP(sport=5000, dport=5001) / (filler(rng, 21) + signature[:3])), expect="udp"))
+    frames.append(Frame(pad(ether() / ipv4("10.1.0.99", "10.1.1.1") /
+                            UDP(sport=5000, dport=5001) / (signature[3:] + filler(rng, 5))), expect="udp"))
+    return frames
+
+
+def overlap_cases():
+    frames = []
+    flow = TcpFlow("10.2.0.1", "10.2.1.1", 41000, 80, seq=5000)
+    for payload in (b"a" * 7, b"a" * 64, b"abcabcabcab", b"XYXYXYXYXYXYXYXYXY", b"B" * 300,
+                    b"abcd" * 8, b"abcdbcdabc", b"aaaabcd"):
+        frames.append(flow.segment(payload, note=f"overlap {payload[:12]!r}"))
+    flow = TcpFlow("10.2.0.2", "10.2.1.1", 41001, 80, seq=9000)
+    frames.append(flow.segment(b"B" * 100, note="periodic run first"))
+    frames.append(flow.segment(b"B" * 100, note="periodic run across segments"))
+    return frames
+
+
+def short_signature_cases():
+    rng = random.Random(13)
+    frames = []
+    flow_index = 0
+    for signature in (b"!", b"~#", b"%&@"):
+        for length in range(len(signature), len(signature) + 9):
+            for place in ("start", "end"):
+                room = length - len(signature)
+                body = filler(rng, room)
+                payload = signature + body if place == "start" else body + signature
+                packet = ether() / ipv4(f"10.3.0.{flow_index % 250 + 1}", "10.3.1.1") / UDP(
+                    sport=42000 + flow_index, dport=53) / payload
+                frames.append(Frame(pad(packet), note=f"{signature!r} {place} length {length}",
+                                    expect="udp"))
+                flow_index += 1
+    flow = TcpFlow("10.3.0.254", "10.3.1.1", 42999, 80, seq=100)
+    frames.append(flow.segment(b"!~#%&@!", note="all short at once"))
+    frames.append(flow.segment(b"!", note="one-byte payload"))
+    return frames
+
+
+def retransmit_cases():
+    rng = random.Random(17)
+    frames = []
+    flow = TcpFlow("10.4.0.1", "10.4.1.1", 43000, 80, seq=0xFFFFFFC0)
+    base = flow.seq
+    first = filler(rng, 30) + b"RETRA"
+    frames.append(flow.segment(first, note="first part"))
+    frames.append(flow.segment(b"NSMIT" + filler(rng, 20), note="in order, completes signature"))
+    frames.append(flow.segment(filler(rng, 30) + b"RETRA", seq=base, advance=False,
+                               note="whole retransmission with other bytes"))
+    frames.append(flow.segment(b"NSMIT" + filler(rng, 11), note="in order after retransmission"))
+    frames.append(flow.segment(filler(rng, 14) + b"RETRANSMIT", seq=base + 20, advance=False,
+                               note="retransmission holding the signature"))
+    frames.append(flow.segment(filler(rng, 6) + b"RETR", note="next in order across wrap"))
+    overlap_seq = flow.seq - 2
+    flow.seq = overlap_seq
+    frames.append(flow.segment(b"TR" + b"ANSMIT" + filler(rng, 9), note="overlap past expected"))
+    return frames
+
+
+def resend_cases():
+    rng = random.Random(19)
+    frames = []
+    flow = TcpFlow("10.5.0.1", "10.5.1.1", 44000, 80, seq=70000)
+    one = filler(rng, 25) + b"GAPF"
+    two = b"ILLER" + filler(rng, 25)
+    three = filler(rng, 25) + b"GAP"
+    four = b"FILLER" + filler(rng, 10)
+    seq_one = flow.seq
+    seq_two = seq_one + len(one)
+    seq_three = seq_two + len(two)
+    seq_four = seq_three + len(three)
+    frames.append(flow.segment(one, seq=seq_one, note="segment one"))
+    frames.append(flow.segment(three, seq=seq_three, note="segment three, two was lost"))
+    frames.append(flow.segment(two, seq=seq_two, note="segment two resent"))
+    frames.append(flow.segment(four, seq=seq_four, note="segment four in order after three"))
+    return frames
+
+
+def mac_error_cases():
+    frames = []
+    flow = TcpFlow("10.6.0.1", "10.6.1.1", 45000, 80, seq=1, port=1)
+    frames.append(flow.segment(b"......SPLI", note="before the error"))
+    bad = flow.segment(b"TSIG......", note="mac error in mid-stream")
+    bad.mac_error = True
+    bad.expect = "mac_error"
+    frames.append(bad)
+    frames.append(flow.segment(b"TSIG......", note="resent after the error"))
+    udp = Frame(pad(ether() / ipv4("10.6.0.2", "10.6.1.1") / UDP(sport=1, dport=2) / b"!!!!"),
+                port=2, mac_error=True, note="udp with mac error", expect="mac_error")
+    frames.append(udp)
+    runt = ether() / ipv4("10.6.0.3", "10.6.1.1") / UDP(sport=1, dport=2) / bytes(17)
+    frames.append(Frame(bytes(runt), port=3, mac_error=True, note="59-byte runt, flagged by the MAC",
+                        expect="mac_error"))
+    frames.append(flow.segment(b"......", note="flow goes on"))
+    return frames
+
+
+# Rate cases
+
+def new_flow_cases(count=4096):
+    frames = []
+    for index in range(count):
+        src = f"10.{64 + (index >> 12)}.{(index >> 8) & 0xF}.{index & 0xFF}"
+        packet = ether() / ipv4(src, "192.0.2.1") / TCP(
+            sport=1024 + index, dport=80, seq=index * 1000, flags="S") / bytes(6)
+        assert len(packet) == MIN_FRAME
+        frames.append(Frame(packet, port=index % 4, expect="tcp"))
+    return frames
+
+
+def imix_cases(flow_count, packet_count, seed):
+    """IMIX 7:4:1 of 64-, 594- and 1,518-byte frames, sizes counted with the FCS."""
+    rng = random.Random(seed)
+    flows = []
+    for index in range(flow_count):
+        v6 = index % 8 == 7
+        src = f"2001:db8:1::{index + 1:x}" if v6 else f"10.{128 + (index >> 8)}.{index & 0xFF}.1"
+        dst = "2001:db8:2::1" if v6 else "10.200.0.1"
+        flows.append(TcpFlow(src, dst, 10000 + index, 80 + index % 3, seq=rng.getrandbits(32),
+                             v6=v6, port=index % 4))
+    sizes = [64] * 7 + [594] * 4 + [1518]
+    frames = []
+    for _ in range(packet_count // len(sizes)):
+        rng.shuffle(sizes)
+        for size in sizes:
+            flow = rng.choice(flows)
+            room = tcp_payload_room(size - 4, flow.v6)
+            frames.append(flow.segment(random_bytes(rng, room)))
+    return frames
+
+
+def write_case(name, frames, written):
+    path = CASES / f"{name}.pcap"
+    packets = []
+    for index, frame in enumerate(frames):
+        packet = Ether(frame.data)
+        packet.time = TIME_BASE + index / 1_000_000
+        packets.append(packet)
+    wrpcap(str(path), packets, linktype=1)
+
+    # Ingress side file: port, MAC error flag and intended class of each frame, in pcap order
+    lines = [f"# {name}.pcap ingress port, mac error and class, written by {SCRIPT}"]
+    for frame in frames:
+        assert frame.expect in CLASS_NAMES, frame.note
+        note = f"  # {frame.note}" if frame.note else ""
+        lines.append(f"{frame.port} {int(frame.mac_error)} {frame.expect}{note}")
+    (CASES / f"{name}.ingress.txt").write_text("\n".join(lines) + "\n")
+    written.append((name, len(frames)))
+
+
+def write_signatures(name, signatures, port_ranges, written):
+    lines = [f"# {name} signature set, written by {SCRIPT}",
+             "# id hex-bytes rule-fields, then port group lo hi"]
+    for sig_id, data, fields, note in signatures:
+        lines.append(f"{sig_id} {data.hex()} {fields}".rstrip() + f"  # {note}")
+    for group, lo, hi in port_ranges:
+        lines.append(f"port {group} {lo} {hi}")
+    (CASES / f"{name}.sigs").write_text("\n".join(lines) + "\n")
+    written.append((f"{name}.sigs", len(signatures)))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.parse_args()
+    CASES.mkdir(parents=True, exist_ok=True)
+    written = []
+    write_case("headers", header_cases(), written)
+    write_case("truncated", truncated_cases(), written)
+    write_case("bad_length", bad_length_cases(), written)
+    write_case("too_deep", too_deep_cases(), written)
+    write_case("fragments", fragment_cases(), written)
+    write_case("non_l4", non_l4_cases(), written)
+    write_case("split_chunk", split_chunk_cases(), written)
+    write_case("overlap", overlap_cases(), written)
+    write_case("short_sigs", short_signature_cases(), written)
+    write_case("retransmit", retransmit_cases(), written)
+    write_case("resend", resend_cases(), written)
+    write_case("mac_error", mac_error_cases(), written)
+    write_case("new_flows_4096", new_flow_cases(), written)
+    write_case("imix_1024_flows", imix_cases(1024, 1200, seed=23), written)
+    write_case("imix_8_flows", imix_cases(8, 600, seed=29), written)
+    write_signatures("corner", CORNER_SIGNATURES, CORNER_PORT_RANGES, written)
+    write_signatures("sparse", SPARSE_SIGNATURES, [], written)
+    for name, count in written:
+        print(f"{name}: {count}")
+
+
+if __name__ == "__main__":
+    main()
