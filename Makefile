@@ -50,6 +50,7 @@ lint:
 test:
 	@status=0; \
 	if [ -d dv/ref/tests ]; then (cd dv/ref && python3 -m pytest -q tests) || status=1; fi; \
+	python3 dv/unit/slice/gen_slice.py || status=1; \
 	python3 dv/run_tests.py -j $(TEST_JOBS) --build-jobs $(BUILD_JOBS) --summary build/sim/summary.txt || status=1; \
 	exit $$status
 

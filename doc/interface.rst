@@ -796,8 +796,8 @@ same map.
      - ``SCAN_PROFILE``
      - RO
      - [15:0] smallest and [31:16] largest value of scan cycles less
-       ``ceil(L / 4)`` over the packets scanned since clear (0xFFFF and 0
-       before the first)
+       ``max(1, ceil(L / 4))`` over the packets scanned since clear (0xFFFF
+       and 0 before the first)
    * - 0x090
      - ``FLOW_TABLE_BASE_LO``
      - RW

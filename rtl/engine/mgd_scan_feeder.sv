@@ -500,8 +500,9 @@ module mgd_scan_feeder
       window_context.start_align <= scan_desc_q.start_align;
       window_context.carry_out_en <= scan_desc_q.carry_out_en;
       window_context.next_seq <= scan_desc_q.next_seq;
-      window_context.len_cycles <= PKT_LEN_W'((scan_desc_q.stream_len + STREAM_W'(LANES - 1)) >>
-                                              LANE_W);
+      // An empty stream still takes one scan cycle
+      window_context.len_cycles <= (scan_desc_q.stream_len == '0) ? PKT_LEN_W'(1) :
+          PKT_LEN_W'((scan_desc_q.stream_len + STREAM_W'(LANES - 1)) >> LANE_W);
     end
   end
 

@@ -618,9 +618,9 @@ module tb_engine;
             $display("expected %p", expect_carry[packet]);
             $fatal(1, "packet %0d: carry-out differs", packet);
           end
-          // Scan overhead, one cycle more for an empty stream
-          if (overhead_checked == 0) overhead_value = int'(scan_overhead) - ((length == 0) ? 1 : 0);
-          else if (int'(scan_overhead) - ((length == 0) ? 1 : 0) != overhead_value) begin
+          // Scan overhead, the same for every stream, the empty one included
+          if (overhead_checked == 0) overhead_value = int'(scan_overhead);
+          else if (int'(scan_overhead) != overhead_value) begin
             $fatal(1, "packet %0d: scan overhead %0d, earlier %0d", packet, scan_overhead,
                    overhead_value);
           end

@@ -1,0 +1,382 @@
+#!/usr/bin/env python3
+"""Write the engine-slice test cases (images, cells, jobs and expected records) as hex files."""
+
+import argparse
+import random
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "ref"))
+
+from mgd_ref import compiler, config, image, matcher, verdict  # noqa: E402
+from mgd_ref.matcher import Carry  # noqa: E402
+
+GEOMETRY = config.PNR
+OUT = ROOT / "build" / "verif_model" / "slice"
+SIGNATURES = ROOT / "dv" / "tests" / "cases" / "signatures"
+CELLS = config.BANKS * config.BANK_CELLS
+DATA_BITS = 512
+MIN_FRAME = 60
+TCP, UDP = config.PROTO_TCP, config.PROTO_UDP
+GENERATION_A = 0x0105
+GENERATION_B = 0x0106
+
+# Job control bits read by the testbench. A job waits gap cycles after the
+# previous job was taken; a drain also waits for every verdict and for the
+# background load to finish, and a switch flips the epoch after the gap.
+CTRL_DRAIN = 1 << 0
+CTRL_LOAD = 1 << 1
+CTRL_SWITCH = 1 << 2
+
+
+def pack(fields):
+    """fields from bit 0 up: (value, width)."""
+    value, offset = 0, 0
+    for field, width in fields:
+        assert 0 <= field < 1 << width, (field, width)
+        value |= field << offset
+        offset += width
+    return value, offset
+
+
+def ones(width):
+    return (1 << width) - 1
+
+
+# Packed structs of mgd_pkg at make-pnr widths
+
+def carry_fields(carry, masked=False):
+    """carry_t; with masked, the mask of the bits the testbench compares."""
+    state_w, chunk_w = GEOMETRY.state_w, GEOMETRY.chunk_w
+    data = carry.data
+    fields = [(1, 1)]
+    if masked:
+        fields.append((ones(8 * len(data)), 24))
+        fields.append((3, 2))
+    else:
+        fields.append((int.from_bytes(data, "little"), 24))
+        fields.append((len(data), 2))
+    for state, chunk in carry.lanes:
+        if masked:
+            fields += [(ones(state_w), state_w), (1, 1), (ones(chunk_w) if chunk is not None else 0, chunk_w)]
+        else:
+            fields += [(state, state_w), (int(chunk is not None), 1), (chunk or 0, chunk_w)]
+    fields += [(ones(32) if masked else carry.next_seq, 32), (ones(16) if masked else carry.image_gen, 16)]
+    return fields
+
+
+def hardware_carry(carry):
+    """carry_t fields of a model carry, or an invalid carry."""
+    if carry is None or not carry.valid:
+        return [(0, 171)]
+    return carry_fields(carry)
+
+
+def job_bits(job):
+    fields = hardware_carry(job["carry_in"])
+    fields += [(job["carry_out_en"], 1), (job["seq"], 32), (job["dst_port"], 16),
+               (job["src_port"], 16), (job["protocols"], 2), (len(job["payload"]), 14),
+               (job["offset"], 14), (job["head"], config.CELL_W), (job["gen"], config.PKT_GEN_W)]
+    return pack(fields)
+
+
+def verdict_bits(job, result, masked=False):
+    sig_w = GEOMETRY.sig_w
+    fields = [(ones(16) if masked else job["image_gen"], 16), (1 if masked else job["epoch"], 1),
+              (1 if masked else int(job["mismatch"]), 1)]
+    for index in range(config.RECORD_EVENTS):
+        if index < result.recorded:
+            sig, end = result.events[index]
+            fields += [(ones(14), 14), (ones(sig_w), sig_w)] if masked else [(end, 14), (sig, sig_w)]
+        else:
+            fields += [(0, 14), (0, sig_w)]
+    matched = result.matched
+    fields += [(ones(5) if masked else result.recorded, 5),
+               (ones(20) if masked else result.qualifying, 20),
+               (ones(20) if masked else result.occurrences, 20)]
+    if masked:
+        decided = ones if matched else (lambda width: 0)
+        fields += [(decided(5), 5), (decided(sig_w), sig_w), (decided(8), 8), (1, 1), (3, 2)]
+        fields += [(ones(config.CELL_W), config.CELL_W), (ones(config.PKT_GEN_W), config.PKT_GEN_W)]
+    else:
+        fields += [(result.stat_group, 5), (result.deciding_sig, sig_w), (result.prio, 8),
+                   (int(matched), 1), (result.action, 2), (job["head"], config.CELL_W),
+                   (job["gen"], config.PKT_GEN_W)]
+    return pack(fields)
+
+
+def hex_line(value, width):
+    return f"{value:0{(width + 3) // 4}x}"
+
+
+# Images
+
+class Image:
+    def __init__(self, name, serial):
+        signatures, port_ranges = compiler.read_signature_file(SIGNATURES / f"{name}.sigs")
+        self.tables = compiler.compile_tables(signatures, port_ranges, GEOMETRY, seed=serial)
+        self.data = image.write_image(self.tables, serial)
+        self.parsed = image.read_image(self.data, GEOMETRY)
+        self.scanner = image.TableScanner(self.parsed)
+
+    def write(self, folder, tag):
+        lines = []
+        for table_id, section, word, data in image.table_writes(self.data, GEOMETRY):
+            value, width = pack([(data, 128), (word, 20), (section, 4), (table_id, 4)])
+            lines.append(hex_line(value, width))
+        (folder / f"image{tag}.hex").write_text("\n".join(lines) + "\n")
+        seeds = [seed for detector in self.parsed.seeds for seed in detector]
+        (folder / f"seeds{tag}.hex").write_text("\n".join(f"{s:08x}" for s in seeds) + "\n")
+        ports = []
+        for valid, lo, hi, group in self.parsed.port_ranges:
+            value, width = pack([(valid, 1), (lo, 16), (hi, 16), (group, 4)])
+            ports.append(hex_line(value, width))
+        (folder / f"ports{tag}.hex").write_text("\n".join(ports) + "\n")
+        return len(lines)
+
+
+# A case: jobs, the buffer and the expected records
+
+class Case:
+    def __init__(self, name, seed, images):
+        self.name = name
+        self.rng = random.Random(seed)
+        self.images = images
+        self.jobs = []
+        self.free_cells = list(range(CELLS))
+        self.rng.shuffle(self.free_cells)
+        self.cells = {}
+        self.flows = {}
+        self.epoch = 0
+        self.grant_percent = 100
+        self.verdict_ready_percent = 100
+
+    def junk(self, length):
+        """Header and padding bytes full of signature pieces, to catch a scan outside the payload."""
+        patterns = [s.pattern for s in self.images[0].tables.signatures]
+        out = bytearray()
+        while len(out) < length:
+            out += self.rng.choice(patterns) if self.rng.random() < 0.5 else bytes([self.rng.randrange(256)])
+        return bytes(out[:length])
+
+    def store(self, frame):
+        count = (len(frame) + config.CELL_BYTES - 1) // config.CELL_BYTES
+        cells = [self.free_cells.pop() for _ in range(count)]
+        for index, cell in enumerate(cells):
+            data = frame[index * 64:index * 64 + 64]
+            data += self.junk(64 - len(data))
+            following = cells[index + 1] if index + 1 < count else self.rng.randrange(CELLS)
+            self.cells[cell] = (data, following)
+        return cells[0]
+
+    def add(self, payload, protocols=TCP, flow=None, ports=None, carry="flow", ctrl=0, gap=0,
+            carry_out=None):
+        """Queue one job. carry: "flow" (the flow's last carry-out), None, "bad_seq",
+        "bad_gen" or "invalid"."""
+        rng = self.rng
+        image_now = self.images[self.epoch]
+        offset = rng.choice((54, 66, 74, 78)) if protocols == TCP else rng.choice((42, 62))
+        frame = self.junk(offset) + payload
+        frame += self.junk(max(0, MIN_FRAME - len(frame)) + rng.choice((0, 0, 3)))
+        head = self.store(frame)
+        fresh = {"seq": rng.randrange(1 << 32), "carry": None}
+        state = fresh if flow is None else self.flows.setdefault(flow, fresh)
+        seq = state["seq"]
+        carry_in = state["carry"] if carry == "flow" else None
+        if carry == "bad_seq" and state["carry"] is not None:
+            carry_in = Carry(**{**state["carry"].__dict__, "next_seq": (seq + 1) & 0xFFFFFFFF})
+        elif carry == "bad_gen" and state["carry"] is not None:
+            carry_in = Carry(**{**state["carry"].__dict__, "image_gen": state["carry"].image_gen ^ 0x40})
+        elif carry == "invalid":
+            carry_in = Carry(valid=0)
+        generation = GENERATION_A if self.epoch == 0 else GENERATION_B
+        tables = image_now.tables
+        result = matcher.scan_packet(tables, payload, seq, carry_in, generation)
+
+        # The table-driven scan of the same image must agree
+        events, lanes = image_now.scanner.scan(result.stream, result.carried, result.lanes_in)
+        assert [e[:4] for e in events] == [(e.step, e.kind, e.sig, e.end_offset) for e in result.events]
+        start = (seq - result.carried) & 0xFFFFFFFF
+        assert all(result.carry_out.lanes[(start + a) % 4] == lanes[a] for a in range(4))
+
+        src_port, dst_port = ports or (rng.choice((80, 443, 1500, 5000, 8080, 40000)),
+                                       rng.randrange(1024, 65536))
+        mask = verdict.port_group_mask(image_now.parsed.port_ranges, src_port, dst_port)
+        decided = verdict.decide(result.events, protocols, mask)
+        carry_out_en = int(protocols == TCP) if carry_out is None else carry_out
+        job = {"payload": payload, "protocols": protocols, "offset": offset, "head": head,
+               "gen": rng.randrange(256), "seq": seq, "src_port": src_port, "dst_port": dst_port,
+               "carry_in": carry_in, "carry_out_en": carry_out_en, "ctrl": ctrl, "gap": gap,
+               "epoch": self.epoch, "image_gen": generation, "mismatch": result.mismatch,
+               "verdict": decided, "carry_out": result.carry_out}
+        self.jobs.append(job)
+        if flow is not None:
+            state["seq"] = (seq + len(payload)) & 0xFFFFFFFF
+            if carry_out_en:
+                state["carry"] = result.carry_out
+        return job
+
+    def switch(self):
+        self.epoch ^= 1
+
+    def write(self):
+        folder = OUT / self.name
+        folder.mkdir(parents=True, exist_ok=True)
+        writes = [self.images[0].write(folder, 0), self.images[1].write(folder, 1)]
+        cell_lines = []
+        for cell in sorted(self.cells):
+            data, following = self.cells[cell]
+            value, width = pack([(int.from_bytes(data, "little"), DATA_BITS),
+                                 (following, config.CELL_W)])
+            cell_lines.append(f"@{cell:x}")
+            cell_lines.append(hex_line(value, width))
+        (folder / "cells.hex").write_text("\n".join(cell_lines) + "\n")
+        jobs, verdicts, masks, carries, carry_masks = [], [], [], [], []
+        widths = set()
+        for job in self.jobs:
+            bits, width = job_bits(job)
+            control, _ = pack([(job["ctrl"], 16), (job["gap"], 16)])
+            jobs.append(hex_line(control << width | bits, width + 32))
+            widths.add(("job", width))
+            value, width = verdict_bits(job, job["verdict"])
+            mask, _ = verdict_bits(job, job["verdict"], masked=True)
+            verdicts.append(hex_line(value, width))
+            masks.append(hex_line(mask, width))
+            widths.add(("verdict", width))
+            if job["carry_out_en"]:
+                value, width = pack(carry_fields(job["carry_out"]))
+                mask, _ = pack(carry_fields(job["carry_out"], masked=True))
+                head_gen, _ = pack([(job["head"], config.CELL_W), (job["gen"], config.PKT_GEN_W)])
+                carries.append(hex_line(head_gen << width | value, width + 21))
+                carry_masks.append(hex_line(mask, width))
+                widths.add(("carry", width))
+        for name, lines in (("jobs", jobs), ("verdicts", verdicts), ("verdict_masks", masks),
+                            ("carries", carries), ("carry_masks", carry_masks)):
+            (folder / f"{name}.hex").write_text("\n".join(lines) + ("\n" if lines else ""))
+        width_of = dict(widths)
+        assert len(width_of) == len(widths)
+        unrecorded = sum(job["verdict"].unrecorded for job in self.jobs)
+        mismatches = sum(int(job["mismatch"]) for job in self.jobs)
+        meta = [len(self.jobs), len(carries), writes[0], writes[1], mismatches, unrecorded,
+                self.grant_percent, self.verdict_ready_percent, GENERATION_A, GENERATION_B,
+                width_of.get("job", 0), width_of.get("verdict", 0), width_of.get("carry", 0)]
+        (folder / "meta.hex").write_text("\n".join(f"{m:08x}" for m in meta) + "\n")
+        return len(self.jobs)
+
+
+
+# Cases
+
+def patterns_of(case):
+    return [s.pattern for s in case.images[0].tables.signatures]
+
+
+def directed(case):
+    rng = case.rng
+    signatures = case.images[0].tables.signatures
+    for style in ("random", "text", "signatures", "candidate"):
+        for length in (1, 2, 3, 4, 5, 63, 64, 65, 200, 1460):
+            case.add(matcher.make_payload(rng, signatures, length, style), rng.choice((TCP, UDP)))
+    for text in (b"alfabravchar", b"xra3alfabrav", b"yan5brav", b"xra1alfabravchar", b"!", b"~#",
+                 b"%&@", b"abcdefghijklmnopqrstuvwx", b"ABCDABCDABCDABCD", b"XYXYXYXYXYXY"):
+        for room in (0, 1, 2, 3, 7):
+            body = matcher.make_payload(rng, [], room, "text")
+            case.add(text + body)
+            case.add(body + text, UDP)
+    case.add(b"")
+    case.add(b"", UDP)
+    for length in (8, 100, 9000):
+        case.add(b"\x90" * length)
+        case.add(b"B" * length)
+
+
+def dr01(case):
+    case.add(b"abcd" * 4)
+    case.add(b"xxabcdabcd")
+    case.add(bytes(9000) + b"DROPME!")
+    case.add(bytes(3000))
+    case.add(b"...DROPME!...")
+    case.add(b"\x00" * 16 + b"abc" * 30)
+    case.add(b"q" * 200 + b"\x00")
+
+
+def carries(case):
+    rng = case.rng
+    split = [b"alfabravchar", b"ABCDABCDABCDABCD", b"abcdefghijklmnopqrstuvwx", b"%&@", b"~#",
+             b"xra2alfabrav", b"GET /index.php"]
+    flow = 100
+    for text in split:
+        for cut in range(1, len(text)):
+            for lead in (0, 1, 2, 3):
+                flow += 1
+                case.add(b"." * (20 + lead) + text[:cut], flow=flow)
+                case.add(text[cut:] + b"-" * rng.randrange(9), flow=flow)
+    # A signature over three packets, with tiny middle segments
+    for cut in range(5):
+        flow += 1
+        case.add(b"zzabcdefgh", flow=flow)
+        case.add(b"ijkl"[:cut], flow=flow)
+        case.add(b"ijklmnopqrstuvwx"[cut:], flow=flow)
+    # Tag mismatches and an offered carry that is not valid
+    for kind in ("bad_seq", "bad_gen", "invalid", None):
+        flow += 1
+        case.add(b"....alfabr", flow=flow)
+        case.add(b"avchar....", flow=flow, carry=kind)
+    # UDP gets no carry-out
+    flow += 1
+    case.add(b"xxxalfa", UDP, flow=flow)
+
+
+def epoch_switch(case):
+    rng = case.rng
+    signatures = case.images[0].tables.signatures
+    for _ in range(4):
+        case.add(matcher.make_payload(rng, signatures, rng.randrange(1, 600), "signatures"))
+    # The load into the idle epoch runs under these packets
+    case.add(matcher.make_payload(rng, signatures, 400, "signatures"), ctrl=CTRL_LOAD)
+    for _ in range(30):
+        case.add(matcher.make_payload(rng, signatures, rng.randrange(1, 1500), "signatures"), flow=7)
+    jumbo = matcher.make_payload(rng, signatures, 8900, "signatures") + b"alfabr"
+    case.add(jumbo, flow=9, ctrl=CTRL_DRAIN)
+    case.switch()
+    # The flow's next packet waits behind the jumbo, and is taken under the new epoch
+    case.add(b"avchar" + b"epoch-b-only", flow=9, ctrl=CTRL_SWITCH, gap=600)
+    signatures = case.images[1].tables.signatures
+    for _ in range(20):
+        case.add(matcher.make_payload(rng, signatures, rng.randrange(1, 900), "signatures"),
+                 rng.choice((TCP, UDP)))
+    case.add(b"EPOCHB" + b"DROPME!")
+
+
+def random_mix(case):
+    rng = case.rng
+    signatures = case.images[0].tables.signatures
+    case.grant_percent = 45
+    case.verdict_ready_percent = 60
+    for index in range(160):
+        style = rng.choice(matcher.PAYLOAD_STYLES)
+        length = rng.choice((0, 1, 2, 3, 4, 7, 60, 200, 600, 1460, 1460, 4000))
+        flow = rng.randrange(6) if rng.random() < 0.6 else None
+        case.add(matcher.make_payload(rng, signatures, length, style), rng.choice((TCP, TCP, UDP)),
+                 flow=flow, gap=rng.choice((0, 0, 0, 1, 5, 40)))
+
+
+CASE_BUILDERS = {"directed": directed, "dr01": dr01, "carry": carries, "epoch": epoch_switch,
+                 "random": random_mix}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("cases", nargs="*", default=sorted(CASE_BUILDERS))
+    args = parser.parse_args()
+    images = (Image("slice_a", 1), Image("slice_b", 2))
+    for name in args.cases:
+        case = Case(name, sorted(CASE_BUILDERS).index(name) + 1000, images)
+        CASE_BUILDERS[name](case)
+        count = case.write()
+        print(f"{name}: {count} jobs in {OUT / name}")
+
+
+if __name__ == "__main__":
+    main()
