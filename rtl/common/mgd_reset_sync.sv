@@ -11,16 +11,20 @@ module mgd_reset_sync #(
     $error("mgd_reset_sync needs at least two stages");
   end
 
-  logic [STAGES-1:0] stage_q;
+  // The last stage is kept apart so that it only ever drives resets
+  logic [STAGES-2:0] stage_q;
+  logic sync_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_q <= '0;
+      sync_q  <= 1'b0;
     end else begin
-      stage_q <= {stage_q[STAGES-2:0], 1'b1};
+      stage_q <= (STAGES - 1)'({stage_q, 1'b1});
+      sync_q  <= stage_q[STAGES-2];
     end
   end
 
-  assign sync_rst_n = stage_q[STAGES-1];
+  assign sync_rst_n = sync_q;
 
 endmodule

@@ -213,7 +213,19 @@ module mgd_table_manager
   assign host_arid = '0;
   assign host_arsize = AXI_SIZE_16;
   assign host_arburst = AXI_BURST_INCR;
-  assign host_rready = 1'b1;
+
+  // Read data is always taken, but not while in reset
+  logic read_enable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_enable_q <= 1'b0;
+    end else begin
+      read_enable_q <= 1'b1;
+    end
+  end
+
+  assign host_rready = read_enable_q;
 
   // Load control
 

@@ -592,14 +592,14 @@ module mgd_top
   assign dram_wstrb = '0;
   assign dram_wlast = 1'b0;
   assign dram_wvalid = 1'b0;
-  assign dram_bready = 1'b1;
+  assign dram_bready = 1'b0;
   assign dram_arid = '0;
   assign dram_araddr = '0;
   assign dram_arlen = '0;
   assign dram_arsize = '0;
   assign dram_arburst = '0;
   assign dram_arvalid = 1'b0;
-  assign dram_rready = 1'b1;
+  assign dram_rready = 1'b0;
   assign host_awid = '0;
   assign host_awaddr = '0;
   assign host_awlen = '0;
@@ -610,7 +610,7 @@ module mgd_top
   assign host_wstrb = '0;
   assign host_wlast = 1'b0;
   assign host_wvalid = 1'b0;
-  assign host_bready = 1'b1;
+  assign host_bready = 1'b0;
 
   // Inputs and outputs of units not built yet, gathered for lint
   /* verilator lint_off UNUSEDSIGNAL */  // flow tracker and alert DMA not built yet

@@ -1,0 +1,29 @@
+// Top-level testbench models and checkers
+
+/* verilator lint_off WIDTHEXPAND */  // testbench bookkeeping zero-extends where int, longint and bus fields meet
+package mgd_tb_pkg;
+
+  localparam int unsigned DATA_W = 512;
+  localparam int unsigned BEAT_BYTES = DATA_W / 8;
+  localparam int unsigned MIN_FRAME_BYTES = 60;
+  localparam int unsigned MAX_FRAME_BYTES = 9212;
+  localparam int unsigned COUNTER_BASE = 'h1000;
+
+  // 100 Gb/s at 400 MHz; each frame also takes its FCS, preamble and minimum gap on the wire
+  localparam real LINE_BYTES_PER_CYCLE = 31.25;
+  localparam int unsigned PREAMBLE_BYTES = 8;
+  localparam int unsigned LINE_OVERHEAD_BYTES = 24;
+
+  // Updated on the falling edge, so it is stable wherever the rising edge is sampled
+  longint tb_cycle;
+
+  function automatic longint unsigned cycle_time_ns(longint cycle);
+    return longint'(cycle) * 5 / 2;
+  endfunction
+
+  `include "mgd_tb_packet.svh"
+  `include "mgd_tb_mac.svh"
+  `include "mgd_tb_axi.svh"
+
+endpackage
+/* verilator lint_on WIDTHEXPAND */

@@ -1,0 +1,8 @@
++define+MGD_CFG_PNR
++define+MGD_SLICES=10
+-f rtl/mgd_top.f
+-f dv/checkers/checkers.f
++incdir+dv/tb
+dv/tb/mgd_tb_if.sv
+dv/tb/mgd_tb_pkg.sv
+dv/tb/tb_top.sv
