@@ -9,7 +9,10 @@ module tb_regs;
   logic clk = 1'b0;
   logic rst_n = 1'b1;
   initial #1 rst_n = 1'b0;
-  always #1 clk = ~clk;
+  initial begin
+    #2;
+    forever #1 clk = ~clk;
+  end
 
   logic [CSR_ADDR_W-1:0] csr_awaddr;
   logic csr_awvalid;
