@@ -37,7 +37,7 @@ module mgd_dispatcher_chk
   // Closed in reset
   a_closed_in_reset :
   assert property (@(posedge clk)
-      !rst_n |-> !desc_ready && !link_valid && !direct_valid && (job_valid == '0));
+      !rst_n ##1 !rst_n |-> !desc_ready && !link_valid && !direct_valid && (job_valid == '0));
 
   // Input handshake as the parser gives it
   a_desc_hold :

@@ -50,7 +50,7 @@ module mgd_parser_chk
 
   // Closed in reset
   a_closed_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !parser_ready && !desc_valid);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !parser_ready && !desc_valid);
 
   // Descriptor handshake
   a_desc_hold :

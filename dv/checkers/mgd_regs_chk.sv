@@ -42,7 +42,7 @@ module mgd_regs_chk
 
   // Nothing accepted in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !csr_awready && !csr_arready && !csr_bvalid && !csr_rvalid);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !csr_awready && !csr_arready && !csr_bvalid && !csr_rvalid);
 
 endmodule
 

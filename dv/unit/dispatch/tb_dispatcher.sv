@@ -461,7 +461,8 @@ module tb_dispatcher;
     int unsigned phase_jobs;
     real job_rate;
 
-    rst_n = 1'b0;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     cycles = 0;
     driving = 1'b0;
     sent = 0;
