@@ -4,7 +4,7 @@ GATESYN ?= gatesyn
 POPPY ?= poppy
 POPPY_DIR ?= build/poppy
 
-.PHONY: elab sim-poppy
+.PHONY: elab sim-poppy synth
 
 # Whole-design read that refuses latches, loops, undriven and multiply driven nets
 elab:
@@ -14,3 +14,42 @@ elab:
 # every instance of DUT: make sim-poppy TEST=name DUT=module
 sim-poppy:
 	@POPPY="$(POPPY)" POPPY_DIR="$(POPPY_DIR)" tools/sim_poppy.sh "$(TEST)" "$(DUT)"
+
+# Synthesis of each unit and of the top against the ASAP7 slow corner, at the
+# clock of syn/mgd.sdc. Each run is name,top,file lists[,-G,PARAM=VALUE]
+# [,-T,REGISTERS]; the paths into the chain state registers, the one loop of
+# the scan, are reported on their own. The table of results goes to
+# build/synth/summary.txt.
+SYNTH_RUNS ?= \
+  regs,mgd_regs,rtl/regs/regs.f \
+  parser,mgd_parser,rtl/parser/parser.f \
+  dispatcher,mgd_dispatcher,rtl/dispatch/dispatch.f \
+  release,mgd_release,rtl/release/release.f \
+  egress,mgd_egress,rtl/release/release.f \
+  table_manager,mgd_table_manager,rtl/table/table.f \
+  verdict_unit,mgd_verdict_unit,rtl/verdict/verdict.f \
+  packet_buffer,mgd_packet_buffer,rtl/buffer/buffer.f \
+  tribica_lookup_14,mgd_tribica_lookup,rtl/engine/engine.f,-G,ADDR_W=14 \
+  tribica_lookup_11,mgd_tribica_lookup,rtl/engine/engine.f,-G,ADDR_W=11 \
+  chain_lane,mgd_chain_lane,rtl/engine/engine.f,-T,state_q* \
+  chain_resolver,mgd_chain_resolver,rtl/engine/engine.f,-T,*u_lane.state_q* \
+  scan_engine,mgd_scan_engine,rtl/engine/engine.f \
+  engine_slice,mgd_engine_slice,rtl/verdict/verdict.f,rtl/engine/engine.f,-T,*u_lane.state_q* \
+  top_pnr,mgd_top,rtl/mgd_top_pnr.f,-T,*u_lane.state_q* \
+  top,mgd_top,rtl/mgd_top.f,-T,*u_lane.state_q*
+
+synth:
+	@set -f; status=0; rm -f build/synth/summary.txt; mkdir -p build/synth; \
+	for run in $(SYNTH_RUNS); do \
+	  IFS=, read -r -a words <<<"$$run"; \
+	  echo "== synth $${words[0]} ($${words[1]})"; \
+	  GATESYN="$(GATESYN)" tools/synth.sh "$${words[@]}" || status=1; \
+	  cat "build/synth/$${words[0]}/summary.txt" >>build/synth/summary.txt 2>/dev/null \
+	    || echo "$${words[0]}|no result" >>build/synth/summary.txt; \
+	done; \
+	echo "name|configuration|cells|registers|slack_ps|startpoint|endpoint|seconds|macro_shapes|ideal_slack_ps|chain_state_slack_ps|peak_memory"; \
+	cat build/synth/summary.txt; \
+	if awk -F'|' '$$5 !~ /^-?[0-9]+$$/ || $$5 < 0 { missed = 1 } END { exit !missed }' build/synth/summary.txt; then \
+	  echo "synth: a run failed or missed the clock"; status=1; \
+	fi; \
+	exit $$status
