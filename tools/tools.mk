@@ -53,3 +53,10 @@ synth:
 	  echo "synth: a run failed or missed the clock"; status=1; \
 	fi; \
 	exit $$status
+
+# Tools that come with the machine rather than from a package
+.PHONY: tools-check
+tools-check:
+	@for tool in verilator slang gatesyn poppy; do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
