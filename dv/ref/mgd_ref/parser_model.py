@@ -7,7 +7,7 @@ CLASS_NAMES = ("tcp", "udp", "not_ip", "not_l4", "fragment", "truncated", "bad_l
                "too_deep", "mac_error")
 
 MIN_FRAME = 60
-MAX_FRAME = 9212
+MAX_FRAME = 9216
 PARSE_WINDOW = 256
 VLAN_TYPES = (0x8100, 0x88A8)
 MAX_VLAN_TAGS = 2

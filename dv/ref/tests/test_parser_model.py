@@ -136,8 +136,8 @@ def test_fields_match_tshark(pcap):
 
 def test_runt_and_giant_are_mac_errors():
     assert parse(bytes(59)).pkt_class == parser_model.MAC_ERROR
-    assert parse(bytes(9213)).pkt_class == parser_model.MAC_ERROR
-    assert parse(bytes(9212)).pkt_class == parser_model.NOT_IP
+    assert parse(bytes(9217)).pkt_class == parser_model.MAC_ERROR
+    assert parse(bytes(9216)).pkt_class == parser_model.NOT_IP
     assert parse(bytes(60), mac_error=True).pkt_class == parser_model.MAC_ERROR
     assert parse(bytes(60)).pkt_class == parser_model.NOT_IP
 

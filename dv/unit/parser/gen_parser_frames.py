@@ -124,6 +124,11 @@ def directed_frames():
     segment = udp(53, 5353, 9) + b"!"
     add(pad(ethernet(0x0800, (0x8100,)) + ipv4(17, len(segment)) + segment),
         "udp one byte, padded, one tag")
+
+    # Longest frame the block takes, and one byte more
+    for length in (9216, 9217):
+        head = ethernet(0x0800) + ipv4(6, length - 34) + tcp(80, 8080, 77, 0x18)
+        add(head + b"j" * (length - len(head)), f"tcp frame of {length} bytes")
     return frames
 
 
