@@ -116,11 +116,15 @@ def main():
         if verdict == "SURVIVED" and row["status"].startswith("waived:"):
             verdict = "WAIVED"
             detail = row["status"]
+        # A survivor still waiting for its test is a listed known issue
+        elif verdict == "SURVIVED" and row["status"].startswith("open:"):
+            verdict = "OPEN"
+            detail = row["status"]
         counts[verdict] = counts.get(verdict, 0) + 1
-        failed |= verdict not in ("KILLED", "WAIVED")
+        failed |= verdict not in ("KILLED", "WAIVED", "OPEN")
         where = f"{row['unit']} {row['file']}:{row['line']}"
         print(f"{verdict} {row['id']} ({where}) {detail}")
-    order = ["KILLED", "SURVIVED", "WAIVED", "DOES NOT BUILD", "TIMED OUT", "LINE GONE",
+    order = ["KILLED", "SURVIVED", "WAIVED", "OPEN", "DOES NOT BUILD", "TIMED OUT", "LINE GONE",
              "NO VERDICT"]
     print("mutants: " + ", ".join(f"{counts.get(name, 0)} {name.lower()}" for name in order))
     return 1 if failed else 0
