@@ -201,7 +201,8 @@ module tb_top;
 
   // No port takes or offers a transfer while the block is in reset or settling after it
   always @(posedge clk) begin
-    if (!rst_n || (reset_released >= 0 && tb_cycle < reset_released + RESET_SETTLE_CYCLES)) begin
+    if (tb_cycle > 0 &&
+        (!rst_n || (reset_released >= 0 && tb_cycle < reset_released + RESET_SETTLE_CYCLES))) begin
       if (ingress.tready || egress.tvalid || dram.arvalid || dram.awvalid || dram.wvalid ||
           dram.rready || dram.bready || host.arvalid || host.awvalid || host.wvalid ||
           host.rready || host.bready || csr.awready || csr.wready || csr.arready || csr.bvalid ||
@@ -405,6 +406,10 @@ module tb_top;
     host_model.reorder = 0;
     registers.idle_bus();
 
+    // Random start state is only cleared by the first clock edge in reset, so
+    // the bus monitors start after it
+    @(posedge clk);
+    @(negedge clk);
     fork
       source.run();
       sink.run();
