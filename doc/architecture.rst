@@ -2,8 +2,8 @@ Mangalia-DPI microarchitecture
 ==============================
 
 This is the design as a new member of the team would want it explained. The
-ports, registers and table formats are specified in doc/interface.rst, and
-the flow tracker in doc/flow_tracker.rst. Everything runs on one 400 MHz
+ports, registers and table formats are specified in the interface
+specification, and the flow tracker in the flow-tracking specification. Everything runs on one 400 MHz
 clock with one reset, so there are no clock crossings.
 
 Block diagram
@@ -84,7 +84,8 @@ Units
      - see the flow-tracking specification
    * - Alert DMA
      - not built yet
-     - two 64-byte ring entries per alert, see doc/interface.rst
+     - two 64-byte ring entries per alert, see the interface specification,
+       section Alerts
 
 Matching
 --------

@@ -6,8 +6,8 @@ frame that enters on the ingress stream leaves on the egress stream unchanged,
 or is dropped, after a verdict that depends on its headers, its flow and the
 signatures found in its TCP or UDP payload. This document gives everything
 that can be seen at the ports and registers. The flow tracker's behaviour is
-specified in the flow-tracking specification (doc/flow_tracker.rst), and the
-microarchitecture is described in doc/architecture.rst.
+specified in the flow-tracking specification, and the microarchitecture is
+described in the microarchitecture document.
 
 Widths below are those of the full-size build. The ``make pnr`` build
 (``MGD_CFG_PNR``) has 2 engine slices and tables for 1,024 signatures, and the
