@@ -78,6 +78,7 @@ simulation (see known issues).
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Latency, last byte in to first byte out, 99.9th percentile, IMIX at 100 Gb/s, 1,200 frames over 1,024 flows | 1,200 cycles | 546 cycles (p50 201, max 560), no frame lost | `make test` (`top_imix_1024_latency`) |
+| 4,096 new flows of 64-byte frames back to back | no loss | 4,096 of 4,096 frames out, none lost | `make test` (`top_new_flows_4096`) |
 | The same over 8 flows | reported | 530 cycles (p50 200) | `make test` (`top_imix_8_latency`) |
 | Scan cycles less `max(1, ceil(L/4))`, over every packet of a run | constant | 26 cycles for every packet | `make test` (`top_*`, `slice_*`, `engine_*`) |
 | Worst setup slack at the ASAP7 slow corner, 2.5 ns, synthesis estimate | no negative slack | +1 ps (dispatcher) to +727 ps (verdict unit); +45 ps full top, +50 ps `make pnr` top | `make synth` |
@@ -106,12 +107,6 @@ the requirement's conditions (flows scanned one packet at a time, DRAM at
 - `top_reset_in_traffic` fails: after a reset in mid-traffic the block
   receives 13 frames that the reference model does not expect. The cause
   (MAC source model or block) is not found yet.
-- Eight top-level tests (`top_headers`, `top_truncated`, `top_fragments`,
-  `top_non_l4`, `top_split_chunk`, `top_resend`, `top_new_flows_4096`,
-  `top_backpressure`) failed in their last full run on outputs seen at the
-  first clock edge of reset, before the random start state is cleared. The
-  testbench now starts its monitors after that edge; they stay listed until
-  a run shows them passing.
 - The tables at full size need 25.7 Mbit per lane and epoch, 257 MB in all
   (`doc/architecture.rst`), far above the architecture's 4 Mbit estimate,
   because pair entries carry their outputs with the rule inline. The full
