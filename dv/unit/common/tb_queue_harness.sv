@@ -60,8 +60,6 @@ module tb_queue_harness #(
 
   // Reset in mid-traffic drops whatever the queue held
   always @(negedge rst_n) begin
-    in_valid  <= 1'b0;
-    out_ready <= 1'b0;
     expected.delete();
     edges_since_reset = 0;
     transfers = 0;
