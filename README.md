@@ -144,5 +144,5 @@ the requirement's conditions (flows scanned one packet at a time, DRAM at
 - The parser takes 61,000 cells, mostly copies of its 256-byte window.
 - Several unit testbenches start with reset low and rely on the first clock
   edge to clear random start state.
-- A CI run takes well over the ten-minute aim, mostly for the 10-slice
-  top-level build and the mutant builds.
+- A CI run takes about 26 minutes on 8 cores, well over the ten-minute aim,
+  mostly for the 10-slice top-level build and the 30 mutant builds.
