@@ -12,7 +12,8 @@ module mgd_buffer_free_list
     input  logic                   rst_n,
     input  logic                   walker_list_push,
     input  logic [BANK_CELL_W-1:0] walker_list_index,
-    output logic                   list_writer_valid,
+    output logic                   list_writer_kept,
+    output logic                   list_writer_spare,
     input  logic                   writer_list_take,
     output logic [BANK_CELL_W-1:0] list_writer_index,
     output logic [  PKT_GEN_W-1:0] list_writer_gen,
@@ -48,9 +49,9 @@ module mgd_buffer_free_list
 
   free_cell_t prefetch_in;
   free_cell_t prefetch_out;
-  /* verilator lint_off UNUSEDSIGNAL */  // the fetch credit keeps the queue from filling, checked by the checker
   logic prefetch_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic list_writer_valid;
+  logic prefetch_push;
   logic [PREFETCH_COUNT_W-1:0] prefetch_count;
   logic [PREFETCH_COUNT_W+1:0] prefetch_claimed;
 
@@ -153,8 +154,13 @@ module mgd_buffer_free_list
       .count(prefetch_count)
   );
 
+  // Cells held next cycle, if not taken from and if taken from
+  assign prefetch_push = fetch_valid_s2 && prefetch_in_ready;
+  assign list_writer_kept = list_writer_valid || prefetch_push;
+  assign list_writer_spare = (prefetch_count > PREFETCH_COUNT_W'(1)) || prefetch_push;
+
   assign list_writer_index = prefetch_out.index;
-  assign list_writer_gen   = prefetch_out.gen;
-  assign list_free_count   = free_count_q;
+  assign list_writer_gen = prefetch_out.gen;
+  assign list_free_count = free_count_q;
 
 endmodule

@@ -22,12 +22,21 @@ module mgd_buffer_read_arbiter
 );
 
   logic enable_q;
-  logic [READER_W-1:0] pointer_q[BANKS];
+  logic [READERS-1:0] after_last_q[BANKS];
   logic [READERS-1:0] bank_request[BANKS];
   logic [READERS-1:0] bank_urgent[BANKS];
   logic [READERS-1:0] bank_pick[BANKS];
-  logic [BANKS-1:0] bank_found;
-  logic [READER_W-1:0] bank_winner[BANKS];
+  logic [READERS-1:0] bank_grant[BANKS];
+
+  // First set bit of a request vector, one-hot
+  function automatic logic [READERS-1:0] first_one(input logic [READERS-1:0] request);
+    logic [READERS-1:0] below;
+    below = '0;
+    for (int unsigned reader = 1; reader < READERS; reader++) begin
+      below[reader] = below[reader-1] || request[reader-1];
+    end
+    return request & ~below;
+  endfunction
 
   // Grants start one cycle after reset ends
   always_ff @(posedge clk or negedge rst_n) begin
@@ -39,6 +48,9 @@ module mgd_buffer_read_arbiter
   end
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic [READERS-1:0] above;
+    logic [READERS-1:0] winner;
+
     always_comb begin
       for (int unsigned reader = 0; reader < READERS; reader++) begin
         bank_request[bank][reader] = reader_arbiter_valid[reader]
@@ -48,33 +60,30 @@ module mgd_buffer_read_arbiter
       bank_pick[bank]   = (bank_urgent[bank] != '0) ? bank_urgent[bank] : bank_request[bank];
     end
 
-    // Round-robin from the pointer: first at or above it, else the lowest
+    // Round-robin: first reader after the last winner, else the lowest
+    assign above = bank_pick[bank] & after_last_q[bank];
+    assign winner = (above != '0) ? first_one(above) : first_one(bank_pick[bank]);
+
+    assign arbiter_bank_read[bank] = enable_q && (bank_pick[bank] != '0)
+        && !writer_arbiter_hold[bank];
+    assign bank_grant[bank] = arbiter_bank_read[bank] ? winner : '0;
+
     always_comb begin
-      bank_found[bank]  = 1'b0;
-      bank_winner[bank] = '0;
+      arbiter_bank_reader[bank] = '0;
       for (int unsigned reader = 0; reader < READERS; reader++) begin
-        if (!bank_found[bank] && bank_pick[bank][reader]
-            && (READER_W'(reader) >= pointer_q[bank])) begin
-          bank_found[bank]  = 1'b1;
-          bank_winner[bank] = READER_W'(reader);
-        end
-      end
-      for (int unsigned reader = 0; reader < READERS; reader++) begin
-        if (!bank_found[bank] && bank_pick[bank][reader]) begin
-          bank_found[bank]  = 1'b1;
-          bank_winner[bank] = READER_W'(reader);
-        end
+        if (winner[reader])
+          arbiter_bank_reader[bank] = arbiter_bank_reader[bank] | READER_W'(reader);
       end
     end
 
-    assign arbiter_bank_read[bank]   = enable_q && bank_found[bank] && !writer_arbiter_hold[bank];
-    assign arbiter_bank_reader[bank] = bank_winner[bank];
-
+    // Readers strictly above the winner go first next time
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        pointer_q[bank] <= '0;
+        after_last_q[bank] <= '1;
       end else if (arbiter_bank_read[bank]) begin
-        pointer_q[bank] <= (32'(bank_winner[bank]) == READERS - 1) ? '0 : bank_winner[bank] + 1'b1;
+        for (int unsigned reader = 0; reader < READERS; reader++) begin
+          after_last_q[bank][reader] <= (winner & ((READERS'(1) << reader) - 1'b1)) != '0;
+        end
       end
     end
   end
@@ -83,11 +92,7 @@ module mgd_buffer_read_arbiter
   always_comb begin
     arbiter_reader_grant = '0;
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      for (int unsigned reader = 0; reader < READERS; reader++) begin
-        if (arbiter_bank_read[bank] && (bank_winner[bank] == READER_W'(reader))) begin
-          arbiter_reader_grant[reader] = 1'b1;
-        end
-      end
+      arbiter_reader_grant = arbiter_reader_grant | bank_grant[bank];
     end
   end
 

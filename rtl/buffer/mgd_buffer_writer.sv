@@ -2,11 +2,12 @@
 //
 // The writer always holds the cell for the next ingress beat, taken ahead
 // from a bank free list, so a beat is written the cycle it arrives and the
-// stored next-cell pointer is the cell taken in that same cycle. The bank of
-// the held cell is reserved for the write, and each new cell comes from a
-// different bank than the previous one, chosen round-robin from a rotating
-// preferred bank. A frame is admitted at its first beat only when every beat
-// of a maximum-size frame can be given a cell.
+// stored next-cell pointer is the cell taken in that same cycle. Each new cell
+// comes from a different bank than the previous one, chosen round-robin from
+// a rotating preferred bank. The choice is made one cycle ahead from the
+// lists' state as it will be after this cycle, so the take itself only muxes
+// registered values. A frame is admitted at its first beat only when every
+// beat of a maximum-size frame can be given a cell.
 module mgd_buffer_writer
   import mgd_pkg::*;
 #(
@@ -18,7 +19,8 @@ module mgd_buffer_writer
     output logic                       ingress_tready,
     input  logic                       ingress_tlast,
     input  logic                       admit_enable,
-    input  logic    [       BANKS-1:0] list_writer_valid,
+    input  logic    [       BANKS-1:0] list_writer_kept,
+    input  logic    [       BANKS-1:0] list_writer_spare,
     input  logic    [ BANK_CELL_W-1:0] list_writer_index       [BANKS],
     input  logic    [   PKT_GEN_W-1:0] list_writer_gen         [BANKS],
     output logic    [       BANKS-1:0] writer_list_take,
@@ -40,8 +42,9 @@ module mgd_buffer_writer
   logic [CELL_W-1:0] write_cell_q;
   logic [PKT_GEN_W-1:0] write_gen_q;
   logic write_valid_q;
-  logic [BANK_W-1:0] last_bank_q;
-  logic [BANK_W-1:0] prefer_bank_q;
+  logic [BANKS-1:0] last_bank_q;
+  logic choice_found_q;
+  logic [BANKS-1:0] choice_bank_q;
   logic in_frame_q;
   logic [CELL_COUNT_W-1:0] frame_cells_q;
   pkt_id_t head_id_q;
@@ -50,12 +53,16 @@ module mgd_buffer_writer
   logic beat_accept;
   logic beat_store;
   logic alloc_needed;
-  logic [BANKS-1:0] alloc_candidates;
-  logic [BANKS-1:0] alloc_other_banks;
-  logic alloc_found;
-  logic [BANK_W-1:0] alloc_bank;
   logic alloc_take;
+  logic [BANK_W-1:0] alloc_bank;
+  logic [BANK_CELL_W-1:0] alloc_index;
+  logic [PKT_GEN_W-1:0] alloc_gen;
   logic [CELL_W-1:0] alloc_cell;
+  logic [BANKS-1:0] after_take[BANKS];
+  logic [BANKS-1:0] after_hold[BANKS];
+  logic [BANKS-1:0] taken_choice;
+  logic [BANKS-1:0] held_choice;
+  logic [BANKS-1:0] next_choice;
   pkt_id_t write_id;
 
   // Beat acceptance
@@ -66,47 +73,82 @@ module mgd_buffer_writer
   // stored, so the admission reserve always covers the frame.
   assign beat_store = beat_accept && (frame_cells_q != FRAME_CELLS_MAX);
 
-  // Bank choice
+  // Take from the bank chosen last cycle
   assign alloc_needed = beat_store || !write_valid_q;
-  assign alloc_other_banks = list_writer_valid & ~(BANKS'(1) << last_bank_q);
-  assign alloc_candidates = (alloc_other_banks != '0) ? alloc_other_banks : list_writer_valid;
+  assign alloc_take = alloc_needed && choice_found_q;
+  assign writer_list_take = alloc_take ? choice_bank_q : '0;
 
   always_comb begin
-    alloc_found = 1'b0;
     alloc_bank  = '0;
-    for (int unsigned step = 0; step < BANKS; step++) begin
-      if (!alloc_found && alloc_candidates[BANK_W'(prefer_bank_q+BANK_W'(step))]) begin
-        alloc_found = 1'b1;
-        alloc_bank  = BANK_W'(prefer_bank_q + BANK_W'(step));
+    alloc_index = '0;
+    alloc_gen   = '0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (choice_bank_q[bank]) begin
+        alloc_bank  = alloc_bank | BANK_W'(bank);
+        alloc_index = alloc_index | list_writer_index[bank];
+        alloc_gen   = alloc_gen | list_writer_gen[bank];
       end
     end
   end
 
-  assign alloc_take = alloc_needed && alloc_found;
-  assign alloc_cell = {alloc_bank, list_writer_index[alloc_bank]};
+  assign alloc_cell = {alloc_bank, alloc_index};
+
+  // Next choice, worked out for every possible last bank
+  // The round-robin start is the bank after the last one, and the last bank
+  // itself is taken only when no other list holds a cell. Which lists hold a
+  // cell next cycle is known now: list_writer_kept for a list not taken
+  // from, list_writer_spare for the one taken from.
+  for (genvar last = 0; last < BANKS; last++) begin : g_last
+    logic [BANKS-1:0] others;
+    logic [BANKS-1:0] first_other;
+
+    assign others = list_writer_kept & ~(BANKS'(1) << last);
+
+    always_comb begin
+      first_other = '0;
+      for (int unsigned step = 1; step < BANKS; step++) begin
+        if (first_other == '0 && others[(last+step)%BANKS]) begin
+          first_other[(last+step)%BANKS] = 1'b1;
+        end
+      end
+    end
+
+    assign after_take[last] = (others != '0) ? first_other
+        : (BANKS'(list_writer_spare[last]) << last);
+    assign after_hold[last] = (others != '0) ? first_other
+        : (BANKS'(list_writer_kept[last]) << last);
+  end
 
   always_comb begin
-    writer_list_take = '0;
-    writer_list_take[alloc_bank] = alloc_take;
+    taken_choice = '0;
+    held_choice  = '0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (choice_bank_q[bank]) taken_choice = taken_choice | after_take[bank];
+      if (last_bank_q[bank]) held_choice = held_choice | after_hold[bank];
+    end
   end
+
+  assign next_choice = alloc_take ? taken_choice : held_choice;
 
   // Held cell and frame state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_valid_q <= 1'b0;
-      last_bank_q <= '0;
-      prefer_bank_q <= '0;
+      last_bank_q <= BANKS'(1);
+      choice_found_q <= 1'b0;
+      choice_bank_q <= '0;
       in_frame_q <= 1'b0;
       frame_cells_q <= '0;
       cells_used_q <= '0;
     end else begin
       if (alloc_take) begin
         write_valid_q <= 1'b1;
-        last_bank_q   <= alloc_bank;
-        prefer_bank_q <= alloc_bank + 1'b1;
+        last_bank_q   <= choice_bank_q;
       end else if (beat_store) begin
         write_valid_q <= 1'b0;
       end
+      choice_found_q <= (next_choice != '0);
+      choice_bank_q  <= next_choice;
       if (beat_accept) begin
         in_frame_q <= !ingress_tlast;
       end
@@ -126,7 +168,7 @@ module mgd_buffer_writer
   always_ff @(posedge clk) begin
     if (alloc_take) begin
       write_cell_q <= alloc_cell;
-      write_gen_q  <= list_writer_gen[alloc_bank];
+      write_gen_q  <= alloc_gen;
     end
     if (beat_accept && !in_frame_q) begin
       head_id_q <= write_id;

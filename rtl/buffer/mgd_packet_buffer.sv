@@ -66,7 +66,8 @@ module mgd_packet_buffer
   } cell_word_t;
 
   // Free lists
-  logic [BANKS-1:0] list_writer_valid;
+  logic [BANKS-1:0] list_writer_kept;
+  logic [BANKS-1:0] list_writer_spare;
   logic [BANK_CELL_W-1:0] list_writer_index[BANKS];
   logic [PKT_GEN_W-1:0] list_writer_gen[BANKS];
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
@@ -114,7 +115,8 @@ module mgd_packet_buffer
         .rst_n(rst_n),
         .walker_list_push(walker_list_push && (walker_list_cell[CELL_W-1-:BANK_W] == BANK_W'(bank))),
         .walker_list_index(walker_list_cell[BANK_CELL_W-1:0]),
-        .list_writer_valid(list_writer_valid[bank]),
+        .list_writer_kept(list_writer_kept[bank]),
+        .list_writer_spare(list_writer_spare[bank]),
         .writer_list_take(writer_list_take[bank]),
         .list_writer_index(list_writer_index[bank]),
         .list_writer_gen(list_writer_gen[bank]),
@@ -130,7 +132,8 @@ module mgd_packet_buffer
       .ingress_tready(ingress_tready),
       .ingress_tlast(ingress_tlast),
       .admit_enable(admit_enable),
-      .list_writer_valid(list_writer_valid),
+      .list_writer_kept(list_writer_kept),
+      .list_writer_spare(list_writer_spare),
       .list_writer_index(list_writer_index),
       .list_writer_gen(list_writer_gen),
       .writer_list_take(writer_list_take),
