@@ -51,7 +51,6 @@ module mgd_buffer_free_list
   free_cell_t prefetch_out;
   logic prefetch_in_ready;
   logic list_writer_valid;
-  logic prefetch_push;
   logic [PREFETCH_COUNT_W-1:0] prefetch_count;
   logic [PREFETCH_COUNT_W+1:0] prefetch_claimed;
 
@@ -155,6 +154,8 @@ module mgd_buffer_free_list
   );
 
   // Cells held next cycle, if not taken from and if taken from
+  logic prefetch_push;
+
   assign prefetch_push = fetch_valid_s2 && prefetch_in_ready;
   assign list_writer_kept = list_writer_valid || prefetch_push;
   assign list_writer_spare = (prefetch_count > PREFETCH_COUNT_W'(1)) || prefetch_push;
