@@ -165,8 +165,14 @@ the pair table to about a third. This is listed as a known issue together
 with the table capacities (design review DR-17).
 
 The packet buffer is 8 banks of 1,024 cells of 64 bytes (512 KB) plus the
-cell links. The flow tables are described in the flow-tracking
-specification.
+cell links. A packet is named by its head cell and that cell's allocation
+generation (``PKT_GEN_W``, 16 bits), which the free list bumps every time it
+hands the cell out. A link that names a packet already released can only
+match again after its head cell has been handed out 65,536 more times, and
+since every reuse needs a whole packet to be stored, given its verdict and
+freed, that takes far longer than a link request waits between the flow
+tracker and the release scheduler. The flow tables are described in the
+flow-tracking specification.
 
 Capacities
 ----------

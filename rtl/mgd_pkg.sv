@@ -58,7 +58,7 @@ package mgd_pkg;
   localparam int unsigned BANK_CELL_W = $clog2(BANK_CELLS);
   localparam int unsigned CELLS = BANKS * BANK_CELLS;
   localparam int unsigned CELL_W = BANK_W + BANK_CELL_W;
-  localparam int unsigned PKT_GEN_W = 8;
+  localparam int unsigned PKT_GEN_W = 16;  // stale links match only after 65,536 reuses
   localparam int unsigned MAX_PKT_CELLS = (MAX_PKT_BYTES + CELL_BYTES - 1) / CELL_BYTES;
 
   // Scan engine geometry
