@@ -14,4 +14,5 @@ dv/checkers/mgd_buffer_writer_chk.sv
 dv/checkers/mgd_buffer_free_list_chk.sv
 dv/checkers/mgd_buffer_free_walker_chk.sv
 dv/checkers/mgd_packet_buffer_chk.sv
++incdir+dv/unit/common
 dv/unit/buffer/tb_buffer.sv

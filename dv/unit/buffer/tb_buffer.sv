@@ -11,9 +11,7 @@ module tb_buffer;
   localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam int unsigned READ_LATENCY_EDGES = BUFFER_READ_LATENCY;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = !clk;
+  `include "mgd_tb_harness.svh"
 
   // DUT ports
   logic ingress_tvalid;
@@ -97,6 +95,24 @@ module tb_buffer;
   int unsigned urgent_pct;
   bit fill_test;
   int unsigned scan_copies;
+  int unsigned offered_limit;
+  int unsigned contended_frames;
+  int unsigned recycle_cycles;
+
+  // Bank phases: which packets may be freed, and which are read under contention
+  typedef enum int unsigned {
+    FREE_ALL,
+    FREE_NONE,
+    FREE_LOW_BANKS,
+    FREE_BANK_ZERO,
+    FREE_OTHER_BANKS
+  } free_policy_e;
+
+  bit bank_test;
+  int unsigned low_banks;
+  free_policy_e free_policy;
+  bit contend_phase;
+  int unsigned parked[$];
 
   // Packet records, indexed by arrival number
   pkt_id_t packet_id[];
@@ -105,6 +121,8 @@ module tb_buffer;
   bit packet_egress[];
   int unsigned packet_cells[][$];
   int unsigned packet_reads_left[];
+  bit packet_len_chosen[];
+  bit packet_contend[];
 
   int unsigned walk_queue[$];
   int unsigned scan_queue[$];
@@ -119,31 +137,8 @@ module tb_buffer;
   int unsigned egress_busy_cycles;
   int unsigned egress_grant_cycles;
   int unsigned start_stall_cycles;
-  int unsigned cycle;
   bit hold_frees;
   bit reset_offer;
-
-  // Frame contents
-  function automatic logic [7:0] frame_byte(int unsigned number, int unsigned offset);
-    logic [31:0] h;
-    h = (number << 14) ^ offset;
-    h = h * 32'h9E37_79B1;
-    h = h ^ (h >> 15);
-    h = h * 32'h85EB_CA6B;
-    return h[31:24];
-  endfunction
-
-  function automatic logic [DATA_W-1:0] beat_data(int unsigned number, int unsigned beat);
-    logic [DATA_W-1:0] data;
-    for (int unsigned b = 0; b < BEAT_BYTES; b++) begin
-      data[8*b+:8] = frame_byte(number, beat * BEAT_BYTES + b);
-    end
-    return data;
-  endfunction
-
-  function automatic int unsigned frame_cells(int unsigned len);
-    return (len + BEAT_BYTES - 1) / BEAT_BYTES;
-  endfunction
 
   // Compare a returned cell with the frame, valid bytes only
   task automatic check_cell(string who, int unsigned number, int unsigned index,
@@ -176,22 +171,25 @@ module tb_buffer;
   int unsigned in_beat;
   int unsigned in_waiting;
 
+  // The bank tests draw a frame's length when it is first offered, so the
+  // phase in force then decides it.
   task automatic drive_beat();
     int unsigned beats;
-    beats = frame_cells(packet_len[in_number]);
+    if (!packet_len_chosen[in_number]) begin
+      packet_len[in_number] = $urandom_range(len_max, len_min);
+      packet_contend[in_number] = contend_phase;
+      packet_len_chosen[in_number] = 1'b1;
+    end
+    beats = frame_beats(packet_len[in_number]);
     ingress_tvalid <= 1'b1;
     ingress_tdata  <= beat_data(in_number, in_beat);
     ingress_tlast  <= (in_beat == beats - 1);
-    if (in_beat == beats - 1 && packet_len[in_number] % BEAT_BYTES != 0) begin
-      ingress_tkeep <= ~({BEAT_BYTES{1'b1}} << (packet_len[in_number] % BEAT_BYTES));
-    end else begin
-      ingress_tkeep <= '1;
-    end
+    ingress_tkeep  <= beat_keep(packet_len[in_number], in_beat);
   endtask
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (cycle > 0 && ingress_tready) $fatal(1, "tready in reset");
+      if (ingress_tready) $fatal(1, "tready in reset");
       drive_beat();
     end else begin
       if (ingress_tvalid && ingress_tready) begin
@@ -227,14 +225,14 @@ module tb_buffer;
         hold_frees = 1'b0;
       end
 
-      if (in_number < packets && (!ingress_tvalid || ingress_tready)) begin
+      if (in_number < offered_limit && (!ingress_tvalid || ingress_tready)) begin
         if (in_beat == 0) in_waiting = 0;
         if ($urandom_range(99) >= gap_pct) begin
           drive_beat();
         end else begin
           ingress_tvalid <= 1'b0;
         end
-      end else if (in_number >= packets) begin
+      end else if (in_number >= offered_limit) begin
         ingress_tvalid <= 1'b0;
       end
     end
@@ -264,8 +262,13 @@ module tb_buffer;
   task automatic walk_finish();
     int unsigned number;
     number = walk_number;
-    packet_scan[number] = ($urandom_range(99) < scan_pct);
-    packet_egress[number] = ($urandom_range(99) < egress_pct);
+    if (bank_test) begin
+      packet_scan[number]   = packet_contend[number];
+      packet_egress[number] = packet_contend[number];
+    end else begin
+      packet_scan[number]   = ($urandom_range(99) < scan_pct);
+      packet_egress[number] = ($urandom_range(99) < egress_pct);
+    end
     packet_reads_left[number] = 1 + scan_copies * int'(packet_scan[number])
         + int'(packet_egress[number]);
     if (packet_scan[number]) begin
@@ -294,7 +297,7 @@ module tb_buffer;
       if (!walk_busy && walk_queue.size() != 0 && !walk_pending) begin
         walk_number = walk_queue.pop_front();
         walk_busy   = 1'b1;
-        walk_left   = frame_cells(packet_len[walk_number]);
+        walk_left   = frame_beats(packet_len[walk_number]);
         if (walk_left > MAX_PKT_CELLS) walk_left = MAX_PKT_CELLS;
         walk_record(32'(packet_id[walk_number].head));
         walk_left--;
@@ -341,7 +344,7 @@ module tb_buffer;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (cycle > 0 && (read_ready != '0 || egress_read_ready)) $fatal(1, "read granted in reset");
+      if (read_ready != '0 || egress_read_ready) $fatal(1, "read granted in reset");
       for (int unsigned r = 0; r < READERS; r++) reader_drive(r, reset_offer, reset_offer, r);
     end else begin
       for (int unsigned r = 0; r < READERS; r++) begin
@@ -436,9 +439,29 @@ module tb_buffer;
     freed++;
   endtask
 
+  function automatic bit free_allowed(int unsigned number);
+    foreach (packet_cells[number][k]) begin
+      int unsigned bank;
+      bank = packet_cells[number][k] / BANK_CELLS;
+      case (free_policy)
+        FREE_NONE: return 1'b0;
+        FREE_LOW_BANKS: if (bank >= low_banks) return 1'b0;
+        FREE_BANK_ZERO: if (bank != 0) return 1'b0;
+        FREE_OTHER_BANKS: if (bank == 0) return 1'b0;
+        default: ;
+      endcase
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic set_free_policy(free_policy_e policy);
+    free_policy = policy;
+    while (parked.size() != 0) free_queue.push_back(parked.pop_front());
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (cycle > 0 && (egress_free_ready || drop_free_ready)) $fatal(1, "free taken in reset");
+      if (egress_free_ready || drop_free_ready) $fatal(1, "free taken in reset");
       egress_free_valid <= reset_offer;
       drop_free_valid   <= reset_offer;
     end else begin
@@ -451,7 +474,13 @@ module tb_buffer;
         free_drop_pending = 1'b0;
       end
       if (!hold_frees) begin
-        for (int unsigned tries = 0; tries < 2 && free_queue.size() != 0; tries++) begin
+        for (int unsigned tries = 0; tries < 2; tries++) begin
+          while (free_queue.size() != 0 && !free_allowed(
+              free_queue[0]
+          )) begin
+            parked.push_back(free_queue.pop_front());
+          end
+          if (free_queue.size() == 0) break;
           if (packet_egress[free_queue[0]] && !free_egress_pending) begin
             free_egress_number  = free_queue.pop_front();
             free_egress_pending = 1'b1;
@@ -468,12 +497,88 @@ module tb_buffer;
     end
   end
 
-  always @(posedge clk) cycle <= cycle + 1;
+  // Bank phases
+  // These tests steer by the free counts of the banks, which only the
+  // free lists hold. The counts choose the phase and are never expected
+  // values.
+  function automatic int unsigned bank_free(int unsigned bank);
+    return 32'(dut.list_free_count[bank]);
+  endfunction
 
-  // Cycle watchdog
-  always @(posedge clk) begin
-    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog at cycle %0d", cycle);
-  end
+  task automatic wait_until_held();
+    while (in_waiting <= 100) @(posedge clk);
+    if (cells_used <= (CELL_W + 1)'(CELLS - MAX_PKT_CELLS)) begin
+      $fatal(1, "frame held at %0d cells used, room remains", cells_used);
+    end
+  endtask
+
+  task automatic wait_banks_empty(int unsigned first, int unsigned last);
+    bit empty;
+    do begin
+      @(posedge clk);
+      if (in_number + 10 >= packets) begin
+        $fatal(1, "out of packet records before banks %0d to %0d emptied", first, last);
+      end
+      empty = 1'b1;
+      for (int unsigned bank = first; bank <= last; bank++) if (bank_free(bank) != 0) empty = 1'b0;
+    end while (!empty);
+  endtask
+
+  // Only banks below low_banks keep free cells while ten urgent engines and
+  // egress read every jumbo frame and ingress writes at full rate.
+  task automatic low_bank_phases();
+    int unsigned first;
+    free_policy = FREE_NONE;
+    wait_until_held();
+    $display("bank test: buffer full at cycle %0d, %0d cells used", cycle, cells_used);
+    set_free_policy(FREE_LOW_BANKS);
+    wait_banks_empty(low_banks, BANKS - 1);
+    $display("bank test: only banks below %0d have free cells from cycle %0d", low_banks, cycle);
+    len_min = MAX_PKT_BYTES;
+    len_max = MAX_PKT_BYTES;
+    contend_phase = 1'b1;
+    first = in_number;
+    while (in_number < first + contended_frames) begin
+      @(posedge clk);
+      for (int unsigned bank = low_banks; bank < BANKS; bank++) begin
+        if (bank_free(bank) != 0) $fatal(1, "bank %0d got free cells in the contended phase", bank);
+      end
+    end
+    offered_limit = in_number + 1;
+    set_free_policy(FREE_ALL);
+  endtask
+
+  // Only bank 0 keeps free cells, so its cells go round its free queue. Then
+  // the other banks get their cells back while bank 0 drains.
+  task automatic one_bank_phases();
+    free_policy = FREE_NONE;
+    wait_until_held();
+    set_free_policy(FREE_BANK_ZERO);
+    wait_banks_empty(1, BANKS - 1);
+    $display("one bank: only bank 0 has free cells from cycle %0d", cycle);
+    repeat (recycle_cycles) @(posedge clk);
+    set_free_policy(FREE_OTHER_BANKS);
+    wait_banks_empty(0, 0);
+    $display("one bank: bank 0 empty at cycle %0d", cycle);
+    repeat (100) @(posedge clk);
+    offered_limit = in_number + 1;
+    set_free_policy(FREE_ALL);
+  endtask
+
+  // Every cell goes through its bank's free queue at least once, then bank 0
+  // is drained until its queue is empty while the other banks are served, and
+  // then it refills.
+  task automatic recycle_phases();
+    while (in_number < CELLS + CELLS / 8) @(posedge clk);
+    $display("recycle: %0d frames in at cycle %0d", in_number, cycle);
+    set_free_policy(FREE_OTHER_BANKS);
+    wait_banks_empty(0, 0);
+    $display("recycle: bank 0 empty at cycle %0d", cycle);
+    repeat (100) @(posedge clk);
+    set_free_policy(FREE_ALL);
+    repeat (recycle_cycles) @(posedge clk);
+    offered_limit = in_number + 1;
+  endtask
 
   // Main sequence
   initial begin
@@ -489,6 +594,12 @@ module tb_buffer;
     urgent_pct = 20;
     fill_test = 1'b0;
     scan_copies = 1;
+    bank_test = 1'b0;
+    low_banks = BANKS;
+    contend_phase = 1'b0;
+    free_policy = FREE_ALL;
+    contended_frames = 24;
+    recycle_cycles = 3_000;
     case (mode)
       "random": ;
       "small": begin
@@ -520,6 +631,17 @@ module tb_buffer;
         gap_pct   = 0;
         fill_test = 1'b1;
       end
+      "two_banks", "three_banks", "one_bank", "recycle": begin
+        packets = 24_000;
+        len_min = BEAT_BYTES;
+        len_max = BEAT_BYTES;
+        gap_pct = 0;
+        scan_copies = SLICES;
+        engine_pct = 100;
+        urgent_pct = 100;
+        bank_test = 1'b1;
+        low_banks = (mode == "two_banks") ? 2 : 3;
+      end
       default:  $fatal(1, "unknown mode %s", mode);
     endcase
     void'($value$plusargs("packets=%d", packets));
@@ -531,7 +653,13 @@ module tb_buffer;
     packet_egress = new[packets];
     packet_cells = new[packets];
     packet_reads_left = new[packets];
-    foreach (packet_len[n]) packet_len[n] = $urandom_range(len_max, len_min);
+    packet_len_chosen = new[packets];
+    packet_contend = new[packets];
+    if (!bank_test) begin
+      foreach (packet_len[n]) packet_len[n] = $urandom_range(len_max, len_min);
+      foreach (packet_len_chosen[n]) packet_len_chosen[n] = 1'b1;
+    end
+    offered_limit = packets;
     hold_frees = fill_test;
 
     ingress_tvalid = 1'b0;
@@ -550,21 +678,24 @@ module tb_buffer;
     egress_free_head = '0;
     drop_free_valid = 1'b0;
     drop_free_head = '0;
-    cycle = 0;
 
-    // Every port is offered a transfer in reset and none may be taken (the
-    // flops take the reset value at the first edge, so checks start after it). The
+    // Every port is offered a transfer in reset and none may be taken. The
     // first frame is held from reset on, so it goes in as soon as tready rises.
     admit_enable = 1'b1;
     reset_offer = 1'b1;
     repeat (5) @(posedge clk);
     reset_offer = 1'b0;
-    @(posedge clk);
-    rst_n <= 1'b1;
+    harness_release_reset(1);
 
-    while (freed < packets) begin
+    if (mode == "recycle") recycle_phases();
+    else if (mode == "one_bank") one_bank_phases();
+    else if (bank_test) low_bank_phases();
+
+    while (freed < offered_limit) begin
       @(posedge clk);
-      if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d of %0d packets freed", freed, packets);
+      if (cycle > WATCHDOG_CYCLES) begin
+        $fatal(1, "watchdog: %0d of %0d packets freed", freed, offered_limit);
+      end
     end
     repeat (400) @(posedge clk);
 

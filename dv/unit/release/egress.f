@@ -18,4 +18,5 @@ dv/checkers/mgd_buffer_free_walker_chk.sv
 dv/checkers/mgd_packet_buffer_chk.sv
 dv/checkers/mgd_release_chk.sv
 dv/checkers/mgd_egress_chk.sv
++incdir+dv/unit/common
 dv/unit/release/tb_egress.sv

@@ -13,9 +13,7 @@ module tb_egress;
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam int NONE = -1;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = !clk;
+  `include "mgd_tb_harness.svh"
 
   // Ingress
   logic ingress_tvalid;
@@ -213,28 +211,9 @@ module tb_egress;
   int unsigned lost_count;
   int unsigned sent_port_expected[PORTS];
   int unsigned sent_port_seen[PORTS];
-  int unsigned cycle;
   int unsigned stall_cycles;
   int unsigned beat_cycles;
   int unsigned ready_work_cycles;
-
-  // Frame contents
-  function automatic logic [DATA_W-1:0] beat_data(int unsigned number, int unsigned beat);
-    logic [DATA_W-1:0] data;
-    logic [31:0] h;
-    for (int unsigned b = 0; b < BEAT_BYTES; b++) begin
-      h = (number << 14) ^ (beat * BEAT_BYTES + b);
-      h = h * 32'h9E37_79B1;
-      h = h ^ (h >> 15);
-      h = h * 32'h85EB_CA6B;
-      data[8*b+:8] = h[31:24];
-    end
-    return data;
-  endfunction
-
-  function automatic int unsigned frame_beats(int unsigned len);
-    return (len + BEAT_BYTES - 1) / BEAT_BYTES;
-  endfunction
 
   // Ingress driver
   int unsigned in_number;
@@ -248,11 +227,7 @@ module tb_egress;
     ingress_tdata  <= beat_data(in_number, in_beat);
     ingress_tlast  <= (in_beat == beats - 1);
     ingress_tuser  <= '{mac_error: 1'b0, port: packet_port[in_number]};
-    if (in_beat == beats - 1 && packet_len[in_number] % BEAT_BYTES != 0) begin
-      ingress_tkeep <= ~({BEAT_BYTES{1'b1}} << (packet_len[in_number] % BEAT_BYTES));
-    end else begin
-      ingress_tkeep <= '1;
-    end
+    ingress_tkeep  <= beat_keep(packet_len[in_number], in_beat);
   endtask
 
   // In reset a frame cut short is lost, and the next frame is offered at
@@ -415,8 +390,7 @@ module tb_egress;
         n = send_queue[0];
         beats = frame_beats(packet_len[n]);
         expected = beat_data(n, out_beat);
-        keep = (out_beat == beats - 1 && packet_len[n] % BEAT_BYTES != 0)
-            ? ~({BEAT_BYTES{1'b1}} << (packet_len[n] % BEAT_BYTES)) : '1;
+        keep = beat_keep(packet_len[n], out_beat);
         if (egress_tkeep !== keep)
           $fatal(1, "packet %0d beat %0d: tkeep %h", n, out_beat, egress_tkeep);
         for (int unsigned b = 0; b < BEAT_BYTES; b++) begin
@@ -446,17 +420,10 @@ module tb_egress;
     end
   end
 
-  always @(posedge clk) cycle <= cycle + 1;
-
-  // Cycle watchdog
-  always @(posedge clk) begin
-    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog at cycle %0d", cycle);
-  end
-
   // Reset in mid-traffic: every packet not yet out is lost
   task automatic reset_block();
     $display("tb_egress: reset at cycle %0d with %0d packets out", cycle, done_count);
-    rst_n <= 1'b0;
+    harness_assert_reset();
     repeat (4) @(posedge clk);
     lost_count = in_number - done_count;
     link_queue.delete();
@@ -466,7 +433,7 @@ module tb_egress;
     foreach (head_owner[h]) head_owner[h] = NONE;
     done_count = in_number;
     foreach (sent_port_expected[p]) sent_port_expected[p] = sent_port_seen[p];
-    rst_n <= 1'b1;
+    harness_release_reset(0);
     @(posedge clk);
     if (cells_used != 0) $fatal(1, "cells_used %0d after reset", cells_used);
   endtask
@@ -524,10 +491,8 @@ module tb_egress;
     link   = '0;
     direct = '0;
     foreach (slice_verdict[s]) slice_verdict[s] = '0;
-    cycle = 0;
 
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
+    harness_release_reset(5);
 
     if (reset_after != 0) begin
       while (done_count < reset_after) @(posedge clk);
