@@ -9,7 +9,11 @@ module mgd_buffer_free_list_chk
     input logic                 writer_list_take,
     input logic [BANK_CELL_W:0] list_free_count,
     input logic                 fetch_valid_s2,
-    input logic                 prefetch_in_ready
+    input logic                 prefetch_in_ready,
+    input logic [BANK_CELL_W:0] virgin_next_q,
+    input logic [BANK_CELL_W:0] queue_count_q,
+    input logic                 fetch_valid_s1,
+    input logic [          2:0] prefetch_count
 );
 
   a_take_when_valid :
@@ -21,6 +25,11 @@ module mgd_buffer_free_list_chk
       walker_list_push |-> 32'(list_free_count) < BANK_CELLS);
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(list_free_count) <= BANK_CELLS);
+  // Every free cell is unused since reset, queued, in the fetch pipeline or prefetched
+  a_free_cells_placed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(list_free_count) == BANK_CELLS - 32'(virgin_next_q) + 32'(queue_count_q)
+      + 32'(fetch_valid_s1) + 32'(fetch_valid_s2) + 32'(prefetch_count));
   a_valid_has_cells :
   assert property (@(posedge clk) disable iff (!rst_n) list_writer_valid |-> list_free_count != '0);
 
@@ -34,5 +43,9 @@ bind mgd_buffer_free_list mgd_buffer_free_list_chk u_buffer_free_list_chk (
     .writer_list_take(writer_list_take),
     .list_free_count(list_free_count),
     .fetch_valid_s2(fetch_valid_s2),
-    .prefetch_in_ready(prefetch_in_ready)
+    .prefetch_in_ready(prefetch_in_ready),
+    .virgin_next_q(virgin_next_q),
+    .queue_count_q(queue_count_q),
+    .fetch_valid_s1(fetch_valid_s1),
+    .prefetch_count(prefetch_count)
 );

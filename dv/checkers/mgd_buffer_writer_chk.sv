@@ -11,6 +11,8 @@ module mgd_buffer_writer_chk
     input logic write_valid_q,
     input logic beat_store,
     input logic alloc_take,
+    input logic choice_found_q,
+    input logic [BANKS-1:0] choice_bank_q,
     input logic [CELL_W:0] cells_used
 );
 
@@ -31,6 +33,12 @@ module mgd_buffer_writer_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       ingress_tvalid && !ingress_tready |=> ingress_tvalid);
 
+  // Bank chosen a cycle ahead
+  a_choice_one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      choice_bank_q
+  ) && (choice_found_q == (choice_bank_q != '0)));
+
   a_cells_used_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(cells_used) <= CELLS);
 
@@ -46,5 +54,7 @@ bind mgd_buffer_writer mgd_buffer_writer_chk u_buffer_writer_chk (
     .write_valid_q(write_valid_q),
     .beat_store(beat_store),
     .alloc_take(alloc_take),
+    .choice_found_q(choice_found_q),
+    .choice_bank_q(choice_bank_q),
     .cells_used(cells_used)
 );
