@@ -4,7 +4,7 @@
 // from a bank free list, so a beat is written the cycle it arrives and the
 // stored next-cell pointer is the cell taken in that same cycle. Each new cell
 // comes from a different bank than the previous one, chosen round-robin from
-// a rotating preferred bank. The choice is made one cycle ahead from the
+// the bank after it. The choice is made one cycle ahead from the
 // lists' state as it will be after this cycle, so the take itself only muxes
 // registered values. A frame is admitted at its first beat only when every
 // beat of a maximum-size frame can be given a cell.
@@ -58,6 +58,8 @@ module mgd_buffer_writer
   logic [BANK_CELL_W-1:0] alloc_index;
   logic [PKT_GEN_W-1:0] alloc_gen;
   logic [CELL_W-1:0] alloc_cell;
+  logic [CELL_W:0] used_after_take;
+  logic [CELL_W:0] used_after_hold;
   logic [BANKS-1:0] after_take[BANKS];
   logic [BANKS-1:0] after_hold[BANKS];
   logic [BANKS-1:0] taken_choice;
@@ -130,6 +132,10 @@ module mgd_buffer_writer
 
   assign next_choice = alloc_take ? taken_choice : held_choice;
 
+  // Cell count for both outcomes of the take, which comes late in the cycle
+  assign used_after_take = walker_writer_freed ? cells_used_q : cells_used_q + 1'b1;
+  assign used_after_hold = walker_writer_freed ? cells_used_q - 1'b1 : cells_used_q;
+
   // Held cell and frame state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,9 +165,7 @@ module mgd_buffer_writer
           frame_cells_q <= frame_cells_q + 1'b1;
         end
       end
-      if (alloc_take != walker_writer_freed) begin
-        cells_used_q <= alloc_take ? cells_used_q + 1'b1 : cells_used_q - 1'b1;
-      end
+      cells_used_q <= alloc_take ? used_after_take : used_after_hold;
     end
   end
 
