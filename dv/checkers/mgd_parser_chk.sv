@@ -16,12 +16,15 @@ module mgd_parser_chk
     input pkt_desc_t                     desc,
     input logic                          parser_ready,
     input logic                          capture_start,
+    input logic         [    SLOT_W-1:0] capture_slot,
     input logic                          walk_valid_ip,
     input parse_state_t                  walk_state_ip,
+    input logic                          walk_valid_ext,
+    input parse_state_t                  walk_state_ext,
     input logic                          walk_valid_l4_in,
     input parse_state_t                  walk_state_l4_in,
-    input logic                          walk_valid_l4,
-    input parse_state_t                  walk_state_l4,
+    input logic                          l4_done,
+    input logic                          finish_valid,
     input logic                          fifo_in_ready,
     input logic         [  CREDIT_W-1:0] fifo_count,
     input logic         [  CREDIT_W-1:0] credit_used
@@ -48,6 +51,17 @@ module mgd_parser_chk
   a_start_when_ready :
   assert property (@(posedge clk) disable iff (!rst_n) capture_start |-> parser_ready);
 
+  // Slot reuse: a window write never lands in a slot that a walk stage
+  // will still read in a later cycle
+  a_start_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_start |=> !capture_start);
+  a_slot_free_ip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_beat_valid && walk_valid_ip |-> capture_slot != walk_state_ip.slot);
+  a_slot_free_ext :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_beat_valid && walk_valid_ext |-> capture_slot != walk_state_ext.slot);
+
   // Closed in reset
   a_closed_in_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !parser_ready && !desc_valid);
@@ -65,32 +79,37 @@ module mgd_parser_chk
   a_credit_covers_fifo :
   assert property (@(posedge clk) disable iff (!rst_n) credit_used >= fifo_count);
   a_fifo_never_refuses :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_valid_l4 |-> fifo_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) finish_valid |-> fifo_in_ready);
   a_ready_from_credit :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
-  ) |-> parser_ready == (32'(credit_used) < DESC_DEPTH));
+  ) |-> parser_ready == ((32'(credit_used) < DESC_DEPTH) && !$past(
+      capture_start
+  )));
 
   // Header offsets stay word aligned
   a_ip_offset_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_valid_ip && !walk_state_ip.done |-> walk_state_ip.offset[1:0] == 2'b10);
+  a_ext_offset_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid_ext && !walk_state_ext.done |-> walk_state_ext.offset[1:0] == 2'b10);
   a_l4_offset_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_valid_l4_in && !walk_state_l4_in.done |-> walk_state_l4_in.offset[1:0] == 2'b10);
 
-  // Fixed latency: the descriptor is written seven cycles after the last beat
+  // Fixed latency: the descriptor is written four cycles after the last beat
   a_walk_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ingress_beat_valid && ingress_last |-> ##7 walk_valid_l4);
+      ingress_beat_valid && ingress_last |-> ##4 finish_valid);
   a_walk_no_extra :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_valid_l4 |-> $past(
-      ingress_beat_valid && ingress_last, 7
+  assert property (@(posedge clk) disable iff (!rst_n) finish_valid |-> $past(
+      ingress_beat_valid && ingress_last, 4
   ));
 
   // Every walk ends with a class
   a_walk_done :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_valid_l4 |-> walk_state_l4.done);
+  assert property (@(posedge clk) disable iff (!rst_n) walk_valid_l4_in |-> l4_done);
 
   // Descriptor contents
   a_desc_known :
@@ -140,12 +159,15 @@ bind mgd_parser mgd_parser_chk #(
     .desc(desc),
     .parser_ready(parser_ready),
     .capture_start(capture_start),
+    .capture_slot(u_capture.slot_q),
     .walk_valid_ip(walk_valid[0]),
     .walk_state_ip(walk_state[0]),
-    .walk_valid_l4_in(walk_valid[EXT_STAGES+1]),
-    .walk_state_l4_in(walk_state[EXT_STAGES+1]),
-    .walk_valid_l4(walk_valid_l4),
-    .walk_state_l4(walk_state_l4),
+    .walk_valid_ext(walk_valid[1]),
+    .walk_state_ext(walk_state[1]),
+    .walk_valid_l4_in(walk_valid[2]),
+    .walk_state_l4_in(walk_state[2]),
+    .l4_done(u_l4.state.done),
+    .finish_valid(finish_valid),
     .fifo_in_ready(desc_fifo_in_ready),
     .fifo_count(desc_fifo_count),
     .credit_used(credit_used_q)

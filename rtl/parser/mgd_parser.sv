@@ -1,14 +1,14 @@
 // Packet parser: classes each frame from its first 256 bytes and issues one
 // descriptor after the last beat
 //
-// The first four beats are captured into a window, and after the last beat
-// the frame enters a fixed pipeline of header stages (IP, four IPv6 extension
-// headers, TCP or UDP) that carries the window along, so a one-beat frame can
-// follow a one-beat frame in the next cycle. desc_valid rises eight cycles
+// The first four beats of a frame are written once into a window slot, and
+// after the last beat the frame walks three stages (IP and two IPv6
+// extension headers, two more extension headers, then TCP or UDP and the
+// descriptor) that read the slot by offset. desc_valid rises five cycles
 // after the last beat. parser_ready counts every frame from its first beat
-// until its descriptor is popped and drops while eight are outstanding, so
-// the eight-entry descriptor FIFO never overflows. With desc_ready high that
-// still admits eight one-beat frames in nine cycles.
+// until its descriptor is popped, drops while eight are outstanding so the
+// eight-entry descriptor FIFO never overflows, and drops for the cycle after
+// each first beat so frame starts are at least two cycles apart.
 module mgd_parser
   import mgd_pkg::*;
   import mgd_parser_pkg::*;
@@ -31,20 +31,25 @@ module mgd_parser
   localparam int unsigned DESC_DEPTH = 8;
   localparam int unsigned CREDIT_W = $clog2(DESC_DEPTH + 1);
   localparam int unsigned DESC_W = $bits(pkt_desc_t);
-  localparam int unsigned EXT_STAGES = 4;
+  localparam int unsigned WALK_STAGES = 3;
   localparam logic [CREDIT_W-1:0] CREDIT_LIMIT = CREDIT_W'(DESC_DEPTH);
 
   logic capture_start;
-  logic walk_valid[EXT_STAGES+2];
-  parse_state_t walk_state[EXT_STAGES+2];
-  window_t walk_window[EXT_STAGES+2];
-  logic walk_valid_l4;
-  /* verilator lint_off UNUSEDSIGNAL */  // walk-only fields end at the L4 stage
-  parse_state_t walk_state_l4;
+  windows_t windows;
+  frame_infos_t frames;
+  logic walk_valid[WALK_STAGES];
+  parse_state_t walk_state[WALK_STAGES];
+  parse_state_t ext2_state;
+  parse_state_t ext3_state;
+  logic [OFFSET_W-1:0] ext3_offset;
+  /* verilator lint_off UNUSEDSIGNAL */  // the L4 stage starts from the registered offset
+  logic [OFFSET_W-1:0] ext4_offset;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [31:0] ext2_word;
+  logic [31:0] ext3_word;
 
+  logic finish_valid;
   pkt_desc_t finish_desc;
-  logic finish_scanned;
   logic [DESC_W-1:0] desc_fifo_out;
   /* verilator lint_off UNUSEDSIGNAL */  // credits guarantee room, the checker watches both
   logic desc_fifo_in_ready;
@@ -70,80 +75,76 @@ module mgd_parser
       .capture_start(capture_start),
       .capture_valid_s0(walk_valid[0]),
       .capture_state_s0(walk_state[0]),
-      .capture_window_s0(walk_window[0])
+      .capture_windows(windows),
+      .capture_frames(frames)
   );
 
-  // IP header
+  // IP header and the first two extension headers
   mgd_parser_ip u_ip (
       .clk(clk),
       .rst_n(rst_n),
       .walk_valid_s0(walk_valid[0]),
       .walk_state_s0(walk_state[0]),
-      .walk_window_s0(walk_window[0]),
+      .walk_windows(windows),
       .walk_valid_s1(walk_valid[1]),
-      .walk_state_s1(walk_state[1]),
-      .walk_window_s1(walk_window[1])
+      .walk_state_s1(walk_state[1])
   );
 
-  // IPv6 extension headers
-  for (genvar k = 0; k < EXT_STAGES; k++) begin : g_ext
-    mgd_parser_ext u_ext (
-        .clk(clk),
-        .rst_n(rst_n),
-        .walk_valid_in(walk_valid[k+1]),
-        .walk_state_in(walk_state[k+1]),
-        .walk_window_in(walk_window[k+1]),
-        .walk_valid_out(walk_valid[k+2]),
-        .walk_state_out(walk_state[k+2]),
-        .walk_window_out(walk_window[k+2])
-    );
+  // Third and fourth extension headers
+  assign ext2_word = slot_word(windows, walk_state[1].slot, walk_state[1].offset);
+
+  mgd_parser_ext u_ext2 (
+      .walk_state_in(walk_state[1]),
+      .header_offset(walk_state[1].offset),
+      .header_word(ext2_word),
+      .walk_state_out(ext2_state),
+      .next_offset(ext3_offset)
+  );
+
+  assign ext3_word = slot_word(windows, walk_state[1].slot, ext3_offset);
+
+  mgd_parser_ext u_ext3 (
+      .walk_state_in(ext2_state),
+      .header_offset(ext3_offset),
+      .header_word(ext3_word),
+      .walk_state_out(ext3_state),
+      .next_offset(ext4_offset)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_valid[2] <= 1'b0;
+    end else begin
+      walk_valid[2] <= walk_valid[1];
+    end
   end
 
-  // TCP and UDP
+  always_ff @(posedge clk) begin
+    if (walk_valid[1]) begin
+      walk_state[2] <= ext3_state;
+    end
+  end
+
+  // TCP and UDP, and the descriptor
   mgd_parser_l4 u_l4 (
       .clk(clk),
       .rst_n(rst_n),
-      .walk_valid_in(walk_valid[EXT_STAGES+1]),
-      .walk_state_in(walk_state[EXT_STAGES+1]),
-      .walk_window_in(walk_window[EXT_STAGES+1]),
-      .walk_valid_out(walk_valid_l4),
-      .walk_state_out(walk_state_l4)
+      .walk_valid_in(walk_valid[2]),
+      .walk_state_in(walk_state[2]),
+      .walk_windows(windows),
+      .walk_frames(frames),
+      .finish_valid(finish_valid),
+      .finish_desc(finish_desc)
   );
 
-  // Descriptor
-  assign finish_scanned = !walk_state_l4.mac_error &&
-      ((walk_state_l4.pkt_class == CLASS_TCP) || (walk_state_l4.pkt_class == CLASS_UDP));
-
-  always_comb begin
-    finish_desc = '0;
-    finish_desc.id = walk_state_l4.id;
-    finish_desc.port = walk_state_l4.port;
-    finish_desc.pkt_class = walk_state_l4.mac_error ? CLASS_MAC_ERROR : walk_state_l4.pkt_class;
-    finish_desc.pkt_len = walk_state_l4.frame_len;
-    finish_desc.timestamp = walk_state_l4.timestamp;
-    if (finish_scanned) begin
-      finish_desc.tuple.src_ip = walk_state_l4.src_ip;
-      finish_desc.tuple.dst_ip = walk_state_l4.dst_ip;
-      finish_desc.tuple.protocol = walk_state_l4.next_header;
-      finish_desc.tuple.ipv6 = walk_state_l4.ipv6;
-      finish_desc.tuple.src_port = walk_state_l4.src_port;
-      finish_desc.tuple.dst_port = walk_state_l4.dst_port;
-      finish_desc.payload_offset = PKT_LEN_W'(walk_state_l4.payload_offset);
-      finish_desc.payload_len = walk_state_l4.ip_end - PKT_LEN_W'(walk_state_l4.payload_offset);
-    end
-    if (finish_scanned && (walk_state_l4.pkt_class == CLASS_TCP)) begin
-      finish_desc.tcp_seq   = walk_state_l4.tcp_seq;
-      finish_desc.tcp_flags = walk_state_l4.tcp_flags;
-    end
-  end
-
+  // Descriptor queue
   mgd_fifo #(
       .DEPTH(DESC_DEPTH),
       .WIDTH(DESC_W)
   ) u_desc_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(walk_valid_l4),
+      .in_valid(finish_valid),
       .in_ready(desc_fifo_in_ready),
       .in_data(finish_desc),
       .out_valid(desc_valid),
@@ -171,7 +172,7 @@ module mgd_parser
       parser_ready_q <= 1'b0;
     end else begin
       credit_used_q  <= credit_used_next;
-      parser_ready_q <= credit_used_next < CREDIT_LIMIT;
+      parser_ready_q <= (credit_used_next < CREDIT_LIMIT) && !capture_start;
     end
   end
 

@@ -1,9 +1,10 @@
 // Frame capture: the first four beats, frame length, and the Ethernet and VLAN
 // tags taken from the first beat
 //
-// The window is written in place and read by the IP stage in the cycle after
-// the last beat, which is also the earliest cycle the next frame's first beat
-// can overwrite it, so a frame can follow a one-beat frame with no gap.
+// Each frame writes its first four beats into one window slot, and the slots
+// are taken in turn, one per frame. The walk stages read the slot by offset
+// until the descriptor is built, so the window is stored once. The identity,
+// port and timestamp wait in the slot as well.
 module mgd_parser_capture
   import mgd_pkg::*;
   import mgd_parser_pkg::*;
@@ -20,7 +21,8 @@ module mgd_parser_capture
     output logic                           capture_start,
     output logic                           capture_valid_s0,
     output parse_state_t                   capture_state_s0,
-    output window_t                        capture_window_s0
+    output windows_t                       capture_windows,
+    output frame_infos_t                   capture_frames
 );
 
   localparam logic [BEAT_COUNT_W-1:0] BEAT_COUNT_MAX = '1;
@@ -36,16 +38,16 @@ module mgd_parser_capture
   logic [PKT_LEN_W-1:0] frame_len;
   logic [7:0] beat_bytes[BEAT_BYTES];
 
-  pkt_id_t frame_id_q;
-  logic [PORT_W-1:0] frame_port_q;
-  logic [63:0] frame_timestamp_q;
+  logic [SLOT_W-1:0] slot_q;
+  logic [SLOT_W-1:0] frame_slot_q;
+  frame_infos_t frame_info_q;
   logic [1:0] frame_tags_q;
   logic frame_third_tag_q;
   logic [15:0] frame_ethertype_q;
   logic [PKT_LEN_W-1:0] frame_len_q;
   logic frame_mac_error_q;
   logic valid_q;
-  window_t window_q;
+  windows_t window_q;
 
   logic [15:0] type_outer;
   logic [15:0] type_inner;
@@ -103,12 +105,28 @@ module mgd_parser_capture
     end
   end
 
+  // Slot of the frame in capture, advanced after its last beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_q <= '0;
+    end else if (frame_last) begin
+      slot_q <= (slot_q == SLOT_W'(WINDOW_SLOTS - 1)) ? '0 : slot_q + 1'b1;
+    end
+  end
+
   // First-beat fields
+  for (genvar s = 0; s < WINDOW_SLOTS; s++) begin : g_frame_info
+    always_ff @(posedge clk) begin
+      if (frame_first && (slot_q == SLOT_W'(s))) begin
+        frame_info_q[s].id <= ingress_id;
+        frame_info_q[s].port <= ingress_user.port;
+        frame_info_q[s].timestamp <= time_ns;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (frame_first) begin
-      frame_id_q <= ingress_id;
-      frame_port_q <= ingress_user.port;
-      frame_timestamp_q <= time_ns;
       frame_tags_q <= tags;
       frame_third_tag_q <= tag_outer && tag_inner && tag_third;
       frame_ethertype_q <= ethertype;
@@ -118,6 +136,7 @@ module mgd_parser_capture
   // Last-beat fields
   always_ff @(posedge clk) begin
     if (frame_last) begin
+      frame_slot_q <= slot_q;
       frame_len_q <= frame_len;
       frame_mac_error_q <= ingress_user.mac_error;
     end
@@ -131,11 +150,13 @@ module mgd_parser_capture
     end
   end
 
-  // Window, one quarter per beat
-  for (genvar q = 0; q < WINDOW_BEATS; q++) begin : g_window
-    always_ff @(posedge clk) begin
-      if (ingress_beat_valid && (beat_count_q == BEAT_COUNT_W'(q))) begin
-        window_q[BEAT_BYTES*q+:BEAT_BYTES] <= ingress_data;
+  // Window slots, one quarter per beat
+  for (genvar s = 0; s < WINDOW_SLOTS; s++) begin : g_slot
+    for (genvar q = 0; q < WINDOW_BEATS; q++) begin : g_window
+      always_ff @(posedge clk) begin
+        if (ingress_beat_valid && (slot_q == SLOT_W'(s)) && (beat_count_q == BEAT_COUNT_W'(q))) begin
+          window_q[s][BEAT_BYTES*q+:BEAT_BYTES] <= ingress_data;
+        end
       end
     end
   end
@@ -143,19 +164,19 @@ module mgd_parser_capture
   // Walk state at the start
   always_comb begin
     capture_state_s0 = '0;
-    capture_state_s0.id = frame_id_q;
-    capture_state_s0.port = frame_port_q;
-    capture_state_s0.timestamp = frame_timestamp_q;
+    capture_state_s0.slot = frame_slot_q;
     capture_state_s0.frame_len = frame_len_q;
     capture_state_s0.mac_error = frame_mac_error_q;
     capture_state_s0.done = 1'b0;
     capture_state_s0.pkt_class = CLASS_NOT_IP;
     capture_state_s0.third_tag = frame_third_tag_q;
     capture_state_s0.ethertype = frame_ethertype_q;
-    capture_state_s0.offset = OFFSET_W'(ETHERNET_BYTES + VLAN_BYTES * frame_tags_q);
+    capture_state_s0.tags = frame_tags_q;
+    capture_state_s0.offset = ip_offset(frame_tags_q);
   end
 
-  assign capture_valid_s0  = valid_q;
-  assign capture_window_s0 = window_q;
+  assign capture_valid_s0 = valid_q;
+  assign capture_windows  = window_q;
+  assign capture_frames   = frame_info_q;
 
 endmodule

@@ -1,16 +1,19 @@
-// Header walk stage: one IPv6 extension header
+// Header walk step: one IPv6 extension header, given the word at its offset
+//
+// Two steps run back to back in one cycle, so the step does not wait for the
+// offset chosen by the step before. It takes header_offset, the end of the
+// previous header whether or not that header passed its checks, and gives its
+// own end the same way on next_offset. The step acts only when the previous
+// one passed, and then header_offset equals the offset in walk_state_in.
 module mgd_parser_ext
   import mgd_pkg::*;
   import mgd_parser_pkg::*;
 (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  logic         walk_valid_in,
-    input  parse_state_t walk_state_in,
-    input  window_t      walk_window_in,
-    output logic         walk_valid_out,
-    output parse_state_t walk_state_out,
-    output window_t      walk_window_out
+    input  parse_state_t                walk_state_in,
+    input  logic         [OFFSET_W-1:0] header_offset,
+    input  logic         [        31:0] header_word,
+    output parse_state_t                walk_state_out,
+    output logic         [OFFSET_W-1:0] next_offset
 );
 
   /* verilator lint_off UNUSEDSIGNAL */  // reserved bits of the fragment header
@@ -25,14 +28,14 @@ module mgd_parser_ext
 
   parse_state_t state;
 
-  assign word = window_word(walk_window_in, walk_state_in.offset);
+  assign word = header_word;
   assign fragment_header = walk_state_in.next_header == NEXT_FRAGMENT;
   assign fragment_offset = word[15:3];
   assign more_fragments = word[0];
   assign header_len = fragment_header ? END_W'(FRAGMENT_BYTES) :
       END_W'({word[23:16], 3'b000}) + END_W'(EXTENSION_MIN_BYTES);
-  assign header_end = END_W'(walk_state_in.offset) + header_len;
-  assign minimum_end = END_W'(walk_state_in.offset) + END_W'(EXTENSION_MIN_BYTES);
+  assign header_end = END_W'(header_offset) + header_len;
+  assign minimum_end = END_W'(header_offset) + END_W'(EXTENSION_MIN_BYTES);
 
   // Walk step
   always_comb begin
@@ -66,20 +69,7 @@ module mgd_parser_ext
     end
   end
 
-  // Stage registers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_valid_out <= 1'b0;
-    end else begin
-      walk_valid_out <= walk_valid_in;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_valid_in) begin
-      walk_state_out  <= state;
-      walk_window_out <= walk_window_in;
-    end
-  end
+  assign walk_state_out = state;
+  assign next_offset = OFFSET_W'(header_end);
 
 endmodule

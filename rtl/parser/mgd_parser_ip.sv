@@ -1,4 +1,10 @@
-// Header walk stage: Ethernet checks and the IPv4 or IPv6 fixed header
+// Header walk stage: Ethernet checks, the IPv4 or IPv6 fixed header and the
+// first two IPv6 extension headers
+//
+// The IP header sits at one of three offsets, so its words and the word after
+// an IPv6 fixed header come from short multiplexers, and the first extension
+// header runs beside the IP checks. Only the second extension header reads
+// the window at a computed offset.
 module mgd_parser_ip
   import mgd_pkg::*;
   import mgd_parser_pkg::*;
@@ -7,19 +13,20 @@ module mgd_parser_ip
     input  logic         rst_n,
     input  logic         walk_valid_s0,
     input  parse_state_t walk_state_s0,
-    input  window_t      walk_window_s0,
+    input  windows_t     walk_windows,
     output logic         walk_valid_s1,
-    output parse_state_t walk_state_s1,
-    output window_t      walk_window_s1
+    output parse_state_t walk_state_s1
 );
 
   localparam int unsigned SUM_W = 17;
+  localparam int unsigned HEADER_WORDS = 3;
   localparam logic [PKT_LEN_W-1:0] FRAME_MIN = PKT_LEN_W'(MIN_PKT_BYTES);
   localparam logic [PKT_LEN_W-1:0] FRAME_MAX = PKT_LEN_W'(MAX_PKT_BYTES);
 
   logic [OFFSET_W-1:0] offset;
   logic [SUM_W-1:0] frame_len;
-  logic [31:0] word[IPV6_BYTES/4];
+  logic [31:0] word[HEADER_WORDS];
+  logic [31:0] ext0_word;
 
   logic [3:0] version;
   logic [3:0] ihl;
@@ -35,14 +42,23 @@ module mgd_parser_ip
   logic [SUM_W-1:0] ethernet_end;
 
   parse_state_t state;
-  window_t window_forward;
+  parse_state_t state_ext0;
+  parse_state_t state_ext1;
+  logic [OFFSET_W-1:0] ext0_offset;
+  logic [OFFSET_W-1:0] ext1_offset;
+  /* verilator lint_off UNUSEDSIGNAL */  // the next stage starts from the registered offset
+  logic [OFFSET_W-1:0] ext2_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [31:0] ext1_word;
 
   assign offset = walk_state_s0.offset;
   assign frame_len = SUM_W'(walk_state_s0.frame_len);
 
-  for (genvar w = 0; w < IPV6_BYTES / 4; w++) begin : g_words
-    assign word[w] = window_word(walk_window_s0, offset + OFFSET_W'(4 * w));
+  for (genvar w = 0; w < HEADER_WORDS; w++) begin : g_words
+    assign word[w] = slot_word(walk_windows, walk_state_s0.slot, offset + OFFSET_W'(4 * w));
   end
+  assign ext0_offset = offset + OFFSET_W'(IPV6_BYTES);
+  assign ext0_word = slot_word(walk_windows, walk_state_s0.slot, ext0_offset);
 
   // Header fields
   assign version = word[0][31:28];
@@ -80,8 +96,6 @@ module mgd_parser_ip
           state.done = 1'b1;
           state.pkt_class = CLASS_NOT_IP;
         end else begin
-          state.src_ip = {IPV4_MAPPED_PREFIX, word[3]};
-          state.dst_ip = {IPV4_MAPPED_PREFIX, word[4]};
           state.next_header = word[2][23:16];
           state.offset = OFFSET_W'(v4_header_end);
           state.ip_end = PKT_LEN_W'(v4_ip_end);
@@ -107,8 +121,6 @@ module mgd_parser_ip
           state.pkt_class = CLASS_NOT_IP;
         end else begin
           state.ipv6 = 1'b1;
-          state.src_ip = {word[2], word[3], word[4], word[5]};
-          state.dst_ip = {word[6], word[7], word[8], word[9]};
           state.next_header = word[1][15:8];
           state.offset = OFFSET_W'(v6_fixed_end);
           state.ip_end = PKT_LEN_W'(v6_ip_end);
@@ -124,12 +136,25 @@ module mgd_parser_ip
     end
   end
 
-  // Later stages read only from the first possible L4 offset on, so the bytes
-  // before it are not carried and their flops drop out at synthesis.
-  always_comb begin
-    window_forward = walk_window_s0;
-    window_forward[L4_MIN_OFFSET-1:0] = '0;
-  end
+  // First extension header, from the word after the IPv6 fixed header
+  mgd_parser_ext u_ext0 (
+      .walk_state_in(state),
+      .header_offset(ext0_offset),
+      .header_word(ext0_word),
+      .walk_state_out(state_ext0),
+      .next_offset(ext1_offset)
+  );
+
+  // Second extension header
+  assign ext1_word = slot_word(walk_windows, walk_state_s0.slot, ext1_offset);
+
+  mgd_parser_ext u_ext1 (
+      .walk_state_in(state_ext0),
+      .header_offset(ext1_offset),
+      .header_word(ext1_word),
+      .walk_state_out(state_ext1),
+      .next_offset(ext2_offset)
+  );
 
   // Stage registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -142,8 +167,7 @@ module mgd_parser_ip
 
   always_ff @(posedge clk) begin
     if (walk_valid_s0) begin
-      walk_state_s1  <= state;
-      walk_window_s1 <= window_forward;
+      walk_state_s1 <= state_ext1;
     end
   end
 

@@ -10,6 +10,13 @@ package mgd_parser_pkg;
   localparam int unsigned WORD_INDEX_W = $clog2(WINDOW_WORDS);
   localparam int unsigned BEAT_COUNT_W = PKT_LEN_W - $clog2(BEAT_BYTES);
 
+  // A frame's window is read until three cycles after its last beat, and
+  // frame starts are at least two cycles apart. The frame two places behind
+  // therefore starts writing a slot no earlier than the cycle of that last
+  // read, and two slots are enough.
+  localparam int unsigned WINDOW_SLOTS = 2;
+  localparam int unsigned SLOT_W = $clog2(WINDOW_SLOTS);
+
   // Offsets of headers inside the window, and header ends that may run past it
   localparam int unsigned OFFSET_W = $clog2(WINDOW_BYTES) + 1;
   localparam int unsigned END_W = 12;
@@ -30,7 +37,6 @@ package mgd_parser_pkg;
   localparam int unsigned UDP_BYTES = 8;
   localparam int unsigned FRAGMENT_BYTES = 8;
   localparam int unsigned EXTENSION_MIN_BYTES = 8;
-  localparam int unsigned L4_MIN_OFFSET = ETHERNET_BYTES + IPV4_BYTES;
   localparam logic [7:0] PROTOCOL_TCP = 8'd6;
   localparam logic [7:0] PROTOCOL_UDP = 8'd17;
   localparam logic [7:0] NEXT_HOP_BY_HOP = 8'd0;
@@ -42,29 +48,31 @@ package mgd_parser_pkg;
   localparam logic [95:0] IPV4_MAPPED_PREFIX = 96'h0000_0000_0000_0000_0000_ffff;
 
   typedef logic [WINDOW_BYTES-1:0][7:0] window_t;
+  typedef window_t [WINDOW_SLOTS-1:0] windows_t;
 
-  // State of one frame in the header walk
+  // Fields of a frame that wait in its slot until the descriptor is built
   typedef struct packed {
     pkt_id_t id;
     logic [PORT_W-1:0] port;
     logic [63:0] timestamp;
+  } frame_info_t;
+
+  typedef frame_info_t [WINDOW_SLOTS-1:0] frame_infos_t;
+
+  // State of one frame in the header walk
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
     logic [PKT_LEN_W-1:0] frame_len;
     logic mac_error;
     logic done;
     pkt_class_e pkt_class;
+    logic [1:0] tags;
     logic third_tag;
     logic [15:0] ethertype;
     logic ipv6;
-    logic [127:0] src_ip;
-    logic [127:0] dst_ip;
     logic [7:0] next_header;
     logic [OFFSET_W-1:0] offset;
     logic [PKT_LEN_W-1:0] ip_end;
-    logic [15:0] src_port;
-    logic [15:0] dst_port;
-    logic [31:0] tcp_seq;
-    logic [7:0] tcp_flags;
-    logic [OFFSET_W-1:0] payload_offset;
   } parse_state_t;
 
   // Every header starts at an offset of 2 mod 4 (Ethernet and VLAN tags end
@@ -91,6 +99,15 @@ package mgd_parser_pkg;
     return word;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [31:0] slot_word(input windows_t windows, input logic [SLOT_W-1:0] slot,
+                                            input logic [OFFSET_W-1:0] offset);
+    return window_word(windows[slot], offset);
+  endfunction
+
+  function automatic logic [OFFSET_W-1:0] ip_offset(input logic [1:0] tags);
+    return OFFSET_W'(ETHERNET_BYTES) + OFFSET_W'(VLAN_BYTES) * OFFSET_W'(tags);
+  endfunction
 
   function automatic logic is_extension(input logic [7:0] next_header);
     return next_header == NEXT_HOP_BY_HOP || next_header == NEXT_ROUTING ||
