@@ -57,6 +57,11 @@ module mgd_parser_capture
   logic tag_third;
   logic [1:0] tags;
   logic [15:0] ethertype;
+  logic [OFFSET_W-1:0] ip_start;
+  logic [7:0] v6_next_header;
+  logic [7:0] ext_length;
+  logic [OFFSET_W-1:0] ext_offset;
+  logic [OFFSET_W-1:0] frame_ext_offset_q;
 
   assign frame_first = ingress_beat_valid && (beat_count_q == '0);
   assign frame_last = ingress_beat_valid && ingress_last;
@@ -114,6 +119,26 @@ module mgd_parser_capture
     end
   end
 
+  // End of the first extension header, taken from the first beat as if the
+  // IPv6 next header were one. The IP stage reads the second extension
+  // header in its own cycle, so this keeps the first one's length off that
+  // address path. The value is used only where the guess holds.
+  assign ip_start = ip_offset(tags);
+
+  always_comb begin
+    v6_next_header = beat_bytes[ETHERNET_BYTES+6];
+    ext_length = beat_bytes[ETHERNET_BYTES+IPV6_BYTES+1];
+    for (int unsigned tag = 1; tag <= 2; tag++) begin
+      if (tags == 2'(tag)) begin
+        v6_next_header = beat_bytes[ETHERNET_BYTES+VLAN_BYTES*tag+6];
+        ext_length = beat_bytes[ETHERNET_BYTES+VLAN_BYTES*tag+IPV6_BYTES+1];
+      end
+    end
+  end
+
+  assign ext_offset = ip_start + OFFSET_W'(IPV6_BYTES) + ((v6_next_header == NEXT_FRAGMENT) ?
+      OFFSET_W'(FRAGMENT_BYTES) : OFFSET_W'({ext_length, 3'b000}) + OFFSET_W'(EXTENSION_MIN_BYTES));
+
   // First-beat fields
   for (genvar s = 0; s < WINDOW_SLOTS; s++) begin : g_frame_info
     always_ff @(posedge clk) begin
@@ -130,6 +155,7 @@ module mgd_parser_capture
       frame_tags_q <= tags;
       frame_third_tag_q <= tag_outer && tag_inner && tag_third;
       frame_ethertype_q <= ethertype;
+      frame_ext_offset_q <= ext_offset;
     end
   end
 
@@ -173,6 +199,7 @@ module mgd_parser_capture
     capture_state_s0.ethertype = frame_ethertype_q;
     capture_state_s0.tags = frame_tags_q;
     capture_state_s0.offset = ip_offset(frame_tags_q);
+    capture_state_s0.ext_offset = frame_ext_offset_q;
   end
 
   assign capture_valid_s0 = valid_q;

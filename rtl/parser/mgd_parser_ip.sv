@@ -46,7 +46,8 @@ module mgd_parser_ip
   parse_state_t state_ext1;
   logic [OFFSET_W-1:0] ext0_offset;
   logic [OFFSET_W-1:0] ext1_offset;
-  /* verilator lint_off UNUSEDSIGNAL */  // the next stage starts from the registered offset
+  /* verilator lint_off UNUSEDSIGNAL */  // capture works out the first, the next stage starts from the register
+  logic [OFFSET_W-1:0] ext1_end;
   logic [OFFSET_W-1:0] ext2_offset;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [31:0] ext1_word;
@@ -142,11 +143,12 @@ module mgd_parser_ip
       .header_offset(ext0_offset),
       .header_word(ext0_word),
       .walk_state_out(state_ext0),
-      .next_offset(ext1_offset)
+      .next_offset(ext1_end)
   );
 
   // Second extension header
-  assign ext1_word = slot_word(walk_windows, walk_state_s0.slot, ext1_offset);
+  assign ext1_offset = walk_state_s0.ext_offset;
+  assign ext1_word   = slot_word(walk_windows, walk_state_s0.slot, ext1_offset);
 
   mgd_parser_ext u_ext1 (
       .walk_state_in(state_ext0),

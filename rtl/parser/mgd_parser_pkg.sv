@@ -72,6 +72,7 @@ package mgd_parser_pkg;
     logic ipv6;
     logic [7:0] next_header;
     logic [OFFSET_W-1:0] offset;
+    logic [OFFSET_W-1:0] ext_offset;
     logic [PKT_LEN_W-1:0] ip_end;
   } parse_state_t;
 
