@@ -13,9 +13,18 @@ UNIT_LISTS := $(foreach unit,$(UNITS),$(if $(wildcard rtl/$(unit)/*.sv),rtl/$(un
 LINT_LISTS := $(if $(wildcard $(TOP_LISTS)),$(TOP_LISTS),$(UNIT_LISTS))
 ELAB_LISTS := $(if $(wildcard rtl/top/*.sv),rtl/mgd_top.f,$(UNIT_LISTS))
 
+# JOBS is the number of processes that test and mutants keep busy, where one
+# build counts as BUILD_JOBS of them. A mutant build mostly hits the compiler
+# cache, so it takes one.
 NPROC := $(shell nproc)
+JOBS ?= $(NPROC)
 BUILD_JOBS ?= $(shell echo $$(( $(NPROC) < 4 ? $(NPROC) : 4 )))
-TEST_JOBS ?= $(shell echo $$(( $(NPROC) > 1 ? $(NPROC) / 2 : 1 )))
+MUTANT_BUILD_JOBS ?= 1
+
+# A subset for a quick run, for example make test TEST_FILTER='^parser_'
+TEST_FILTER ?=
+MUTANT_IDS ?=
+TEST_MUTANTS ?=
 
 # Runs a command for every top of every list in $(1), with $$sources and
 # $$top set. Top-level lists name the package themselves and build mgd_top.
@@ -42,23 +51,41 @@ endef
 
 .PHONY: ci lint test model mutants clean
 
-ci: lint test elab mutants
+# lint and elab run beside test, each on one core, with the output of each
+# target kept together. The mutants run inside the test runner, each once the
+# build of its own test has filled the compiler cache, so they share the
+# cores with the long top-level runs.
+ci:
+	@$(MAKE) --no-print-directory -k -j 3 --output-sync=target lint elab test TEST_MUTANTS=1
 
 lint:
 	@$(call for_each_top,$(LINT_LISTS),verilator --lint-only -Wall --quiet $$sources --top-module $$top && slang -q -Werror $$sources --top $$top)
 
+# The reference model's own tests run on one core beside the simulations and
+# print when they end.
 test:
-	@status=0; \
-	if [ -d dv/ref/tests ]; then (cd dv/ref && python3 -m pytest -q tests) || status=1; fi; \
+	@status=0; mkdir -p build; \
+	if [ -d dv/ref/tests ]; then \
+	  (cd dv/ref && python3 -m pytest -q tests) >build/pytest.log 2>&1 & pytest_pid=$$!; \
+	fi; \
 	python3 dv/unit/slice/gen_slice.py || status=1; \
-	python3 dv/run_tests.py -j $(TEST_JOBS) --build-jobs $(BUILD_JOBS) --summary build/sim/summary.txt || status=1; \
+	MAKEFLAGS= python3 dv/run_tests.py -j $(JOBS) --build-jobs $(BUILD_JOBS) \
+	  $(if $(TEST_FILTER),--filter '$(TEST_FILTER)') \
+	  $(if $(TEST_MUTANTS),--mutants --mutant-build-jobs $(MUTANT_BUILD_JOBS)) \
+	  $(if $(MUTANT_IDS),--mutant-ids '$(MUTANT_IDS)') \
+	  --summary build/sim/summary.txt || status=1; \
+	if [ -n "$${pytest_pid:-}" ]; then \
+	  wait $$pytest_pid || status=1; \
+	  cat build/pytest.log; \
+	fi; \
 	exit $$status
 
 model:
 	bash dv/murphi/run.sh
 
 mutants:
-	python3 dv/mutants/run.py -j $(TEST_JOBS) --build-jobs $(BUILD_JOBS)
+	MAKEFLAGS= python3 dv/mutants/run.py -j $(JOBS) --build-jobs $(MUTANT_BUILD_JOBS) \
+	  $(if $(MUTANT_IDS),--ids '$(MUTANT_IDS)')
 
 clean:
 	rm -rf build

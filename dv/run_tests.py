@@ -3,10 +3,13 @@
 
 import argparse
 import concurrent.futures
+import importlib.util
 import os
 import re
+import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -16,7 +19,9 @@ VERILATOR_FLAGS = [
     # Checkers look back over a whole lookup latency with $past
     "-Wno-TICKCOUNT",
     # Split evaluation functions and keep modules apart, so that the large
-    # testbenches compile in minutes rather than tens of minutes
+    # testbenches compile in minutes rather than tens of minutes. Modules kept
+    # apart also keep their C++ files unchanged under a one-line mutant, so
+    # the compiler cache serves them.
     "--output-split-cfuncs", "400", "-fno-inline",
 ]
 PASS_LINE = "TEST PASSED"
@@ -78,27 +83,64 @@ def read_known_failures():
     return known
 
 
+def list_sources(filelist, seen=None):
+    """Source files of a file list and the lists it includes, and its defines."""
+    seen = set() if seen is None else seen
+    sources = []
+    defines = []
+    path = ROOT / filelist
+    if path in seen or not path.exists():
+        return sources, defines
+    seen.add(path)
+    for line in path.read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if line.startswith("-f "):
+            more_sources, more_defines = list_sources(line[3:].strip(), seen)
+            sources += more_sources
+            defines += more_defines
+        elif line.startswith("+define+"):
+            defines.append(line)
+        elif line and not line.startswith("+"):
+            sources.append(line)
+    return sources, defines
+
+
+def build_cost(filelist):
+    """Rough size of a build: source bytes, scaled by the slice count it sets."""
+    sources, defines = list_sources(filelist)
+    size = sum((ROOT / source).stat().st_size for source in sources if (ROOT / source).exists())
+    for define in defines:
+        match = re.fullmatch(r"\+define\+MGD_SLICES=(\d+)", define)
+        if match:
+            size *= int(match.group(1))
+    return size
+
+
 def build_name(filelist, top, coverage):
     name = f"{top}-{Path(filelist).stem}"
     return name + "-coverage" if coverage else name
 
 
-def build(key, args):
+def build(key, args, compile_jobs):
     filelist, top = key
     name = build_name(filelist, top, args.coverage)
     mdir = ROOT / "build/sim" / name
     mdir.mkdir(parents=True, exist_ok=True)
     command = ["verilator", *VERILATOR_FLAGS, "-f", filelist, "--top-module", top,
-               "--Mdir", str(mdir), "--build-jobs", str(args.build_jobs)]
+               "--Mdir", str(mdir), "--build-jobs", str(compile_jobs)]
     if args.coverage:
         command.append("--coverage")
+    environment = dict(os.environ)
+    if "OBJCACHE" not in environment and shutil.which("ccache"):
+        environment["OBJCACHE"] = "ccache"
     log = mdir / "build.log"
     with open(log, "w") as out:
-        result = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+        result = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                env=environment)
     binary = mdir / f"V{top}"
     if result.returncode != 0 or not binary.exists():
-        return key, None, f"build failed, see {log.relative_to(ROOT)}"
-    return key, binary, None
+        return None, f"build failed, see {log.relative_to(ROOT)}"
+    return binary, None
 
 
 def last_line(text):
@@ -142,16 +184,118 @@ def run(test, binary, args):
     return None
 
 
+def schedule(tests, args, mutant_rows=(), judge=None):
+    """Build and run with at most args.jobs processes busy.
+
+    A build counts as --build-jobs processes and a test run as one. The
+    largest builds start first, and each test starts as soon as its own
+    binary is built, tests of the largest builds first, so the long
+    top-level runs overlap the smaller builds. The largest build is the
+    longest path of the run, so its compiler may use every slot, although it
+    counts as --build-jobs. It spends its first minutes in Verilator alone,
+    while the other builds take the slots. A mutant takes one slot once the
+    build of its own test is done, which has filled the compiler cache for
+    it, and waits behind the tests.
+    """
+    keys = list(dict.fromkeys((test.filelist, test.top) for test in tests))
+    cost = {key: build_cost(key[0]) for key in keys}
+    pending_builds = sorted(keys, key=lambda key: -cost[key])
+    keys_by_cost = list(pending_builds)
+    ready_tests = []
+    results = {}
+    verdicts = {}
+    waiting_mutants = {}
+    ready_mutants = []
+    test_keys = {test.name: (test.filelist, test.top) for test in tests}
+    for row in mutant_rows:
+        key = test_keys.get(row["test"])
+        if key:
+            waiting_mutants.setdefault(key, []).append(row)
+        else:
+            ready_mutants.append(row)
+    slots = max(1, args.jobs)
+    build_slots = min(slots, max(1, args.build_jobs))
+    free = slots
+    running = {}
+    start = time.monotonic()
+
+    def stamp():
+        return f"{time.monotonic() - start:7.1f}s"
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=slots) as pool:
+        while pending_builds or ready_tests or ready_mutants or running:
+            # Builds take priority while they fit, since each one unlocks tests
+            while pending_builds and free >= build_slots:
+                key = pending_builds.pop(0)
+                largest = key == keys_by_cost[0]
+                compile_jobs = max(args.build_jobs, slots) if largest else args.build_jobs
+                free -= build_slots
+                print(f"{stamp()} build {key[1]} ({key[0]})", flush=True)
+                future = pool.submit(build, key, args, compile_jobs)
+                running[future] = ("build", key, build_slots, time.monotonic())
+            while ready_tests and free >= 1 and (free < build_slots or not pending_builds):
+                test, binary = ready_tests.pop(0)
+                free -= 1
+                future = pool.submit(run, test, binary, args)
+                running[future] = ("test", test, 1, time.monotonic())
+            while (ready_mutants and not ready_tests and free >= 1
+                   and (free < build_slots or not pending_builds)):
+                row = ready_mutants.pop(0)
+                free -= 1
+                future = pool.submit(judge, row)
+                running[future] = ("mutant", row, 1, time.monotonic())
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, item, used, begun = running.pop(future)
+                free += used
+                seconds = time.monotonic() - begun
+                if kind == "build":
+                    binary, error = future.result()
+                    print(f"{stamp()} built {item[1]} ({item[0]}) in {seconds:.0f} s"
+                          + (f": {error}" if error else ""), flush=True)
+                    mine = [test for test in tests if (test.filelist, test.top) == item]
+                    ready_mutants += waiting_mutants.pop(item, [])
+                    if error:
+                        print(f"BUILD FAILED {item[1]} ({item[0]}): {error}")
+                        for test in mine:
+                            results[test.name] = "build failed"
+                    else:
+                        ready_tests += [(test, binary) for test in mine]
+                        ready_tests.sort(key=lambda entry: -cost[(entry[0].filelist, entry[0].top)])
+                elif kind == "mutant":
+                    verdicts[item["id"]] = future.result()
+                    print(f"{stamp()} ran mutant {item['id']} in {seconds:.0f} s", flush=True)
+                else:
+                    reason = future.result()
+                    results[item.name] = reason
+                    print(f"{stamp()} ran {item.name} in {seconds:.0f} s", flush=True)
+    return [results[test.name] for test in tests], [verdicts[row["id"]] for row in mutant_rows]
+
+
+def load_mutants(ids):
+    """The mutant runner and the rows to run, or an error message."""
+    spec = importlib.util.spec_from_file_location("mutant_run", ROOT / "dv/mutants/run.py")
+    mutant_run = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(mutant_run)
+    rows, error = mutant_run.select(mutant_run.TABLE, None, ids)
+    return mutant_run, rows, error
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--filter", help="run only tests whose name matches this regex")
     parser.add_argument("--list", action="store_true", help="list the tests and exit")
-    parser.add_argument("-j", type=int, default=1, dest="jobs", help="tests run in parallel")
+    parser.add_argument("-j", type=int, default=1, dest="jobs",
+                        help="processes busy at once, a build counting as --build-jobs")
     parser.add_argument("--coverage", action="store_true",
                         help="build with --coverage and write data under build/coverage/")
     parser.add_argument("--build-jobs", type=int, default=min(4, os.cpu_count() or 1))
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per test")
     parser.add_argument("--summary", help="also write the closing line to this file")
+    parser.add_argument("--mutants", action="store_true",
+                        help="also run the mutants of dv/mutants/enabled.txt, as dv/mutants/run.py does")
+    parser.add_argument("--mutant-ids", help="comma-separated mutant ids to run")
+    parser.add_argument("--mutant-build-jobs", type=int, default=1)
     args = parser.parse_args()
 
     tests = read_tests()
@@ -169,23 +313,26 @@ def main():
     if not tests:
         fail_setup("no test to run")
 
-    keys = list(dict.fromkeys((test.filelist, test.top) for test in tests))
-    binaries = {}
-    build_errors = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for key, binary, error in pool.map(lambda key: build(key, args), keys):
-            binaries[key] = binary
-            if error:
-                build_errors[key] = error
-                print(f"BUILD FAILED {key[1]} ({key[0]}): {error}")
+    mutant_rows = []
+    mutant_failed = False
+    judge = None
+    if args.mutants:
+        mutant_run, mutant_rows, error = load_mutants(args.mutant_ids)
+        if error:
+            print(error)
+            mutant_failed = True
+            mutant_rows = []
+        elif not mutant_rows:
+            print("mutants: no unit is enabled in dv/mutants/enabled.txt, so none ran")
+        mutant_args = argparse.Namespace(work=mutant_run.WORK, timeout=600,
+                                         build_jobs=args.mutant_build_jobs)
 
-        def job(test):
-            key = (test.filelist, test.top)
-            if key in build_errors:
-                return "build failed"
-            return run(test, binaries[key], args)
+        def judge(row):
+            return mutant_run.judge(row, mutant_args)
 
-        reasons = list(pool.map(job, tests))
+    reasons, verdicts = schedule(tests, args, mutant_rows, judge)
+    if mutant_rows:
+        mutant_failed |= mutant_run.report(mutant_rows, verdicts)
 
     passed = failed = expected = 0
     for test, reason in zip(tests, reasons):
@@ -209,7 +356,7 @@ def main():
     if args.summary:
         Path(args.summary).parent.mkdir(parents=True, exist_ok=True)
         Path(args.summary).write_text(closing + "\n")
-    return 1 if failed else 0
+    return 1 if failed or mutant_failed else 0
 
 
 if __name__ == "__main__":

@@ -12,6 +12,8 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
 TABLE = ROOT / "dv/mutants/mutants.csv"
 ENABLED = ROOT / "dv/mutants/enabled.txt"
 WORK = ROOT / "build/mutants"
@@ -79,37 +81,26 @@ def judge(row, args):
     return "NO VERDICT", f"no result for {test}, see {copy}/run.log"
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--table", type=Path, default=TABLE)
-    parser.add_argument("--units", help="comma-separated units (default: dv/mutants/enabled.txt)")
-    parser.add_argument("--ids", help="comma-separated row ids to run")
-    parser.add_argument("-j", type=int, default=1, dest="jobs", help="mutants run in parallel")
-    parser.add_argument("--build-jobs", type=int, default=min(4, os.cpu_count() or 1))
-    parser.add_argument("--work", type=Path, default=WORK, help="where the copies go")
-    parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per test")
-    args = parser.parse_args()
-
-    rows = read_rows(args.table)
+def select(table, units_text=None, ids_text=None):
+    """Rows to run, or an error message. An empty list with no error means no unit is enabled."""
+    rows = read_rows(table)
     waived_rows = [row for row in rows if row["status"].startswith("waived:")]
     if len(waived_rows) > MAX_WAIVED:
-        print(f"error: {len(waived_rows)} waived rows, at most {MAX_WAIVED} are allowed")
-        return 1
-    units = args.units.split(",") if args.units else read_enabled()
-    selected = [row for row in rows if row["unit"] in units]
-    if args.ids:
-        ids = set(args.ids.split(","))
-        selected = [row for row in selected if row["id"] in ids]
+        return None, f"error: {len(waived_rows)} waived rows, at most {MAX_WAIVED} are allowed"
+    units = units_text.split(",") if units_text else read_enabled()
     if not units:
-        print("mutants: no unit is enabled in dv/mutants/enabled.txt, so none ran")
-        return 0
+        return [], None
+    selected = [row for row in rows if row["unit"] in units]
+    if ids_text:
+        ids = set(ids_text.split(","))
+        selected = [row for row in selected if row["id"] in ids]
     if not selected:
-        print(f"error: no row of {args.table.name} belongs to {', '.join(units)}")
-        return 1
+        return None, f"error: no row of {table.name} belongs to {', '.join(units)}"
+    return selected, None
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        verdicts = list(pool.map(lambda row: judge(row, args), selected))
 
+def report(selected, verdicts):
+    """Print one line a row and the totals; True when a row failed."""
     counts = {}
     failed = False
     for row, (verdict, detail) in zip(selected, verdicts):
@@ -127,7 +118,40 @@ def main():
     order = ["KILLED", "SURVIVED", "WAIVED", "OPEN", "DOES NOT BUILD", "TIMED OUT", "LINE GONE",
              "NO VERDICT"]
     print("mutants: " + ", ".join(f"{counts.get(name, 0)} {name.lower()}" for name in order))
-    return 1 if failed else 0
+    return failed
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--units", help="comma-separated units (default: dv/mutants/enabled.txt)")
+    parser.add_argument("--ids", help="comma-separated row ids to run")
+    parser.add_argument("-j", type=int, default=1, dest="jobs", help="mutants run in parallel")
+    parser.add_argument("--build-jobs", type=int, default=min(4, os.cpu_count() or 1))
+    parser.add_argument("--work", type=Path, default=WORK, help="where the copies go")
+    parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per test")
+    args = parser.parse_args()
+
+    selected, error = select(args.table, args.units, args.ids)
+    if error:
+        print(error)
+        return 1
+    if not selected:
+        print("mutants: no unit is enabled in dv/mutants/enabled.txt, so none ran")
+        return 0
+
+    # The largest builds start first, so that they do not run alone at the end
+    lists = {test.name: test.filelist for test in run_tests.read_tests()}
+    costs = {}
+    for row in selected:
+        filelist = lists.get(row["test"])
+        costs[row["id"]] = run_tests.build_cost(filelist) if filelist else 0
+    order = sorted(selected, key=lambda row: -costs[row["id"]])
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        found = dict(zip((row["id"] for row in order),
+                         pool.map(lambda row: judge(row, args), order)))
+    verdicts = [found[row["id"]] for row in selected]
+    return 1 if report(selected, verdicts) else 0
 
 
 if __name__ == "__main__":
