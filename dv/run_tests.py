@@ -191,9 +191,9 @@ def schedule(tests, args, mutant_rows=(), judge=None):
     largest builds start first, and each test starts as soon as its own
     binary is built, tests of the largest builds first, so the long
     top-level runs overlap the smaller builds. The largest build is the
-    longest path of the run, so its compiler may use every slot, although it
-    counts as --build-jobs. It spends its first minutes in Verilator alone,
-    while the other builds take the slots. A mutant takes one slot once the
+    longest path of the run. It spends its first minutes in Verilator on one
+    core, so it counts as one slot, and its compiler may then use every slot,
+    which briefly loads the machine past -j. A mutant takes one slot once the
     build of its own test is done, which has filled the compiler cache for
     it, and waits behind the tests.
     """
@@ -225,14 +225,15 @@ def schedule(tests, args, mutant_rows=(), judge=None):
     with concurrent.futures.ThreadPoolExecutor(max_workers=slots) as pool:
         while pending_builds or ready_tests or ready_mutants or running:
             # Builds take priority while they fit, since each one unlocks tests
-            while pending_builds and free >= build_slots:
+            while pending_builds and free >= (1 if pending_builds[0] == keys_by_cost[0] else build_slots):
                 key = pending_builds.pop(0)
                 largest = key == keys_by_cost[0]
                 compile_jobs = max(args.build_jobs, slots) if largest else args.build_jobs
-                free -= build_slots
+                used = 1 if largest else build_slots
+                free -= used
                 print(f"{stamp()} build {key[1]} ({key[0]})", flush=True)
                 future = pool.submit(build, key, args, compile_jobs)
-                running[future] = ("build", key, build_slots, time.monotonic())
+                running[future] = ("build", key, used, time.monotonic())
             while ready_tests and free >= 1 and (free < build_slots or not pending_builds):
                 test, binary = ready_tests.pop(0)
                 free -= 1
