@@ -187,15 +187,16 @@ def run(test, binary, args):
 def schedule(tests, args, mutant_rows=(), judge=None):
     """Build and run with at most args.jobs processes busy.
 
-    A build counts as --build-jobs processes and a test run as one. The
-    largest builds start first, and each test starts as soon as its own
-    binary is built, tests of the largest builds first, so the long
-    top-level runs overlap the smaller builds. The largest build is the
-    longest path of the run. It spends its first minutes in Verilator on one
-    core, so it counts as one slot, and its compiler may then use every slot,
-    which briefly loads the machine past -j. A mutant takes one slot once the
-    build of its own test is done, which has filled the compiler cache for
-    it, and waits behind the tests.
+    A build takes up to --build-jobs slots and a test run one. Builds go
+    first, largest first, each as soon as a slot is free, and its compiler
+    runs --build-jobs processes even when it got fewer slots. Each test
+    starts once its own binary is built and no build waits, tests of the
+    largest builds first, so the long top-level runs overlap the smaller
+    builds. The largest build is the longest path of the run. It spends its
+    first minutes in Verilator on one core, so it takes one slot, and its
+    compiler may then use every slot. A mutant takes one slot once the build
+    of its own test is done, which has filled the compiler cache for it, and
+    waits behind the tests.
     """
     keys = list(dict.fromkeys((test.filelist, test.top) for test in tests))
     cost = {key: build_cost(key[0]) for key in keys}
@@ -224,23 +225,22 @@ def schedule(tests, args, mutant_rows=(), judge=None):
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=slots) as pool:
         while pending_builds or ready_tests or ready_mutants or running:
-            # Builds take priority while they fit, since each one unlocks tests
-            while pending_builds and free >= (1 if pending_builds[0] == keys_by_cost[0] else build_slots):
+            # Builds take priority, since each one unlocks tests
+            while pending_builds and free >= 1:
                 key = pending_builds.pop(0)
                 largest = key == keys_by_cost[0]
                 compile_jobs = max(args.build_jobs, slots) if largest else args.build_jobs
-                used = 1 if largest else build_slots
+                used = 1 if largest else min(build_slots, free)
                 free -= used
                 print(f"{stamp()} build {key[1]} ({key[0]})", flush=True)
                 future = pool.submit(build, key, args, compile_jobs)
                 running[future] = ("build", key, used, time.monotonic())
-            while ready_tests and free >= 1 and (free < build_slots or not pending_builds):
+            while ready_tests and free >= 1 and not pending_builds:
                 test, binary = ready_tests.pop(0)
                 free -= 1
                 future = pool.submit(run, test, binary, args)
                 running[future] = ("test", test, 1, time.monotonic())
-            while (ready_mutants and not ready_tests and free >= 1
-                   and (free < build_slots or not pending_builds)):
+            while ready_mutants and not ready_tests and free >= 1 and not pending_builds:
                 row = ready_mutants.pop(0)
                 free -= 1
                 future = pool.submit(judge, row)
