@@ -13,9 +13,9 @@ UNIT_LISTS := $(foreach unit,$(UNITS),$(if $(wildcard rtl/$(unit)/*.sv),rtl/$(un
 LINT_LISTS := $(if $(wildcard $(TOP_LISTS)),$(TOP_LISTS),$(UNIT_LISTS))
 ELAB_LISTS := $(if $(wildcard rtl/top/*.sv),rtl/mgd_top.f,$(UNIT_LISTS))
 
-# JOBS is the number of processes that test and mutants keep busy, where one
-# build counts as BUILD_JOBS of them. A mutant build mostly hits the compiler
-# cache, so it takes one.
+# JOBS is the number of processes that test and mutants keep busy. A build
+# compiles with BUILD_JOBS processes and takes up to that many of them. A
+# mutant build mostly hits the compiler cache, so it compiles with one.
 NPROC := $(shell nproc)
 JOBS ?= $(NPROC)
 BUILD_JOBS ?= $(shell echo $$(( $(NPROC) < 4 ? $(NPROC) : 4 )))
