@@ -92,9 +92,6 @@ module mgd_regs
 
   logic [15:0] profile_min;
   logic [15:0] profile_max;
-  logic profile_seen_s1;
-  logic [15:0] profile_min_s1;
-  logic [15:0] profile_max_s1;
 
   // Bus handshake
   assign csr_awready = (bus_state == BUS_IDLE) && csr_awvalid && csr_wvalid && bus_enabled;
@@ -279,40 +276,132 @@ module mgd_regs
     end
   end
 
-  // Scan profile, smallest and largest overhead since clear
-  always_comb begin
-    profile_seen_s1 = 1'b0;
-    profile_min_s1  = 16'hFFFF;
-    profile_max_s1  = 16'h0000;
+  // Scan profile input stage
+  localparam int unsigned PROFILE_LEAVES = 1 << $clog2(SLICES);
+
+  logic [SLICES-1:0] profile_valid_p1;
+  logic [15:0] profile_value_p1[SLICES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      profile_valid_p1 <= '0;
+    end else begin
+      profile_valid_p1 <= profile_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     for (int slice = 0; slice < SLICES; slice++) begin
       if (profile_valid[slice]) begin
-        profile_seen_s1 = 1'b1;
-        if (profile_value[slice] < profile_min_s1) begin
-          profile_min_s1 = profile_value[slice];
-        end
-        if (profile_value[slice] > profile_max_s1) begin
-          profile_max_s1 = profile_value[slice];
-        end
+        profile_value_p1[slice] <= profile_value[slice];
       end
     end
   end
 
-  logic profile_seen_s2;
-  logic [15:0] profile_min_s2;
-  logic [15:0] profile_max_s2;
+  // Scan profile fold, a balanced tree over the slices cut into two stages
+  // of two levels each. Slices that did not report enter as 0xFFFF for the
+  // minimum and 0 for the maximum.
+  localparam int unsigned PROFILE_GROUP = (PROFILE_LEAVES >= 4) ? 4 : PROFILE_LEAVES;
+  localparam int unsigned PROFILE_GROUPS = PROFILE_LEAVES / PROFILE_GROUP;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      profile_seen_s2 <= 1'b0;
-      profile_min_s2  <= 16'hFFFF;
-      profile_max_s2  <= '0;
-    end else begin
-      profile_seen_s2 <= profile_seen_s1;
-      profile_min_s2  <= profile_min_s1;
-      profile_max_s2  <= profile_max_s1;
+  function automatic logic [15:0] smaller(input logic [15:0] left, input logic [15:0] right);
+    return (right < left) ? right : left;
+  endfunction
+
+  function automatic logic [15:0] larger(input logic [15:0] left, input logic [15:0] right);
+    return (right > left) ? right : left;
+  endfunction
+
+  logic [15:0] profile_min_leaf [PROFILE_LEAVES];
+  logic [15:0] profile_max_leaf [PROFILE_LEAVES];
+  logic [15:0] profile_min_group[PROFILE_GROUPS];
+  logic [15:0] profile_max_group[PROFILE_GROUPS];
+
+  always_comb begin
+    for (int leaf = 0; leaf < PROFILE_LEAVES; leaf++) begin
+      profile_min_leaf[leaf] = 16'hFFFF;
+      profile_max_leaf[leaf] = 16'h0000;
+      if (leaf < SLICES && profile_valid_p1[leaf]) begin
+        profile_min_leaf[leaf] = profile_value_p1[leaf];
+        profile_max_leaf[leaf] = profile_value_p1[leaf];
+      end
+    end
+    for (int group = 0; group < PROFILE_GROUPS; group++) begin
+      profile_min_group[group] = profile_min_leaf[PROFILE_GROUP*group];
+      profile_max_group[group] = profile_max_leaf[PROFILE_GROUP*group];
+      if (PROFILE_GROUP == 4) begin
+        profile_min_group[group] = smaller(
+          smaller(
+            profile_min_leaf[4*group], profile_min_leaf[4*group+1]
+          ),
+          smaller(
+            profile_min_leaf[4*group+2], profile_min_leaf[4*group+3])
+        );
+        profile_max_group[group] = larger(
+          larger(
+            profile_max_leaf[4*group], profile_max_leaf[4*group+1]
+          ),
+          larger(
+            profile_max_leaf[4*group+2], profile_max_leaf[4*group+3])
+        );
+      end else if (PROFILE_GROUP == 2) begin
+        profile_min_group[group] = smaller(profile_min_leaf[2*group], profile_min_leaf[2*group+1]);
+        profile_max_group[group] = larger(profile_max_leaf[2*group], profile_max_leaf[2*group+1]);
+      end
     end
   end
 
+  logic profile_seen_p2;
+  logic [15:0] profile_min_p2[PROFILE_GROUPS];
+  logic [15:0] profile_max_p2[PROFILE_GROUPS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      profile_seen_p2 <= 1'b0;
+    end else begin
+      profile_seen_p2 <= |profile_valid_p1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|profile_valid_p1) begin
+      profile_min_p2 <= profile_min_group;
+      profile_max_p2 <= profile_max_group;
+    end
+  end
+
+  logic [15:0] profile_min_fold;
+  logic [15:0] profile_max_fold;
+
+  always_comb begin
+    profile_min_fold = profile_min_p2[0];
+    profile_max_fold = profile_max_p2[0];
+    for (int group = 1; group < PROFILE_GROUPS; group++) begin
+      profile_min_fold = smaller(profile_min_fold, profile_min_p2[group]);
+      profile_max_fold = larger(profile_max_fold, profile_max_p2[group]);
+    end
+  end
+
+  logic profile_seen_p3;
+  logic [15:0] profile_min_p3;
+  logic [15:0] profile_max_p3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      profile_seen_p3 <= 1'b0;
+    end else begin
+      profile_seen_p3 <= profile_seen_p2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (profile_seen_p2) begin
+      profile_min_p3 <= profile_min_fold;
+      profile_max_p3 <= profile_max_fold;
+    end
+  end
+
+  // Smallest and largest overhead since clear
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       profile_min <= 16'hFFFF;
@@ -320,12 +409,12 @@ module mgd_regs
     end else if (counter_clear) begin
       profile_min <= 16'hFFFF;
       profile_max <= '0;
-    end else if (profile_seen_s2) begin
-      if (profile_min_s2 < profile_min) begin
-        profile_min <= profile_min_s2;
+    end else if (profile_seen_p3) begin
+      if (profile_min_p3 < profile_min) begin
+        profile_min <= profile_min_p3;
       end
-      if (profile_max_s2 > profile_max) begin
-        profile_max <= profile_max_s2;
+      if (profile_max_p3 > profile_max) begin
+        profile_max <= profile_max_p3;
       end
     end
   end
@@ -381,13 +470,27 @@ module mgd_regs
     end
   end
 
-  // High word latch on a low-word read, pending carry included
+  // High word latch on a low-word read. The pending carry is added in the
+  // next cycle, which is always before the bus can take the high-word read.
+  logic [31:0] latch_high_raw;
+  logic latch_carry;
+  logic latch_add;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      latch_high_raw <= '0;
+      latch_carry <= 1'b0;
+      latch_add <= 1'b0;
       counter_high_latch <= '0;
-    end else if (bus_read_fire && read_counter_window && !csr_araddr[2]) begin
-      counter_high_latch <= counter_high[read_counter_index]
-          + {31'd0, counter_carry[read_counter_index]};
+    end else begin
+      latch_add <= bus_read_fire && read_counter_window && !csr_araddr[2];
+      if (bus_read_fire && read_counter_window && !csr_araddr[2]) begin
+        latch_high_raw <= counter_high[read_counter_index];
+        latch_carry <= counter_carry[read_counter_index];
+      end
+      if (latch_add) begin
+        counter_high_latch <= latch_high_raw + {31'd0, latch_carry};
+      end
     end
   end
 

@@ -338,6 +338,44 @@ module tb_regs;
     repeat (3) @(posedge clk);
     expect_reg(REG_SCAN_PROFILE, {16'd12, 16'd7});
 
+    // Every slice reports in the same cycle, and in back-to-back cycles
+    begin
+      logic [15:0] want_min;
+      logic [15:0] want_max;
+      csr_write(REG_COUNTER_CLEAR, 32'h1);
+      repeat (2) @(posedge clk);
+      expect_reg(REG_SCAN_PROFILE, 32'h0000_FFFF);
+      want_min = 16'hFFFF;
+      want_max = 16'h0000;
+      for (int round = 0; round < 40; round++) begin
+        @(negedge clk);
+        for (int slice = 0; slice < SLICES; slice++) begin
+          profile_valid[slice] = ($urandom_range(0, 3) != 0);
+          profile_value[slice] = 16'($urandom_range(100, 60000));
+          if (profile_valid[slice]) begin
+            if (profile_value[slice] < want_min) want_min = profile_value[slice];
+            if (profile_value[slice] > want_max) want_max = profile_value[slice];
+          end
+        end
+      end
+      @(negedge clk);
+      profile_valid = '0;
+      repeat (5) @(posedge clk);
+      expect_reg(REG_SCAN_PROFILE, {want_max, want_min});
+      // One slice alone, at each end of the range
+      @(negedge clk);
+      profile_valid[SLICES-1] = 1'b1;
+      profile_value[SLICES-1] = 16'd3;
+      @(negedge clk);
+      profile_valid[SLICES-1] = 1'b0;
+      profile_valid[0] = 1'b1;
+      profile_value[0] = 16'd65000;
+      @(negedge clk);
+      profile_valid = '0;
+      repeat (5) @(posedge clk);
+      expect_reg(REG_SCAN_PROFILE, {16'd65000, 16'd3});
+    end
+
     // Random traffic on the writable registers against the model
     writable = '{
         REG_CONTROL,
