@@ -473,7 +473,38 @@ package mgd_pkg;
   localparam int unsigned CNT_TCP_DROPPED_RESEND = 37;
   localparam int unsigned CNT_DROP_FLOW = 38;
   localparam int unsigned CNT_UNRECORDED = 39;
+  localparam int unsigned CNT_ALERT_QUEUE_DROP = 54;
+  localparam int unsigned CNT_ALERT_WRITE_ERROR = 55;
   localparam int unsigned CNT_STAT_GROUP = 64;
+
+  // Alert ring. Table loads read with ID 0 and alert records are written
+  // with ID 1, one ID for every write, so write responses return in order.
+  localparam logic [HOST_ID_W-1:0] HOST_ID_ALERT = HOST_ID_W'(1);
+  localparam int unsigned RING_INDEX_W = 16;
+  localparam int unsigned RING_SIZE_W = RING_INDEX_W + 1;
+  localparam int unsigned ALERT_ENTRY_BYTES = 64;
+  localparam int unsigned ALERT_RECORD_BYTES = 2 * ALERT_ENTRY_BYTES;
+  localparam int unsigned ALERT_QUEUE_DEPTH = 4;
+  localparam int unsigned ALERT_INFLIGHT = 4;
+
+  // Fields of a packet that an alert needs, kept from parse time
+  typedef struct packed {
+    five_tuple_t tuple;
+    logic [PORT_W-1:0] port;
+    logic [63:0] timestamp;
+    logic [31:0] tcp_seq;
+  } alert_desc_t;
+
+  typedef struct packed {
+    alert_desc_t desc;
+    action_e action;
+    logic [RECORD_COUNT_W-1:0] recorded;
+    logic [EVENT_COUNT_W-1:0] occurrences;
+    logic [EVENT_COUNT_W-1:0] qualifying;
+    logic [SIG_ID_W-1:0] deciding_sig;
+    logic [IMAGE_GEN_W-1:0] image_gen;
+    event_t [RECORD_EVENTS-1:0] events;
+  } alert_record_t;
 
 endpackage
 /* verilator lint_on UNUSEDPARAM */
