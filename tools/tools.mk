@@ -22,6 +22,7 @@ sim-poppy:
 # build/synth/summary.txt.
 SYNTH_RUNS ?= \
   regs,mgd_regs,rtl/regs/regs.f \
+  alert_dma,mgd_alert_dma,rtl/alert/alert.f \
   parser,mgd_parser,rtl/parser/parser.f \
   dispatcher,mgd_dispatcher,rtl/dispatch/dispatch.f \
   release,mgd_release,rtl/release/release.f \
