@@ -224,7 +224,9 @@ module mgd_alert_writer
   logic complete;
   logic publish;
 
-  assign b_fire   = host_bvalid && bready_q;
+  // A response with no record in flight, left over from before a reset, is
+  // taken and ignored.
+  assign b_fire   = host_bvalid && bready_q && (inflight_q != '0);
   assign complete = b_fire && b_second_q;
 
   // A record still in flight when the ring is switched off is never

@@ -350,6 +350,19 @@ module tb_alert;
         if (host_awid != HOST_ID_ALERT) fail($sformatf("write ID %0d", host_awid));
         if (host_awsize != 3'd4 || host_awburst != 2'b01) fail("burst size or type");
         aw_queue.push_back(longint'(host_awaddr));
+        // Entries that software holds, from its consumer index up to the
+        // last record it has seen, must not be written
+        if (size_now != 0) begin
+          automatic longint unsigned offset = longint'(host_awaddr) - base_now;
+          automatic int unsigned target = int'(offset / longint'(ENTRY));
+          automatic int unsigned held = (seen + size_now - int'(ring_consumer)) % size_now;
+          automatic int unsigned place = (target + size_now - int'(ring_consumer)) % size_now;
+          if (offset % longint'(ENTRY) != 0 || offset / longint'(ENTRY) >= longint'(size_now)) begin
+            fail($sformatf("write to %h, outside the ring", host_awaddr));
+          end else if (place < held) begin
+            fail($sformatf("write to entry %0d, which software still holds", target));
+          end
+        end
       end
       if (host_wvalid && host_wready) begin
         if (host_wstrb != '1) fail("partial write strobe");
@@ -595,6 +608,16 @@ module tb_alert;
     waiting_due.delete();
     foreach (head_busy[head]) head_busy[head] = 1'b0;
     reset_host();
+    // One response of a write from before the reset is still to come, and
+    // the unit must ignore it
+    begin
+      burst_t stale;
+      stale.address = 64'h0000_00DE_AD00_0000;
+      for (int beat = 0; beat < 4; beat++) stale.beats.push_back('0);
+      stale.due = 0;
+      stale.response = 2'b00;
+      responding.push_back(stale);
+    end
     repeat (cycles) begin
       @(negedge clk);
       if (host_awvalid || host_wvalid || host_bready || count_written || irq_written)
