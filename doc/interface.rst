@@ -667,9 +667,10 @@ Overload policy
 
 When the packet buffer holds more cells than ``OVERLOAD_THRESHOLD``, a newly
 arriving TCP or UDP packet is not scanned. With ``CONTROL.fail_closed``
-clear it is forwarded with status 2 (not scanned), and with the bit set it is
-dropped. Both cases are counted. A packet that is not scanned leaves its
-flow's sequence and carry unchanged.
+clear it is forwarded with status 2 (not scanned) and counted in counter 25,
+and with the bit set it is dropped and counted in counter 26. A packet that
+is not scanned leaves its flow's sequence and carry unchanged, and it never
+produces an alert record, because it has no scan verdict.
 
 Registers
 ---------
@@ -771,23 +772,27 @@ same map.
    * - 0x058
      - ``RING_SIZE``
      - RW
-     - ring entries, a power of two from 2 to 65,536; 0 disables alerts
+     - [16:0] ring entries, a power of two from 4 to 65,536, reset 0
+       (alerts off)
    * - 0x05C
      - ``RING_PRODUCER``
      - RO
-     - next entry the block writes
+     - [15:0] entry after the last published record, 0 while
+       ``RING_SIZE`` is 0
    * - 0x060
      - ``RING_CONSUMER``
      - RW
-     - next entry software reads
+     - [15:0] next entry software reads
    * - 0x064
      - ``COALESCE_COUNT``
      - RW
-     - records that raise the interrupt, reset 1
+     - [15:0] published records that raise ``IRQ_STATUS[2]``, reset 1,
+       0 turns the count off
    * - 0x068
      - ``COALESCE_TIME``
      - RW
-     - ns after the oldest unsignalled record that raise it, reset 0 (off)
+     - ns from the first unsignalled record to ``IRQ_STATUS[2]``, reset 0
+       (off)
    * - 0x070
      - ``COUNTER_CLEAR``
      - WO
@@ -819,6 +824,11 @@ same map.
 Reading a counter's low word latches its high word, so a low read followed
 by a high read gives one consistent value. Counters wrap at 2^64.
 
+Every way a packet can be dropped has a counter: a MAC error (8 to 11), a
+class action (29), the overload policy (26), no valid image (28), a drop or
+drop-flow verdict (23 and 24), the flow's drop-flow flag (38) and its dropped
+range (37). Alert records have their own drop counters (32 and 54).
+
 .. list-table:: Counters
    :header-rows: 1
    :widths: 14 86
@@ -849,9 +859,9 @@ by a high read gives one consistent value. Counters wrap at 2^64.
    * - 30
      - carries refused (``CARRY_MISMATCH``)
    * - 31
-     - alert records written
+     - alert records published
    * - 32
-     - alert records dropped on a full ring
+     - alert records dropped on a full ring or with the ring off
    * - 33
      - flow records replaced (collisions)
    * - 34 to 37
@@ -863,16 +873,20 @@ by a high read gives one consistent value. Counters wrap at 2^64.
      - qualifying events not recorded (past the 16th)
    * - 40 to 53
      - flow tracker counters, named in the flow-tracking specification
+   * - 54
+     - alert records dropped because the record queue was full
+   * - 55
+     - alert write responses with an error (``SLVERR`` or ``DECERR``)
    * - 64 to 95
      - packets decided by each statistics group
 
 Alerts
 ------
 
-Alert, drop and drop-flow verdicts produce an alert record of two 64-byte
-ring entries. The producer index moves by two per record and is written only
-after the write responses of both entries are in. A record that finds fewer
-than two free entries is dropped and counted.
+Alert, drop and drop-flow scan verdicts produce an alert record of two
+64-byte ring entries in host memory. A pass verdict, and a packet that was
+not scanned, produce none. The first entry holds the packet and its verdict,
+and the second the recorded events.
 
 .. list-table:: Alert record, first entry
    :header-rows: 1
@@ -929,9 +943,72 @@ bytes 0 and 1 and end offset in bytes 2 and 3. Unused events are zero.
 Addresses are in network byte order, as in the packet (an IPv4 address is
 the IPv4-mapped form, so bytes 10 and 11 are ``0xFF`` and bytes 12 to 15
 hold the address). Ports and every other field are little-endian. The TCP
-sequence number is zero for UDP. ``RING_PRODUCER`` and ``RING_CONSUMER``
-are entry indices from 0 to ``RING_SIZE - 1`` and wrap, and the ring is full
-when fewer than two entries lie between the producer and the consumer.
+sequence number is zero for UDP.
+
+Writing the ring
+~~~~~~~~~~~~~~~~
+
+``RING_PRODUCER`` and ``RING_CONSUMER`` are entry indices from 0 to
+``RING_SIZE - 1`` and wrap. Entry ``i`` is at ``RING_BASE + 64 i``. The
+block writes each entry as one INCR burst of four 128-bit beats with AXI ID
+1 (table loads read with ID 0), so bursts never cross a 4 KB boundary. It
+moves ``RING_PRODUCER`` by two once the write responses of both entries are
+in, so every record below the producer index is complete in host memory
+when software reads the index. Records are published in the order of their
+verdicts. A write answered with ``SLVERR`` or ``DECERR`` is counted in
+counter 55, and its record is still published.
+
+A record needs two free entries when its writing starts. The free entries
+are ``(RING_CONSUMER - P - 1) mod RING_SIZE``, where ``P`` is the entry after
+the last record the block has started to write, so records still waiting for
+their responses take room too. A record that finds fewer than two is dropped,
+counted in counter 32 and sets ``IRQ_STATUS[3]``. A ring of ``N`` entries
+therefore holds at most ``N / 2 - 1`` records. For example, with
+``RING_SIZE`` 8 and ``RING_CONSUMER`` 0, records go to entries 0, 2 and 4,
+and a fourth is dropped until software moves the consumer index. A
+``RING_CONSUMER`` write is used for records that start writing from the
+third cycle after the write is accepted.
+
+Verdicts never wait for the host. Records wait in a queue of four records,
+the one being written included, and a record that finds the queue full is
+dropped, counted in counter 54 and sets ``IRQ_STATUS[3]``. The host master
+writes at most one record every eight cycles, so a run of alert verdicts
+faster than that, or a host that is slow to take writes, fills the queue.
+For example, ten alert verdicts in ten cycles while the host holds
+``awready`` low leave four records queued and count six in counter 54.
+
+Interrupt coalescing
+~~~~~~~~~~~~~~~~~~~~
+
+A published record is unsignalled until ``IRQ_STATUS[2]`` is next set. The
+bit is set when the unsignalled records reach ``COALESCE_COUNT``, or when
+``COALESCE_TIME`` ns have passed on ``time_ns`` since the first of them was
+published, whichever comes first. Every record published up to the cycle in
+which the bit is set counts as signalled. The count takes effect in the
+cycle after the record's publication. The time is taken from ``time_ns``
+within one cycle of the producer index moving, and the bit is set at most
+four cycles after ``time_ns`` passes the deadline. A value of 0 turns either
+rule off, and with both off the bit is never set. A new ``COALESCE_TIME``
+applies from the next record that finds no unsignalled record. With the
+reset values, every record sets the bit.
+
+Changing the ring
+~~~~~~~~~~~~~~~~~
+
+Software writes ``RING_SIZE`` 0 before it changes ``RING_BASE`` or
+``RING_SIZE``, and writes ``RING_CONSUMER`` 0 before the new size. While
+``RING_SIZE`` is 0, ``RING_PRODUCER`` reads 0, every alert is dropped and
+counted in counter 32, and records whose writing had started are never
+published. They are counted in counter 32 too, and their writes still reach
+the old ring's memory, so that memory must stay valid until the responses
+are in. A new ring starts at entry 0. Changing ``RING_BASE`` or
+``RING_SIZE`` while ``RING_SIZE`` is not 0 gives undefined ring contents.
+
+A reset empties the record queue and sets ``RING_PRODUCER`` to 0, and
+records in flight are lost. A write response that arrives with no record in
+flight is taken and ignored. The host side must be reset with the block, or
+have answered every write, before new records start, because a response
+from before the reset would otherwise be taken for a new record's.
 
 Reset
 -----

@@ -28,6 +28,9 @@
 #define MGD_REG_COALESCE_TIME      0x0068u
 #define MGD_REG_COUNTER_CLEAR      0x0070u
 #define MGD_REG_SCAN_PROFILE       0x0080u
+#define MGD_REG_FLOW_TABLE_BASE_LO 0x0090u
+#define MGD_REG_FLOW_TABLE_BASE_HI 0x0094u
+#define MGD_REG_FLOW_SWEEP_INTERVAL 0x0098u
 #define MGD_REG_COUNTER(i)         (0x1000u + 8u * (i))
 
 #define MGD_ID_VALUE               0x4D474401u
@@ -98,7 +101,34 @@ enum mgd_class {
 #define MGD_CNT_TCP_DROPPED_RESEND  37u
 #define MGD_CNT_DROP_FLOW           38u
 #define MGD_CNT_UNRECORDED          39u
+#define MGD_CNT_ALERT_QUEUE_DROP    54u
+#define MGD_CNT_ALERT_WRITE_ERROR   55u
 #define MGD_CNT_STAT_GROUP(g)       (64u + (g))
 #define MGD_COUNTERS                96u
+
+/* Alert ring: a record is two entries, and the producer moves by two */
+#define MGD_ALERT_ENTRY_BYTES       64u
+#define MGD_ALERT_RECORD_ENTRIES    2u
+#define MGD_ALERT_EVENTS            16u
+
+/* Byte offsets in the first entry of a record */
+#define MGD_ALERT_SRC_ADDR          0u
+#define MGD_ALERT_DST_ADDR          16u
+#define MGD_ALERT_SRC_PORT          32u
+#define MGD_ALERT_DST_PORT          34u
+#define MGD_ALERT_PROTOCOL          36u
+#define MGD_ALERT_FLAGS             37u
+#define MGD_ALERT_ACTION            38u
+#define MGD_ALERT_RECORDED          39u
+#define MGD_ALERT_TIMESTAMP         40u
+#define MGD_ALERT_OCCURRENCES       48u
+#define MGD_ALERT_QUALIFYING        52u
+#define MGD_ALERT_DECIDING_SIG      56u
+#define MGD_ALERT_IMAGE_GEN         58u
+#define MGD_ALERT_TCP_SEQ           60u
+
+/* Byte 37 */
+#define MGD_ALERT_FLAG_IPV6         (1u << 0)
+#define MGD_ALERT_FLAG_PORT(v)      (((v) >> 1) & 0x3u)
 
 #endif
