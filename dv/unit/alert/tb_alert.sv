@@ -589,6 +589,7 @@ module tb_alert;
   task automatic set_ring(input longint unsigned base, input int unsigned size);
     @(negedge clk);
     ring_size = '0;
+    size_now  = 0;
     repeat (4) @(negedge clk);
     ring_base = base;
     ring_consumer = '0;
@@ -772,6 +773,22 @@ module tb_alert;
     repeat (5) single_alert(40);
     wait_quiet(2000);
     if (written != 5) fail($sformatf("%0d written in the new ring, expected 5", written));
+    // Switched to another ring and back on while three records wait for
+    // their responses, which then arrive behind the new ring's first records
+    delay_min = 200;
+    delay_max = 200;
+    repeat (3) single_alert(0);
+    repeat (40) @(negedge clk);
+    delay_min = 0;
+    delay_max = 20;
+    set_ring(BASE_FIRST, 16);
+    for (int index = 0; index < 3; index++) void'(expected.pop_front());
+    records_skipped += 3;
+    repeat (5) single_alert(10);
+    wait_quiet(2000);
+    if (written != 10 || ring_drops != 6)
+      fail($sformatf(
+           "after the switch: %0d written, %0d dropped, expected 10 and 6", written, ring_drops));
     check_totals("ring switch");
   endtask
 
