@@ -127,14 +127,30 @@ module mgd_alert_writer
   assign drop   = decide && !room;
   assign start  = decide && room && (inflight_q != INFLIGHT_W'(ALERT_INFLIGHT));
 
-  // Entry addresses
+  // Entry addresses, computed ahead over two cycles: the low bits with the
+  // index, then the carry into the high bits. The result lags the issue index
+  // and the ring base by two cycles, which is safe because a record is
+  // active for at least nine cycles after the index moves, and the base is
+  // written while the ring is off, long before the size that turns it on.
+  localparam int unsigned LOW_W = RING_INDEX_W + ENTRY_SHIFT;
+
+  logic [LOW_W:0] addr_low_q[2];
+  logic [HOST_ADDR_W-LOW_W-1:0] addr_high_q;
+  logic [HOST_ADDR_W-1:0] addr_next_q[2];
   logic [HOST_ADDR_W-1:0] entry_addr_q[2];
 
   always_ff @(posedge clk) begin
-    if (start) begin
-      entry_addr_q[0] <= ring_base_q + HOST_ADDR_W'({issue_index_q, ENTRY_SHIFT'(0)});
-      entry_addr_q[1] <= ring_base_q + HOST_ADDR_W'({issue_index_q + 1'b1, ENTRY_SHIFT'(0)});
+    for (int entry = 0; entry < 2; entry++) begin
+      addr_low_q[entry] <= {1'b0, ring_base_q[LOW_W-1:0]}
+          + {1'b0, issue_index_q + RING_INDEX_W'(entry), ENTRY_SHIFT'(0)};
+      addr_next_q[entry] <= {
+        addr_high_q + (HOST_ADDR_W - LOW_W)'(addr_low_q[entry][LOW_W]), addr_low_q[entry][LOW_W-1:0]
+      };
+      if (start) begin
+        entry_addr_q[entry] <= addr_next_q[entry];
+      end
     end
+    addr_high_q <= ring_base_q[HOST_ADDR_W-1:LOW_W];
   end
 
   // Address channel

@@ -597,6 +597,8 @@ module tb_alert;
     size_now = size;
     seen = 0;
     consumer_due = -1;
+    // Register writes are at least three cycles apart on the bus
+    repeat (3) @(negedge clk);
     ring_size = RING_SIZE_W'(size);
     repeat (2) @(negedge clk);
   endtask
