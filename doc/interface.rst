@@ -984,10 +984,11 @@ A published record is unsignalled until ``IRQ_STATUS[2]`` is next set. The
 bit is set when the unsignalled records reach ``COALESCE_COUNT``, or when
 ``COALESCE_TIME`` ns have passed on ``time_ns`` since the first of them was
 published, whichever comes first. Every record published up to the cycle in
-which the bit is set counts as signalled. The count takes effect in the
-cycle after the record's publication. The time is taken from ``time_ns``
-within one cycle of the producer index moving, and the bit is set at most
-four cycles after ``time_ns`` passes the deadline. A value of 0 turns either
+which the bit is set counts as signalled. By the count, the bit is set
+within three cycles of the producer index move that reaches it. By time,
+the deadline is ``COALESCE_TIME`` after the value of ``time_ns`` within one
+cycle of the first record's producer index move, and the bit is set at most
+five cycles after ``time_ns`` passes the deadline. A value of 0 turns either
 rule off, and with both off the bit is never set. A new ``COALESCE_TIME``
 applies from the next record that finds no unsignalled record. With the
 reset values, every record sets the bit.
