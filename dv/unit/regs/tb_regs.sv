@@ -374,6 +374,15 @@ module tb_regs;
       profile_valid = '0;
       repeat (5) @(posedge clk);
       expect_reg(REG_SCAN_PROFILE, {16'd65000, 16'd3});
+      // Zero overhead from one slice while the others are idle
+      csr_write(REG_COUNTER_CLEAR, 32'h1);
+      @(negedge clk);
+      profile_valid[SLICES/2] = 1'b1;
+      profile_value[SLICES/2] = 16'd0;
+      @(negedge clk);
+      profile_valid = '0;
+      repeat (5) @(posedge clk);
+      expect_reg(REG_SCAN_PROFILE, 32'h0000_0000);
     end
 
     // Random traffic on the writable registers against the model
