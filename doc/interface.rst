@@ -967,7 +967,7 @@ therefore holds at most ``N / 2 - 1`` records. For example, with
 ``RING_SIZE`` 8 and ``RING_CONSUMER`` 0, records go to entries 0, 2 and 4,
 and a fourth is dropped until software moves the consumer index. A
 ``RING_CONSUMER`` write is used for records that start writing from the
-third cycle after the write is accepted.
+second cycle after the write is accepted.
 
 Verdicts never wait for the host. Records wait in a queue of four records,
 the one being written included, and a record that finds the queue full is
