@@ -969,13 +969,13 @@ and a fourth is dropped until software moves the consumer index. A
 ``RING_CONSUMER`` write is used for records that start writing from the
 second cycle after the write is accepted.
 
-Verdicts never wait for the host. Records wait in a queue of four records,
-the one being written included, and a record that finds the queue full is
-dropped, counted in counter 54 and sets ``IRQ_STATUS[3]``. The host master
-writes at most one record every eight cycles, so a run of alert verdicts
-faster than that, or a host that is slow to take writes, fills the queue.
-For example, ten alert verdicts in ten cycles while the host holds
-``awready`` low leave four records queued and count six in counter 54.
+Verdicts never wait for the host. Records wait in a queue of 64 records,
+and one more is held while it is written. A record that finds the queue
+full is dropped, counted in counter 54 and sets ``IRQ_STATUS[3]``. The host
+master writes at most one record every eight cycles, so a long run of alert
+verdicts faster than that, or a host that is slow to take writes, fills the
+queue. For example, 81 alert verdicts on consecutive cycles while the host
+holds ``awready`` low keep 65 records and count 16 in counter 54.
 
 Interrupt coalescing
 ~~~~~~~~~~~~~~~~~~~~

@@ -484,7 +484,7 @@ package mgd_pkg;
   localparam int unsigned RING_SIZE_W = RING_INDEX_W + 1;
   localparam int unsigned ALERT_ENTRY_BYTES = 64;
   localparam int unsigned ALERT_RECORD_BYTES = 2 * ALERT_ENTRY_BYTES;
-  localparam int unsigned ALERT_QUEUE_DEPTH = 4;
+  localparam int unsigned ALERT_QUEUE_DEPTH = 64;
   localparam int unsigned ALERT_INFLIGHT = 4;
 
   // Fields of a packet that an alert needs, kept from parse time

@@ -1,9 +1,9 @@
 // Alert DMA
 //
 // Descriptors are kept from parse time, and each alert, drop or drop-flow
-// verdict becomes a record in a queue of ALERT_QUEUE_DEPTH records. The
-// verdict path never waits: a record that finds the queue full is dropped
-// and counted. The writer moves records into the host ring and publishes
+// verdict becomes a record in a queue of ALERT_QUEUE_DEPTH records plus the
+// one being written. The verdict path never waits: a record that finds the
+// queue full is dropped and counted. The writer moves records into the host ring and publishes
 // the producer index after their write responses, and the coalescing logic
 // raises the alert interrupt bit.
 module mgd_alert_dma
@@ -80,11 +80,8 @@ module mgd_alert_dma
   logic head_valid;
   logic head_pop;
   logic [RECORD_W-1:0] head_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(ALERT_QUEUE_DEPTH+1)-1:0] queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  mgd_fifo #(
+  mgd_alert_queue #(
       .DEPTH(ALERT_QUEUE_DEPTH),
       .WIDTH(RECORD_W)
   ) u_queue (
@@ -95,8 +92,7 @@ module mgd_alert_dma
       .in_data  (record),
       .out_valid(head_valid),
       .out_ready(head_pop),
-      .out_data (head_data),
-      .count    (queue_count)
+      .out_data (head_data)
   );
 
   // Ring writer

@@ -671,10 +671,13 @@ module tb_alert;
   endtask
 
   task automatic run_overflow();
+    localparam int unsigned KEPT = ALERT_QUEUE_DEPTH + 1;
+    localparam int unsigned SENT = KEPT + 16;
     packet_t packet;
     aw_ready_percent = 0;
-    // Ten alerts in ten cycles against a stalled host: the queue keeps four
-    for (int index = 0; index < 10; index++) begin
+    // Alerts on consecutive cycles against a stalled host: the queue keeps
+    // its depth and the writer holds one more
+    for (int index = 0; index < SENT; index++) begin
       packet = random_packet(free_head(), 100);
       @(negedge clk);
       idle_inputs();
@@ -683,7 +686,7 @@ module tb_alert;
     @(negedge clk);
     idle_inputs();
     repeat (3) @(negedge clk);
-    for (int index = 0; index < 10; index++) begin
+    for (int index = 0; index < SENT; index++) begin
       @(negedge clk);
       idle_inputs();
       send_verdict(0);
@@ -691,11 +694,13 @@ module tb_alert;
     @(negedge clk);
     idle_inputs();
     repeat (20) @(negedge clk);
-    if (queue_drops != 6) fail($sformatf("queue drops %0d, expected 6", queue_drops));
+    if (queue_drops != SENT - KEPT)
+      fail($sformatf("queue drops %0d, expected %0d", queue_drops, SENT - KEPT));
     aw_ready_percent = 100;
-    wait_quiet(5000);
-    if (written != 4) fail($sformatf("%0d written after overflow, expected 4", written));
-    if (records_skipped != 0) fail("a record other than the first four was written");
+    wait_quiet(20000);
+    if (written != KEPT) fail($sformatf("%0d written after overflow, expected %0d", written, KEPT));
+    if (records_skipped != 0)
+      fail($sformatf("a record other than the first %0d was written", KEPT));
     check_totals("overflow");
   endtask
 
