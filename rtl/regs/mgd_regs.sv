@@ -426,10 +426,29 @@ module mgd_regs
       && (csr_araddr < REG_COUNTER_BASE + CSR_ADDR_W'(8 * COUNTERS));
   assign read_counter_index = COUNTER_W'((csr_araddr - REG_COUNTER_BASE) >> 3);
 
+  // Counter select as an explicit mux, so an index past the last counter
+  // reads zero in simulation and in the netlist alike
+  logic [31:0] read_counter_low;
+  logic [31:0] read_counter_high;
+  logic read_counter_carry;
+
+  always_comb begin
+    read_counter_low   = '0;
+    read_counter_high  = '0;
+    read_counter_carry = 1'b0;
+    for (int index = 0; index < COUNTERS; index++) begin
+      if (read_counter_index == COUNTER_W'(index)) begin
+        read_counter_low   = counter_low[index];
+        read_counter_high  = counter_high[index];
+        read_counter_carry = counter_carry[index];
+      end
+    end
+  end
+
   always_comb begin
     bus_read_data = '0;
     if (read_counter_window) begin
-      bus_read_data = csr_araddr[2] ? counter_high_latch : counter_low[read_counter_index];
+      bus_read_data = csr_araddr[2] ? counter_high_latch : read_counter_low;
     end else begin
       unique case (csr_araddr)
         REG_ID: bus_read_data = BLOCK_ID;
@@ -485,8 +504,8 @@ module mgd_regs
     end else begin
       latch_add <= bus_read_fire && read_counter_window && !csr_araddr[2];
       if (bus_read_fire && read_counter_window && !csr_araddr[2]) begin
-        latch_high_raw <= counter_high[read_counter_index];
-        latch_carry <= counter_carry[read_counter_index];
+        latch_high_raw <= read_counter_high;
+        latch_carry <= read_counter_carry;
       end
       if (latch_add) begin
         counter_high_latch <= latch_high_raw + {31'd0, latch_carry};
