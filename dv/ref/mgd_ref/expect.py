@@ -18,7 +18,8 @@ if __package__ in (None, ""):
 
 from . import config  # noqa: E402
 from .compiler import compile_tables, read_signature_file  # noqa: E402
-from .flow_model import FlowModel  # noqa: E402
+from .flow_model import (DROP_FLOW_FLAG, DROPPED_RANGE, FIRST, IN_ORDER,  # noqa: E402
+                         FlowModel)
 from .matcher import find_events  # noqa: E402
 from .parser_model import (CLASS_NAMES, MAC_ERROR, TCP, UDP, parse)  # noqa: E402
 from .traffic import load_case  # noqa: E402
@@ -32,15 +33,41 @@ CLASS_ACTION_RESET = 0xE0
 
 # Counter indices
 RX_FRAMES, TX_FRAMES, MAC_ERROR_DROPS, CLASS_FRAMES, VERDICTS = 0, 4, 8, 12, 21
+OVERLOAD_FORWARDS, OVERLOAD_DROPS, NO_TABLE_FORWARDS, NO_TABLE_DROPS = 25, 26, 27, 28
 CLASS_DROPS = 29
-ALERTS_WRITTEN = 31
-TCP_GAPS, TCP_RETRANSMISSIONS, TCP_OVERLAPS = 34, 35, 36
+CARRY_MISMATCH = 30
+ALERTS_WRITTEN, ALERTS_DROPPED = 31, 32
+TCP_GAPS, TCP_RETRANSMISSIONS, TCP_OVERLAPS, DROPPED_RANGE_DROPS = 34, 35, 36, 37
 DROP_FLOW_DROPS = 38
 UNRECORDED = 39
+FLOW_LOOKUPS, FLOW_NEW, FLOW_TIMEOUTS = 40, 45, 46
+FLOW_TCP_INIT, FLOW_TCP_IN_ORDER, FLOW_STALE_GEN = 51, 52, 53
 STAT_GROUPS = 64
 
 STATUS_SCANNED, STATUS_ALERTED, STATUS_UNSCANNED = 0, 1, 2
+
+# Frames that never reach the flow tracker are each their own flow, numbered apart
+NON_FLOW_BASE = 1 << 20
 ACTION_PASS, ACTION_ALERT, ACTION_DROP, ACTION_DROP_FLOW = range(4)
+
+
+@dataclass
+class CaseSettings:
+    """What the testbench sets up for a case, as far as it changes the outcome.
+
+    scanning is "on", "no_image" (no good image loaded) or "overload" (threshold 0, so
+    every TCP and UDP packet finds the buffer past it). epoch_after names the last frame
+    scanned under the first image; later frames see the next image generation. A ring of
+    ring_entries that is never drained during traffic takes ring_entries / 2 - 1 records.
+    """
+
+    sigs: str = "corner"
+    tracking: bool = True
+    scanning: str = "on"
+    fail_closed: bool = False
+    epoch_after: int | None = None
+    ring_entries: int | None = None
+    pcap: str | None = None
 
 
 @dataclass
@@ -87,33 +114,66 @@ def alert_record(descriptor, port, verdict, image_gen):
 
 
 def expect_case(pcap, signatures, port_ranges, tracking=False, image_gen=1,
-                class_action=CLASS_ACTION_RESET):
+                class_action=CLASS_ACTION_RESET, settings=None):
     """Outcome of every frame of a pcap, replayed from reset with one good image loaded."""
+    if settings is None:
+        settings = CaseSettings(tracking=tracking)
+    tracking = settings.tracking
     flows = FlowModel(tracking=tracking)
     outcome = CaseOutcome(Path(pcap).stem)
+    ring_room = None
+    if settings.ring_entries is not None:
+        ring_room = settings.ring_entries // 2 - 1
     for frame in load_case(pcap):
         descriptor = parse(frame.data, frame.mac_error)
         port = frame.port
+        own_flow = frame.index + NON_FLOW_BASE if tracking else frame.index
         outcome.count(RX_FRAMES + port)
         outcome.count(CLASS_FRAMES + descriptor.pkt_class)
 
         if descriptor.pkt_class == MAC_ERROR:
             outcome.count(MAC_ERROR_DROPS + port)
-            outcome.frames.append(FrameOutcome(frame.index, frame.index, False, reason="mac_error"))
+            outcome.frames.append(FrameOutcome(frame.index, own_flow, False, reason="mac_error"))
             continue
         if descriptor.pkt_class not in (TCP, UDP):
             if class_action >> descriptor.pkt_class & 1:
                 outcome.count(CLASS_DROPS)
-                outcome.frames.append(FrameOutcome(frame.index, frame.index, False,
+                outcome.frames.append(FrameOutcome(frame.index, own_flow, False,
                                                    reason=CLASS_NAMES[descriptor.pkt_class]))
             else:
                 outcome.count(TX_FRAMES + port)
-                outcome.frames.append(FrameOutcome(frame.index, frame.index, True,
+                outcome.frames.append(FrameOutcome(frame.index, own_flow, True,
                                                    STATUS_UNSCANNED << 2 | port))
             continue
 
         payload = descriptor.payload(frame.data)
-        decision = flows.lookup(descriptor, payload)
+        generation = image_gen
+        if settings.epoch_after is not None and frame.index > settings.epoch_after:
+            generation = image_gen + 1
+
+        # Unscanned by policy: still looked up for order and drop-flow
+        if settings.scanning != "on":
+            decision = flows.lookup(descriptor, payload, scanned=False)
+            flag = flows.complete(decision)
+            no_image = settings.scanning == "no_image"
+            if flag == DROP_FLOW_FLAG:
+                outcome.frames.append(FrameOutcome(frame.index, decision.flow_id, False,
+                                                   reason=flag))
+            elif flag == DROPPED_RANGE:
+                outcome.frames.append(FrameOutcome(frame.index, decision.flow_id, False,
+                                                   reason=flag))
+            elif settings.fail_closed:
+                outcome.count(NO_TABLE_DROPS if no_image else OVERLOAD_DROPS)
+                outcome.frames.append(FrameOutcome(frame.index, decision.flow_id, False,
+                                                   reason="no_table" if no_image else "overload"))
+            else:
+                outcome.count(NO_TABLE_FORWARDS if no_image else OVERLOAD_FORWARDS)
+                outcome.count(TX_FRAMES + port)
+                outcome.frames.append(FrameOutcome(frame.index, decision.flow_id, True,
+                                                   STATUS_UNSCANNED << 2 | port))
+            continue
+
+        decision = flows.lookup(descriptor, payload, image_generation=generation)
         carried = decision.carry_in
         events = find_events(signatures, carried + payload, len(carried))
         protocols = config.PROTO_TCP if descriptor.pkt_class == TCP else config.PROTO_UDP
@@ -127,12 +187,17 @@ def expect_case(pcap, signatures, port_ranges, tracking=False, image_gen=1,
 
         alert = b""
         if verdict.action != ACTION_PASS:
-            alert = alert_record(descriptor, port, verdict, image_gen)
-            outcome.count(ALERTS_WRITTEN)
-        if decision.drop_flow:
-            outcome.count(DROP_FLOW_DROPS)
+            if ring_room is None or ring_room > 0:
+                alert = alert_record(descriptor, port, verdict, generation)
+                outcome.count(ALERTS_WRITTEN)
+                if ring_room is not None:
+                    ring_room -= 1
+            else:
+                outcome.count(ALERTS_DROPPED)
+        flag = flows.complete(decision, verdict.action)
+        if flag in (DROP_FLOW_FLAG, DROPPED_RANGE):
             outcome.frames.append(FrameOutcome(frame.index, decision.flow_id, False,
-                                               reason="drop_flow_flag", alert=alert))
+                                               reason=flag, alert=alert))
         elif verdict.action in (ACTION_DROP, ACTION_DROP_FLOW):
             outcome.frames.append(FrameOutcome(frame.index, decision.flow_id, False,
                                                reason="verdict", alert=alert))
@@ -141,12 +206,18 @@ def expect_case(pcap, signatures, port_ranges, tracking=False, image_gen=1,
             outcome.count(TX_FRAMES + port)
             outcome.frames.append(FrameOutcome(frame.index, decision.flow_id, True,
                                                status << 2 | port, alert=alert))
-        flows.complete(decision.flow_id, verdict.action == ACTION_DROP_FLOW)
 
     if tracking:
         outcome.count(TCP_GAPS, flows.counts["gap"])
         outcome.count(TCP_RETRANSMISSIONS, flows.counts["retransmission"])
         outcome.count(TCP_OVERLAPS, flows.counts["overlap"])
+        outcome.count(DROPPED_RANGE_DROPS, flows.dropped_range_drops)
+        outcome.count(DROP_FLOW_DROPS, flows.drop_flow_drops)
+        outcome.count(CARRY_MISMATCH, flows.carry_refusals)
+        outcome.count(FLOW_LOOKUPS, flows.lookups)
+        outcome.count(FLOW_NEW, flows.new_flows)
+        outcome.count(FLOW_TCP_INIT, flows.counts[FIRST])
+        outcome.count(FLOW_TCP_IN_ORDER, flows.counts[IN_ORDER])
     return outcome
 
 
@@ -171,9 +242,10 @@ def case_digest(pcap):
     return len(frames), digest
 
 
-def write_expectations(outcome, path, pcap_name, sigs_name, tracking, digest):
+def write_expectations(outcome, path, pcap_name, sigs_name, tracking, digest, settings=None):
     lines = [f"# expected output of {pcap_name} with {sigs_name}, written by {SCRIPT}",
              f"case {outcome.name}",
+             f"pcap {Path(pcap_name).stem}",
              f"digest {digest[0]} {digest[1]:08x}",
              f"tracking {int(tracking)}"]
     for frame in outcome.frames:
@@ -183,11 +255,23 @@ def write_expectations(outcome, path, pcap_name, sigs_name, tracking, digest):
             lines.append(f"drop {frame.index} {frame.flow} {frame.reason}")
         if frame.alert:
             lines.append(f"alert {frame.index} {frame.alert.hex()}")
+
     # Every counter of the block that this traffic can move, zero included
     listed = set(range(0, 40)) | set(range(STAT_GROUPS, STAT_GROUPS + 32))
     timing_dependent = {25, 26, 27, 28, 30, 32, 33, 37}
     if not tracking:
         timing_dependent |= {TCP_GAPS, TCP_RETRANSMISSIONS, TCP_OVERLAPS, DROP_FLOW_DROPS}
+    else:
+        listed |= {FLOW_LOOKUPS, FLOW_NEW, FLOW_TIMEOUTS, FLOW_TCP_INIT, FLOW_TCP_IN_ORDER,
+                   FLOW_STALE_GEN}
+        timing_dependent -= {CARRY_MISMATCH, DROPPED_RANGE_DROPS}
+    if settings is not None:
+        if settings.scanning == "no_image":
+            timing_dependent -= {NO_TABLE_FORWARDS, NO_TABLE_DROPS}
+        if settings.scanning == "overload":
+            timing_dependent -= {OVERLOAD_FORWARDS, OVERLOAD_DROPS}
+        if settings.ring_entries is not None:
+            timing_dependent -= {ALERTS_DROPPED}
     for index in sorted(listed - timing_dependent):
         lines.append(f"counter {index} {outcome.counters.get(index, 0)}")
     Path(path).write_text("\n".join(lines) + "\n")
@@ -209,19 +293,69 @@ def write_image_file(sigs_path, path, geometry_name="full", seed=1):
     return len(image)
 
 
-# Which signature set goes with which case
-CASE_SIGNATURES = {
-    "imix_1024_flows": "sparse",
-    "imix_8_flows": "sparse",
-    "new_flows_4096": "sparse",
+# Cases written before the flow tracker, with every packet its own flow
+UNTRACKED_CASES = {
+    "headers": "corner", "truncated": "corner", "bad_length": "corner", "too_deep": "corner",
+    "fragments": "corner", "non_l4": "corner", "split_chunk": "corner", "overlap": "corner",
+    "short_sigs": "corner", "retransmit": "corner", "resend": "corner", "mac_error": "corner",
+    "new_flows_4096": "sparse", "imix_1024_flows": "sparse", "imix_8_flows": "sparse",
 }
+
+# Later cases track flows unless they say otherwise. The pcap is the case name unless
+# given. The policy, ring and bad-image cases take no carry across packets, so they
+# leave tracking off and can run without the flow tracker.
+NEW_CASES = {
+    "flow_split_chunk": CaseSettings(pcap="split_chunk"),
+    "flow_retransmit": CaseSettings(pcap="retransmit"),
+    "flow_resend": CaseSettings(pcap="resend"),
+    "flow_tcp_cases": CaseSettings(sigs="flow"),
+    "flow_new_4096": CaseSettings(sigs="sparse", pcap="new_flows_4096"),
+    "flow_back_to_back": CaseSettings(sigs="flow"),
+    "flow_eight_flows": CaseSettings(sigs="flow"),
+    "flow_drop_flow": CaseSettings(sigs="flow"),
+    "flow_dropped_range": CaseSettings(sigs="flow"),
+    "flow_mac_error": CaseSettings(sigs="flow"),
+    "flow_syn_carry": CaseSettings(sigs="flow"),
+    "flow_evict_remiss": CaseSettings(sigs="flow"),
+    "flow_reset_before": CaseSettings(sigs="flow"),
+    "flow_reset_resume": CaseSettings(sigs="flow"),
+    "flow_epoch_switch": CaseSettings(sigs="flow", epoch_after=1),
+    "ring_full": CaseSettings(pcap="short_sigs", tracking=False, ring_entries=8),
+    "no_image_open": CaseSettings(pcap="split_chunk", tracking=False, scanning="no_image"),
+    "no_image_closed": CaseSettings(pcap="split_chunk", tracking=False, scanning="no_image",
+                                    fail_closed=True),
+    "overload_open": CaseSettings(pcap="split_chunk", tracking=False, scanning="overload"),
+    "overload_closed": CaseSettings(pcap="split_chunk", tracking=False, scanning="overload",
+                                    fail_closed=True),
+}
+
+# Kept for the tests that still look a set up by pcap name
+CASE_SIGNATURES = {name: sigs for name, sigs in UNTRACKED_CASES.items() if sigs != "corner"}
+
+
+def all_cases():
+    """Every expectation file with its pcap and settings."""
+    cases = {}
+    for name, sigs in UNTRACKED_CASES.items():
+        cases[name] = (name, CaseSettings(sigs=sigs, tracking=False))
+    for name, settings in NEW_CASES.items():
+        cases[name] = (settings.pcap or name, settings)
+    return cases
+
+
+def expect_named_case(cases_dir, name, pcap_name, settings, sets):
+    if settings.sigs not in sets:
+        sets[settings.sigs] = read_signature_file(cases_dir / f"{settings.sigs}.sigs")
+    signatures, port_ranges = sets[settings.sigs]
+    pcap = cases_dir / f"{pcap_name}.pcap"
+    outcome = expect_case(pcap, signatures, port_ranges, settings=settings)
+    outcome.name = name
+    return outcome, pcap
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--cases", type=Path, default=CASES)
-    parser.add_argument("--tracking", action="store_true",
-                        help="flows tracked across packets (off until the flow tracker is built)")
     parser.add_argument("--image", nargs=2, metavar=("SIGS", "OUT"),
                         help="write only the binary table image of a signature set")
     parser.add_argument("--geometry", default="full")
@@ -233,15 +367,11 @@ def main():
         return
 
     sets = {}
-    for pcap in sorted(args.cases.glob("*.pcap")):
-        sigs_name = CASE_SIGNATURES.get(pcap.stem, "corner")
-        if sigs_name not in sets:
-            sets[sigs_name] = read_signature_file(args.cases / f"{sigs_name}.sigs")
-        signatures, port_ranges = sets[sigs_name]
-        outcome = expect_case(pcap, signatures, port_ranges, tracking=args.tracking)
-        out = args.cases / f"{pcap.stem}.expect"
-        write_expectations(outcome, out, pcap.name, f"{sigs_name}.sigs", args.tracking,
-                           case_digest(pcap))
+    for name, (pcap_name, settings) in sorted(all_cases().items()):
+        outcome, pcap = expect_named_case(args.cases, name, pcap_name, settings, sets)
+        out = args.cases / f"{name}.expect"
+        write_expectations(outcome, out, pcap.name, f"{settings.sigs}.sigs", settings.tracking,
+                           case_digest(pcap), settings)
         leaving = sum(frame.egress for frame in outcome.frames)
         alerts = sum(bool(frame.alert) for frame in outcome.frames)
         print(f"{out.name}: {len(outcome.frames)} frames, {leaving} leave, {alerts} alerts")

@@ -1,4 +1,4 @@
-"""Flow state per 5-tuple: TCP sequence cases, carried stream and drop-flow flag."""
+"""Flow state per 5-tuple: TCP sequence cases, carry, drop-flow and the dropped range."""
 
 from dataclasses import dataclass, field
 
@@ -9,17 +9,23 @@ TCP_SYN = 0x02
 
 # Longest signature, so the carried history needs at most this many bytes less one
 MAX_SIGNATURE = 128
+CARRY_BYTES = 3
 
 IN_ORDER, GAP, RETRANSMISSION, OVERLAP, FIRST = "in_order", "gap", "retransmission", "overlap", "first"
 
-# Scan, carry-in and carry-out of each TCP case
+# Carry-in and carry-out of each TCP case; every case is scanned
 CASE_TABLE = {
-    IN_ORDER: (True, True, True),
-    GAP: (True, False, True),
-    RETRANSMISSION: (True, False, False),
-    OVERLAP: (True, False, True),
-    FIRST: (True, False, True),
+    IN_ORDER: (True, True),
+    GAP: (False, True),
+    RETRANSMISSION: (False, False),
+    OVERLAP: (False, True),
+    FIRST: (False, True),
 }
+
+# Final outcome of a completion
+PASSED, DROP_FLOW_FLAG, DROPPED_RANGE = "passed", "drop_flow_flag", "dropped_range"
+
+ACTION_PASS, ACTION_ALERT, ACTION_DROP, ACTION_DROP_FLOW = range(4)
 
 
 def seq_diff(a, b):
@@ -28,13 +34,31 @@ def seq_diff(a, b):
     return diff - SEQ_MOD if diff >= SEQ_MOD // 2 else diff
 
 
+def ranges_overlap(start_a, length_a, start_b, length_b):
+    if length_a == 0 or length_b == 0:
+        return False
+    return (start_a - start_b) % SEQ_MOD < length_b or (start_b - start_a) % SEQ_MOD < length_a
+
+
 @dataclass
 class FlowState:
     flow_id: int
-    expected_seq: int | None = None
+    tcp_valid: bool = False
+    expected_seq: int = 0
+
+    # In-order stream since the carry chain began, with the carry's tags
     history: bytes = b""
+    carry_valid: bool = False
+    carry_seq: int = 0
+    carry_generation: int = 0
+
     drop_flow: bool = False
+    dropped_range: tuple | None = None
     packets: int = 0
+
+    @property
+    def carry_byte_count(self):
+        return min(CARRY_BYTES, len(self.history)) if self.carry_valid else 0
 
 
 @dataclass
@@ -44,21 +68,36 @@ class FlowDecision:
     carry_in: bytes
     carry_out: bool
     drop_flow: bool
+    scanned: bool = True
+    is_tcp: bool = False
+    seq: int = 0
+    length: int = 0
+    carry_refused: bool = False
 
 
 @dataclass
 class FlowModel:
-    """Flow lookups in arrival order.
+    """Flow lookups and completions in arrival order.
 
     With tracking off every packet is its own flow, nothing is carried and no order is
-    kept, which is the block's behaviour until the flow tracker is built.
+    kept, which is the block's behaviour without the flow tracker.
     """
 
     tracking: bool = True
-    syn_takes_sequence: bool = False
     flows: dict = field(default_factory=dict)
-    counts: dict = field(default_factory=lambda: {GAP: 0, RETRANSMISSION: 0, OVERLAP: 0})
+    counts: dict = field(default_factory=lambda: {GAP: 0, RETRANSMISSION: 0, OVERLAP: 0,
+                                                  FIRST: 0, IN_ORDER: 0})
+    lookups: int = 0
+    new_flows: int = 0
+    carry_refusals: int = 0
+    drop_flow_drops: int = 0
+    dropped_range_drops: int = 0
     next_flow_id: int = 0
+
+    def reset(self):
+        """A reset of the block: every flow is forgotten, counters start at zero."""
+        tracking = self.tracking
+        self.__init__(tracking=tracking)
 
     def _flow(self, key):
         if not self.tracking:
@@ -68,49 +107,90 @@ class FlowModel:
             state = FlowState(self.next_flow_id)
             self.next_flow_id += 1
             self.flows[key] = state
+            self.new_flows += 1
         return state
 
-    def lookup(self, descriptor, payload):
-        """Classify one scanned-class packet and return what its scan gets."""
+    def _state(self, flow_id):
+        for state in self.flows.values():
+            if state.flow_id == flow_id:
+                return state
+        raise KeyError(flow_id)
+
+    def lookup(self, descriptor, payload, scanned=True, image_generation=1):
+        """Classify one TCP or UDP packet and return what its scan gets.
+
+        An unscanned packet (overload policy, no image) still takes its flow's order and
+        drop-flow, but leaves the sequence and carry alone.
+        """
         if descriptor.pkt_class not in (TCP, UDP):
             raise ValueError("only TCP and UDP packets reach the flow table")
         state = self._flow(descriptor.flow_key())
         state.packets += 1
-        if descriptor.pkt_class == UDP or not self.tracking:
-            return FlowDecision(state.flow_id, None, b"", False, state.drop_flow)
+        self.lookups += 1
+        is_tcp = descriptor.pkt_class == TCP
+        decision = FlowDecision(state.flow_id, None, b"", False, state.drop_flow, scanned,
+                                is_tcp and self.tracking, descriptor.tcp_seq, len(payload))
+        if not is_tcp or not self.tracking or not scanned:
+            return decision
 
         case = self._tcp_case(state, descriptor)
-        _, carry_in, carry_out = CASE_TABLE[case]
-        carried = state.history if carry_in else b""
+        carry_in, carry_out = CASE_TABLE[case]
+        self.counts[case] += 1
+        decision.case = case
+        decision.carry_out = carry_out
+
+        # The engine refuses a carry whose tags do not match, and starts at the root
+        carried = b""
+        if carry_in and state.carry_valid:
+            if state.carry_seq == descriptor.tcp_seq and state.carry_generation == image_generation:
+                carried = state.history
+            else:
+                decision.carry_refused = True
+                self.carry_refusals += 1
+        decision.carry_in = carried
+
         if case != RETRANSMISSION:
-            advance = len(payload)
-            if self.syn_takes_sequence and descriptor.tcp_flags & TCP_SYN:
-                advance += 1
+            advance = len(payload) + (1 if descriptor.tcp_flags & TCP_SYN else 0)
             state.expected_seq = (descriptor.tcp_seq + advance) % SEQ_MOD
-        if case in self.counts:
-            self.counts[case] += 1
+            state.tcp_valid = True
         if carry_out:
             state.history = (carried + payload)[-(MAX_SIGNATURE - 1):]
-        return FlowDecision(state.flow_id, case, carried, carry_out, state.drop_flow)
+            state.carry_valid = True
+            state.carry_seq = state.expected_seq
+            state.carry_generation = image_generation
+        return decision
 
     def _tcp_case(self, state, descriptor):
-        if state.expected_seq is None or descriptor.tcp_flags & TCP_SYN:
+        if not state.tcp_valid or descriptor.tcp_flags & TCP_SYN:
             return FIRST
         start = seq_diff(descriptor.tcp_seq, state.expected_seq)
         if start == 0:
             return IN_ORDER
         if start > 0:
             return GAP
-        end = start + descriptor.payload_len
-        if end <= 0:
+        if start + descriptor.payload_len <= 0:
             return RETRANSMISSION
         return OVERLAP
 
-    def complete(self, flow_id, drop_flow):
-        """Apply a packet's verdict to its flow."""
-        if not drop_flow or not self.tracking:
-            return
-        for state in self.flows.values():
-            if state.flow_id == flow_id:
-                state.drop_flow = True
-                return
+    def complete(self, decision, action=ACTION_PASS):
+        """Apply a packet's scan verdict to its flow, in flow order.
+
+        Returns PASSED, or the reason the completion turned the packet into a drop. The
+        scan verdict itself (drop or drop-flow) is left for the caller to apply.
+        """
+        if not self.tracking:
+            return PASSED
+        state = self._state(decision.flow_id)
+        outcome = PASSED
+        if state.drop_flow:
+            outcome = DROP_FLOW_FLAG
+            self.drop_flow_drops += 1
+        elif (decision.is_tcp and state.dropped_range is not None
+              and ranges_overlap(decision.seq, decision.length, *state.dropped_range)):
+            outcome = DROPPED_RANGE
+            self.dropped_range_drops += 1
+        if action == ACTION_DROP_FLOW:
+            state.drop_flow = True
+        if decision.is_tcp and action in (ACTION_DROP, ACTION_DROP_FLOW) and decision.length:
+            state.dropped_range = (decision.seq, decision.length)
+        return outcome

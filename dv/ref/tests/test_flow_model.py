@@ -5,9 +5,10 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from mgd_ref.flow_model import (FIRST, GAP, IN_ORDER, OVERLAP, RETRANSMISSION,  # noqa: E402
-                                FlowModel)
-from mgd_ref.parser_model import parse  # noqa: E402
+from mgd_ref.flow_model import (ACTION_DROP, ACTION_DROP_FLOW, ACTION_PASS,  # noqa: E402
+                                DROP_FLOW_FLAG, DROPPED_RANGE, FIRST, GAP, IN_ORDER,
+                                OVERLAP, PASSED, RETRANSMISSION, FlowModel, ranges_overlap)
+from mgd_ref.parser_model import TCP, Descriptor, parse  # noqa: E402
 from mgd_ref.traffic import load_case  # noqa: E402
 
 CASES = Path(__file__).resolve().parents[2] / "tests" / "cases"
@@ -34,7 +35,7 @@ def test_retransmission_cases():
     assert not decisions[3].carry_in.endswith(b"RETRA")
     assert decisions[2].carry_in == b"" and not decisions[2].carry_out
     assert decisions[6].carry_in == b""
-    assert model.counts == {GAP: 0, RETRANSMISSION: 2, OVERLAP: 1}
+    assert (model.counts[GAP], model.counts[RETRANSMISSION], model.counts[OVERLAP]) == (0, 2, 1)
 
 
 def test_resend_after_loss():
@@ -42,7 +43,7 @@ def test_resend_after_loss():
     decisions = run_case("resend", model)
     assert [d.case for d in decisions] == [FIRST, GAP, RETRANSMISSION, IN_ORDER]
     assert decisions[3].carry_in.endswith(b"GAP")
-    assert model.counts == {GAP: 1, RETRANSMISSION: 1, OVERLAP: 0}
+    assert (model.counts[GAP], model.counts[RETRANSMISSION], model.counts[OVERLAP]) == (1, 1, 0)
 
 
 def test_split_chunk_flows_carry():
@@ -79,9 +80,111 @@ def test_drop_flow_flag_sticks():
     first = parse(frames[0].data)
     decision = model.lookup(first, first.payload(frames[0].data))
     assert not decision.drop_flow
-    model.complete(decision.flow_id, drop_flow=True)
+    assert model.complete(decision, ACTION_DROP_FLOW) == PASSED
     second = parse(frames[1].data)
-    assert model.lookup(second, second.payload(frames[1].data)).drop_flow
+    later = model.lookup(second, second.payload(frames[1].data))
+    assert later.drop_flow
+    assert model.complete(later) == DROP_FLOW_FLAG
+
+
+# Small streams built in place
+
+def segment(seq, payload, flags=0x18, port=1000):
+    return Descriptor(TCP, 60 + len(payload), 54, len(payload), src_ip=1, dst_ip=2,
+                      src_port=port, dst_port=80, protocol=6, tcp_seq=seq, tcp_flags=flags)
+
+
+def feed(model, seq, payload, flags=0x18, action=ACTION_PASS, **lookup_args):
+    decision = model.lookup(segment(seq, payload, flags), payload, **lookup_args)
+    return decision, model.complete(decision, action)
+
+
+def test_syn_takes_one_sequence_number_and_no_carry_bytes():
+    model = FlowModel()
+    decision, _ = feed(model, 100, b"", flags=0x02)
+    assert decision.case == FIRST and decision.carry_out
+    state = next(iter(model.flows.values()))
+    assert state.expected_seq == 101 and state.carry_byte_count == 0
+    decision, _ = feed(model, 101, b"\x01abc")
+    assert decision.case == IN_ORDER and decision.carry_in == b""
+
+
+def test_carry_byte_count_grows_one_byte_at_a_time():
+    model = FlowModel()
+    counts = []
+    seq = 7
+    for byte in b"xyzw":
+        feed(model, seq, bytes([byte]))
+        seq += 1
+        counts.append(next(iter(model.flows.values())).carry_byte_count)
+    assert counts == [1, 2, 3, 3]
+
+
+def test_case_table_rows():
+    model = FlowModel()
+    feed(model, 1000, b"a" * 10)
+    assert feed(model, 1010, b"b" * 10)[0].case == IN_ORDER
+    assert feed(model, 1000, b"c" * 20)[0].case == RETRANSMISSION
+    assert feed(model, 1015, b"d" * 10)[0].case == OVERLAP
+    assert feed(model, 1100, b"e" * 10)[0].case == GAP
+    state = next(iter(model.flows.values()))
+    assert state.expected_seq == 1110
+
+
+def test_wholly_old_segment_leaves_carry_and_sequence():
+    model = FlowModel()
+    feed(model, 50, b"0123456789")
+    decision, _ = feed(model, 52, b"XY")
+    assert decision.case == RETRANSMISSION and not decision.carry_out
+    decision, _ = feed(model, 60, b"..")
+    assert decision.carry_in == b"0123456789"
+
+
+def test_dropped_range_catches_every_resend():
+    model = FlowModel()
+    feed(model, 0, b"....EVIL")
+    decision, outcome = feed(model, 8, b"CODE....", action=ACTION_DROP)
+    assert outcome == PASSED
+    assert next(iter(model.flows.values())).dropped_range == (8, 8)
+    assert feed(model, 8, b"CODE....")[1] == DROPPED_RANGE
+    assert feed(model, 12, b"........")[1] == DROPPED_RANGE
+    assert feed(model, 16, b"later")[1] == PASSED
+    assert feed(model, 4, b"OLD.")[1] == PASSED
+    assert model.dropped_range_drops == 2
+
+
+def test_dropped_range_wraps_the_sequence_space():
+    assert ranges_overlap(0xFFFFFFFE, 4, 1, 2)
+    assert not ranges_overlap(0xFFFFFFFE, 2, 0, 2)
+    assert not ranges_overlap(5, 0, 0, 10)
+
+
+def test_unscanned_packet_leaves_the_flow_alone():
+    model = FlowModel()
+    feed(model, 10, b"abcd")
+    decision, _ = feed(model, 14 + (1 << 30), b"junk", scanned=False)
+    assert decision.case is None
+    decision, _ = feed(model, 14, b"efgh")
+    assert decision.case == IN_ORDER and decision.carry_in == b"abcd"
+
+
+def test_new_image_generation_refuses_the_carry():
+    model = FlowModel()
+    feed(model, 10, b"SPLI", image_generation=1)
+    decision, _ = feed(model, 14, b"TSIG", image_generation=2)
+    assert decision.carry_refused and decision.carry_in == b""
+    decision, _ = feed(model, 18, b"more", image_generation=2)
+    assert decision.carry_in == b"TSIG"
+    assert model.carry_refusals == 1
+
+
+def test_reset_forgets_every_flow():
+    model = FlowModel()
+    feed(model, 10, b"SPLI")
+    model.reset()
+    decision, _ = feed(model, 14, b"TSIG")
+    assert decision.case == FIRST and decision.carry_in == b""
+    assert model.new_flows == 1
 
 
 # End-to-end expectations built on the flow model
@@ -128,18 +231,79 @@ def test_alert_record_layout():
     assert record[64:66] == (9).to_bytes(2, "little")
 
 
+def flow_outcome(name):
+    cases = expect.all_cases()
+    pcap_name, settings = cases[name]
+    return expect.expect_named_case(CASES, name, pcap_name, settings, {})[0]
+
+
+def reasons(outcome):
+    return {frame.index: frame.reason for frame in outcome.frames if not frame.egress}
+
+
+def test_drop_flow_reaches_the_packets_behind():
+    outcome = flow_outcome("flow_drop_flow")
+    dropped = reasons(outcome)
+    assert [dropped[i] for i in (1, 2, 3)] == ["verdict", "drop_flow_flag", "drop_flow_flag"]
+    assert [dropped[i] for i in (6, 7, 8)] == ["verdict", "drop_flow_flag", "drop_flow_flag"]
+    assert 4 not in dropped and 9 not in dropped
+    assert dropped[len(outcome.frames) - 1] == "drop_flow_flag"
+
+
+def test_dropped_range_case():
+    dropped = reasons(flow_outcome("flow_dropped_range"))
+    assert dropped[1] == "verdict"
+    assert sorted(i for i, reason in dropped.items() if reason == "dropped_range") == [2, 43, 44, 46]
+
+
+def test_syn_and_short_first_segments_invent_no_bytes():
+    dropped = reasons(flow_outcome("flow_syn_carry"))
+    assert sorted(dropped) == [6, 8]
+
+
+def test_mac_error_frame_leaves_the_flow_alone():
+    outcome = flow_outcome("flow_mac_error")
+    assert reasons(outcome) == {2: "mac_error", 5: "verdict"}
+    assert [frame.index for frame in outcome.frames if frame.alert] == [3, 5]
+
+
+def test_epoch_switch_starts_the_next_packet_at_the_root():
+    outcome = flow_outcome("flow_epoch_switch")
+    assert [frame.index for frame in outcome.frames if frame.alert] == [4]
+    # The other flow goes idle across the switch and is refused as well
+    assert outcome.counters[expect.CARRY_MISMATCH] == 2
+    record = next(frame.alert for frame in outcome.frames if frame.alert)
+    assert record[58:60] == (2).to_bytes(2, "little")
+
+
+def test_flow_resumed_after_reset_is_new():
+    outcome = flow_outcome("flow_reset_resume")
+    assert [frame.index for frame in outcome.frames if frame.alert] == [2]
+    assert outcome.counters[expect.FLOW_TCP_INIT] == 1
+
+
+def test_full_ring_takes_all_but_one_record_pair():
+    outcome = flow_outcome("ring_full")
+    assert outcome.counters[expect.ALERTS_WRITTEN] == 3
+    assert outcome.counters[expect.ALERTS_DROPPED] == 51 - 3
+
+
+def test_policies_without_scanning():
+    opened = flow_outcome("no_image_open")
+    closed = flow_outcome("overload_closed")
+    assert all(frame.egress and frame.tuser >> 2 == 2 for frame in opened.frames)
+    assert opened.counters[expect.NO_TABLE_FORWARDS] == 90
+    assert not any(frame.egress for frame in closed.frames)
+    assert closed.counters[expect.OVERLOAD_DROPS] == 90
+
+
 def test_committed_expectations_are_current(tmp_path):
-    for sigs in CASES.glob("*.sigs"):
-        (tmp_path / sigs.name).write_bytes(sigs.read_bytes())
-    signature_sets = {}
-    for pcap in sorted(CASES.glob("*.pcap")):
-        name = expect.CASE_SIGNATURES.get(pcap.stem, "corner")
-        if name not in signature_sets:
-            signature_sets[name] = read_signature_file(CASES / f"{name}.sigs")
-        outcome = expect.expect_case(pcap, *signature_sets[name])
-        fresh = tmp_path / f"{pcap.stem}.expect"
-        expect.write_expectations(outcome, fresh, pcap.name, f"{name}.sigs", False,
-                                  expect.case_digest(pcap))
-        committed = CASES / f"{pcap.stem}.expect"
+    sets = {}
+    for name, (pcap_name, settings) in expect.all_cases().items():
+        outcome, pcap = expect.expect_named_case(CASES, name, pcap_name, settings, sets)
+        fresh = tmp_path / f"{name}.expect"
+        expect.write_expectations(outcome, fresh, pcap.name, f"{settings.sigs}.sigs",
+                                  settings.tracking, expect.case_digest(pcap), settings)
+        committed = CASES / f"{name}.expect"
         assert committed.exists(), f"{committed.name} missing, run {expect.SCRIPT}"
         assert fresh.read_text() == committed.read_text(), f"{committed.name} is stale"

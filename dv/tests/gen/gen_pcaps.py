@@ -97,8 +97,22 @@ class TcpFlow:
             sport=self.sport, dport=self.dport, seq=seq, ack=1, flags=flags,
             window=8192) / Raw(payload)
         if advance:
-            self.seq = (seq + len(payload)) & 0xFFFFFFFF
+            self.seq = (seq + len(payload) + ("S" in flags)) & 0xFFFFFFFF
         return Frame(pad(packet), port=self.port, note=note, expect="tcp")
+
+    def truncated(self, note=""):
+        """A segment cut inside its TCP options, with the IP length set to the cut."""
+        network = ipv6(self.src, self.dst) if self.v6 else ipv4(self.src, self.dst)
+        packet = ether() / network / TCP(sport=self.sport, dport=self.dport, seq=self.seq,
+                                         flags="PA", options=[("NOP", None)] * 40) / b"ignored"
+        length = 14 + (40 if self.v6 else 20) + 30
+        if self.v6:
+            packet[IPv6].plen = length - 14 - 40
+        else:
+            packet[IP].len = length - 14
+            del packet[IP].chksum
+        data = bytes(packet)[:length]
+        return Frame(pad(data), port=self.port, note=note, expect="truncated")
 
 
 def random_bytes(rng, count, alphabet=None):
@@ -511,6 +525,264 @@ def mac_error_cases():
     return frames
 
 
+# Flow tracker cases
+
+FLOW_SIGNATURES = CORNER_SIGNATURES + [
+    (15, b"\x00\x00\x00\x01", "action=drop prio=5", "zeros then one, against invented carry"),
+    (16, b"EVILCODE", "action=drop prio=5", "drop signature split across segments"),
+    (17, b"KILLFLOW", "action=drop-flow prio=6", "drop-flow signature"),
+]
+
+# Payload of a 64-byte frame (60 bytes on the stream) over IPv4 and TCP
+MIN_TCP_PAYLOAD = MIN_FRAME - 14 - 20 - 20
+
+
+def other_flows(rng, count, base, note="other flow"):
+    frames = []
+    for index in range(count):
+        flow = TcpFlow(f"10.{base}.{index >> 8}.{index & 0xFF}", "10.99.0.1", 30000 + index, 80,
+                       seq=rng.getrandbits(32), port=index % 4)
+        frames.append(flow.segment(filler(rng, 20), note=note))
+    return frames
+
+
+def new_syn_flows(count, base):
+    frames = []
+    for index in range(count):
+        src = f"10.{base + (index >> 12)}.{(index >> 8) & 0xF}.{index & 0xFF}"
+        packet = ether() / ipv4(src, "192.0.2.9") / TCP(
+            sport=2048 + (index & 0x3FFF), dport=443, seq=index * 7919, flags="S") / bytes(6)
+        frames.append(Frame(packet, port=index % 4, expect="tcp", note="fill flow"))
+    return frames
+
+
+def flow_tcp_cases():
+    rng = random.Random(31)
+    frames = []
+    flow = TcpFlow("10.20.0.1", "10.20.1.1", 46000, 80, seq=0x7FFFFFF0, port=1)
+    frames.append(flow.segment(b"", flags="S", note="syn"))
+    frames.append(flow.segment(filler(rng, 12) + b"EVIL", note="in order after syn"))
+    after_gap = (flow.seq + 100) & 0xFFFFFFFF
+    frames.append(flow.segment(b"CODE" + filler(rng, 12), seq=after_gap, note="gap, no carry"))
+    start = flow.seq
+    frames.append(flow.segment(filler(rng, 20), seq=start - 16, advance=False,
+                               note="wholly old with other bytes"))
+    frames.append(flow.segment(b"CODE" + filler(rng, 8), seq=start - 4, advance=False,
+                               note="retransmission ending at the expected number"))
+    overlap_start = (start - 6) & 0xFFFFFFFF
+    flow.seq = overlap_start
+    frames.append(flow.segment(filler(rng, 14) + b"EVIL", note="overlap past expected"))
+    frames.append(flow.segment(b"CODE" + filler(rng, 10), note="in order, completes the drop"))
+    frames.append(flow.segment(filler(rng, 12) + b"SPLI", note="in order"))
+    frames.append(flow.truncated(note="truncated inside tcp options, never reaches the flow"))
+    frames.append(flow.segment(b"TSIG" + filler(rng, 10), note="in order across the truncated frame"))
+    frames.append(flow.segment(filler(rng, 12) + b"SPLI", note="in order before a second syn"))
+    frames.append(flow.segment(b"", flags="S", seq=0x1000, note="syn again restarts the flow"))
+    frames.append(flow.segment(b"TSIG" + filler(rng, 10), note="first after the syn, no carry"))
+
+    v6 = TcpFlow("2001:db8:20::1", "2001:db8:20::2", 46001, 8080, seq=5, v6=True, port=2)
+    frames.append(v6.segment(filler(rng, 30) + b"SPLIT", note="ipv6 first"))
+    frames.append(v6.truncated(note="ipv6 truncated inside tcp options"))
+    frames.append(v6.segment(b"SIG" + filler(rng, 5), note="ipv6 in order, completes"))
+    return frames
+
+
+def flow_back_to_back_cases():
+    rng = random.Random(37)
+    frames = []
+
+    # Two packets of a new flow back to back; the second needs the first's record
+    for index in range(8):
+        flow = TcpFlow(f"10.21.0.{index + 1}", "10.21.1.1", 47000 + index, 80,
+                       seq=rng.getrandbits(32), port=index % 4)
+        cut = index % 6 + 1
+        first = filler(rng, MIN_TCP_PAYLOAD - cut) + b"SPLITSIG"[:cut]
+        second = b"SPLITSIG"[cut:] + filler(rng, MIN_TCP_PAYLOAD - (8 - cut))
+        frames.append(flow.segment(first, note=f"new flow {index} first"))
+        frames.append(flow.segment(second, note=f"new flow {index} second, right behind"))
+
+    # One flow of minimum-size packets back to back, a signature across every other pair
+    flow = TcpFlow("10.21.2.1", "10.21.3.1", 47100, 80, seq=0xFFFFFF00, port=3)
+    for pair in range(24):
+        cut = pair % 6 + 1
+        if pair % 2 == 0:
+            first = filler(rng, MIN_TCP_PAYLOAD - cut) + b"SPLITSIG"[:cut]
+            second = b"SPLITSIG"[cut:] + filler(rng, MIN_TCP_PAYLOAD - (8 - cut))
+        else:
+            first = filler(rng, MIN_TCP_PAYLOAD)
+            second = filler(rng, MIN_TCP_PAYLOAD)
+        frames.append(flow.segment(first, note=f"burst pair {pair} first"))
+        frames.append(flow.segment(second, note=f"burst pair {pair} second"))
+    return frames
+
+
+def flow_eight_flow_cases(packets_per_flow=100):
+    rng = random.Random(41)
+    flows = [TcpFlow(f"10.22.0.{index + 1}", "10.22.1.1", 48000 + index, 80,
+                     seq=rng.getrandbits(32), port=index % 4) for index in range(8)]
+    pending = [b""] * len(flows)
+    frames = []
+    for step in range(packets_per_flow):
+        for index, flow in enumerate(flows):
+            payload = pending[index]
+            pending[index] = b""
+            if step % 5 == index % 5 and step + 1 < packets_per_flow:
+                cut = (step + index) % 7 + 1
+                tail = b"SPLITSIG"[:cut]
+                pending[index] = b"SPLITSIG"[cut:]
+            else:
+                tail = b""
+            body = filler(rng, MIN_TCP_PAYLOAD - len(payload) - len(tail))
+            frames.append(flow.segment(payload + body + tail))
+    return frames
+
+
+def flow_drop_flow_cases():
+    rng = random.Random(43)
+    frames = []
+    bystander = TcpFlow("10.23.0.9", "10.23.1.1", 49009, 80, seq=300, port=2)
+
+    # Drop-flow verdict, the next packet right behind it, then a zero-payload segment
+    flow = TcpFlow("10.23.0.1", "10.23.1.1", 49001, 80, seq=1000, port=0)
+    frames.append(flow.segment(filler(rng, 20), note="before the verdict"))
+    frames.append(flow.segment(filler(rng, 6) + b"KILLFLOW" + filler(rng, 6), note="drop-flow verdict"))
+    frames.append(flow.segment(filler(rng, MIN_TCP_PAYLOAD), note="right behind the drop-flow packet"))
+    frames.append(flow.segment(b"", flags="A", note="zero payload behind it"))
+    frames.append(bystander.segment(filler(rng, 20), note="other flow passes"))
+
+    # The same with the signature split across two minimum-size segments
+    flow = TcpFlow("10.23.0.2", "10.23.1.1", 49002, 80, seq=2000, port=1)
+    frames.append(flow.segment(filler(rng, 2) + b"KILL", note="split drop-flow first half"))
+    frames.append(flow.segment(b"FLOW" + filler(rng, 2), note="second half, drop-flow verdict"))
+    frames.append(flow.segment(filler(rng, MIN_TCP_PAYLOAD), note="right behind"))
+    frames.append(flow.segment(b"", flags="A", note="zero payload behind it"))
+    frames.append(bystander.segment(filler(rng, 20), note="other flow passes"))
+
+    # UDP flow: drop-flow holds without sequence numbers
+    for index, payload in enumerate((b"..KILLFLOW..", b"after", b"")):
+        frames.append(Frame(pad(ether() / ipv4("10.23.0.3", "10.23.1.1") /
+                                UDP(sport=49003, dport=53) / payload),
+                            port=3, note=f"udp drop-flow {index}", expect="udp"))
+    frames.extend(other_flows(rng, 40, 24))
+    frames.append(flow.segment(filler(rng, 10), note="long after the flag"))
+    return frames
+
+
+def flow_dropped_range_cases():
+    rng = random.Random(47)
+    frames = []
+    flow = TcpFlow("10.25.0.1", "10.25.1.1", 50001, 80, seq=0xFFFFFFF8, port=1)
+    frames.append(flow.segment(filler(rng, 20) + b"EVIL", note="ends in the first half"))
+    seq_two = flow.seq
+    two = b"CODE" + filler(rng, 20)
+    frames.append(flow.segment(two, note="in order, dropped for EVILCODE"))
+    frames.append(flow.segment(two, seq=seq_two, advance=False,
+                               note="resend right behind, before the verdict"))
+    frames.extend(other_flows(rng, 40, 26))
+    frames.append(flow.segment(two, seq=seq_two, advance=False, note="resend after the verdict"))
+    frames.append(flow.segment(b"PART" + two[4:], seq=seq_two, advance=False,
+                               note="resend with other bytes"))
+    seq_three = flow.seq
+    frames.append(flow.segment(filler(rng, 16), note="later in order, passes"))
+    flow.seq = (seq_two + 20) & 0xFFFFFFFF
+    frames.append(flow.segment(filler(rng, 30), note="overlap into the dropped range"))
+    frames.append(flow.segment(filler(rng, 10), note="in order after the overlap"))
+    frames.append(flow.segment(filler(rng, 8), seq=seq_three, advance=False,
+                               note="old, clear of the dropped range"))
+    return frames
+
+
+def flow_mac_error_cases():
+    rng = random.Random(53)
+    frames = []
+    flow = TcpFlow("10.27.0.1", "10.27.1.1", 51001, 80, seq=12345, port=2)
+    frames.append(flow.segment(filler(rng, 20), note="start"))
+    frames.append(flow.segment(filler(rng, 10) + b"SPLI", note="ends in the first half"))
+    good_seq = flow.seq
+    bad = flow.segment(b"TSIG" + filler(rng, 10), seq=(good_seq + (1 << 30)) & 0xFFFFFFFF,
+                       advance=False, note="mac error with a corrupted sequence number")
+    bad.mac_error = True
+    bad.expect = "mac_error"
+    frames.append(bad)
+    frames.append(flow.segment(b"TSIG" + filler(rng, 10), note="good resend, completes the split"))
+    frames.append(flow.segment(filler(rng, 10) + b"EVI", note="split drop signature"))
+    frames.append(flow.segment(b"LCODE" + filler(rng, 10), note="completes it"))
+    frames.append(flow.segment(filler(rng, 12), note="goes on"))
+    return frames
+
+
+def flow_syn_carry_cases():
+    frames = []
+
+    # SYN, then a first segment that starts with the signature's last byte
+    flow = TcpFlow("10.28.0.1", "10.28.1.1", 52001, 80, seq=777, port=0)
+    frames.append(flow.segment(b"", flags="S", note="syn"))
+    frames.append(flow.segment(b"\x01" + b"." * 11, note="first data starts with 01"))
+
+    # A 1-byte first segment leaves one valid carry byte
+    flow = TcpFlow("10.28.0.2", "10.28.1.1", 52002, 80, seq=888, port=1)
+    frames.append(flow.segment(b"\x00", note="1-byte first segment"))
+    frames.append(flow.segment(b"\x00\x01" + b"." * 10, note="00 00 01 in the stream, no match"))
+
+    # Three 1-byte segments make three valid bytes, so this one matches
+    flow = TcpFlow("10.28.0.3", "10.28.1.1", 52003, 80, seq=999, port=2)
+    frames.append(flow.segment(b"\x00", note="1 byte"))
+    frames.append(flow.segment(b"\x00", note="1 byte"))
+    frames.append(flow.segment(b"\x00\x01" + b"." * 6, note="00 00 00 01 across three segments"))
+
+    # SYN then the whole signature in the first data segment
+    flow = TcpFlow("10.28.0.4", "10.28.1.1", 52004, 80, seq=111, port=3)
+    frames.append(flow.segment(b"", flags="S", note="syn"))
+    frames.append(flow.segment(b"\x00\x00\x00\x01" + b"." * 8, note="whole signature after syn"))
+
+    # A new flow with no SYN whose first payload starts with 01
+    flow = TcpFlow("10.28.0.5", "10.28.1.1", 52005, 80, seq=222, port=0)
+    frames.append(flow.segment(b"\x01" + b"." * 11, note="first packet starts with 01"))
+    frames.append(flow.segment(b"\x00\x00" + b"." * 4, note="short second"))
+    frames.append(flow.segment(b"\x00\x01" + b"." * 4, note="no three zeros before 01"))
+    return frames
+
+
+def split_then_fill_cases(flow, first, fill_count, rng):
+    frames = [flow.segment(filler(rng, 16) + first, note="ends in the first half")]
+    frames.extend(new_syn_flows(fill_count, 64))
+    return frames
+
+
+def flow_evict_cases():
+    rng = random.Random(59)
+    flow = TcpFlow("10.29.0.1", "10.29.1.1", 53001, 80, seq=4242, port=1)
+    frames = split_then_fill_cases(flow, b"SPLI", 5000, rng)
+    frames.append(flow.segment(b"TSIG" + filler(rng, 10), note="after the record was evicted"))
+    frames.append(flow.segment(filler(rng, 12), note="goes on"))
+    return frames
+
+
+def flow_reset_cases():
+    rng = random.Random(61)
+    flow = TcpFlow("10.30.0.1", "10.30.1.1", 54001, 80, seq=5151, port=2)
+    before = split_then_fill_cases(flow, b"SPLI", 5000, rng)
+    after = [flow.segment(b"TSIG" + filler(rng, 10), note="resumes after the reset"),
+             flow.segment(filler(rng, 12) + b"EVIL", note="goes on"),
+             flow.segment(b"CODE" + filler(rng, 12), note="split drop after the reset")]
+    return before, after
+
+
+def flow_epoch_cases():
+    rng = random.Random(67)
+    frames = []
+    other = TcpFlow("10.31.0.2", "10.31.1.1", 55002, 80, seq=10, port=0)
+    frames.append(other.segment(filler(rng, 30), note="other flow"))
+    flow = TcpFlow("10.31.0.1", "10.31.1.1", 55001, 80, seq=20, port=1)
+    jumbo = filler(rng, MAX_FRAME - 14 - 20 - 20 - 4) + b"SPLI"
+    frames.append(flow.segment(jumbo, note="jumbo, scanned under the first image"))
+    frames.append(flow.segment(b"TSIG" + filler(rng, 10), note="next packet, new image"))
+    frames.append(flow.segment(filler(rng, 10) + b"EVIL", note="carry under the new image"))
+    frames.append(flow.segment(b"CODE" + filler(rng, 10), note="completes the split drop"))
+    frames.append(other.segment(filler(rng, 30), note="other flow"))
+    return frames
+
+
 # Rate cases
 
 def new_flow_cases(count=4096):
@@ -595,7 +867,20 @@ def main():
     write_case("new_flows_4096", new_flow_cases(), written)
     write_case("imix_1024_flows", imix_cases(1024, 1200, seed=23), written)
     write_case("imix_8_flows", imix_cases(8, 600, seed=29), written)
+    write_case("flow_tcp_cases", flow_tcp_cases(), written)
+    write_case("flow_back_to_back", flow_back_to_back_cases(), written)
+    write_case("flow_eight_flows", flow_eight_flow_cases(), written)
+    write_case("flow_drop_flow", flow_drop_flow_cases(), written)
+    write_case("flow_dropped_range", flow_dropped_range_cases(), written)
+    write_case("flow_mac_error", flow_mac_error_cases(), written)
+    write_case("flow_syn_carry", flow_syn_carry_cases(), written)
+    write_case("flow_evict_remiss", flow_evict_cases(), written)
+    before, after = flow_reset_cases()
+    write_case("flow_reset_before", before, written)
+    write_case("flow_reset_resume", after, written)
+    write_case("flow_epoch_switch", flow_epoch_cases(), written)
     write_signatures("corner", CORNER_SIGNATURES, CORNER_PORT_RANGES, written)
+    write_signatures("flow", FLOW_SIGNATURES, CORNER_PORT_RANGES, written)
     write_signatures("sparse", SPARSE_SIGNATURES, [], written)
     for name, count in written:
         print(f"{name}: {count}")
