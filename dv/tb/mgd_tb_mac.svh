@@ -150,7 +150,7 @@ class tb_scoreboard;
       end else if (kind == "tracking") begin
         if ($sscanf(line, "%s %d", kind, index) != 2) $fatal(1, "%s: bad line '%s'", path, line);
         flows_ordered = index != 0;
-      end else if (kind != "case") begin
+      end else if (kind != "case" && kind != "pcap") begin
         $fatal(1, "%s: unknown record '%s'", path, kind);
       end
     end
@@ -248,6 +248,9 @@ class tb_mac_source;
   int unsigned fifo_bytes = 32768;
   int unsigned bubble_percent = 0;
   bit gap_jitter = 1;
+
+  // Frames from this index on stay in the MAC until it is cleared
+  int hold_from = -1;
 
   tb_packet packets[$];
   tb_packet accepted[$];
@@ -397,7 +400,7 @@ class tb_mac_source;
       end
 
       wire_step();
-      if (current == null && fifo.size() > 0) begin
+      if (current == null && fifo.size() > 0 && (hold_from < 0 || fifo[0].index < hold_from)) begin
         current = fifo.pop_front();
         beat = 0;
       end

@@ -5,15 +5,17 @@ module tb_top;
   import mgd_tb_pkg::*;
 
   localparam longint unsigned IMAGE_BASE = 64'h0000_0001_0000_0000;
+  localparam longint unsigned BAD_IMAGE_BASE = 64'h0000_0001_4000_0000;
   localparam longint unsigned RING_BASE = 64'h0000_0002_0000_0000;
-  localparam int unsigned RING_ENTRIES = 1024;
   localparam int unsigned RESET_SETTLE_CYCLES = 2;
 
   // Register offsets
   localparam logic [15:0] REG_ID = 16'h000;
+  localparam logic [15:0] REG_CONTROL = 16'h008;
   localparam logic [15:0] REG_STATUS = 16'h00C;
   localparam logic [15:0] REG_IRQ_STATUS = 16'h010;
   localparam logic [15:0] REG_IRQ_ENABLE = 16'h014;
+  localparam logic [15:0] REG_OVERLOAD_THRESHOLD = 16'h01C;
   localparam logic [15:0] REG_TABLE_ADDR_LO = 16'h030;
   localparam logic [15:0] REG_TABLE_ADDR_HI = 16'h034;
   localparam logic [15:0] REG_TABLE_LEN = 16'h038;
@@ -24,6 +26,8 @@ module tb_top;
   localparam logic [15:0] REG_RING_SIZE = 16'h058;
   localparam logic [15:0] REG_RING_PRODUCER = 16'h05C;
   localparam logic [15:0] REG_RING_CONSUMER = 16'h060;
+  localparam logic [15:0] REG_COALESCE_COUNT = 16'h064;
+  localparam logic [15:0] REG_COALESCE_TIME = 16'h068;
   localparam logic [15:0] REG_SCAN_PROFILE = 16'h080;
 
   logic clk = 1'b0;
@@ -177,15 +181,39 @@ module tb_top;
 
   string case_name;
   string signatures;
+  string bad_image;
+  string then_case;
   int unsigned seed = 1;
   longint watchdog_cycles = 3_000_000;
   longint reset_at = -1;
   int failures;
   int alert_errors;
   int alerts_seen;
+  int unsigned ring_entries = 1024;
   int unsigned ring_consumer;
+  bit ring_hold;
   longint reset_released = -1;
   int image_generation;
+  int unsigned image_length;
+
+  // Policy settings, written after every reset
+  bit no_image;
+  bit fail_closed;
+  int overload_threshold = -1;
+
+  // Epoch switch once a given frame is in, with the frames behind it held at the source
+  int epoch_switch_after = -1;
+  bit epoch_switched;
+
+  // Interrupt coalescing
+  int unsigned coalesce_count;
+  int unsigned coalesce_time;
+  int unsigned irq_mark;
+  int unsigned previous_producer;
+  int unsigned mark_before_raise;
+  longint waiting_since = -1;
+  int coalesce_misses;
+  int interrupts;
 
   function automatic void fail(string text);
     failures++;
@@ -210,6 +238,20 @@ module tb_top;
         fail($sformatf("a ready or valid output is high in reset at cycle %0d", tb_cycle));
     end
   end
+
+  // The pcap of a case is named in its expectation file, so cases can share one
+  function automatic string case_pcap(string expected, string fallback);
+    int fd;
+    string line, kind, name;
+    fd = $fopen(expected, "r");
+    if (fd == 0) $fatal(1, "cannot open expectation file %s", expected);
+    name = fallback;
+    while ($fgets(line, fd) > 0)
+    if ($sscanf(line, "%s %s", kind, name) == 2 && kind == "pcap") break;
+    else name = fallback;
+    $fclose(fd);
+    return name;
+  endfunction
 
   // Table image, compiled by the reference model when the build has none yet
   task automatic load_image_file(string sigs, output int unsigned length);
@@ -246,11 +288,12 @@ module tb_top;
     length = count;
   endtask
 
-  task automatic start_table_load(int unsigned length);
+  task automatic run_table_load(longint unsigned address, int unsigned length,
+                                int unsigned expected_result);
     logic [31:0] status;
     int unsigned waited = 0;
-    registers.write(REG_TABLE_ADDR_LO, IMAGE_BASE[31:0]);
-    registers.write(REG_TABLE_ADDR_HI, IMAGE_BASE[63:32]);
+    registers.write(REG_TABLE_ADDR_LO, address[31:0]);
+    registers.write(REG_TABLE_ADDR_HI, address[63:32]);
     registers.write(REG_TABLE_LEN, length);
     registers.write(REG_TABLE_CTRL, 32'h1);
     do begin
@@ -258,20 +301,78 @@ module tb_top;
       registers.read(REG_TABLE_STATUS, status);
       waited += 200;
     end while (status[8] && waited < 2_000_000);
-    image_generation++;
-    if (status[3:0] != 4'd1)
-      fail($sformatf("table load result %0d, expected 1 (good image)", status[3:0]));
+    if (expected_result == 1) image_generation++;
+    if (status[3:0] != expected_result[3:0])
+      fail($sformatf("table load result %0d, expected %0d", status[3:0], expected_result));
     if (status[31:16] != image_generation)
-      fail($sformatf("image generation %0d after %0d loads", status[31:16], image_generation));
+      fail($sformatf("image generation %0d after %0d good loads", status[31:16], image_generation));
+  endtask
+
+  task automatic start_table_load(int unsigned length);
+    run_table_load(IMAGE_BASE, length, 1);
+  endtask
+
+  // A bad copy of the loaded image must leave the active epoch in use, record its cause
+  // and raise the load-error interrupt
+  task automatic check_bad_image(string kind, int unsigned length);
+    int unsigned words = length / 16;
+    int unsigned table_len = length;
+    int unsigned expected_result;
+    logic [31:0] status_before, status_after, irq_status;
+    logic [127:0] word;
+    for (int unsigned w = 0; w < words; w++)
+    host_model.write_word(BAD_IMAGE_BASE + 16 * w, host_model.read_word(IMAGE_BASE + 16 * w));
+    if (kind == "header") begin
+      word = host_model.read_word(BAD_IMAGE_BASE);
+      word[7:0] = word[7:0] ^ 8'h01;
+      host_model.write_word(BAD_IMAGE_BASE, word);
+      expected_result = 2;
+    end else if (kind == "length") begin
+      table_len = length - 16;
+      expected_result = 4;
+    end else if (kind == "crc") begin
+      word = host_model.read_word(BAD_IMAGE_BASE + 16 * (words / 2));
+      word[64] = !word[64];
+      host_model.write_word(BAD_IMAGE_BASE + 16 * (words / 2), word);
+      expected_result = 5;
+    end else begin
+      $fatal(1, "unknown bad image kind %s", kind);
+    end
+
+    registers.read(REG_STATUS, status_before);
+    registers.write(REG_IRQ_ENABLE, 32'h6);
+    run_table_load(BAD_IMAGE_BASE, table_len, expected_result);
+    registers.read(REG_STATUS, status_after);
+    if (status_after[2:1] != status_before[2:1])
+      fail($sformatf("bad image moved STATUS from %h to %h", status_before[2:0], status_after[2:0]));
+    registers.read(REG_IRQ_STATUS, irq_status);
+    if (!irq_status[1]) fail("no load-error interrupt status after a bad image");
+    if (!irq) fail("irq low with the load error pending and enabled");
+    registers.write(REG_IRQ_STATUS, 32'h2);
+    registers.read(REG_IRQ_STATUS, irq_status);
+    if (irq_status[1]) fail("load-error status did not clear on a write of one");
+    registers.write(REG_IRQ_ENABLE, 32'h4);
+    $display("bad image (%s): result %0d, active epoch kept", kind, expected_result);
+  endtask
+
+  task automatic apply_settings();
+    if (fail_closed) registers.write(REG_CONTROL, 32'h3);
+    if (overload_threshold >= 0) registers.write(REG_OVERLOAD_THRESHOLD, overload_threshold);
   endtask
 
   task automatic configure_ring();
     registers.write(REG_RING_BASE_LO, RING_BASE[31:0]);
     registers.write(REG_RING_BASE_HI, RING_BASE[63:32]);
     registers.write(REG_RING_CONSUMER, 0);
-    registers.write(REG_RING_SIZE, RING_ENTRIES);
+    registers.write(REG_RING_SIZE, ring_entries);
+    if (coalesce_count != 0) registers.write(REG_COALESCE_COUNT, coalesce_count);
+    if (coalesce_time != 0) registers.write(REG_COALESCE_TIME, coalesce_time);
     registers.write(REG_IRQ_ENABLE, 32'h4);
     ring_consumer = 0;
+    irq_mark = 0;
+    previous_producer = 0;
+    mark_before_raise = 0;
+    waiting_since = -1;
   endtask
 
   // Alert ring, drained the way software would; each record is checked when the
@@ -288,8 +389,8 @@ module tb_top;
     while (ring_consumer != producer) begin
       byte unsigned record[128];
       longint unsigned stamp = 0;
-      longint unsigned entry = RING_BASE + 64 * (ring_consumer % RING_ENTRIES);
-      longint unsigned second = RING_BASE + 64 * ((ring_consumer + 1) % RING_ENTRIES);
+      longint unsigned entry = RING_BASE + 64 * (ring_consumer % ring_entries);
+      longint unsigned second = RING_BASE + 64 * ((ring_consumer + 1) % ring_entries);
       int index;
       for (int b = 0; b < 64; b++) record[b] = host_model.read_byte(entry + b);
       for (int b = 0; b < 64; b++) record[64+b] = host_model.read_byte(second + b);
@@ -315,9 +416,45 @@ module tb_top;
         end
         scoreboard.expected_alert.delete(index);
       end
-      ring_consumer = (ring_consumer + 2) % RING_ENTRIES;
+      ring_consumer = (ring_consumer + 2) % ring_entries;
       registers.write(REG_RING_CONSUMER, ring_consumer);
     end
+  endtask
+
+  // The alert interrupt at a poll. Whether the block counts records from the last raise
+  // or from the last acknowledge, a raise needs COALESCE_COUNT records published since
+  // the poll before the previous raise was seen, or a record older than COALESCE_TIME.
+  // Records waiting past either limit for a whole poll must have raised it.
+  task automatic check_coalescing();
+    logic [31:0] producer, irq_status;
+    int unsigned since_ack, since_mark;
+    registers.read(REG_RING_PRODUCER, producer);
+    since_ack = ((producer - irq_mark) % ring_entries) / 2;
+    since_mark = ((producer - mark_before_raise) % ring_entries) / 2;
+    if (since_ack > 0 && waiting_since < 0) waiting_since = tb_cycle;
+    registers.read(REG_IRQ_STATUS, irq_status);
+    if (irq_status[2]) begin
+      if (coalesce_time == 0 && since_mark < coalesce_count)
+        fail($sformatf("alert interrupt after %0d records, COALESCE_COUNT is %0d", since_mark,
+                       coalesce_count));
+      if (since_mark == 0) fail("alert interrupt with no record published");
+      interrupts++;
+      mark_before_raise = previous_producer;
+      registers.write(REG_IRQ_STATUS, 32'h4);
+      irq_mark = producer;
+      waiting_since = -1;
+      coalesce_misses = 0;
+    end else begin
+      bit overdue = coalesce_count != 0 && since_ack >= coalesce_count;
+      if (coalesce_time != 0 && waiting_since >= 0 &&
+          cycle_time_ns(tb_cycle - waiting_since) > coalesce_time + 1000)
+        overdue = 1;
+      coalesce_misses = overdue ? coalesce_misses + 1 : 0;
+      if (coalesce_misses == 2)
+        fail($sformatf("%0d records waiting for %0d cycles and no alert interrupt", since_ack,
+                       tb_cycle - waiting_since));
+    end
+    previous_producer = producer;
   endtask
 
   task automatic check_counters();
@@ -356,38 +493,98 @@ module tb_top;
     reset_released = tb_cycle + 1;
   endtask
 
+  // Second table load once the chosen frame is in; the frames behind it wait at the source
+  task automatic switch_epoch_when_due();
+    if (epoch_switch_after < 0 || epoch_switched) return;
+    if (frames[epoch_switch_after].last_in_cycle < 0) return;
+    epoch_switched = 1;
+    $display("epoch switch: frame %0d in at cycle %0d, loading the image again",
+             epoch_switch_after, frames[epoch_switch_after].last_in_cycle);
+    start_table_load(image_length);
+    source.hold_from = -1;
+  endtask
+
   task automatic run_traffic(longint quiet_limit);
     longint quiet_since = tb_cycle;
     while (1) begin
       repeat (100) @(posedge clk);
-      drain_alerts();
+      switch_epoch_when_due();
+      if (coalesce_count != 0 || coalesce_time != 0) check_coalescing();
+      if (!ring_hold) drain_alerts();
       if (!source.finished() || scoreboard.outstanding() > 0) quiet_since = tb_cycle;
       if (tb_cycle - quiet_since > quiet_limit) break;
       if (reset_at >= 0 && tb_cycle >= reset_at) break;
     end
   endtask
 
+  task automatic open_case(string name);
+    string pcap, side, expected;
+    expected = {"dv/tests/cases/", name, ".expect"};
+    pcap = case_pcap(expected, name);
+    side = {"dv/tests/cases/", pcap, ".ingress.txt"};
+    pcap = {"dv/tests/cases/", pcap, ".pcap"};
+    frames.delete();
+    tb_pcap::load(pcap, side, frames);
+    scoreboard = new({"scoreboard ", name});
+    scoreboard.set_ingress(frames);
+    scoreboard.load_expectations(expected);
+    if (source != null) source.scoreboard = scoreboard;
+    if (sink != null) sink.scoreboard = scoreboard;
+    alerts_seen = 0;
+    alert_errors = 0;
+  endtask
+
+  // Checks at the end of a case, once its traffic has gone quiet
+  task automatic close_case();
+    int written = 0;
+    drain_alerts();
+    if (coalesce_count != 0 || coalesce_time != 0) begin
+      repeat (100) @(posedge clk);
+      check_coalescing();
+      $display("alert interrupts: %0d", interrupts);
+      if (alerts_seen > 0 && interrupts == 0) fail("alert records but no alert interrupt");
+    end
+    if (scoreboard.final_check() != 0) fail("egress differs from the reference model");
+    if (scoreboard.expected_counter.exists(31)) written = int'(scoreboard.expected_counter[31]);
+    if (ring_hold) begin
+      if (alerts_seen != written)
+        fail($sformatf("%0d alert records in a full ring, expected %0d", alerts_seen, written));
+    end else if (scoreboard.expected_alert.num() != 0) begin
+      fail($sformatf("%0d expected alert records never arrived", scoreboard.expected_alert.num()));
+    end
+    if (source.lost.size() != 0)
+      fail($sformatf("%0d frames lost at the MAC source", source.lost.size()));
+    if (sink.protocol_errors + dram_model.errors + host_model.errors + registers.errors != 0)
+      fail("bus protocol errors");
+    check_counters();
+    check_scan_profile();
+    scoreboard.latency.print();
+    $display("alerts: %0d records checked, %0d errors", alerts_seen, alert_errors);
+  endtask
+
   initial begin
     int unsigned value;
-    int unsigned image_length;
     logic [31:0] id;
-    string pcap, side, expected;
 
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     if (!$value$plusargs("case=%s", case_name)) case_name = "headers";
     if (!$value$plusargs("sigs=%s", signatures)) signatures = "corner";
     void'($value$plusargs("reset_at=%d", reset_at));
-    pcap = {"dv/tests/cases/", case_name, ".pcap"};
-    side = {"dv/tests/cases/", case_name, ".ingress.txt"};
-    expected = {"dv/tests/cases/", case_name, ".expect"};
+    void'($value$plusargs("bad_image=%s", bad_image));
+    void'($value$plusargs("then_case=%s", then_case));
+    void'($value$plusargs("epoch_switch_after=%d", epoch_switch_after));
+    void'($value$plusargs("ring_size=%d", ring_entries));
+    void'($value$plusargs("coalesce_count=%d", coalesce_count));
+    void'($value$plusargs("coalesce_time=%d", coalesce_time));
+    void'($value$plusargs("overload_threshold=%d", overload_threshold));
+    ring_hold = $test$plusargs("ring_hold");
+    no_image = $test$plusargs("no_image");
+    fail_closed = $test$plusargs("fail_closed");
 
     tb_cycle = 0;
     time_ns = '0;
-    tb_pcap::load(pcap, side, frames);
-    scoreboard = new("scoreboard");
-    scoreboard.set_ingress(frames);
-    scoreboard.load_expectations(expected);
+    open_case(case_name);
     source = new("source", ingress);
     source.scoreboard = scoreboard;
     sink = new("sink", egress, scoreboard);
@@ -400,11 +597,18 @@ module tb_top;
     if ($value$plusargs("dram_latency=%d", value)) dram_model.read_latency = value;
     dram_model.write_latency = dram_model.read_latency;
     dram_model.write_response_delay = 40;
+    if ($value$plusargs("dram_write_response_delay=%d", value))
+      dram_model.write_response_delay = value;
+    if ($value$plusargs("dram_reorder=%d", value)) dram_model.reorder = value != 0;
     host_model.read_latency = 200;
     host_model.write_latency = 100;
     host_model.write_response_delay = 200;
+    if ($value$plusargs("host_write_response_delay=%d", value))
+      host_model.write_response_delay = value;
     host_model.reorder = 0;
     registers.idle_bus();
+    $display("dram model: %0d cycles, write responses up to %0d later, reordering %0d",
+             dram_model.read_latency, dram_model.write_response_delay, dram_model.reorder);
 
     // Random start state is only cleared by the first clock edge in reset, so
     // the bus monitors start after it
@@ -424,10 +628,15 @@ module tb_top;
     registers.read(REG_ID, id);
     if (id != 32'h4D474401) fail($sformatf("ID reads %h", id));
     configure_ring();
-    start_table_load(image_length);
+    apply_settings();
+    if (!no_image) start_table_load(image_length);
+    if (bad_image != "") check_bad_image(bad_image, image_length);
 
+    if (epoch_switch_after >= 0) source.hold_from = epoch_switch_after + 1;
     source.start(frames);
     run_traffic(20000);
+    if (epoch_switch_after >= 0 && !epoch_switched)
+      fail($sformatf("frame %0d never came in, so the epoch never switched", epoch_switch_after));
 
     // Reset in mid-traffic. Every port is offered a transfer in the first cycle after it:
     // an ARP frame on ingress, a register write and read, and the memory models' ready.
@@ -435,22 +644,19 @@ module tb_top;
       logic [31:0] status;
       tb_packet probe[$];
       tb_pcap::load("dv/tests/cases/non_l4.pcap", "", probe);
+
+      // The probe is the ARP request alone, the only frame of that pcap the scoreboard expects
+      while (probe.size() > 1) void'(probe.pop_back());
       assert_reset();
       foreach (frames[i]) scoreboard.excuse(frames[i]);
       if (scoreboard.final_check() != 0) fail("frames that left before the reset were wrong");
       image_generation = 0;
 
-      frames.delete();
-      tb_pcap::load(pcap, side, frames);
-      scoreboard = new("scoreboard after reset");
-      scoreboard.set_ingress(frames);
-      scoreboard.load_expectations(expected);
+      open_case(case_name);
       void'(scoreboard.add_ingress(probe[0]));
       scoreboard.expect_frame(probe[0].index, probe[0].index, 4'h8);
       foreach (scoreboard.expected_counter[index])
       if (index == 0 || index == 4 || index == 14) scoreboard.expected_counter[index]++;
-      source.scoreboard = scoreboard;
-      sink.scoreboard   = scoreboard;
 
       repeat (14) @(negedge clk);
       source.start(probe, 1);
@@ -467,23 +673,28 @@ module tb_top;
 
       reset_at = -1;
       configure_ring();
-      start_table_load(image_length);
+      apply_settings();
+      if (!no_image) start_table_load(image_length);
       source.start(frames);
       run_traffic(20000);
     end
+    close_case();
 
-    drain_alerts();
-    if (scoreboard.final_check() != 0) fail("egress differs from the reference model");
-    if (scoreboard.expected_alert.num() != 0)
-      fail($sformatf("%0d expected alert records never arrived", scoreboard.expected_alert.num()));
-    if (source.lost.size() != 0)
-      fail($sformatf("%0d frames lost at the MAC source", source.lost.size()));
-    if (sink.protocol_errors + dram_model.errors + host_model.errors + registers.errors != 0)
-      fail("bus protocol errors");
-    check_counters();
-    check_scan_profile();
-    scoreboard.latency.print();
-    $display("alerts: %0d records checked, %0d errors", alerts_seen, alert_errors);
+    // A second case after a reset, with the DRAM model keeping what the first left there
+    if (then_case != "") begin
+      assert_reset();
+      repeat (16) @(negedge clk);
+      release_reset();
+      image_generation = 0;
+      open_case(then_case);
+      configure_ring();
+      apply_settings();
+      start_table_load(image_length);
+      source.start(frames);
+      run_traffic(20000);
+      close_case();
+    end
+
     if ($value$plusargs("latency_target=%d", value)) begin
       longint measured;
       measured = scoreboard.latency.percentile(0.999);
