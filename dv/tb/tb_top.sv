@@ -201,6 +201,9 @@ module tb_top;
   bit fail_closed;
   int overload_threshold = -1;
 
+  // Egress held off for a while once traffic starts, so packets stay in flight
+  longint sink_stall;
+
   // Epoch switch once a given frame is in, with the frames behind it held at the source
   int epoch_switch_after = -1;
   bit epoch_switched;
@@ -578,6 +581,7 @@ module tb_top;
     void'($value$plusargs("coalesce_count=%d", coalesce_count));
     void'($value$plusargs("coalesce_time=%d", coalesce_time));
     void'($value$plusargs("overload_threshold=%d", overload_threshold));
+    void'($value$plusargs("sink_stall=%d", sink_stall));
     ring_hold = $test$plusargs("ring_hold");
     no_image = $test$plusargs("no_image");
     fail_closed = $test$plusargs("fail_closed");
@@ -633,6 +637,16 @@ module tb_top;
     if (bad_image != "") check_bad_image(bad_image, image_length);
 
     if (epoch_switch_after >= 0) source.hold_from = epoch_switch_after + 1;
+    if (sink_stall > 0) begin
+      int unsigned ready_percent = sink.ready_percent;
+      sink.ready_percent = 0;
+      fork
+        begin
+          repeat (sink_stall) @(posedge clk);
+          sink.ready_percent = ready_percent;
+        end
+      join_none
+    end
     source.start(frames);
     run_traffic(20000);
     if (epoch_switch_after >= 0 && !epoch_switched)

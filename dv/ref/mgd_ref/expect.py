@@ -38,6 +38,7 @@ CLASS_DROPS = 29
 CARRY_MISMATCH = 30
 ALERTS_WRITTEN, ALERTS_DROPPED = 31, 32
 TCP_GAPS, TCP_RETRANSMISSIONS, TCP_OVERLAPS, DROPPED_RANGE_DROPS = 34, 35, 36, 37
+FLOW_COLLISIONS = 33
 DROP_FLOW_DROPS = 38
 UNRECORDED = 39
 FLOW_LOOKUPS, FLOW_NEW, FLOW_TIMEOUTS = 40, 45, 46
@@ -264,7 +265,8 @@ def write_expectations(outcome, path, pcap_name, sigs_name, tracking, digest, se
     else:
         listed |= {FLOW_LOOKUPS, FLOW_NEW, FLOW_TIMEOUTS, FLOW_TCP_INIT, FLOW_TCP_IN_ORDER,
                    FLOW_STALE_GEN}
-        timing_dependent -= {CARRY_MISMATCH, DROPPED_RANGE_DROPS}
+        # No case comes near the index's load, so no flow is ever displaced
+        timing_dependent -= {CARRY_MISMATCH, DROPPED_RANGE_DROPS, FLOW_COLLISIONS}
     if settings is not None:
         if settings.scanning == "no_image":
             timing_dependent -= {NO_TABLE_FORWARDS, NO_TABLE_DROPS}
