@@ -565,9 +565,9 @@ def flow_tcp_cases():
     after_gap = (flow.seq + 100) & 0xFFFFFFFF
     frames.append(flow.segment(b"CODE" + filler(rng, 12), seq=after_gap, note="gap, no carry"))
     start = flow.seq
-    frames.append(flow.segment(filler(rng, 20), seq=start - 16, advance=False,
+    frames.append(flow.segment(filler(rng, 20), seq=start - 30, advance=False,
                                note="wholly old with other bytes"))
-    frames.append(flow.segment(b"CODE" + filler(rng, 8), seq=start - 4, advance=False,
+    frames.append(flow.segment(b"CODE" + filler(rng, 8), seq=start - 12, advance=False,
                                note="retransmission ending at the expected number"))
     overlap_start = (start - 6) & 0xFFFFFFFF
     flow.seq = overlap_start
