@@ -427,7 +427,9 @@ module tb_top;
   // The alert interrupt at a poll. Whether the block counts records from the last raise
   // or from the last acknowledge, a raise needs COALESCE_COUNT records published since
   // the poll before the previous raise was seen, or a record older than COALESCE_TIME.
-  // Records waiting past either limit for a whole poll must have raised it.
+  // Records waiting past either limit for two polls must have raised it. A raise can
+  // fall between our producer read and the acknowledge and be cleared unseen, so the
+  // count limit allows four records more, as many as the host can take in that window.
   task automatic check_coalescing();
     logic [31:0] producer, irq_status;
     int unsigned since_ack, since_mark;
@@ -448,7 +450,7 @@ module tb_top;
       waiting_since = -1;
       coalesce_misses = 0;
     end else begin
-      bit overdue = coalesce_count != 0 && since_ack >= coalesce_count;
+      bit overdue = coalesce_count != 0 && since_ack >= coalesce_count + 4;
       if (coalesce_time != 0 && waiting_since >= 0 &&
           cycle_time_ns(tb_cycle - waiting_since) > coalesce_time + 1000)
         overdue = 1;
