@@ -202,7 +202,8 @@ module tb_top;
   int overload_threshold = -1;
 
   // Egress held off for a while once traffic starts, so packets stay in flight
-  longint sink_stall;
+  int sink_stall;
+  int unsigned sink_ready_percent;
 
   // Epoch switch once a given frame is in, with the frames behind it held at the source
   int epoch_switch_after = -1;
@@ -640,12 +641,12 @@ module tb_top;
 
     if (epoch_switch_after >= 0) source.hold_from = epoch_switch_after + 1;
     if (sink_stall > 0) begin
-      int unsigned ready_percent = sink.ready_percent;
+      sink_ready_percent = sink.ready_percent;
       sink.ready_percent = 0;
       fork
         begin
           repeat (sink_stall) @(posedge clk);
-          sink.ready_percent = ready_percent;
+          sink.ready_percent = sink_ready_percent;
         end
       join_none
     end
