@@ -111,11 +111,11 @@ module mgd_release_chk
       op_valid_s1 && op_kind_s1 == KIND_LINK && op_pred_valid_s1 && entry_linked_s1
       && entry_gen_s1 == op_pred_s1.gen |-> !successor_valid_s1);
 
-  // A predecessor release reaches a waiting successor
+  // A queued predecessor release reaches a successor that waits with its verdict in
   a_successor_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
       op_valid_s1 && op_kind_s1 == KIND_PRED_GONE |-> entry_linked_s1 && entry_waiting_s1
-      && entry_gen_s1 == op_id_s1.gen);
+      && entry_verdict_in_s1 && entry_gen_s1 == op_id_s1.gen);
 
   // Queue room reserved at entry
   a_gone_room :

@@ -1,12 +1,13 @@
 // Release scheduler
 //
 // Links, verdicts and predecessor releases pass one at a time through a
-// read-modify-write pipeline over a descriptor table indexed by head cell, so
-// operations on one packet always see each other in order. A packet is
-// released once its verdict is in and its linked predecessor (matched on head
-// and generation) has gone. Releasing a predecessor queues an operation on its
-// successor, which also hands a drop-flow verdict down the chain. Passed
-// packets go to egress and dropped ones to the free path, both in release order.
+// read-modify-write pipeline over descriptor tables indexed by head cell. A
+// packet is released once its verdict is in and its linked predecessor
+// (matched on head and generation) has gone. A release that finds its
+// successor still without a verdict leaves a hand-off record at the
+// successor's head, which the successor's verdict reads, so a linked packet
+// takes two operations. Only a successor whose verdict is already in gets a
+// third operation from the hand-off queue.
 module mgd_release
   import mgd_pkg::*;
 (
@@ -71,15 +72,24 @@ module mgd_release
     logic waiting;
     logic verdict_in;
     decision_t decision;
-    logic inherit;
+    logic [CELL_W-1:0] pred_head;
     logic [PKT_LEN_W-1:0] len;
     logic [PORT_W-1:0] port;
   } entry_t;
 
+  // Successor of a head cell, and whether its verdict is already in
   typedef struct packed {
     logic valid;
+    logic verdict_in;
     pkt_id_t id;
   } successor_t;
+
+  // Left at a successor's head when its predecessor goes
+  typedef struct packed {
+    logic valid;
+    logic [PKT_GEN_W-1:0] gen;
+    logic inherit;
+  } handoff_t;
 
   typedef struct packed {
     op_kind_e kind;
@@ -118,11 +128,13 @@ module mgd_release
   logic [SOURCE_W-1:0] verdict_pointer_q;
   logic verdict_found;
   logic [SOURCE_W-1:0] verdict_source;
+  logic prefer_verdict_q;
   logic credit_ok;
   logic external_ok;
   logic take_pred_gone;
   logic take_link;
   logic take_verdict;
+  logic take_any;
   op_t op_s0;
   logic [CELL_W-1:0] read_head_s0;
   decision_t slice_decision[SLICES];
@@ -139,20 +151,29 @@ module mgd_release
   logic [CELL_W-1:0] read_head_s1;
   entry_t entry_read_s1;
   successor_t successor_read_s1;
+  handoff_t handoff_read_s1;
   entry_t entry_s1;
   successor_t successor_s1;
+  handoff_t handoff_s1;
+  logic handed_off_s1;
   logic entry_write_en;
   logic [CELL_W-1:0] entry_write_head;
   entry_t entry_write_data;
   logic successor_write_en;
   logic [CELL_W-1:0] successor_write_head;
   successor_t successor_write_data;
+  logic handoff_write_en;
+  logic [CELL_W-1:0] handoff_write_head;
+  handoff_t handoff_write_data;
   logic entry_bypass_q;
   logic [CELL_W-1:0] entry_bypass_head_q;
   entry_t entry_bypass_data_q;
   logic successor_bypass_q;
   logic [CELL_W-1:0] successor_bypass_head_q;
   successor_t successor_bypass_data_q;
+  logic handoff_bypass_q;
+  logic [CELL_W-1:0] handoff_bypass_head_q;
+  handoff_t handoff_bypass_data_q;
 
   // Release
   logic release_en;
@@ -163,7 +184,6 @@ module mgd_release
   logic release_hand_down;
   logic [PKT_LEN_W-1:0] release_len;
   logic [PORT_W-1:0] release_port;
-  entry_t entry_cleared;
 
   // Queues
   pred_gone_t gone_in;
@@ -226,9 +246,11 @@ module mgd_release
         && ((direct.action == ACTION_DROP_FLOW) || (direct.reason == DROP_FLOW_FLAG));
   end
 
-  // Operation choice: predecessor releases, then links, then verdicts
-  // round-robin. An operation enters only when the queues it may fill have
-  // room for it and for the one ahead of it, so the pipeline never stalls.
+  // Operation choice: queued predecessor releases first, then links, except
+  // that a verdict goes first in the cycle after a link so that a steady link
+  // stream cannot starve verdicts. Verdicts are taken round-robin. An operation
+  // enters only when the queues it may fill have room for it and for the one
+  // ahead of it, so the pipeline never stalls.
   assign credit_ok = sweep_done_q
       && ((QUEUE_COUNT_W + 1)'(egress_count) + (QUEUE_COUNT_W + 1)'(op_valid_s1)
           < (QUEUE_COUNT_W + 1)'(QUEUE_DEPTH))
@@ -277,8 +299,9 @@ module mgd_release
   end
 
   assign take_pred_gone = credit_ok && gone_out_valid;
-  assign take_link = external_ok && link_valid;
-  assign take_verdict = external_ok && !link_valid && verdict_found;
+  assign take_link = external_ok && link_valid && (!verdict_found || !prefer_verdict_q);
+  assign take_verdict = external_ok && verdict_found && (!link_valid || prefer_verdict_q);
+  assign take_any = take_pred_gone || take_link || take_verdict;
 
   assign link_ready = take_link;
   assign direct_ready = take_verdict && (32'(verdict_source) == DIRECT_SOURCE);
@@ -319,27 +342,31 @@ module mgd_release
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       verdict_pointer_q <= '0;
+      prefer_verdict_q <= 1'b0;
       op_valid_s1 <= 1'b0;
     end else begin
       if (take_verdict) begin
         verdict_pointer_q <= (32'(verdict_source) == SOURCES - 1) ? '0 : verdict_source + 1'b1;
       end
-      op_valid_s1 <= take_pred_gone || take_link || take_verdict;
+      prefer_verdict_q <= take_link;
+      op_valid_s1 <= take_any;
     end
   end
 
   always_ff @(posedge clk) begin
-    op_s1 <= op_s0;
+    if (take_any) begin
+      op_s1 <= op_s0;
+    end
   end
 
-  // Descriptor and successor tables
+  // Descriptor, successor and hand-off tables
   mgd_ram_1r1w #(
       .DEPTH(CELLS),
       .WIDTH($bits(entry_t))
   ) u_entry_ram (
       .clk(clk),
       .rst_n(rst_n),
-      .read_en(take_pred_gone || take_link || take_verdict),
+      .read_en(take_any),
       .read_addr(read_head_s0),
       .read_data(entry_read_s1),
       .write_en(entry_write_en),
@@ -353,12 +380,26 @@ module mgd_release
   ) u_successor_ram (
       .clk(clk),
       .rst_n(rst_n),
-      .read_en(take_pred_gone || take_link || take_verdict),
+      .read_en(take_any),
       .read_addr(read_head_s0),
       .read_data(successor_read_s1),
       .write_en(successor_write_en),
       .write_addr(successor_write_head),
       .write_data(successor_write_data)
+  );
+
+  mgd_ram_1r1w #(
+      .DEPTH(CELLS),
+      .WIDTH($bits(handoff_t))
+  ) u_handoff_ram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_en(take_any),
+      .read_addr(read_head_s0),
+      .read_data(handoff_read_s1),
+      .write_en(handoff_write_en),
+      .write_addr(handoff_write_head),
+      .write_data(handoff_write_data)
   );
 
   // A read in the cycle of a write to the same head returns the old value,
@@ -367,9 +408,11 @@ module mgd_release
     if (!rst_n) begin
       entry_bypass_q <= 1'b0;
       successor_bypass_q <= 1'b0;
+      handoff_bypass_q <= 1'b0;
     end else begin
       entry_bypass_q <= entry_write_en;
       successor_bypass_q <= successor_write_en;
+      handoff_bypass_q <= handoff_write_en;
     end
   end
 
@@ -382,6 +425,10 @@ module mgd_release
       successor_bypass_head_q <= successor_write_head;
       successor_bypass_data_q <= successor_write_data;
     end
+    if (handoff_write_en) begin
+      handoff_bypass_head_q <= handoff_write_head;
+      handoff_bypass_data_q <= handoff_write_data;
+    end
   end
 
   assign read_head_s1 = (op_s1.kind == OP_LINK) ? op_s1.pred.head : op_s1.id.head;
@@ -389,6 +436,9 @@ module mgd_release
       ? entry_bypass_data_q : entry_read_s1;
   assign successor_s1 = (successor_bypass_q && (successor_bypass_head_q == read_head_s1))
       ? successor_bypass_data_q : successor_read_s1;
+  assign handoff_s1 = (handoff_bypass_q && (handoff_bypass_head_q == read_head_s1))
+      ? handoff_bypass_data_q : handoff_read_s1;
+  assign handed_off_s1 = handoff_s1.valid && (handoff_s1.gen == op_s1.id.gen);
 
   // Operation
   always_comb begin
@@ -398,11 +448,12 @@ module mgd_release
     successor_write_en = 1'b0;
     successor_write_head = op_s1.id.head;
     successor_write_data = '0;
+    handoff_write_en = 1'b0;
+    handoff_write_head = op_s1.id.head;
+    handoff_write_data = '0;
     release_en = 1'b0;
     release_decision = entry_s1.decision;
-    release_inherit = entry_s1.inherit;
-    entry_cleared = entry_s1;
-    entry_cleared.linked = 1'b0;
+    release_inherit = op_s1.inherit;
 
     if (!sweep_done_q) begin
       entry_write_en = 1'b1;
@@ -410,15 +461,20 @@ module mgd_release
       entry_write_data = '0;
       successor_write_en = 1'b1;
       successor_write_head = sweep_index_q;
+      handoff_write_en = 1'b1;
+      handoff_write_head = sweep_index_q;
     end else if (op_valid_s1) begin
       unique case (op_s1.kind)
+        // A new packet clears any hand-off left by the last packet of its head
         OP_LINK: begin
           entry_write_en = 1'b1;
           entry_write_data = '0;
           entry_write_data.gen = op_s1.id.gen;
           entry_write_data.linked = 1'b1;
+          entry_write_data.pred_head = op_s1.pred.head;
           entry_write_data.len = op_s1.len;
           entry_write_data.port = op_s1.port;
+          handoff_write_en = 1'b1;
           if (op_s1.pred_valid && entry_s1.linked && (entry_s1.gen == op_s1.pred.gen)) begin
             entry_write_data.waiting = 1'b1;
             successor_write_en = 1'b1;
@@ -427,31 +483,44 @@ module mgd_release
             successor_write_data.id = op_s1.id;
           end
         end
+        // A waiting packet marks itself in its predecessor's successor
+        // record, which it rewrites whole because it is that successor.
         OP_VERDICT: begin
           entry_write_en = 1'b1;
-          if (entry_s1.waiting) begin
+          if (entry_s1.waiting && !handed_off_s1) begin
             entry_write_data.verdict_in = 1'b1;
-            entry_write_data.decision   = op_s1.decision;
-          end else begin
-            entry_write_data = entry_cleared;
+            entry_write_data.decision = op_s1.decision;
             successor_write_en = 1'b1;
+            successor_write_head = entry_s1.pred_head;
+            successor_write_data.valid = 1'b1;
+            successor_write_data.verdict_in = 1'b1;
+            successor_write_data.id = op_s1.id;
+          end else begin
             release_en = 1'b1;
             release_decision = op_s1.decision;
+            release_inherit = handed_off_s1 && handoff_s1.inherit;
           end
         end
         default: begin
           entry_write_en = 1'b1;
-          if (entry_s1.verdict_in) begin
-            entry_write_data = entry_cleared;
-            successor_write_en = 1'b1;
-            release_en = 1'b1;
-            release_inherit = op_s1.inherit;
-          end else begin
-            entry_write_data.waiting = 1'b0;
-            entry_write_data.inherit = op_s1.inherit;
-          end
+          release_en = 1'b1;
         end
       endcase
+    end
+
+    // Release: the head is cleared, and the successor gets a hand-off record
+    // or, when its verdict is already in, an operation of its own.
+    if (release_en) begin
+      entry_write_data = entry_s1;
+      entry_write_data.linked = 1'b0;
+      successor_write_en = 1'b1;
+      if (successor_s1.valid && !successor_s1.verdict_in) begin
+        handoff_write_en = 1'b1;
+        handoff_write_head = successor_s1.id.head;
+        handoff_write_data.valid = 1'b1;
+        handoff_write_data.gen = successor_s1.id.gen;
+        handoff_write_data.inherit = release_hand_down;
+      end
     end
   end
 
@@ -463,7 +532,7 @@ module mgd_release
   assign release_drop = release_decision.drop || release_inherit;
   assign release_hand_down = release_decision.drop_flow || release_inherit;
 
-  assign gone_in_valid = release_en && successor_s1.valid;
+  assign gone_in_valid = release_en && successor_s1.valid && successor_s1.verdict_in;
   assign gone_in.id = successor_s1.id;
   assign gone_in.inherit = release_hand_down;
 

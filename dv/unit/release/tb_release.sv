@@ -8,6 +8,9 @@
 // reason that its own verdict and its predecessor's drop-flow hand-down give.
 // Expectations come from those rules alone; a link that races with its
 // predecessor's release may go either way and is checked for consistency.
+// The rate mode links minimum-size packets of eight flows as fast as they are
+// taken, each behind its flow's last packet, with verdicts in flow order, and
+// fails unless a packet is released every two cycles.
 module tb_release;
   import mgd_pkg::*;
 
@@ -93,6 +96,12 @@ module tb_release;
   int unsigned drop_ready_pct;
   int unsigned drop_flow_pct;
   bit random_phase;
+  bit rate_mode;
+  int unsigned rate_flows;
+  int unsigned rate_delay;
+  int unsigned rate_next_flow;
+  int unsigned rate_first_link;
+  int unsigned rate_last_notice;
 
   // Packet records
   typedef struct {
@@ -335,7 +344,11 @@ module tb_release;
       if (link_busy && link_ready) begin
         pkt[link_packet].link_cycle = cycle;
         link_busy = 1'b0;
-        if (random_phase) begin
+        if (rate_mode && random_phase) begin
+          if (link_packet == phase_first) rate_first_link = cycle;
+          draw_verdict(link_packet, pkt[link_packet].flow % SLICES, ACTION_PASS, 1'b0, DROP_NONE);
+          schedule_verdict(link_packet, rate_delay);
+        end else if (random_phase) begin
           draw_random_verdict(link_packet);
           schedule_verdict(link_packet, $urandom_range(verdict_delay_max));
         end
@@ -348,7 +361,13 @@ module tb_release;
           && $urandom_range(
               99
           ) < link_pct) begin
-        link_packet = new_packet($urandom_range(FLOWS - 1), -1, $urandom_range(99) < stale_pct);
+        if (rate_mode) begin
+          link_packet = new_packet(rate_next_flow, -1, 1'b0);
+          pkt[link_packet].len = MIN_PKT_BYTES;
+          rate_next_flow = (rate_next_flow + 1) % rate_flows;
+        end else begin
+          link_packet = new_packet($urandom_range(FLOWS - 1), -1, $urandom_range(99) < stale_pct);
+        end
         linked_count++;
         link_busy = 1'b1;
       end
@@ -427,6 +446,7 @@ module tb_release;
       flow_last_released[f] = n;
       pkt[n].released = 1'b1;
       pkt[n].notice_cycle = cycle;
+      rate_last_notice = cycle;
     end
   end
 
@@ -576,6 +596,10 @@ module tb_release;
     egress_ready_pct = 60;
     drop_ready_pct = 60;
     drop_flow_pct = 2;
+    rate_mode = 1'b0;
+    rate_flows = 8;
+    rate_delay = 24;
+    rate_next_flow = 0;
     case (mode)
       "random": ;
       "reuse": begin
@@ -594,6 +618,13 @@ module tb_release;
         egress_ready_pct = 100;
         drop_ready_pct = 100;
         head_pool = 256;
+      end
+      "rate": begin
+        link_pct = 100;
+        egress_ready_pct = 100;
+        drop_ready_pct = 100;
+        head_pool = 256;
+        rate_mode = 1'b1;
       end
       default:  $fatal(1, "unknown mode %s", mode);
     endcase
@@ -636,9 +667,12 @@ module tb_release;
     head_reuse_case();
     adjacent_case();
     packets += linked_count;
+    phase_start = cycle;
+    phase_first = linked_count;
+    if (rate_mode) begin
+      foreach (flow_last[f]) flow_last[f] = NONE;
+    end
     random_phase = 1'b1;
-    phase_start  = cycle;
-    phase_first  = linked_count;
 
     while (consumed_count < packets) begin
       @(posedge clk);
@@ -664,6 +698,22 @@ module tb_release;
              cycle, certain_links, ambiguous_links, inherited_drops);
     $display("tb_release: %0d packets in %0d cycles of random traffic, link held %0d cycles",
              packets - phase_first, cycle - phase_start, link_wait_cycles);
+    if (rate_mode) begin
+      int unsigned rate_packets;
+      int unsigned rate_cycles;
+      rate_packets = packets - phase_first;
+      rate_cycles  = rate_last_notice - rate_first_link + 1;
+      if (certain_links < rate_packets - rate_flows) begin
+        $fatal(1, "rate: only %0d of %0d packets were linked behind a live predecessor",
+               certain_links, rate_packets);
+      end
+      $display("tb_release: rate %0d linked packets in %0d cycles, %0.1f Mpps at 400 MHz",
+               rate_packets, rate_cycles, 400.0 * rate_packets / rate_cycles);
+      if (rate_cycles > 2 * rate_packets + rate_delay + 16) begin
+        $fatal(1, "rate: %0d cycles for %0d linked packets, more than one every two cycles",
+               rate_cycles, rate_packets);
+      end
+    end
     $display("TEST PASSED");
     $finish;
   end
