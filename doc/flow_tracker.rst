@@ -8,6 +8,137 @@ holds the carry that lets matches cross segments, and keeps per-flow order and
 drop-flow through links to the release scheduler. Widths are those of the
 full-size build.
 
+Ports
+-----
+
+The tracker sits between the parser and the dispatcher. Every descriptor
+passes through it in order. TCP and UDP descriptors are looked up and leave
+with ``tracked`` set. Descriptors of every other class (MAC-error frames
+included) pass straight through behind the lookups ahead of them, with
+``tracked`` clear, so the dispatcher keeps a single input in arrival order.
+Every port below is idle and every ``ready`` is low while ``rst_n`` is
+asserted.
+
+.. list-table:: Flow tracker ports (``mgd_flow_tracker``)
+   :header-rows: 1
+   :widths: 22 6 18 54
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``flow_seed[3]``, ``flow_timeout``, ``flow_table_base``,
+       ``flow_sweep_interval``
+     - in
+     - registers
+     - ``FLOW_SEED0`` to ``FLOW_SEED2``, ``FLOW_TIMEOUT``,
+       ``FLOW_TABLE_BASE``, ``FLOW_SWEEP_INTERVAL``
+   * - ``time_ns``
+     - in
+     - 64 bits
+     - the block's nanosecond time, for last-seen times
+   * - ``index_ready``
+     - out
+     - 1 bit
+     - set once the index clear after reset has ended. Ingress admission
+       must stay closed while it is low. It drives ``STATUS.ready`` together
+       with the release scheduler's own sweep
+   * - ``desc_valid``, ``desc_ready``, ``desc``
+     - in
+     - ``pkt_desc_t``
+     - parser descriptors, valid and ready handshake
+   * - ``desc_scan``
+     - in
+     - 1 bit
+     - with ``desc``, the packet will be scanned (TCP or UDP class, scanning
+       enabled, an image loaded, not overloaded). It is the policy decision
+       for the packet and comes back in ``flow_desc.scan``, which the
+       dispatcher must follow. Only a scanned packet changes its flow's TCP
+       state
+   * - ``flow_desc_valid``, ``flow_desc_ready``, ``flow_desc``
+     - out
+     - ``flow_desc_t``
+     - the descriptor with its flow, in descriptor order (fields below)
+   * - ``carry_read_valid``, ``carry_read_ready``, ``carry_read_flow``,
+       ``carry_read_id``
+     - in
+     - ``flow_handle_t``, ``pkt_id_t``
+     - reads the carry of a flow for the job of packet ``carry_read_id``
+   * - ``carry_resp_valid``, ``carry_resp_id``, ``carry_resp``
+     - out
+     - ``pkt_id_t``, ``carry_t``
+     - the carry, in request order, with no backpressure
+   * - ``carry_write_valid[s]``, ``carry_write_id[s]``, ``carry_write[s]``
+     - in
+     - per slice
+     - a slice's carry-out, a one-cycle pulse with no ready. Each slice has a
+       one-entry holding register, and the tracker takes one carry write per
+       cycle, so a slice must leave ``SLICES`` cycles between two carry writes
+   * - ``carry_ack_valid``, ``carry_ack_id``, ``carry_ack_flow``
+     - out
+     - ``pkt_id_t``, ``flow_handle_t``
+     - the carry write of that packet is in the carry array. A carry read
+       issued from the next cycle on returns it. The dispatcher holds the flow
+       from scan start until this pulse
+   * - ``completion_valid``, ``completion_ready``, ``completion``
+     - in
+     - ``flow_completion_t``
+     - the verdict of one packet (slice or direct). Every packet, tracked or
+       not, may be completed, and every tracked packet must be completed
+       exactly once, in flow order
+   * - ``result_valid``, ``result``
+     - out
+     - ``flow_result_t``
+     - what the flow made of the completion, in completion order, with no
+       backpressure. ``drop_flow`` or ``drop_range`` set means the packet is
+       dropped whatever its verdict said
+   * - ``notice_valid``, ``notice_id``
+     - in
+     - ``pkt_id_t``
+     - the release scheduler has released or dropped the packet. Taken every
+       cycle. Notices of untracked packets are ignored
+   * - ``dram_aw*``, ``dram_w*``, ``dram_b*``, ``dram_ar*``, ``dram_r*``
+     - out/in
+     - AXI4, 256 bits
+     - the DRAM master of the block, as at ``mgd_top``
+   * - ``count_pulse``
+     - out
+     - ``COUNTERS`` bits
+     - one bit per counter index, set for one cycle per event. Only the bits
+       of `Counters`_ are driven
+
+.. list-table:: Flow descriptor (``flow_desc_t``)
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``desc``
+     - the parser descriptor, unchanged
+   * - ``scan``
+     - ``desc_scan`` as given with the descriptor
+   * - ``tracked``
+     - the packet was looked up and has a flow. The fields below are zero
+       when it is clear
+   * - ``flow``
+     - the flow handle (record number). It names one flow for as long as the
+       flow has a packet that has not had its release notice, so the
+       dispatcher can keep its ready lists by it
+   * - ``tcp_case``
+     - the case of the TCP table (``TCP_CASE_NONE`` for UDP and unscanned
+       packets)
+   * - ``carry_in_use``
+     - the scan starts from the flow's carry
+   * - ``carry_out_en``
+     - the scan ends with a carry write
+   * - ``pred``, ``pred_valid``
+     - the flow's previous packet that had no release notice when this one
+       was looked up, for the release link
+
+``flow_completion_t`` holds the packet ID, the verdict action, ``dropped``
+(the packet is dropped for a reason other than its verdict, so it records no
+dropped range) and an opaque ``tag`` that comes back in the result.
+``flow_result_t`` holds the packet ID, the tag and the two drop flags.
+
 Record addressing
 -----------------
 

@@ -407,6 +407,82 @@ package mgd_pkg;
     action_e action;
   } release_verdict_t;
 
+  // Flow tracker
+`ifdef MGD_CFG_PNR
+  localparam int unsigned FLOW_RECORD_W = 13;
+  localparam int unsigned FLOW_ROW_W = 10;
+  localparam int unsigned FLOW_SET_W = 8;
+`else
+  localparam int unsigned FLOW_RECORD_W = 20;
+  localparam int unsigned FLOW_ROW_W = 17;
+  localparam int unsigned FLOW_SET_W = 10;
+`endif
+  localparam int unsigned FLOW_RECORDS = 1 << FLOW_RECORD_W;
+  localparam int unsigned FLOW_ROWS = 1 << FLOW_ROW_W;
+  localparam int unsigned FLOW_ROW_ENTRIES = 8;
+  localparam int unsigned FLOW_FINGERPRINT_W = 13;
+  localparam int unsigned FLOW_STASH = 64;
+  localparam int unsigned FLOW_SETS = 1 << FLOW_SET_W;
+  localparam int unsigned FLOW_WAYS = 4;
+  localparam int unsigned FLOW_MISSES = 32;
+  localparam int unsigned FLOW_GEN_W = 8;
+  localparam int unsigned FLOW_TAG_W = 8;
+  localparam int unsigned FLOW_RECORD_BYTES = 64;
+
+  typedef logic [FLOW_RECORD_W-1:0] flow_handle_t;
+
+  typedef enum logic [2:0] {
+    TCP_CASE_NONE = 3'd0,
+    TCP_CASE_INIT = 3'd1,
+    TCP_CASE_IN_ORDER = 3'd2,
+    TCP_CASE_GAP = 3'd3,
+    TCP_CASE_OVERLAP = 3'd4,
+    TCP_CASE_RETRANSMIT = 3'd5
+  } tcp_case_e;
+
+  // Flow tracker to dispatcher, in descriptor order
+  typedef struct packed {
+    pkt_desc_t desc;
+    logic scan;
+    logic tracked;
+    flow_handle_t flow;
+    tcp_case_e tcp_case;
+    logic carry_in_use;
+    logic carry_out_en;
+    pkt_id_t pred;
+    logic pred_valid;
+  } flow_desc_t;
+
+  // Completion of one packet, and what the flow made of it
+  typedef struct packed {
+    pkt_id_t id;
+    action_e action;
+    logic dropped;
+    logic [FLOW_TAG_W-1:0] tag;
+  } flow_completion_t;
+
+  typedef struct packed {
+    pkt_id_t id;
+    logic [FLOW_TAG_W-1:0] tag;
+    logic drop_flow;
+    logic drop_range;
+  } flow_result_t;
+
+  localparam int unsigned CNT_FLOW_LOOKUPS = 40;
+  localparam int unsigned CNT_FLOW_HITS = 41;
+  localparam int unsigned CNT_FLOW_MISSES = 42;
+  localparam int unsigned CNT_FLOW_JOINS = 43;
+  localparam int unsigned CNT_FLOW_FALSE_MATCHES = 44;
+  localparam int unsigned CNT_FLOW_NEW = 45;
+  localparam int unsigned CNT_FLOW_TIMEOUTS = 46;
+  localparam int unsigned CNT_FLOW_STASHED = 47;
+  localparam int unsigned CNT_FLOW_SET_FULL = 48;
+  localparam int unsigned CNT_FLOW_WRITEBACKS = 49;
+  localparam int unsigned CNT_FLOW_SWEEP_FREED = 50;
+  localparam int unsigned CNT_FLOW_TCP_INIT = 51;
+  localparam int unsigned CNT_FLOW_TCP_IN_ORDER = 52;
+  localparam int unsigned CNT_FLOW_STALE_GEN = 53;
+
   // Register map byte offsets
   localparam logic [CSR_ADDR_W-1:0] REG_ID = 16'h0000;
   localparam logic [CSR_ADDR_W-1:0] REG_CONFIG = 16'h0004;
