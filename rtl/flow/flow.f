@@ -1,2 +1,8 @@
 // top: mgd_flow_tracker
+rtl/flow/mgd_flow_pkg.sv
+rtl/flow/mgd_flow_hash.sv
+rtl/flow/mgd_flow_index.sv
+rtl/flow/mgd_flow_dram.sv
+rtl/flow/mgd_flow_cache.sv
+rtl/flow/mgd_flow_side.sv
 rtl/flow/mgd_flow_tracker.sv

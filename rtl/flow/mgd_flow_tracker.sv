@@ -1,13 +1,13 @@
 // Flow tracker: ties TCP and UDP packets to their flows
 //
 // Each descriptor is hashed into the flow index, its record is found in the
-// context cache or read from DRAM, and it leaves in descriptor order with its
-// flow handle, TCP case and predecessor link. Carry reads, carry writes,
+// context cache or read from DRAM, and it leaves in flow order with its flow
+// handle, TCP case and predecessor link. Carry reads, carry writes,
 // completions and release notices use a side path that never waits for
 // lookups, so packets in flight always drain.
-/* verilator lint_off UNUSEDSIGNAL */  // inputs are read once the tracker body is built
 module mgd_flow_tracker
   import mgd_pkg::*;
+  import mgd_flow_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -16,7 +16,9 @@ module mgd_flow_tracker
     input  logic [           31:0] flow_seed          [3],
     input  logic [           31:0] flow_timeout,
     input  logic [DRAM_ADDR_W-1:0] flow_table_base,
+    /* verilator lint_off UNUSEDSIGNAL */  // the table sweep is not built
     input  logic [           31:0] flow_sweep_interval,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [           63:0] time_ns,
     output logic                   index_ready,
 
@@ -94,40 +96,352 @@ module mgd_flow_tracker
     output logic [COUNTERS-1:0] count_pulse
 );
 
-  // Not built yet: every output idle
-  assign index_ready = 1'b0;
-  assign desc_ready = 1'b0;
-  assign flow_desc_valid = 1'b0;
-  assign flow_desc = '0;
-  assign carry_read_ready = 1'b0;
-  assign carry_resp_valid = 1'b0;
-  assign carry_resp_id = '0;
-  assign carry_resp = '0;
-  assign carry_ack_valid = 1'b0;
-  assign carry_ack_id = '0;
-  assign carry_ack_flow = '0;
-  assign completion_ready = 1'b0;
-  assign result_valid = 1'b0;
-  assign result = '0;
-  assign dram_awid = '0;
-  assign dram_awaddr = '0;
-  assign dram_awlen = '0;
-  assign dram_awsize = '0;
-  assign dram_awburst = '0;
-  assign dram_awvalid = 1'b0;
-  assign dram_wdata = '0;
-  assign dram_wstrb = '0;
-  assign dram_wlast = 1'b0;
-  assign dram_wvalid = 1'b0;
-  assign dram_bready = 1'b0;
-  assign dram_arid = '0;
-  assign dram_araddr = '0;
-  assign dram_arlen = '0;
-  assign dram_arsize = '0;
-  assign dram_arburst = '0;
-  assign dram_arvalid = 1'b0;
-  assign dram_rready = 1'b0;
-  assign count_pulse = '0;
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  // Hashes
+  logic hash_valid;
+  logic hash_ready;
+  flow_op_t hash_op;
+  logic hash_in_ready;
+
+  mgd_flow_hash u_hash (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flow_seed(flow_seed),
+      .in_valid (desc_valid && index_ready),
+      .in_ready (hash_in_ready),
+      .in_desc  (desc),
+      .in_scan  (desc_scan),
+      .out_valid(hash_valid),
+      .out_ready(hash_ready),
+      .out_op   (hash_op)
+  );
+
+  assign desc_ready = hash_in_ready && index_ready;
+
+  // Rematch queue ahead of new descriptors
+  logic rematch_push;
+  flow_op_t rematch_op;
+  logic rematch_valid;
+  logic rematch_ready;
+  logic [$bits(flow_op_t)-1:0] rematch_raw;
+  logic [QUEUE_COUNT_W-1:0] rematch_count;
+  /* verilator lint_off UNUSEDSIGNAL */  // the cache pushes only with room, by count
+  logic rematch_in_ready;
+  logic out_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic index_in_valid;
+  logic index_in_ready;
+  flow_op_t index_in_op;
+
+  mgd_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH($bits(flow_op_t))
+  ) u_rematch (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rematch_push),
+      .in_ready (rematch_in_ready),
+      .in_data  (rematch_op),
+      .out_valid(rematch_valid),
+      .out_ready(rematch_ready),
+      .out_data (rematch_raw),
+      .count    (rematch_count)
+  );
+
+  assign index_in_valid = rematch_valid || hash_valid;
+  assign index_in_op = rematch_valid ? flow_op_t'(rematch_raw) : hash_op;
+  assign rematch_ready = index_in_ready;
+  assign hash_ready = index_in_ready && !rematch_valid;
+
+  // Index
+  logic index_out_valid;
+  flow_op_t index_out_op;
+  index_result_t index_out_result;
+  logic index_take;
+  index_write_t index_write;
+  /* verilator lint_off UNUSEDSIGNAL */  // watched by the checker
+  logic [FLOW_STASH-1:0] stash_used;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mgd_flow_index u_index (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ready     (index_ready),
+      .in_valid  (index_in_valid),
+      .in_ready  (index_in_ready),
+      .in_op     (index_in_op),
+      .out_valid (index_out_valid),
+      .out_op    (index_out_op),
+      .out_result(index_out_result),
+      .out_take  (index_take),
+      .write     (index_write),
+      .stash_used(stash_used)
+  );
+
+  // DRAM side
+  logic miss_free;
+  logic [MISS_W-1:0] miss_free_index;
+  logic miss_alloc;
+  logic [FLOW_RECORD_W-1:0] miss_alloc_record;
+  logic [ENTRY_W-1:0] miss_alloc_entry;
+  logic miss_release;
+  logic [MISS_W-1:0] miss_release_index;
+  logic fill_valid;
+  logic [MISS_W-1:0] fill_miss;
+  logic [ENTRY_W-1:0] fill_entry;
+  flow_record_t fill_record;
+  logic fill_take;
+  logic writeback_free;
+  logic writeback_reserve;
+  logic [FLOW_RECORD_W-1:0] writeback_record;
+  logic writeback_data_valid;
+  flow_record_t writeback_data;
+  logic [FLOW_RECORD_W-1:0] busy_query;
+  logic busy_result;
+  /* verilator lint_off UNUSEDSIGNAL */  // watched by the checker
+  logic [MISS_W:0] misses_open;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mgd_flow_dram u_dram (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .table_base          (flow_table_base),
+      .miss_free           (miss_free),
+      .miss_free_index     (miss_free_index),
+      .miss_alloc          (miss_alloc),
+      .miss_alloc_record   (miss_alloc_record),
+      .miss_alloc_entry    (miss_alloc_entry),
+      .miss_release        (miss_release),
+      .miss_release_index  (miss_release_index),
+      .fill_valid          (fill_valid),
+      .fill_miss           (fill_miss),
+      .fill_entry          (fill_entry),
+      .fill_record         (fill_record),
+      .fill_take           (fill_take),
+      .writeback_free      (writeback_free),
+      .writeback_reserve   (writeback_reserve),
+      .writeback_record    (writeback_record),
+      .writeback_data_valid(writeback_data_valid),
+      .writeback_data      (writeback_data),
+      .busy_query          (busy_query),
+      .busy_result         (busy_result),
+      .misses_open         (misses_open),
+      .dram_awid           (dram_awid),
+      .dram_awaddr         (dram_awaddr),
+      .dram_awlen          (dram_awlen),
+      .dram_awsize         (dram_awsize),
+      .dram_awburst        (dram_awburst),
+      .dram_awvalid        (dram_awvalid),
+      .dram_awready        (dram_awready),
+      .dram_wdata          (dram_wdata),
+      .dram_wstrb          (dram_wstrb),
+      .dram_wlast          (dram_wlast),
+      .dram_wvalid         (dram_wvalid),
+      .dram_wready         (dram_wready),
+      .dram_bid            (dram_bid),
+      .dram_bresp          (dram_bresp),
+      .dram_bvalid         (dram_bvalid),
+      .dram_bready         (dram_bready),
+      .dram_arid           (dram_arid),
+      .dram_araddr         (dram_araddr),
+      .dram_arlen          (dram_arlen),
+      .dram_arsize         (dram_arsize),
+      .dram_arburst        (dram_arburst),
+      .dram_arvalid        (dram_arvalid),
+      .dram_arready        (dram_arready),
+      .dram_rid            (dram_rid),
+      .dram_rdata          (dram_rdata),
+      .dram_rresp          (dram_rresp),
+      .dram_rlast          (dram_rlast),
+      .dram_rvalid         (dram_rvalid),
+      .dram_rready         (dram_rready)
+  );
+
+  // Output queue
+  logic out_push;
+  flow_desc_t out_desc;
+  logic [$bits(flow_desc_t)-1:0] out_raw;
+  logic [QUEUE_COUNT_W-1:0] out_count;
+
+  mgd_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH($bits(flow_desc_t))
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (out_push),
+      .in_ready (out_in_ready),
+      .in_data  (out_desc),
+      .out_valid(flow_desc_valid),
+      .out_ready(flow_desc_ready),
+      .out_data (out_raw),
+      .count    (out_count)
+  );
+
+  assign flow_desc = flow_desc_t'(out_raw);
+
+  // Context cache
+  logic packet_write;
+  logic [CELL_W-1:0] packet_write_index;
+  packet_entry_t packet_write_data;
+  logic notice_dec;
+  logic [ENTRY_W-1:0] notice_entry;
+  pkt_id_t notice_dec_id;
+  logic [ENTRY_W-1:0] completion_entry;
+  logic completion_drop_flow;
+  logic completion_range_valid;
+  logic [FLOW_GEN_W-1:0] completion_generation;
+  logic range_read;
+  logic [ENTRY_W-1:0] range_read_entry;
+  flow_range_t range_read_data;
+  logic set_drop_flow;
+  logic set_range;
+  logic [ENTRY_W-1:0] set_entry;
+  flow_range_t set_range_data;
+  logic [FLOW_RECORD_W-1:0] carry_lookup_record;
+  logic carry_lookup_hit;
+  logic [ENTRY_W-1:0] carry_lookup_entry;
+  logic carry_read;
+  logic [ENTRY_W-1:0] carry_read_entry;
+  carry_t carry_read_data;
+  logic carry_read_ok;
+  logic carry_write_side;
+  logic [ENTRY_W-1:0] carry_write_entry;
+  carry_t carry_write_data;
+  logic [COUNTERS-1:0] cache_count;
+  logic [COUNTERS-1:0] side_count;
+  /* verilator lint_off UNUSEDSIGNAL */  // watched by the checker
+  logic [ENTRIES-1:0] entry_valid;
+  logic [ENTRIES-1:0] entry_pending;
+  logic [IN_FLIGHT_W-1:0] entry_in_flight[ENTRIES];
+  logic [SLICES-1:0] carry_overrun;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mgd_flow_cache u_cache (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .time_ns               (time_ns),
+      .flow_timeout          (flow_timeout),
+      .in_valid              (index_out_valid),
+      .in_op                 (index_out_op),
+      .in_result             (index_out_result),
+      .in_take               (index_take),
+      .index_write           (index_write),
+      .miss_free             (miss_free),
+      .miss_free_index       (miss_free_index),
+      .miss_alloc            (miss_alloc),
+      .miss_alloc_record     (miss_alloc_record),
+      .miss_alloc_entry      (miss_alloc_entry),
+      .miss_release          (miss_release),
+      .miss_release_index    (miss_release_index),
+      .fill_valid            (fill_valid),
+      .fill_miss             (fill_miss),
+      .fill_entry            (fill_entry),
+      .fill_record           (fill_record),
+      .fill_take             (fill_take),
+      .writeback_free        (writeback_free),
+      .writeback_reserve     (writeback_reserve),
+      .writeback_record      (writeback_record),
+      .writeback_data_valid  (writeback_data_valid),
+      .writeback_data        (writeback_data),
+      .busy_query            (busy_query),
+      .busy_result           (busy_result),
+      .out_room              (out_count <= QUEUE_COUNT_W'(QUEUE_DEPTH - 2)),
+      .out_push              (out_push),
+      .out_desc              (out_desc),
+      .rematch_room          (rematch_count <= QUEUE_COUNT_W'(QUEUE_DEPTH - 2)),
+      .rematch_push          (rematch_push),
+      .rematch_op            (rematch_op),
+      .packet_write          (packet_write),
+      .packet_write_index    (packet_write_index),
+      .packet_write_data     (packet_write_data),
+      .notice_dec            (notice_dec),
+      .notice_entry          (notice_entry),
+      .notice_id             (notice_dec_id),
+      .completion_entry      (completion_entry),
+      .completion_drop_flow  (completion_drop_flow),
+      .completion_range_valid(completion_range_valid),
+      .completion_generation (completion_generation),
+      .range_read            (range_read),
+      .range_read_entry      (range_read_entry),
+      .range_read_data       (range_read_data),
+      .set_drop_flow         (set_drop_flow),
+      .set_range             (set_range),
+      .set_entry             (set_entry),
+      .set_range_data        (set_range_data),
+      .carry_lookup_record   (carry_lookup_record),
+      .carry_lookup_hit      (carry_lookup_hit),
+      .carry_lookup_entry    (carry_lookup_entry),
+      .carry_read            (carry_read),
+      .carry_read_entry      (carry_read_entry),
+      .carry_read_data       (carry_read_data),
+      .carry_read_ok         (carry_read_ok),
+      .carry_write           (carry_write_side),
+      .carry_write_entry     (carry_write_entry),
+      .carry_write_data      (carry_write_data),
+      .count_pulse           (cache_count),
+      .entry_valid           (entry_valid),
+      .entry_pending         (entry_pending),
+      .entry_in_flight       (entry_in_flight)
+  );
+
+  // Side path
+  mgd_flow_side u_side (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .carry_read_valid      (carry_read_valid),
+      .carry_read_ready      (carry_read_ready),
+      .carry_read_flow       (carry_read_flow),
+      .carry_read_id         (carry_read_id),
+      .carry_resp_valid      (carry_resp_valid),
+      .carry_resp_id         (carry_resp_id),
+      .carry_resp            (carry_resp),
+      .carry_write_valid     (carry_write_valid),
+      .carry_write_id        (carry_write_id),
+      .carry_write_in        (carry_write),
+      .carry_ack_valid       (carry_ack_valid),
+      .carry_ack_id          (carry_ack_id),
+      .carry_ack_flow        (carry_ack_flow),
+      .carry_overrun         (carry_overrun),
+      .completion_valid      (completion_valid),
+      .completion_ready      (completion_ready),
+      .completion            (completion),
+      .result_valid          (result_valid),
+      .result                (result),
+      .notice_valid          (notice_valid),
+      .notice_id             (notice_id),
+      .packet_write          (packet_write),
+      .packet_write_index    (packet_write_index),
+      .packet_write_data     (packet_write_data),
+      .notice_dec            (notice_dec),
+      .notice_entry          (notice_entry),
+      .notice_dec_id         (notice_dec_id),
+      .completion_entry      (completion_entry),
+      .completion_drop_flow  (completion_drop_flow),
+      .completion_range_valid(completion_range_valid),
+      .completion_generation (completion_generation),
+      .range_read            (range_read),
+      .range_read_entry      (range_read_entry),
+      .range_read_data       (range_read_data),
+      .set_drop_flow         (set_drop_flow),
+      .set_range             (set_range),
+      .set_entry             (set_entry),
+      .set_range_data        (set_range_data),
+      .carry_lookup_record   (carry_lookup_record),
+      .carry_lookup_hit      (carry_lookup_hit),
+      .carry_lookup_entry    (carry_lookup_entry),
+      .carry_read            (carry_read),
+      .carry_read_entry      (carry_read_entry),
+      .carry_read_data       (carry_read_data),
+      .carry_read_ok         (carry_read_ok),
+      .carry_write           (carry_write_side),
+      .carry_write_entry     (carry_write_entry),
+      .carry_write_data      (carry_write_data),
+      .count_pulse           (side_count)
+  );
+
+  assign count_pulse = cache_count | side_count;
 
 endmodule
-/* verilator lint_on UNUSEDSIGNAL */

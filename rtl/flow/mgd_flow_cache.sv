@@ -1,0 +1,922 @@
+// Context cache of the flow tracker, 4-way set-associative over record
+// numbers. Ops reach the C0 stage from three lanes (fills, replays of joined
+// lookups, then index results) and every tag, miss and ownership decision is
+// made there against the flops. C1 compares the key, applies the TCP case
+// table and takes ownership. A lookup that can not proceed waits in front of
+// C0 while fills, replays and the side path go on, so a set whose ways are
+// all in flight always drains.
+module mgd_flow_cache
+  import mgd_pkg::*;
+  import mgd_flow_pkg::*;
+(
+    input  logic                              clk,
+    input  logic                              rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // last-seen times keep bits 43:20 only
+    input  logic          [             63:0] time_ns,
+    input  logic          [             31:0] flow_timeout,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Index results
+    input  logic                              in_valid,
+    input  flow_op_t                          in_op,
+    input  index_result_t                     in_result,
+    output logic                              in_take,
+    output index_write_t                      index_write,
+    // Miss table and write-backs
+    input  logic                              miss_free,
+    input  logic          [       MISS_W-1:0] miss_free_index,
+    output logic                              miss_alloc,
+    output logic          [FLOW_RECORD_W-1:0] miss_alloc_record,
+    output logic          [      ENTRY_W-1:0] miss_alloc_entry,
+    output logic                              miss_release,
+    output logic          [       MISS_W-1:0] miss_release_index,
+    input  logic                              fill_valid,
+    input  logic          [       MISS_W-1:0] fill_miss,
+    input  logic          [      ENTRY_W-1:0] fill_entry,
+    /* verilator lint_off UNUSEDSIGNAL */  // padding bits
+    input  flow_record_t                      fill_record,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                              fill_take,
+    input  logic                              writeback_free,
+    output logic                              writeback_reserve,
+    output logic          [FLOW_RECORD_W-1:0] writeback_record,
+    output logic                              writeback_data_valid,
+    output flow_record_t                      writeback_data,
+    output logic          [FLOW_RECORD_W-1:0] busy_query,
+    input  logic                              busy_result,
+    // Finished lookups
+    input  logic                              out_room,
+    output logic                              out_push,
+    output flow_desc_t                        out_desc,
+    input  logic                              rematch_room,
+    output logic                              rematch_push,
+    output flow_op_t                          rematch_op,
+    output logic                              packet_write,
+    output logic          [       CELL_W-1:0] packet_write_index,
+    output packet_entry_t                     packet_write_data,
+    // Side path: release notices
+    input  logic                              notice_dec,
+    input  logic          [      ENTRY_W-1:0] notice_entry,
+    input  pkt_id_t                           notice_id,
+    // Side path: completions
+    input  logic          [      ENTRY_W-1:0] completion_entry,
+    output logic                              completion_drop_flow,
+    output logic                              completion_range_valid,
+    output logic          [   FLOW_GEN_W-1:0] completion_generation,
+    input  logic                              range_read,
+    input  logic          [      ENTRY_W-1:0] range_read_entry,
+    output flow_range_t                       range_read_data,
+    input  logic                              set_drop_flow,
+    input  logic                              set_range,
+    input  logic          [      ENTRY_W-1:0] set_entry,
+    input  flow_range_t                       set_range_data,
+    // Side path: carry
+    input  logic          [FLOW_RECORD_W-1:0] carry_lookup_record,
+    output logic                              carry_lookup_hit,
+    output logic          [      ENTRY_W-1:0] carry_lookup_entry,
+    input  logic                              carry_read,
+    input  logic          [      ENTRY_W-1:0] carry_read_entry,
+    output carry_t                            carry_read_data,
+    output logic                              carry_read_ok,
+    input  logic                              carry_write,
+    input  logic          [      ENTRY_W-1:0] carry_write_entry,
+    input  carry_t                            carry_write_data,
+    // Counter pulses and checker view
+    output logic          [     COUNTERS-1:0] count_pulse,
+    output logic          [      ENTRIES-1:0] entry_valid,
+    output logic          [      ENTRIES-1:0] entry_pending,
+    output logic          [  IN_FLIGHT_W-1:0] entry_in_flight       [ENTRIES]
+);
+
+  typedef enum logic [1:0] {
+    KIND_PASS,
+    KIND_HIT,
+    KIND_INSTALL,
+    KIND_FILL
+  } kind_e;
+
+  typedef struct packed {
+    flow_op_t op;
+    logic [FLOW_RECORD_W-1:0] record;
+    logic [ENTRY_W-1:0] entry;
+  } parked_t;
+
+  localparam int unsigned PARKED_W = $bits(parked_t);
+
+  // Entry state
+  logic [TAG_W-1:0] tag_q[ENTRIES];
+  logic [ENTRIES-1:0] valid_q;
+  logic [ENTRIES-1:0] dirty_q;
+  logic [ENTRIES-1:0] pending_q;
+  logic [MISS_W-1:0] miss_of_q[ENTRIES];
+  logic [IN_FLIGHT_W-1:0] in_flight_q[ENTRIES];
+  logic [ENTRIES-1:0] drop_flow_q;
+  logic [ENTRIES-1:0] range_valid_q;
+  logic [ENTRIES-1:0] carry_ok_q;
+  logic [FLOW_GEN_W-1:0] generation_q[ENTRIES];
+  pkt_id_t last_q[ENTRIES];
+  logic [ENTRIES-1:0] last_valid_q;
+  logic [FLOW_GEN_W-1:0] next_generation_q;
+
+  assign entry_valid = valid_q;
+  assign entry_pending = pending_q;
+  assign entry_in_flight = in_flight_q;
+
+  function automatic logic [FLOW_RECORD_W-1:0] record_of(input logic [FLOW_SET_W-1:0] set,
+                                                         input logic [TAG_W-1:0] tag);
+    return {tag, set};
+  endfunction
+
+  // C1 registers, declared early for the C0 ownership check
+  logic c1_valid_q;
+  kind_e c1_kind_q;
+  flow_op_t c1_op_q;
+  logic [FLOW_RECORD_W-1:0] c1_record_q;
+  logic [ENTRY_W-1:0] c1_entry_q;
+  flow_key_t c1_fill_key_q;
+  flow_tcp_t c1_fill_tcp_q;
+  logic c1_writeback_q;
+  logic [FLOW_GEN_W-1:0] c1_writeback_generation_q;
+  logic [3:0] c1_writeback_flags_q;
+
+  // Context arrays
+  logic l_read;
+  logic [ENTRY_W-1:0] l_read_entry;
+  logic [$bits(flow_key_t)+$bits(flow_tcp_t)-1:0] l_read_raw;
+  logic l_write;
+  logic [ENTRY_W-1:0] l_write_entry;
+  flow_key_t l_write_key;
+  flow_tcp_t l_write_tcp;
+
+  mgd_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH($bits(flow_key_t) + $bits(flow_tcp_t))
+  ) u_lookup_array (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read_en   (l_read),
+      .read_addr (l_read_entry),
+      .read_data (l_read_raw),
+      .write_en  (l_write),
+      .write_addr(l_write_entry),
+      .write_data({l_write_key, l_write_tcp})
+  );
+
+  logic carry_array_read;
+  logic [ENTRY_W-1:0] carry_array_read_entry;
+  logic carry_array_write;
+  logic [ENTRY_W-1:0] carry_array_write_entry;
+  carry_t carry_array_write_data;
+  logic [CARRY_W-1:0] carry_array_raw;
+
+  mgd_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(CARRY_W)
+  ) u_carry_array (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read_en   (carry_array_read),
+      .read_addr (carry_array_read_entry),
+      .read_data (carry_array_raw),
+      .write_en  (carry_array_write),
+      .write_addr(carry_array_write_entry),
+      .write_data(carry_array_write_data)
+  );
+
+  logic range_array_read;
+  logic [ENTRY_W-1:0] range_array_read_entry;
+  logic range_array_write;
+  logic [ENTRY_W-1:0] range_array_write_entry;
+  flow_range_t range_array_write_data;
+  logic [$bits(flow_range_t)-1:0] range_array_raw;
+
+  mgd_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH($bits(flow_range_t))
+  ) u_range_array (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read_en   (range_array_read),
+      .read_addr (range_array_read_entry),
+      .read_data (range_array_raw),
+      .write_en  (range_array_write),
+      .write_addr(range_array_write_entry),
+      .write_data(range_array_write_data)
+  );
+
+  assign carry_read_data = carry_t'(carry_array_raw);
+  assign range_read_data = flow_range_t'(range_array_raw);
+
+  // Side reads of the flops
+  assign completion_drop_flow = drop_flow_q[completion_entry];
+  assign completion_range_valid = range_valid_q[completion_entry];
+  assign completion_generation = generation_q[completion_entry];
+  assign carry_read_ok = carry_ok_q[carry_read_entry];
+
+  always_comb begin
+    carry_lookup_hit   = 1'b0;
+    carry_lookup_entry = {carry_lookup_record[FLOW_SET_W-1:0], 2'd0};
+    for (int way = 0; way < FLOW_WAYS; way++) begin
+      logic [ENTRY_W-1:0] entry;
+      entry = {carry_lookup_record[FLOW_SET_W-1:0], 2'(way)};
+      if (valid_q[entry] && tag_q[entry] == carry_lookup_record[FLOW_RECORD_W-1:FLOW_SET_W]) begin
+        carry_lookup_hit   = 1'b1;
+        carry_lookup_entry = entry;
+      end
+    end
+  end
+
+  // Parking of joined lookups, one list per miss
+  logic park_write;
+  logic [PARK_W-1:0] park_write_slot;
+  parked_t park_write_data;
+  logic park_read;
+  logic [PARK_W-1:0] park_read_slot;
+  logic [PARKED_W-1:0] park_read_raw;
+
+  mgd_ram_1r1w #(
+      .DEPTH(PARK_SLOTS),
+      .WIDTH(PARKED_W)
+  ) u_park (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read_en   (park_read),
+      .read_addr (park_read_slot),
+      .read_data (park_read_raw),
+      .write_en  (park_write),
+      .write_addr(park_write_slot),
+      .write_data(park_write_data)
+  );
+
+  logic [PARK_SLOTS-1:0] park_used_q;
+  logic [PARK_W-1:0] park_next_q[PARK_SLOTS];
+  logic [PARK_W-1:0] list_head_q[FLOW_MISSES];
+  logic [PARK_W-1:0] list_tail_q[FLOW_MISSES];
+  logic [FLOW_MISSES-1:0] list_busy_q;
+  logic park_free;
+  logic [PARK_W-1:0] park_free_slot;
+
+  always_comb begin
+    park_free = 1'b0;
+    park_free_slot = '0;
+    for (int slot = PARK_SLOTS - 1; slot >= 0; slot--) begin
+      if (!park_used_q[slot]) begin
+        park_free = 1'b1;
+        park_free_slot = PARK_W'(slot);
+      end
+    end
+  end
+
+  // Drain queue: filled misses whose lists replay in order
+  logic [MISS_W-1:0] drain_miss_q[FLOW_MISSES];
+  logic [ENTRY_W-1:0] drain_entry_q[FLOW_MISSES];
+  logic [MISS_W:0] drain_count_q;
+  logic [MISS_W-1:0] drain_head_q;
+  logic [MISS_W-1:0] drain_tail_q;
+  logic [MISS_W-1:0] drain_miss;
+  logic [1:0] replay_out_q;
+  logic replay_loading_q;
+  logic replay_valid_q;
+  parked_t replay_q;
+  logic replay_fetch;
+  logic drain_done;
+  logic take_fill;
+  logic take_replay;
+  logic park_append;
+  logic [MISS_W-1:0] park_append_miss;
+
+  assign drain_miss = drain_miss_q[drain_head_q];
+  assign replay_fetch = (drain_count_q != 0) && list_busy_q[drain_miss] &&
+      !replay_loading_q && (!replay_valid_q || take_replay);
+  assign park_read = replay_fetch;
+  assign park_read_slot = list_head_q[drain_miss];
+  assign drain_done = (drain_count_q != 0) && !list_busy_q[drain_miss] &&
+      (replay_out_q == 0) && !(park_append && park_append_miss == drain_miss);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_loading_q <= 1'b0;
+      replay_valid_q <= 1'b0;
+      replay_out_q <= '0;
+    end else begin
+      replay_loading_q <= replay_fetch;
+      if (replay_loading_q) begin
+        replay_valid_q <= 1'b1;
+      end else if (take_replay) begin
+        replay_valid_q <= 1'b0;
+      end
+      replay_out_q <= replay_out_q + 2'(replay_fetch) - 2'(take_replay);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (replay_loading_q) begin
+      replay_q <= parked_t'(park_read_raw);
+    end
+  end
+
+  // C0: victim way of a set
+  function automatic logic c1_holds(input logic [ENTRY_W-1:0] entry, input logic c1_valid,
+                                    input kind_e kind, input logic [ENTRY_W-1:0] c1_entry);
+    return c1_valid && (kind == KIND_HIT || kind == KIND_INSTALL) && c1_entry == entry;
+  endfunction
+
+  logic [FLOW_RECORD_W-1:0] c0_record;
+  logic [FLOW_SET_W-1:0] c0_set;
+  logic c0_hit;
+  logic [1:0] c0_hit_way;
+  logic [ENTRY_W-1:0] c0_hit_entry;
+  logic c0_victim_any;
+  logic [1:0] c0_victim_way;
+  logic [ENTRY_W-1:0] c0_victim_entry;
+  logic c0_victim_dirty;
+  logic [3:0] displace_pointer_q;
+  logic displace_valid;
+  logic [FLOW_RECORD_W-1:0] displace_record;
+
+  assign displace_valid = displace_pointer_q[3] ?
+      in_result.right[displace_pointer_q[2:0]].valid : in_result.left[displace_pointer_q[2:0]].valid;
+  assign displace_record = displace_pointer_q[3] ?
+      in_result.right[displace_pointer_q[2:0]].record :
+      in_result.left[displace_pointer_q[2:0]].record;
+  assign c0_record = (!in_result.found && in_result.place == PLACE_DISPLACE) ?
+      displace_record : in_result.record;
+  assign c0_set = c0_record[FLOW_SET_W-1:0];
+  assign busy_query = displace_record;
+
+  always_comb begin
+    logic found_invalid;
+    logic found_clean;
+    c0_hit = 1'b0;
+    c0_hit_way = '0;
+    c0_victim_any = 1'b0;
+    c0_victim_way = '0;
+    found_invalid = 1'b0;
+    found_clean = 1'b0;
+    for (int way = FLOW_WAYS - 1; way >= 0; way--) begin
+      logic [ENTRY_W-1:0] entry;
+      entry = {c0_set, 2'(way)};
+      if (valid_q[entry] && tag_q[entry] == c0_record[FLOW_RECORD_W-1:FLOW_SET_W]) begin
+        c0_hit = 1'b1;
+        c0_hit_way = 2'(way);
+      end
+    end
+    // Invalid ways first, then clean idle ones, then dirty idle ones
+    for (int way = FLOW_WAYS - 1; way >= 0; way--) begin
+      logic [ENTRY_W-1:0] entry;
+      entry = {c0_set, 2'(way)};
+      if (!valid_q[entry]) begin
+        found_invalid = 1'b1;
+        c0_victim_any = 1'b1;
+        c0_victim_way = 2'(way);
+      end else if (!found_invalid && !pending_q[entry] && in_flight_q[entry] == 0 && !c1_holds(
+              entry, c1_valid_q, c1_kind_q, c1_entry_q
+          ) && !(found_clean && dirty_q[entry])) begin
+        c0_victim_any = 1'b1;
+        c0_victim_way = 2'(way);
+        found_clean   = !dirty_q[entry];
+      end
+    end
+  end
+
+  assign c0_hit_entry = {c0_set, c0_hit_way};
+  assign c0_victim_entry = {c0_set, c0_victim_way};
+  assign c0_victim_dirty = valid_q[c0_victim_entry] && dirty_q[c0_victim_entry];
+
+  // C0: decision for the index lane
+  typedef enum logic [2:0] {
+    ACT_WAIT,
+    ACT_PASS,
+    ACT_HIT,
+    ACT_JOIN,
+    ACT_MISS,
+    ACT_INSTALL,
+    ACT_TAKEOVER,
+    ACT_ROTATE
+  } decision_e;
+
+  decision_e decision;
+  logic side_carry_read;
+  logic side_range_read;
+  logic writeback_ok;
+  logic room_ok;
+  logic set_full;
+  logic displace_busy;
+
+  assign side_carry_read = carry_read;
+  assign side_range_read = range_read;
+  assign writeback_ok = !c0_victim_dirty ||
+      (writeback_free && !side_carry_read && !side_range_read);
+  assign room_ok = out_room && rematch_room;
+  assign displace_busy = busy_result || (c0_hit && (pending_q[c0_hit_entry] ||
+      in_flight_q[c0_hit_entry] != 0 || c1_holds(
+      c0_hit_entry, c1_valid_q, c1_kind_q, c1_entry_q
+  )));
+
+  always_comb begin
+    decision = ACT_WAIT;
+    set_full = 1'b0;
+    if (in_valid) begin
+      if (!in_op.tracked || (!in_result.found && in_result.place == PLACE_NONE)) begin
+        decision = room_ok ? ACT_PASS : ACT_WAIT;
+      end else if (in_result.found) begin
+        if (c0_hit && !pending_q[c0_hit_entry]) begin
+          decision = room_ok ? ACT_HIT : ACT_WAIT;
+        end else if (c0_hit) begin
+          decision = park_free ? ACT_JOIN : ACT_WAIT;
+        end else begin
+          set_full = !c0_victim_any;
+          decision = (c0_victim_any && miss_free && park_free && writeback_ok) ? ACT_MISS : ACT_WAIT;
+        end
+      end else if (in_result.place == PLACE_DISPLACE) begin
+        if (!displace_valid || displace_busy) begin
+          decision = ACT_ROTATE;
+        end else if (c0_hit) begin
+          decision = room_ok ? ACT_TAKEOVER : ACT_WAIT;
+        end else begin
+          set_full = !c0_victim_any;
+          decision = (c0_victim_any && room_ok && writeback_ok) ? ACT_INSTALL : ACT_WAIT;
+        end
+      end else begin
+        set_full = !c0_victim_any;
+        decision = (c0_victim_any && room_ok && writeback_ok) ? ACT_INSTALL : ACT_WAIT;
+      end
+    end
+  end
+
+  // Lane choice: fills, then replays, then the index lane
+  assign take_fill = fill_valid && !carry_write && !set_range;
+  assign take_replay = !take_fill && replay_valid_q && room_ok;
+  assign fill_take = take_fill;
+  assign in_take = !take_fill && !take_replay && (decision != ACT_WAIT) && (decision != ACT_ROTATE);
+
+  logic lane_hit;
+  logic [ENTRY_W-1:0] lane_entry;
+  logic eviction;
+
+  assign lane_hit = take_replay || (in_take && decision == ACT_HIT);
+  assign lane_entry = take_replay ? replay_q.entry :
+      ((decision == ACT_HIT || decision == ACT_JOIN || decision == ACT_TAKEOVER) ? c0_hit_entry : c0_victim_entry);
+  assign eviction = in_take && (decision == ACT_MISS || decision == ACT_INSTALL) && c0_victim_dirty;
+
+  // Array ports: side first
+  assign l_read = lane_hit || eviction;
+  assign l_read_entry = lane_entry;
+  assign carry_array_read = carry_read || eviction;
+  assign carry_array_read_entry = carry_read ? carry_read_entry : c0_victim_entry;
+  assign range_array_read = range_read || eviction;
+  assign range_array_read_entry = range_read ? range_read_entry : c0_victim_entry;
+  assign carry_array_write = carry_write || take_fill;
+  assign carry_array_write_entry = carry_write ? carry_write_entry : fill_entry;
+  assign carry_array_write_data = carry_write ? carry_write_data : fill_record.carry;
+  assign range_array_write = set_range || take_fill;
+  assign range_array_write_entry = set_range ? set_entry : fill_entry;
+  assign range_array_write_data = set_range ? set_range_data : fill_record.range;
+
+  // Miss allocation, write-back reservation, parking
+  assign miss_alloc = in_take && decision == ACT_MISS;
+  assign miss_alloc_record = c0_record;
+  assign miss_alloc_entry = c0_victim_entry;
+  assign writeback_reserve = eviction;
+  assign writeback_record = record_of(c0_set, tag_q[c0_victim_entry]);
+  assign park_append = in_take && (decision == ACT_MISS || decision == ACT_JOIN);
+  assign park_append_miss = (decision == ACT_MISS) ? miss_free_index : miss_of_q[c0_hit_entry];
+  assign park_write = park_append;
+  assign park_write_slot = park_free_slot;
+  assign park_write_data = '{
+          op: in_op,
+          record: c0_record,
+          entry: (decision == ACT_MISS) ? c0_victim_entry : c0_hit_entry
+      };
+
+  // Index write for installs
+  always_comb begin
+    index_write = '0;
+    if (in_take && (decision == ACT_INSTALL || decision == ACT_TAKEOVER)) begin
+      if (in_result.place == PLACE_ROW) begin
+        index_write.row_valid = 1'b1;
+        index_write.right = in_result.place_right;
+        index_write.row = in_result.place_right ? in_op.right_row : in_op.left_row;
+        index_write.data = in_result.place_right ? in_result.right : in_result.left;
+        index_write.data[in_result.place_slot] = '{
+            valid: 1'b1,
+            fingerprint: in_op.fingerprint,
+            record: c0_record
+        };
+      end else if (in_result.place == PLACE_STASH) begin
+        index_write.stash_valid = 1'b1;
+        index_write.stash_slot = in_result.stash_slot;
+        index_write.stash = '{
+            valid: 1'b1,
+            fingerprint: in_op.fingerprint,
+            left_row: in_op.left_row,
+            right_row: in_op.right_row,
+            record: c0_record
+        };
+      end else begin
+        index_write.row_valid = 1'b1;
+        index_write.right = displace_pointer_q[3];
+        index_write.row = displace_pointer_q[3] ? in_op.right_row : in_op.left_row;
+        index_write.data = displace_pointer_q[3] ? in_result.right : in_result.left;
+        index_write.data[displace_pointer_q[2:0]].fingerprint = in_op.fingerprint;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      displace_pointer_q <= '0;
+    end else if (!take_fill && !take_replay && decision == ACT_ROTATE) begin
+      displace_pointer_q <= displace_pointer_q + 1'b1;
+    end
+  end
+
+  // Parking lists and drain queue
+  logic list_pop;
+
+  assign list_pop = replay_fetch;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_used_q   <= '0;
+      list_busy_q   <= '0;
+      drain_count_q <= '0;
+      drain_head_q  <= '0;
+      drain_tail_q  <= '0;
+    end else begin
+      if (list_pop) begin
+        park_used_q[list_head_q[drain_miss]] <= 1'b0;
+      end
+      if (park_append) begin
+        park_used_q[park_free_slot] <= 1'b1;
+      end
+      if (list_pop && !(park_append && park_append_miss == drain_miss) &&
+          list_head_q[drain_miss] == list_tail_q[drain_miss]) begin
+        list_busy_q[drain_miss] <= 1'b0;
+      end
+      if (park_append) begin
+        list_busy_q[park_append_miss] <= 1'b1;
+      end
+      drain_count_q <= drain_count_q + (MISS_W + 1)'(take_fill) - (MISS_W + 1)'(drain_done);
+      if (take_fill) begin
+        drain_tail_q <= drain_tail_q + 1'b1;
+      end
+      if (drain_done) begin
+        drain_head_q <= drain_head_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (list_pop) begin
+      list_head_q[drain_miss] <= park_next_q[list_head_q[drain_miss]];
+    end
+    if (park_append) begin
+      if (!list_busy_q[park_append_miss] ||
+          (list_pop && drain_miss == park_append_miss &&
+           list_head_q[drain_miss] == list_tail_q[drain_miss])) begin
+        list_head_q[park_append_miss] <= park_free_slot;
+      end else begin
+        park_next_q[list_tail_q[park_append_miss]] <= park_free_slot;
+      end
+      list_tail_q[park_append_miss] <= park_free_slot;
+    end
+    if (take_fill) begin
+      drain_miss_q[drain_tail_q]  <= fill_miss;
+      drain_entry_q[drain_tail_q] <= fill_entry;
+    end
+  end
+
+  assign miss_release = drain_done;
+  assign miss_release_index = drain_miss;
+
+  // C1 stage registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c1_valid_q <= 1'b0;
+    end else begin
+      c1_valid_q <= take_fill || take_replay ||
+          (in_take && decision != ACT_JOIN && decision != ACT_MISS);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    c1_writeback_q <= eviction;
+    if (take_fill) begin
+      c1_kind_q <= KIND_FILL;
+      c1_entry_q <= fill_entry;
+      c1_fill_key_q <= fill_record.key;
+      c1_fill_tcp_q <= fill_record.tcp;
+    end else if (take_replay) begin
+      c1_kind_q <= KIND_HIT;
+      c1_op_q <= replay_q.op;
+      c1_record_q <= replay_q.record;
+      c1_entry_q <= replay_q.entry;
+    end else begin
+      c1_kind_q <= (decision == ACT_PASS) ? KIND_PASS : (decision == ACT_HIT) ? KIND_HIT : KIND_INSTALL;
+      c1_op_q <= in_op;
+      c1_record_q <= c0_record;
+      c1_entry_q <= (decision == ACT_HIT || decision == ACT_TAKEOVER) ? c0_hit_entry : c0_victim_entry;
+    end
+    if (eviction) begin
+      c1_writeback_generation_q <= generation_q[c0_victim_entry];
+      c1_writeback_flags_q <= {
+        carry_ok_q[c0_victim_entry],
+        range_valid_q[c0_victim_entry],
+        drop_flow_q[c0_victim_entry],
+        1'b0
+      };
+    end
+  end
+
+  // C1: lookup array data with forwarding of the previous write
+  logic l_last_valid_q;
+  logic [ENTRY_W-1:0] l_last_entry_q;
+  flow_key_t l_last_key_q;
+  flow_tcp_t l_last_tcp_q;
+  flow_key_t c1_key;
+  flow_tcp_t c1_tcp;
+
+  always_comb begin
+    {c1_key, c1_tcp} = l_read_raw;
+    if (l_last_valid_q && l_last_entry_q == c1_entry_q) begin
+      c1_key = l_last_key_q;
+      c1_tcp = l_last_tcp_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l_last_valid_q <= 1'b0;
+    end else begin
+      l_last_valid_q <= l_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    l_last_entry_q <= l_write_entry;
+    l_last_key_q   <= l_write_key;
+    l_last_tcp_q   <= l_write_tcp;
+  end
+
+  // Write-back record from the evicted entry
+  always_comb begin
+    writeback_data = '0;
+    writeback_data.key = c1_key;
+    writeback_data.tcp = c1_tcp;
+    writeback_data.generation = c1_writeback_generation_q;
+    {writeback_data.carry_ok, writeback_data.range_valid, writeback_data.drop_flow,
+     writeback_data.spare} = c1_writeback_flags_q;
+    writeback_data.range = range_read_data;
+    writeback_data.carry = carry_read_data;
+  end
+
+  assign writeback_data_valid = c1_writeback_q;
+
+  // C1: key check, TCP case table and ownership
+  logic [TIME_W-1:0] now;
+  logic key_match;
+  logic c1_lookup;
+  logic c1_mismatch;
+  logic c1_update;
+  logic timed_out;
+  logic fresh;
+  logic is_tcp;
+  logic syn;
+  logic [31:0] seq;
+  logic [31:0] seq_end;
+  tcp_case_e tcp_case;
+  flow_tcp_t tcp_next;
+  logic [FLOW_GEN_W-1:0] c1_generation;
+  logic pred_valid;
+
+  assign now = time_ns[TIME_SHIFT+:TIME_W];
+  assign key_match = c1_key == c1_op_q.key;
+  assign c1_lookup = c1_valid_q && (c1_kind_q == KIND_HIT || c1_kind_q == KIND_INSTALL);
+  assign c1_mismatch = c1_valid_q && c1_kind_q == KIND_HIT && !key_match;
+  assign c1_update = c1_lookup && !c1_mismatch;
+  assign timed_out = c1_kind_q == KIND_HIT && flow_timeout[TIME_W-1:0] != 0 &&
+      (now - c1_tcp.last_seen) > flow_timeout[TIME_W-1:0] && in_flight_q[c1_entry_q] == 0;
+  assign fresh = c1_kind_q == KIND_INSTALL || timed_out;
+  assign is_tcp = c1_op_q.desc.pkt_class == CLASS_TCP;
+  assign syn = c1_op_q.desc.tcp_flags[1];
+  assign seq = c1_op_q.desc.tcp_seq;
+  assign seq_end = seq + 32'(c1_op_q.desc.payload_len);
+  assign c1_generation = timed_out ? next_generation_q : generation_q[c1_entry_q];
+
+  always_comb begin
+    tcp_next = c1_tcp;
+    if (fresh) begin
+      tcp_next.tcp_state = 2'd0;
+    end
+    tcp_next.last_seen = now;
+    tcp_case = TCP_CASE_NONE;
+    if (is_tcp && c1_op_q.scan) begin
+      if (syn || tcp_next.tcp_state == 2'd0) begin
+        tcp_case = TCP_CASE_INIT;
+        tcp_next.tcp_state = 2'd1;
+        tcp_next.expected = seq_end + 32'(syn);
+      end else if (seq == c1_tcp.expected) begin
+        tcp_case = TCP_CASE_IN_ORDER;
+        tcp_next.expected = seq_end;
+      end else if (seq_after(seq, c1_tcp.expected)) begin
+        tcp_case = TCP_CASE_GAP;
+        tcp_next.expected = seq_end;
+      end else if (seq_after(seq_end, c1_tcp.expected)) begin
+        tcp_case = TCP_CASE_OVERLAP;
+        tcp_next.expected = seq_end;
+      end else begin
+        tcp_case = TCP_CASE_RETRANSMIT;
+      end
+    end
+  end
+
+  assign pred_valid = !fresh && last_valid_q[c1_entry_q] &&
+      !(notice_dec && notice_entry == c1_entry_q && notice_id == last_q[c1_entry_q]);
+
+  // Lookup array write
+  always_comb begin
+    l_write = 1'b0;
+    l_write_entry = c1_entry_q;
+    l_write_key = c1_op_q.key;
+    l_write_tcp = tcp_next;
+    if (c1_valid_q && c1_kind_q == KIND_FILL) begin
+      l_write = 1'b1;
+      l_write_key = c1_fill_key_q;
+      l_write_tcp = c1_fill_tcp_q;
+    end else if (c1_update) begin
+      l_write = 1'b1;
+    end
+  end
+
+  // Outputs of C1
+  logic c1_finish;
+
+  assign c1_finish = c1_valid_q && (c1_kind_q == KIND_PASS || c1_update);
+  assign out_push = c1_finish;
+  assign rematch_push = c1_mismatch;
+
+  always_comb begin
+    out_desc = '0;
+    out_desc.desc = c1_op_q.desc;
+    out_desc.scan = c1_op_q.scan;
+    if (c1_update) begin
+      out_desc.tracked = 1'b1;
+      out_desc.flow = c1_record_q;
+      out_desc.tcp_case = tcp_case;
+      out_desc.carry_in_use = tcp_case == TCP_CASE_IN_ORDER;
+      out_desc.carry_out_en = tcp_case != TCP_CASE_NONE && tcp_case != TCP_CASE_RETRANSMIT;
+      out_desc.pred = last_q[c1_entry_q];
+      out_desc.pred_valid = pred_valid;
+    end
+    rematch_op = c1_op_q;
+    rematch_op.rejects[c1_op_q.reject_count] = c1_record_q;
+    rematch_op.reject_count = c1_op_q.reject_count + 1'b1;
+    packet_write = c1_finish;
+    packet_write_index = c1_op_q.desc.id.head;
+    packet_write_data = '{
+        tracked: c1_update,
+        pkt_gen: c1_op_q.desc.id.gen,
+        record: c1_record_q,
+        way: c1_entry_q[1:0],
+        generation: c1_generation,
+        tcp: is_tcp,
+        seq: seq,
+        length: c1_op_q.desc.payload_len
+    };
+  end
+
+  // Entry flops
+  logic notice_last;
+
+  assign notice_last = notice_dec && last_valid_q[notice_entry] && last_q[notice_entry] == notice_id;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      dirty_q <= '0;
+      pending_q <= '0;
+      drop_flow_q <= '0;
+      range_valid_q <= '0;
+      carry_ok_q <= '0;
+      last_valid_q <= '0;
+      next_generation_q <= '0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        in_flight_q[entry] <= '0;
+      end
+    end else begin
+      // C0 allocation, install and fill
+      if (in_take && (decision == ACT_MISS || decision == ACT_INSTALL)) begin
+        valid_q[c0_victim_entry] <= 1'b1;
+        pending_q[c0_victim_entry] <= decision == ACT_MISS;
+        dirty_q[c0_victim_entry] <= decision == ACT_INSTALL;
+        last_valid_q[c0_victim_entry] <= 1'b0;
+      end
+      if (in_take && (decision == ACT_INSTALL || decision == ACT_TAKEOVER)) begin
+        drop_flow_q[lane_entry] <= 1'b0;
+        range_valid_q[lane_entry] <= 1'b0;
+        carry_ok_q[lane_entry] <= 1'b0;
+        dirty_q[lane_entry] <= 1'b1;
+        last_valid_q[lane_entry] <= 1'b0;
+        next_generation_q <= next_generation_q + 1'b1;
+      end
+      if (take_fill) begin
+        drop_flow_q[fill_entry] <= fill_record.drop_flow;
+        range_valid_q[fill_entry] <= fill_record.range_valid;
+        carry_ok_q[fill_entry] <= fill_record.carry_ok;
+        dirty_q[fill_entry] <= 1'b0;
+      end
+      if (drain_done) begin
+        pending_q[drain_entry_q[drain_head_q]] <= 1'b0;
+      end
+
+      // C1 ownership
+      if (c1_update) begin
+        dirty_q[c1_entry_q] <= 1'b1;
+        last_valid_q[c1_entry_q] <= 1'b1;
+        if (timed_out) begin
+          drop_flow_q[c1_entry_q] <= 1'b0;
+          range_valid_q[c1_entry_q] <= 1'b0;
+          carry_ok_q[c1_entry_q] <= 1'b0;
+          next_generation_q <= next_generation_q + 1'b1;
+        end
+        in_flight_q[c1_entry_q] <= in_flight_q[c1_entry_q] + 1'b1 -
+            IN_FLIGHT_W'(notice_dec && notice_entry == c1_entry_q);
+      end
+
+      // Side updates
+      if (notice_dec && !(c1_update && notice_entry == c1_entry_q)) begin
+        in_flight_q[notice_entry] <= in_flight_q[notice_entry] - 1'b1;
+      end
+      if (notice_last && !(c1_update && notice_entry == c1_entry_q)) begin
+        last_valid_q[notice_entry] <= 1'b0;
+      end
+      if (set_drop_flow) begin
+        drop_flow_q[set_entry] <= 1'b1;
+        dirty_q[set_entry] <= 1'b1;
+      end
+      if (set_range) begin
+        range_valid_q[set_entry] <= 1'b1;
+        dirty_q[set_entry] <= 1'b1;
+      end
+      if (carry_write) begin
+        carry_ok_q[carry_write_entry] <= 1'b1;
+        dirty_q[carry_write_entry] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_take && (decision == ACT_MISS || decision == ACT_INSTALL)) begin
+      tag_q[c0_victim_entry] <= c0_record[FLOW_RECORD_W-1:FLOW_SET_W];
+      miss_of_q[c0_victim_entry] <= miss_free_index;
+    end
+    if (in_take && (decision == ACT_INSTALL || decision == ACT_TAKEOVER)) begin
+      generation_q[lane_entry] <= next_generation_q;
+    end
+    if (take_fill) begin
+      generation_q[fill_entry] <= fill_record.generation;
+    end
+    if (c1_update) begin
+      last_q[c1_entry_q] <= c1_op_q.desc.id;
+      if (timed_out) begin
+        generation_q[c1_entry_q] <= next_generation_q;
+      end
+    end
+  end
+
+  // Counters
+  logic set_full_counted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_full_counted_q <= 1'b0;
+    end else if (in_take) begin
+      set_full_counted_q <= 1'b0;
+    end else if (set_full && !take_fill && !take_replay) begin
+      set_full_counted_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    count_pulse = '0;
+    count_pulse[CNT_FLOW_HITS] = in_take && decision == ACT_HIT;
+    count_pulse[CNT_FLOW_MISSES] = miss_alloc;
+    count_pulse[CNT_FLOW_JOINS] = in_take && decision == ACT_JOIN;
+    count_pulse[CNT_FLOW_NEW] = in_take && (decision == ACT_INSTALL || decision == ACT_TAKEOVER);
+    count_pulse[CNT_FLOW_STASHED] = in_take && decision == ACT_INSTALL &&
+        in_result.place == PLACE_STASH;
+    count_pulse[CNT_FLOW_COLLISION] = in_take && ((decision == ACT_INSTALL || decision == ACT_TAKEOVER) &&
+        in_result.place == PLACE_DISPLACE || decision == ACT_PASS && in_op.tracked);
+    count_pulse[CNT_FLOW_SET_FULL] = set_full && !set_full_counted_q && !take_fill && !take_replay;
+    count_pulse[CNT_FLOW_WRITEBACKS] = eviction;
+    count_pulse[CNT_FLOW_FALSE_MATCHES] = c1_mismatch;
+    count_pulse[CNT_FLOW_TIMEOUTS] = c1_update && timed_out;
+    count_pulse[CNT_FLOW_LOOKUPS] = c1_finish && c1_op_q.tracked;
+    count_pulse[CNT_FLOW_TCP_INIT] = c1_update && tcp_case == TCP_CASE_INIT;
+    count_pulse[CNT_FLOW_TCP_IN_ORDER] = c1_update && tcp_case == TCP_CASE_IN_ORDER;
+    count_pulse[CNT_TCP_GAP] = c1_update && tcp_case == TCP_CASE_GAP;
+    count_pulse[CNT_TCP_OVERLAP] = c1_update && tcp_case == TCP_CASE_OVERLAP;
+    count_pulse[CNT_TCP_RETRANSMIT] = c1_update && tcp_case == TCP_CASE_RETRANSMIT;
+  end
+
+endmodule

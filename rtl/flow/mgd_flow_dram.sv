@@ -1,0 +1,365 @@
+// DRAM side of the context cache: the miss table with one AXI read ID per
+// miss, write-back slots with one AXI write ID each, and the fill queue.
+// Reads may return in any order. A miss on a record whose write-back has no
+// response yet waits for that response, because AXI does not order a read
+// behind a write with another ID.
+module mgd_flow_dram
+  import mgd_pkg::*;
+  import mgd_flow_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic         [  DRAM_ADDR_W-1:0] table_base,
+    // Miss allocation from the cache stage
+    output logic                             miss_free,
+    output logic         [       MISS_W-1:0] miss_free_index,
+    input  logic                             miss_alloc,
+    input  logic         [FLOW_RECORD_W-1:0] miss_alloc_record,
+    input  logic         [      ENTRY_W-1:0] miss_alloc_entry,
+    input  logic                             miss_release,
+    input  logic         [       MISS_W-1:0] miss_release_index,
+    // Fills, one record at a time
+    output logic                             fill_valid,
+    output logic         [       MISS_W-1:0] fill_miss,
+    output logic         [      ENTRY_W-1:0] fill_entry,
+    output flow_record_t                     fill_record,
+    input  logic                             fill_take,
+    // Write-backs: a slot is reserved with the record, the data follows
+    output logic                             writeback_free,
+    input  logic                             writeback_reserve,
+    input  logic         [FLOW_RECORD_W-1:0] writeback_record,
+    input  logic                             writeback_data_valid,
+    input  flow_record_t                     writeback_data,
+    input  logic         [FLOW_RECORD_W-1:0] busy_query,
+    output logic                             busy_result,
+    output logic         [         MISS_W:0] misses_open,
+    // DRAM AXI4 master
+    output logic         [    DRAM_ID_W-1:0] dram_awid,
+    output logic         [  DRAM_ADDR_W-1:0] dram_awaddr,
+    output logic         [              7:0] dram_awlen,
+    output logic         [              2:0] dram_awsize,
+    output logic         [              1:0] dram_awburst,
+    output logic                             dram_awvalid,
+    input  logic                             dram_awready,
+    output logic         [  DRAM_DATA_W-1:0] dram_wdata,
+    output logic         [DRAM_DATA_W/8-1:0] dram_wstrb,
+    output logic                             dram_wlast,
+    output logic                             dram_wvalid,
+    input  logic                             dram_wready,
+    input  logic         [    DRAM_ID_W-1:0] dram_bid,
+    /* verilator lint_off UNUSEDSIGNAL */  // error responses are not reported by the tracker
+    input  logic         [              1:0] dram_bresp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                             dram_bvalid,
+    output logic                             dram_bready,
+    output logic         [    DRAM_ID_W-1:0] dram_arid,
+    output logic         [  DRAM_ADDR_W-1:0] dram_araddr,
+    output logic         [              7:0] dram_arlen,
+    output logic         [              2:0] dram_arsize,
+    output logic         [              1:0] dram_arburst,
+    output logic                             dram_arvalid,
+    input  logic                             dram_arready,
+    input  logic         [    DRAM_ID_W-1:0] dram_rid,
+    input  logic         [  DRAM_DATA_W-1:0] dram_rdata,
+    /* verilator lint_off UNUSEDSIGNAL */  // error responses are not reported by the tracker
+    input  logic         [              1:0] dram_rresp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                             dram_rlast,
+    input  logic                             dram_rvalid,
+    output logic                             dram_rready
+);
+
+  localparam int unsigned SLOTS = FLOW_MISSES;
+  localparam int unsigned WRITE_QUEUE = 4;
+  localparam int unsigned WRITE_QUEUE_W = $clog2(WRITE_QUEUE);
+
+  typedef enum logic [2:0] {
+    MISS_FREE,
+    MISS_WAIT,
+    MISS_READY,
+    MISS_READING,
+    MISS_FILLED
+  } miss_state_e;
+
+  function automatic logic [DRAM_ADDR_W-1:0] record_address(input logic [DRAM_ADDR_W-1:0] base,
+                                                            input logic [FLOW_RECORD_W-1:0] record);
+    return base + (DRAM_ADDR_W'(record) << $clog2(FLOW_RECORD_BYTES));
+  endfunction
+
+  // Write-back slots
+  logic [SLOTS-1:0] slot_used_q;
+  logic [FLOW_RECORD_W-1:0] slot_record_q[SLOTS];
+  logic [MISS_W-1:0] slot_free_index;
+  logic slot_any_free;
+
+  always_comb begin
+    slot_any_free   = 1'b0;
+    slot_free_index = '0;
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      if (!slot_used_q[slot]) begin
+        slot_any_free   = 1'b1;
+        slot_free_index = MISS_W'(slot);
+      end
+    end
+  end
+
+  // Record being written back, for displacement and new misses
+  logic [SLOTS-1:0] slot_match_alloc;
+
+  always_comb begin
+    busy_result = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_match_alloc[slot] = slot_used_q[slot] && slot_record_q[slot] == miss_alloc_record &&
+          !(dram_bvalid && MISS_W'(dram_bid) == MISS_W'(slot));
+      if (slot_used_q[slot] && slot_record_q[slot] == busy_query) begin
+        busy_result = 1'b1;
+      end
+    end
+  end
+
+  // Write queue: data of reserved slots, in reservation order
+  logic [MISS_W-1:0] reserve_order_q[WRITE_QUEUE];
+  flow_record_t write_data_q[WRITE_QUEUE];
+  logic [WRITE_QUEUE_W:0] reserve_count_q;
+  logic [WRITE_QUEUE_W:0] data_count_q;
+  logic [WRITE_QUEUE_W-1:0] reserve_tail_q;
+  logic [WRITE_QUEUE_W-1:0] data_tail_q;
+  logic [WRITE_QUEUE_W-1:0] head_q;
+  logic aw_done_q;
+  logic w_beat_q;
+  logic write_pop;
+  logic [MISS_W-1:0] head_slot;
+  flow_record_t head_data;
+
+  assign writeback_free = slot_any_free && (reserve_count_q < (WRITE_QUEUE_W + 1)'(WRITE_QUEUE));
+  assign head_slot = reserve_order_q[head_q];
+  assign head_data = write_data_q[head_q];
+  assign write_pop = dram_wvalid && dram_wready && dram_wlast;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_count_q <= '0;
+      data_count_q <= '0;
+      reserve_tail_q <= '0;
+      data_tail_q <= '0;
+      head_q <= '0;
+      aw_done_q <= 1'b0;
+      w_beat_q <= 1'b0;
+    end else begin
+      reserve_count_q <= reserve_count_q + (WRITE_QUEUE_W + 1)'(writeback_reserve)
+          - (WRITE_QUEUE_W + 1)'(write_pop);
+      data_count_q <= data_count_q + (WRITE_QUEUE_W + 1)'(writeback_data_valid)
+          - (WRITE_QUEUE_W + 1)'(write_pop);
+      if (writeback_reserve) begin
+        reserve_tail_q <= reserve_tail_q + 1'b1;
+      end
+      if (writeback_data_valid) begin
+        data_tail_q <= data_tail_q + 1'b1;
+      end
+      if (dram_awvalid && dram_awready) begin
+        aw_done_q <= 1'b1;
+      end
+      if (dram_wvalid && dram_wready) begin
+        w_beat_q <= !w_beat_q;
+      end
+      if (write_pop) begin
+        head_q <= head_q + 1'b1;
+        aw_done_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (writeback_reserve) begin
+      reserve_order_q[reserve_tail_q] <= slot_free_index;
+    end
+    if (writeback_data_valid) begin
+      write_data_q[data_tail_q] <= writeback_data;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_used_q <= '0;
+    end else begin
+      if (writeback_reserve) begin
+        slot_used_q[slot_free_index] <= 1'b1;
+      end
+      if (dram_bvalid) begin
+        slot_used_q[dram_bid] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (writeback_reserve) begin
+      slot_record_q[slot_free_index] <= writeback_record;
+    end
+  end
+
+  assign dram_awid = DRAM_ID_W'(head_slot);
+  assign dram_awaddr = record_address(table_base, slot_record_q[head_slot]);
+  assign dram_awlen = 8'd1;
+  assign dram_awsize = 3'd5;
+  assign dram_awburst = 2'b01;
+  assign dram_awvalid = (data_count_q != 0) && !aw_done_q;
+  assign dram_wdata = w_beat_q ? head_data[511:256] : head_data[255:0];
+  assign dram_wstrb = '1;
+  assign dram_wlast = w_beat_q;
+  assign dram_wvalid = (data_count_q != 0) && aw_done_q;
+  assign dram_bready = 1'b1;
+
+  // Miss table
+  miss_state_e miss_state_q[SLOTS];
+  logic [FLOW_RECORD_W-1:0] miss_record_q[SLOTS];
+  logic [ENTRY_W-1:0] miss_entry_q[SLOTS];
+  logic [MISS_W-1:0] miss_wait_slot_q[SLOTS];
+  logic [SLOTS-1:0] miss_second_beat_q;
+  logic [MISS_W-1:0] read_index;
+  logic read_any;
+  logic fill_push;
+
+  always_comb begin
+    miss_free = 1'b0;
+    miss_free_index = '0;
+    read_any = 1'b0;
+    read_index = '0;
+    misses_open = '0;
+    for (int miss = SLOTS - 1; miss >= 0; miss--) begin
+      if (miss_state_q[miss] == MISS_FREE) begin
+        miss_free = 1'b1;
+        miss_free_index = MISS_W'(miss);
+      end else begin
+        misses_open = misses_open + 1'b1;
+      end
+      if (miss_state_q[miss] == MISS_READY) begin
+        read_any   = 1'b1;
+        read_index = MISS_W'(miss);
+      end
+    end
+  end
+
+  assign fill_push = dram_rvalid && dram_rlast;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int miss = 0; miss < SLOTS; miss++) begin
+        miss_state_q[miss] <= MISS_FREE;
+      end
+      miss_second_beat_q <= '0;
+    end else begin
+      for (int miss = 0; miss < SLOTS; miss++) begin
+        if (miss_state_q[miss] == MISS_WAIT && dram_bvalid &&
+            MISS_W'(dram_bid) == miss_wait_slot_q[miss]) begin
+          miss_state_q[miss] <= MISS_READY;
+        end
+      end
+      if (miss_alloc) begin
+        miss_state_q[miss_free_index] <= (|slot_match_alloc) ? MISS_WAIT : MISS_READY;
+      end
+      if (dram_arvalid && dram_arready) begin
+        miss_state_q[read_index] <= MISS_READING;
+      end
+      if (dram_rvalid) begin
+        miss_second_beat_q[dram_rid] <= !miss_second_beat_q[dram_rid];
+        if (dram_rlast) begin
+          miss_state_q[dram_rid] <= MISS_FILLED;
+        end
+      end
+      if (miss_release) begin
+        miss_state_q[miss_release_index] <= MISS_FREE;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (miss_alloc) begin
+      miss_record_q[miss_free_index] <= miss_alloc_record;
+      miss_entry_q[miss_free_index]  <= miss_alloc_entry;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (slot_match_alloc[slot]) begin
+          miss_wait_slot_q[miss_free_index] <= MISS_W'(slot);
+        end
+      end
+    end
+  end
+
+  assign dram_arid = DRAM_ID_W'(read_index);
+  assign dram_araddr = record_address(table_base, miss_record_q[read_index]);
+  assign dram_arlen = 8'd1;
+  assign dram_arsize = 3'd5;
+  assign dram_arburst = 2'b01;
+  assign dram_arvalid = read_any;
+  assign dram_rready = 1'b1;
+
+  // Fill data, one RAM per beat
+  logic [DRAM_DATA_W-1:0] beat_data[2];
+  logic fill_read;
+  logic [MISS_W-1:0] fill_queue_q[SLOTS];
+  logic [MISS_W:0] fill_count_q;
+  logic [MISS_W-1:0] fill_head_q;
+  logic [MISS_W-1:0] fill_tail_q;
+  logic fill_loaded_q;
+  logic fill_valid_q;
+  logic [MISS_W-1:0] fill_miss_q;
+
+  for (genvar beat = 0; beat < 2; beat++) begin : g_beat
+    mgd_ram_1r1w #(
+        .DEPTH(SLOTS),
+        .WIDTH(DRAM_DATA_W)
+    ) u_beat (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .read_en   (fill_read),
+        .read_addr (fill_queue_q[fill_head_q]),
+        .read_data (beat_data[beat]),
+        .write_en  (dram_rvalid && (miss_second_beat_q[dram_rid] == 1'(beat))),
+        .write_addr(MISS_W'(dram_rid)),
+        .write_data(dram_rdata)
+    );
+  end
+
+  // The output register is loaded the cycle after its RAM read
+  assign fill_read = (fill_count_q != 0) && !fill_loaded_q && (!fill_valid_q || fill_take);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_count_q  <= '0;
+      fill_head_q   <= '0;
+      fill_tail_q   <= '0;
+      fill_loaded_q <= 1'b0;
+      fill_valid_q  <= 1'b0;
+    end else begin
+      fill_count_q <= fill_count_q + (MISS_W + 1)'(fill_push) - (MISS_W + 1)'(fill_read);
+      if (fill_push) begin
+        fill_tail_q <= fill_tail_q + 1'b1;
+      end
+      if (fill_read) begin
+        fill_head_q <= fill_head_q + 1'b1;
+      end
+      fill_loaded_q <= fill_read;
+      if (fill_loaded_q) begin
+        fill_valid_q <= 1'b1;
+      end else if (fill_take) begin
+        fill_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_push) begin
+      fill_queue_q[fill_tail_q] <= MISS_W'(dram_rid);
+    end
+    if (fill_read) begin
+      fill_miss_q <= fill_queue_q[fill_head_q];
+    end
+    if (fill_loaded_q) begin
+      fill_record <= {beat_data[1], beat_data[0]};
+    end
+  end
+
+  assign fill_valid = fill_valid_q;
+  assign fill_miss  = fill_miss_q;
+  assign fill_entry = miss_entry_q[fill_miss_q];
+
+endmodule

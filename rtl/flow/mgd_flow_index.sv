@@ -1,0 +1,381 @@
+// Flow index: two banks of rows of eight (fingerprint, record) entries and
+// a stash, searched for every lookup. After reset every row is cleared before
+// the first lookup. An op reads both rows when it enters I1, and every index
+// write that it could have missed (the one in its read cycle, the one in the
+// current cycle and the install still waiting in I2) is patched into its
+// copy, so two new flows never take one slot and a new flow is found by the
+// packet right behind it.
+module mgd_flow_index
+  import mgd_pkg::*;
+  import mgd_flow_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    output logic                           ready,
+    // Ops in
+    input  logic                           in_valid,
+    output logic                           in_ready,
+    input  flow_op_t                       in_op,
+    // Ops with their index result, taken by the cache stage
+    output logic                           out_valid,
+    output flow_op_t                       out_op,
+    output index_result_t                  out_result,
+    input  logic                           out_take,
+    // Index write from the cache stage, in the cycle it takes an op
+    input  index_write_t                   write,
+    // Stash contents for the displacement and checker
+    output logic          [FLOW_STASH-1:0] stash_used
+);
+
+  // Reset clear
+  logic clear_active_q;
+  logic [FLOW_ROW_W-1:0] clear_row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_active_q <= 1'b1;
+      clear_row_q <= '0;
+    end else if (clear_active_q) begin
+      clear_row_q <= clear_row_q + 1'b1;
+      if (clear_row_q == FLOW_ROW_W'(FLOW_ROWS - 1)) begin
+        clear_active_q <= 1'b0;
+      end
+    end
+  end
+
+  assign ready = !clear_active_q;
+
+  // Stage registers
+  logic i0_valid_q;
+  flow_op_t i0_op_q;
+  logic i1_valid_q;
+  logic i1_first_q;
+  flow_op_t i1_op_q;
+  logic i2_valid_q;
+  flow_op_t i2_op_q;
+  index_result_t i2_result_q;
+
+  logic i2_advance;
+  logic i1_hold;
+  logic i1_advance;
+  logic i0_advance;
+
+  assign i2_advance = !i2_valid_q || out_take;
+  assign i1_advance = i1_valid_q && !i1_hold && i2_advance;
+  assign i0_advance = i0_valid_q && (!i1_valid_q || i1_advance);
+  assign in_ready   = ready && (!i0_valid_q || i0_advance);
+
+  // Bank RAMs
+  logic [1:0] bank_write_en;
+  logic [FLOW_ROW_W-1:0] bank_write_row[2];
+  index_row_t bank_write_data[2];
+  index_row_t bank_read_data[2];
+  logic bank_read_en;
+
+  assign bank_read_en = i0_advance && i0_op_q.tracked;
+
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      bank_write_en[bank]   = clear_active_q || (write.row_valid && (write.right == 1'(bank)));
+      bank_write_row[bank]  = clear_active_q ? clear_row_q : write.row;
+      bank_write_data[bank] = clear_active_q ? '0 : write.data;
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    mgd_ram_1r1w #(
+        .DEPTH(FLOW_ROWS),
+        .WIDTH(INDEX_ROW_W)
+    ) u_bank (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .read_en   (bank_read_en),
+        .read_addr (bank == 0 ? i0_op_q.left_row : i0_op_q.right_row),
+        .read_data (bank_read_data[bank]),
+        .write_en  (bank_write_en[bank]),
+        .write_addr(bank_write_row[bank]),
+        .write_data(bank_write_data[bank])
+    );
+  end
+
+  // Index write of the read cycle, which the read does not see
+  logic last_write_valid_q;
+  logic last_write_right_q;
+  logic [FLOW_ROW_W-1:0] last_write_row_q;
+  index_row_t last_write_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_write_valid_q <= 1'b0;
+    end else begin
+      last_write_valid_q <= write.row_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_write_right_q <= write.right;
+    last_write_row_q   <= write.row;
+    last_write_data_q  <= write.data;
+  end
+
+  // Stash
+  logic [FLOW_STASH-1:0] stash_valid_q;
+  stash_entry_t stash_q[FLOW_STASH];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stash_valid_q <= '0;
+    end else if (write.stash_valid) begin
+      stash_valid_q[write.stash_slot] <= write.stash.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write.stash_valid) begin
+      stash_q[write.stash_slot] <= write.stash;
+    end
+  end
+
+  assign stash_used = stash_valid_q;
+
+  // Rows as I1 sees them
+  index_row_t i1_rows[2];
+  index_row_t i1_rows_q[2];
+  logic i2_pending;
+
+  // An install still in I2 is not yet written
+  assign i2_pending = i2_valid_q && !out_take && !i2_result_q.found &&
+      i2_op_q.tracked && (i2_result_q.place == PLACE_ROW);
+
+  logic [FLOW_ROW_W-1:0] i1_row[2];
+
+  assign i1_row[0] = i1_op_q.left_row;
+  assign i1_row[1] = i1_op_q.right_row;
+
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      i1_rows[bank] = i1_first_q ? bank_read_data[bank] : i1_rows_q[bank];
+      if (i1_first_q && last_write_valid_q && last_write_right_q == 1'(bank) &&
+          last_write_row_q == i1_row[bank]) begin
+        i1_rows[bank] = last_write_data_q;
+      end
+      if (write.row_valid && write.right == 1'(bank) && write.row == i1_row[bank]) begin
+        i1_rows[bank] = write.data;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (i1_valid_q) begin
+      i1_rows_q <= i1_rows;
+    end
+  end
+
+  // Patched view: the install waiting in I2 takes its slot
+  index_row_t view_rows[2];
+  logic [FLOW_STASH-1:0] view_stash_used;
+
+  logic [FLOW_ROW_W-1:0] i2_place_row;
+  logic [FLOW_ROW_W-1:0] i1_place_row;
+
+  assign i2_place_row = i2_result_q.place_right ? i2_op_q.right_row : i2_op_q.left_row;
+  assign i1_place_row = i2_result_q.place_right ? i1_op_q.right_row : i1_op_q.left_row;
+
+  always_comb begin
+    view_rows = i1_rows;
+    if (i2_pending && i2_place_row == i1_place_row) begin
+      view_rows[i2_result_q.place_right][i2_result_q.place_slot] = '{
+          valid: 1'b1,
+          fingerprint: i2_op_q.fingerprint,
+          record: i2_result_q.record
+      };
+    end
+  end
+
+  always_comb begin
+    view_stash_used = stash_valid_q;
+    if (write.stash_valid) begin
+      view_stash_used[write.stash_slot] = write.stash.valid;
+    end
+    if (i2_valid_q && !out_take && !i2_result_q.found && i2_op_q.tracked &&
+        i2_result_q.place == PLACE_STASH) begin
+      view_stash_used[i2_result_q.stash_slot] = 1'b1;
+    end
+  end
+
+  // The packet right behind a new flow of the same key waits for its install
+  assign i1_hold = i1_valid_q && i1_op_q.tracked && i2_valid_q && !out_take &&
+      i2_op_q.tracked && !i2_result_q.found &&
+      i2_op_q.fingerprint == i1_op_q.fingerprint &&
+      i2_op_q.left_row == i1_op_q.left_row && i2_op_q.right_row == i1_op_q.right_row;
+
+  // Candidate search
+  function automatic logic rejected(input logic [1:0] count,
+                                    input logic [REJECTS-1:0][FLOW_RECORD_W-1:0] rejects,
+                                    input logic [FLOW_RECORD_W-1:0] record);
+    logic hit;
+    hit = 1'b0;
+    for (int index = 0; index < REJECTS; index++) begin
+      if (2'(index) < count && rejects[index] == record) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  logic found;
+  logic [FLOW_RECORD_W-1:0] found_record;
+
+  always_comb begin
+    found = 1'b0;
+    found_record = '0;
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int slot = 0; slot < FLOW_ROW_ENTRIES; slot++) begin
+        if (!found && view_rows[bank][slot].valid &&
+            view_rows[bank][slot].fingerprint == i1_op_q.fingerprint &&
+            !rejected(
+                i1_op_q.reject_count, i1_op_q.rejects, view_rows[bank][slot].record
+            )) begin
+          found = 1'b1;
+          found_record = view_rows[bank][slot].record;
+        end
+      end
+    end
+    for (int slot = 0; slot < FLOW_STASH; slot++) begin
+      if (!found && stash_valid_q[slot] && stash_q[slot].fingerprint == i1_op_q.fingerprint &&
+          stash_q[slot].left_row == i1_op_q.left_row &&
+          stash_q[slot].right_row == i1_op_q.right_row &&
+          !rejected(
+              i1_op_q.reject_count, i1_op_q.rejects, stash_q[slot].record
+          )) begin
+        found = 1'b1;
+        found_record = stash_q[slot].record;
+      end
+    end
+    if (!found && write.stash_valid && write.stash.valid &&
+        write.stash.fingerprint == i1_op_q.fingerprint &&
+        write.stash.left_row == i1_op_q.left_row && write.stash.right_row == i1_op_q.right_row &&
+        !rejected(
+            i1_op_q.reject_count, i1_op_q.rejects, write.stash.record
+        )) begin
+      found = 1'b1;
+      found_record = write.stash.record;
+    end
+  end
+
+  // Placement of a new flow: emptier row, left on a tie, then the stash
+  logic [FLOW_RECORD_W:0] pool_next_q;
+  logic pool_empty;
+  logic [3:0] free_count[2];
+  logic [2:0] free_slot[2];
+  logic any_entry;
+  logic place_right;
+  logic stash_free;
+  logic [STASH_W-1:0] stash_slot;
+  place_e place;
+
+  assign pool_empty = pool_next_q[FLOW_RECORD_W];
+
+  always_comb begin
+    any_entry = 1'b0;
+    for (int bank = 0; bank < 2; bank++) begin
+      free_count[bank] = '0;
+      free_slot[bank]  = '0;
+      for (int slot = FLOW_ROW_ENTRIES - 1; slot >= 0; slot--) begin
+        if (!view_rows[bank][slot].valid) begin
+          free_count[bank] = free_count[bank] + 1'b1;
+          free_slot[bank]  = 3'(slot);
+        end else begin
+          any_entry = 1'b1;
+        end
+      end
+    end
+    stash_free = 1'b0;
+    stash_slot = '0;
+    for (int slot = FLOW_STASH - 1; slot >= 0; slot--) begin
+      if (!view_stash_used[slot]) begin
+        stash_free = 1'b1;
+        stash_slot = STASH_W'(slot);
+      end
+    end
+    place_right = free_count[1] > free_count[0];
+    if (!pool_empty && free_count[place_right] != 0) begin
+      place = PLACE_ROW;
+    end else if (!pool_empty && stash_free) begin
+      place = PLACE_STASH;
+    end else if (any_entry) begin
+      place = PLACE_DISPLACE;
+    end else begin
+      place = PLACE_NONE;
+    end
+  end
+
+  // Records come from the pool as I2 is loaded
+  logic pool_take;
+
+  assign pool_take = i1_advance && i1_op_q.tracked && !found &&
+      (place == PLACE_ROW || place == PLACE_STASH);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_next_q <= '0;
+    end else if (pool_take) begin
+      pool_next_q <= pool_next_q + 1'b1;
+    end
+  end
+
+  // Stage valid and data
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      i0_valid_q <= 1'b0;
+      i1_valid_q <= 1'b0;
+      i1_first_q <= 1'b0;
+      i2_valid_q <= 1'b0;
+    end else begin
+      if (in_valid && in_ready) begin
+        i0_valid_q <= 1'b1;
+      end else if (i0_advance) begin
+        i0_valid_q <= 1'b0;
+      end
+      if (i0_advance) begin
+        i1_valid_q <= 1'b1;
+        i1_first_q <= 1'b1;
+      end else begin
+        i1_first_q <= 1'b0;
+        if (i1_advance) begin
+          i1_valid_q <= 1'b0;
+        end
+      end
+      if (i1_advance) begin
+        i2_valid_q <= 1'b1;
+      end else if (out_take) begin
+        i2_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_ready) begin
+      i0_op_q <= in_op;
+    end
+    if (i0_advance) begin
+      i1_op_q <= i0_op_q;
+    end
+    if (i1_advance) begin
+      i2_op_q <= i1_op_q;
+      i2_result_q.found <= found;
+      i2_result_q.record <= found ? found_record : pool_next_q[FLOW_RECORD_W-1:0];
+      i2_result_q.place <= place;
+      i2_result_q.place_right <= place_right;
+      i2_result_q.place_slot <= free_slot[place_right];
+      i2_result_q.stash_slot <= stash_slot;
+      i2_result_q.left <= view_rows[0];
+      i2_result_q.right <= view_rows[1];
+    end
+  end
+
+  assign out_valid  = i2_valid_q;
+  assign out_op     = i2_op_q;
+  assign out_result = i2_result_q;
+
+endmodule

@@ -1,0 +1,135 @@
+// Flow tracker internal types
+package mgd_flow_pkg;
+  import mgd_pkg::*;
+
+  localparam int unsigned ENTRIES = FLOW_SETS * FLOW_WAYS;
+  localparam int unsigned ENTRY_W = FLOW_SET_W + 2;
+  localparam int unsigned TAG_W = FLOW_RECORD_W - FLOW_SET_W;
+  localparam int unsigned INDEX_ENTRY_W = 1 + FLOW_FINGERPRINT_W + FLOW_RECORD_W;
+  localparam int unsigned INDEX_ROW_W = FLOW_ROW_ENTRIES * INDEX_ENTRY_W;
+  localparam int unsigned STASH_W = $clog2(FLOW_STASH);
+  localparam int unsigned MISS_W = $clog2(FLOW_MISSES);
+  localparam int unsigned PARK_SLOTS = 64;
+  localparam int unsigned PARK_W = $clog2(PARK_SLOTS);
+  localparam int unsigned REJECTS = 3;
+  localparam int unsigned IN_FLIGHT_W = CELL_W + 1;
+  localparam int unsigned KEY_WORDS = 10;
+  localparam int unsigned DIGEST_WORDS = 5;
+  localparam int unsigned TIME_W = 24;
+  localparam int unsigned TIME_SHIFT = 20;
+  localparam int unsigned CARRY_W = $bits(carry_t);
+
+  typedef struct packed {
+    logic [159:0] addresses;
+    logic [15:0] src_port;
+    logic [15:0] dst_port;
+    logic ipv6;
+    logic udp;
+  } flow_key_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [FLOW_FINGERPRINT_W-1:0] fingerprint;
+    logic [FLOW_RECORD_W-1:0] record;
+  } index_entry_t;
+
+  typedef index_entry_t [FLOW_ROW_ENTRIES-1:0] index_row_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [FLOW_FINGERPRINT_W-1:0] fingerprint;
+    logic [FLOW_ROW_W-1:0] left_row;
+    logic [FLOW_ROW_W-1:0] right_row;
+    logic [FLOW_RECORD_W-1:0] record;
+  } stash_entry_t;
+
+  // TCP part of a context: written by every lookup
+  typedef struct packed {
+    logic [1:0] tcp_state;
+    logic [31:0] expected;
+    logic [TIME_W-1:0] last_seen;
+  } flow_tcp_t;
+
+  typedef struct packed {
+    logic [31:0] start;
+    logic [PKT_LEN_W-1:0] length;
+  } flow_range_t;
+
+  // DRAM record, two 256-bit beats, low beat first
+  typedef struct packed {
+    logic [511-$bits(flow_key_t)-$bits(flow_tcp_t)-$bits(flow_range_t)-CARRY_W-FLOW_GEN_W-4:0] zero;
+    carry_t carry;
+    flow_range_t range;
+    logic [FLOW_GEN_W-1:0] generation;
+    logic carry_ok;
+    logic range_valid;
+    logic drop_flow;
+    logic spare;
+    flow_tcp_t tcp;
+    flow_key_t key;
+  } flow_record_t;
+
+  // Where a new flow goes in the index
+  typedef enum logic [1:0] {
+    PLACE_ROW = 2'd0,
+    PLACE_STASH = 2'd1,
+    PLACE_DISPLACE = 2'd2,
+    PLACE_NONE = 2'd3
+  } place_e;
+
+  // A lookup on its way through the tracker
+  typedef struct packed {
+    pkt_desc_t desc;
+    logic scan;
+    logic tracked;
+    flow_key_t key;
+    logic [FLOW_ROW_W-1:0] left_row;
+    logic [FLOW_ROW_W-1:0] right_row;
+    logic [FLOW_FINGERPRINT_W-1:0] fingerprint;
+    logic [1:0] reject_count;
+    logic [REJECTS-1:0][FLOW_RECORD_W-1:0] rejects;
+  } flow_op_t;
+
+  // Index result that travels with the op to the cache stage
+  typedef struct packed {
+    logic found;
+    logic [FLOW_RECORD_W-1:0] record;
+    place_e place;
+    logic place_right;
+    logic [2:0] place_slot;
+    logic [STASH_W-1:0] stash_slot;
+    index_row_t left;
+    index_row_t right;
+  } index_result_t;
+
+  // Index write from the cache stage
+  typedef struct packed {
+    logic row_valid;
+    logic right;
+    logic [FLOW_ROW_W-1:0] row;
+    index_row_t data;
+    logic stash_valid;
+    logic [STASH_W-1:0] stash_slot;
+    stash_entry_t stash;
+  } index_write_t;
+
+  // Packet table: what the side path needs to find a packet's entry
+  typedef struct packed {
+    logic tracked;
+    logic [PKT_GEN_W-1:0] pkt_gen;
+    logic [FLOW_RECORD_W-1:0] record;
+    logic [1:0] way;
+    logic [FLOW_GEN_W-1:0] generation;
+    logic tcp;
+    logic [31:0] seq;
+    logic [PKT_LEN_W-1:0] length;
+  } packet_entry_t;
+
+  // Serial-number compare, a after b
+  function automatic logic seq_after(input logic [31:0] a, input logic [31:0] b);
+    logic [31:0] difference;
+    difference = a - b;
+    return (difference != 0) && !difference[31];
+  endfunction
+
+endpackage
