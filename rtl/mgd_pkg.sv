@@ -279,6 +279,7 @@ package mgd_pkg;
     logic [15:0] dst_port;
     logic [31:0] tcp_seq;
     logic carry_out_en;
+    logic continue_flow;
     carry_t carry_in;
   } scan_job_t;
 

@@ -7,6 +7,7 @@ dv/checkers/mgd_regs_chk.sv
 dv/checkers/mgd_parser_chk.sv
 dv/checkers/mgd_dispatch_ready_list_chk.sv
 dv/checkers/mgd_dispatch_select_chk.sv
+dv/checkers/mgd_dispatch_order_chk.sv
 dv/checkers/mgd_dispatcher_chk.sv
 dv/checkers/mgd_tribica_epoch_ram_chk.sv
 dv/checkers/mgd_tribica_lookup_chk.sv

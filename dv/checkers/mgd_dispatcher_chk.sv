@@ -5,45 +5,65 @@ module mgd_dispatcher_chk
 (
     input logic                                clk,
     input logic                                rst_n,
-    input logic                                desc_valid,
-    input logic                                desc_ready,
-    input pkt_desc_t                           desc,
+    input logic                                sweep_done,
+    input logic                                flow_desc_valid,
+    input logic                                flow_desc_ready,
+    input flow_desc_t                          flow_desc,
+    input logic                                fate_valid,
     input logic             [      SLICES-1:0] job_valid,
     input logic             [      SLICES-1:0] job_ready,
     input scan_job_t                           job,
+    input logic             [      SLICES-1:0] slice_finish_ok,
+    input logic             [      SLICES-1:0] slice_done,
+    input logic                                carry_read_valid,
+    input logic                                carry_read_ready,
+    input pkt_id_t                             carry_read_id,
+    input logic                                carry_resp_valid,
     input logic                                link_valid,
     input logic                                link_ready,
     input release_link_t                       link,
     input logic                                direct_valid,
     input logic                                direct_ready,
     input release_verdict_t                    direct,
-    input logic                                link_take,
-    input logic                                pending_scan,
+    input logic                                needs_carry,
+    input pkt_id_t                             response_id,
+    input logic                                i1_job,
+    input logic                                i1_direct,
+    input logic                                i1_needs_carry,
+    input logic                                job_in_ready,
+    input logic                                request_in_ready,
+    input logic                                response_in_ready,
     input logic                                direct_in_ready,
-    input logic                                ready_valid,
     input logic             [LIST_COUNT_W-1:0] ready_list_count
 );
 
   // Inputs known
-  a_desc_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(desc_valid));
-  a_desc_known :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> !$isunknown(desc));
+  a_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {flow_desc_valid, carry_resp_valid}
+  ));
+  a_flow_desc_known :
+  assert property (@(posedge clk) disable iff (!rst_n) flow_desc_valid |-> !$isunknown(flow_desc));
   a_ready_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {job_ready, link_ready, direct_ready}
+      {job_ready, link_ready, direct_ready, carry_read_ready, slice_done}
   ));
 
-  // Closed in reset
+  // Closed in reset and until the sweep is done
   a_closed_in_reset :
   assert property (@(posedge clk)
-      !rst_n ##1 !rst_n |-> !desc_ready && !link_valid && !direct_valid && (job_valid == '0));
+      !rst_n ##1 !rst_n |-> !flow_desc_ready && !link_valid && !direct_valid && (job_valid == '0)
+      && !carry_read_valid);
+  a_closed_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) !sweep_done |-> !flow_desc_ready);
 
-  // Input handshake as the parser gives it
-  a_desc_hold :
+  // Every descriptor in the tracker has its fate queued
+  a_fate_with_desc :
+  assert property (@(posedge clk) disable iff (!rst_n) flow_desc_valid |-> fate_valid);
+  a_flow_desc_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      desc_valid && !desc_ready |=> desc_valid && $stable(
-      desc
+      flow_desc_valid && !flow_desc_ready |=> flow_desc_valid && $stable(
+      flow_desc
   ));
 
   // Output handshakes
@@ -57,6 +77,11 @@ module mgd_dispatcher_chk
       direct_valid && !direct_ready |=> direct_valid && $stable(
       direct
   ));
+  a_carry_read_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      carry_read_valid && !carry_read_ready |=> carry_read_valid && $stable(
+      carry_read_id
+  ));
   a_link_known :
   assert property (@(posedge clk) disable iff (!rst_n) link_valid |-> !$isunknown(link));
   a_direct_known :
@@ -64,25 +89,40 @@ module mgd_dispatcher_chk
   a_job_known :
   assert property (@(posedge clk) disable iff (!rst_n) (job_valid != '0) |-> !$isunknown(job));
 
-  // Jobs go to one slice with room, and a waiting job never idles a free slice
+  // A job goes to one slice, which was reserved for it and takes it
   a_job_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(job_valid));
-  a_job_to_ready :
+  a_job_taken :
   assert property (@(posedge clk) disable iff (!rst_n) (job_valid & ~job_ready) == '0);
-  a_job_work_conserving :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ready_valid && (job_ready != '0) |-> (job_valid != '0));
-  a_job_no_carry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (job_valid != '0) |-> !job.carry_in.valid && !job.carry_out_en);
   a_job_protocol :
   assert property (@(posedge clk) disable iff (!rst_n) (job_valid != '0) |-> $onehot(
       job.protocols
   ));
 
-  // A direct verdict always finds room once its link is taken
+  // A continued job brings no carry, and a read carry belongs to its job
+  a_continue_no_carry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (job_valid != '0) && job.continue_flow |-> !needs_carry && (job.carry_in == '0));
+  a_carry_for_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (job_valid != '0) && needs_carry |-> response_id == job.id);
+
+  // Verdicts are taken one at a time, and only where allowed
+  a_done_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(slice_done));
+  a_done_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) (slice_done & ~slice_finish_ok) == '0);
+
+  // Queue room reserved at issue
+  a_job_room :
+  assert property (@(posedge clk) disable iff (!rst_n) i1_job |-> job_in_ready);
+  a_request_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i1_job && i1_needs_carry |-> request_in_ready);
+  a_response_room :
+  assert property (@(posedge clk) disable iff (!rst_n) carry_resp_valid |-> response_in_ready);
   a_direct_room :
-  assert property (@(posedge clk) disable iff (!rst_n) link_take && !pending_scan |-> direct_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) i1_direct |-> direct_in_ready);
 
   // Unscanned verdicts
   a_direct_unscanned :
@@ -91,20 +131,18 @@ module mgd_dispatcher_chk
   a_direct_reason :
   assert property (@(posedge clk) disable iff (!rst_n)
       direct_valid |-> direct.drop == (direct.reason != DROP_NONE));
-  a_link_no_pred :
-  assert property (@(posedge clk) disable iff (!rst_n) link_valid |-> !link.pred_valid);
 
   // The ready list never holds more packets than the buffer
   a_list_capacity :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(ready_list_count) <= CELLS);
 
   // Cover points
-  c_link_waits_for_direct_room :
-  cover property (@(posedge clk) disable iff (!rst_n) !link_valid && !direct_in_ready && !pending_scan);
+  c_continued :
+  cover property (@(posedge clk) disable iff (!rst_n) (job_valid != '0) && job.continue_flow);
+  c_carry_read :
+  cover property (@(posedge clk) disable iff (!rst_n) (job_valid != '0) && needs_carry);
   c_job_with_choice :
   cover property (@(posedge clk) disable iff (!rst_n) (job_valid != '0) && !$onehot(job_ready));
-  c_job_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) ready_valid && (job_ready == '0));
   for (genvar r = 0; r < 8; r++) begin : g_reason_cover
     if (r != int'(DROP_VERDICT) && r != int'(DROP_FLOW_FLAG)) begin : g_used
       c_reason :
@@ -118,21 +156,34 @@ endmodule
 bind mgd_dispatcher mgd_dispatcher_chk u_dispatcher_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .desc_valid(desc_valid),
-    .desc_ready(desc_ready),
-    .desc(desc),
+    .sweep_done(sweep_done),
+    .flow_desc_valid(flow_desc_valid),
+    .flow_desc_ready(flow_desc_ready),
+    .flow_desc(flow_desc),
+    .fate_valid(fate_valid),
     .job_valid(job_valid),
     .job_ready(job_ready),
     .job(job),
+    .slice_finish_ok(slice_finish_ok),
+    .slice_done(slice_done),
+    .carry_read_valid(carry_read_valid),
+    .carry_read_ready(carry_read_ready),
+    .carry_read_id(carry_read_id),
+    .carry_resp_valid(carry_resp_valid),
     .link_valid(link_valid),
     .link_ready(link_ready),
     .link(link),
     .direct_valid(direct_valid),
     .direct_ready(direct_ready),
     .direct(direct),
-    .link_take(link_take),
-    .pending_scan(pending_head.scan),
+    .needs_carry(job_head.needs_carry),
+    .response_id(response_head.id),
+    .i1_job(i1_job_q),
+    .i1_direct(i1_direct_q),
+    .i1_needs_carry(i1_job.needs_carry),
+    .job_in_ready(job_in_ready),
+    .request_in_ready(request_in_ready),
+    .response_in_ready(response_in_ready),
     .direct_in_ready(direct_in_ready),
-    .ready_valid(ready_valid),
     .ready_list_count(ready_list_count)
 );

@@ -3,27 +3,64 @@ package mgd_dispatch_pkg;
 
   import mgd_pkg::*;
 
-  // Packets outstanding in one slice, from job to verdict
-  localparam int unsigned LOAD_W = 6;
+  // Jobs of one slice from job to verdict
+  localparam int unsigned SLICE_JOBS = 8;
+  localparam int unsigned LOAD_W = $clog2(SLICE_JOBS + 1);
   localparam int unsigned LIST_COUNT_W = CELL_W + 1;
 
-  // Job fields kept in the ready list, indexed by head cell
+  // Arrival order of packets, compared modulo 2^ARRIVAL_W. It is wider than
+  // the packet ID, so two packets in the block never look equally old.
+  localparam int unsigned ARRIVAL_W = CELL_W + 2;
+
+  // Descriptors between the policy decision and the dispatcher, so inside
+  // the flow tracker
+  localparam int unsigned FATE_DEPTH = 64;
+
+  // Fate of a packet that is not scanned
+  typedef struct packed {
+    logic drop;
+    drop_reason_e reason;
+  } fate_t;
+
+  // Packet in the ready list, or in a successor link
   typedef struct packed {
     logic [PKT_GEN_W-1:0] gen;
+    logic [ARRIVAL_W-1:0] arrival;
+    logic scan;
+    logic tracked;
+  } ready_entry_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [CELL_W-1:0] head;
+    ready_entry_t entry;
+  } successor_t;
+
+  // Job fields and fate of a packet, kept by head cell
+  typedef struct packed {
     logic [PKT_LEN_W-1:0] payload_offset;
     logic [PKT_LEN_W-1:0] payload_len;
     logic [1:0] protocols;
     logic [15:0] src_port;
     logic [15:0] dst_port;
     logic [31:0] tcp_seq;
-  } ready_entry_t;
+    flow_handle_t flow;
+    logic carry_in_use;
+    logic carry_out_en;
+    fate_t fate;
+  } packet_entry_t;
 
-  // A decided packet waiting for its link to be taken
+  // Operations on the flow order tables
   typedef struct packed {
-    release_link_t link;
-    logic scan;
-    release_verdict_t direct;
+    pkt_id_t id;
+    pkt_id_t pred;
+    logic pred_valid;
     ready_entry_t entry;
-  } pending_t;
+  } order_link_t;
+
+  typedef struct packed {
+    pkt_id_t id;
+    logic taken;
+  } order_finish_t;
 
 endpackage

@@ -1,13 +1,11 @@
-// Ready list of packets waiting for an engine slice, oldest first
+// Ready list of packets whose flow has nothing in scan, oldest first
 //
 // The list is threaded through a next-cell RAM indexed by head cell, and each
-// packet's job fields sit in a second RAM at the same index, so the list holds
-// every packet the buffer can hold and cannot fill before it. Per-flow ready
-// lists will add a head and tail per flow and a list of flows with nothing in
-// scan, over the same two RAMs. A pop reads both RAMs at the list head and
-// lands in a two-entry staging FIFO one cycle later; the next pop waits for
-// the new head from the next-cell RAM, so the list gives one packet every two
-// cycles.
+// packet's list entry sits in a second RAM at the same index, so the list
+// holds every packet the buffer can hold and cannot fill before it. A pop
+// reads both RAMs at the list head and lands in a two-entry staging FIFO one
+// cycle later. The next pop waits for the new head from the next-cell RAM, so
+// the list gives one packet every two cycles.
 module mgd_dispatch_ready_list
   import mgd_pkg::*;
   import mgd_dispatch_pkg::*;

@@ -1,192 +1,326 @@
-// Dispatcher: decides each packet's fate from its class and the policy
-// registers, and hands scanned packets to the engine slices oldest first
+// Dispatcher: links every packet for release, keeps one packet per flow in
+// scan, and binds packets to engine slices late
 //
-// A taken descriptor is decided at once and waits in a small queue for its
-// release link. The packet moves on only when the link is accepted, into the
-// direct-verdict queue or onto the ready list, so its link always reaches
-// release before its verdict or job. Jobs bind late: the oldest ready packet
-// goes to the least-loaded slice whose input queue has room.
+// A flow descriptor from the tracker sends its release link and enters the
+// flow order tables, which put it on the ready list once its flow has
+// nothing in scan. A slice with room takes the older of the next packet of
+// the flow it scanned last (continuing that flow with its own carry) and the
+// head of the ready list, and the least-loaded such slice wins. A flow stays
+// held from job to verdict and carry acknowledge. Unscanned packets of a flow
+// leave through the same lists as direct verdicts, so the completions of a
+// flow stay in flow order.
 module mgd_dispatcher
   import mgd_pkg::*;
   import mgd_dispatch_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           desc_valid,
-    output logic                           desc_ready,
-    /* verilator lint_off UNUSEDSIGNAL */  // addresses, flags and timestamp are for flows and alerts
-    input  pkt_desc_t                      desc,
+    input  logic                          clk,
+    input  logic                          rst_n,
+    output logic                          sweep_done,
+    // flow descriptors and the fate of unscanned packets
+    input  logic                          flow_desc_valid,
+    output logic                          flow_desc_ready,
+    /* verilator lint_off UNUSEDSIGNAL */  // the TCP case is counted by the tracker
+    input  flow_desc_t                    flow_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                           scan_enable,
-    input  logic                           fail_closed,
-    input  logic             [CLASSES-1:0] class_drop,
-    input  logic             [   CELL_W:0] overload_threshold,
-    input  logic             [   CELL_W:0] buffer_cells_used,
-    input  logic                           image_valid,
-    output logic             [ SLICES-1:0] job_valid,
-    input  logic             [ SLICES-1:0] job_ready,
-    output scan_job_t                      job,
-    input  logic             [ SLICES-1:0] slice_done,
-    output logic                           link_valid,
-    input  logic                           link_ready,
-    output release_link_t                  link,
-    output logic                           direct_valid,
-    input  logic                           direct_ready,
-    output release_verdict_t               direct,
-    output logic                           count_class_valid,
-    output pkt_class_e                     count_class,
-    output logic                           count_mac_error_valid,
-    output logic             [ PORT_W-1:0] count_mac_error_port,
-    output logic                           count_overload_forward,
-    output logic                           count_overload_drop,
-    output logic                           count_no_table_forward,
-    output logic                           count_no_table_drop,
-    output logic                           count_class_drop
+    input  logic                          fate_valid,
+    output logic                          fate_ready,
+    input  fate_t                         fate,
+    // jobs
+    output logic             [SLICES-1:0] job_valid,
+    input  logic             [SLICES-1:0] job_ready,
+    output scan_job_t                     job,
+    output logic             [SLICES-1:0] slice_finish_ok,
+    input  logic             [SLICES-1:0] slice_done,
+    // carry of a flow that moves to another slice
+    output logic                          carry_read_valid,
+    input  logic                          carry_read_ready,
+    output flow_handle_t                  carry_read_flow,
+    output pkt_id_t                       carry_read_id,
+    input  logic                          carry_resp_valid,
+    input  pkt_id_t                       carry_resp_id,
+    input  carry_t                        carry_resp,
+    input  logic                          carry_ack_valid,
+    input  pkt_id_t                       carry_ack_id,
+    // release links and direct verdicts
+    output logic                          link_valid,
+    input  logic                          link_ready,
+    output release_link_t                 link,
+    output logic                          direct_valid,
+    input  logic                          direct_ready,
+    output release_verdict_t              direct
 );
 
-  localparam int unsigned PENDING_DEPTH = 2;
-  localparam int unsigned PENDING_W = $bits(pending_t);
-  localparam int unsigned PENDING_COUNT_W = $clog2(PENDING_DEPTH + 1);
+  localparam int unsigned INPUT_DEPTH = 2;
+  localparam int unsigned JOB_DEPTH = 4;
   localparam int unsigned DIRECT_DEPTH = 2;
-  localparam int unsigned DIRECT_W = $bits(release_verdict_t);
-  localparam int unsigned DIRECT_COUNT_W = $clog2(DIRECT_DEPTH + 1);
+  localparam int unsigned FINISH_DEPTH = 4;
+  localparam int unsigned JOB_PTR_W = $clog2(SLICE_JOBS);
+  localparam int unsigned JOB_COUNT_W = $clog2(SLICE_JOBS + 1);
+  localparam int unsigned SLICE_INDEX_W = (SLICES > 1) ? $clog2(SLICES) : 1;
 
-  typedef enum logic [1:0] {
-    FATE_SCAN,
-    FATE_FORWARD,
-    FATE_DROP
-  } fate_e;
+  typedef struct packed {
+    release_link_t link;
+    order_link_t   order;
+    packet_entry_t packet;
+  } input_t;
 
-  // Decision
-  logic desc_take;
-  logic scanned_class;
-  logic class_drop_bit;
-  logic overloaded;
-  fate_e decide_fate;
-  drop_reason_e decide_reason;
-  pending_t decide_pending;
-  logic decide_no_table;
-  logic decide_overload;
+  typedef struct packed {
+    logic [SLICE_INDEX_W-1:0] slice;
+    logic needs_carry;
+    scan_job_t job;
+  } job_out_t;
 
-  // Link and queues
-  logic pending_valid;
-  logic [PENDING_W-1:0] pending_out;
-  pending_t pending_head;
-  logic link_take;
-  logic direct_in_ready;
-  logic [DIRECT_W-1:0] direct_out;
+  typedef struct packed {
+    flow_handle_t flow;
+    pkt_id_t id;
+  } carry_request_t;
 
+  typedef struct packed {
+    pkt_id_t id;
+    carry_t  carry;
+  } carry_response_t;
+
+  typedef struct packed {
+    release_verdict_t verdict;
+    logic tracked;
+  } direct_out_t;
+
+  // Input
+  logic input_in_ready;
+  logic input_valid;
+  logic [$bits(input_t)-1:0] input_out;
+  input_t input_head;
+  input_t input_new;
+  logic input_take;
+  logic [ARRIVAL_W-1:0] arrival_q;
+  logic order_link_ready;
+  logic order_link_valid;
   /* verilator lint_off UNUSEDSIGNAL */  // occupancies, watched by the checker
-  logic [PENDING_COUNT_W-1:0] pending_count;
-  logic [DIRECT_COUNT_W-1:0] direct_count;
+  logic [$clog2(INPUT_DEPTH+1)-1:0] input_count;
   logic [LIST_COUNT_W-1:0] ready_list_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Ready list and jobs
+  // Order tables and ready list
+  logic order_finish_valid;
+  logic order_finish_ready;
+  order_finish_t order_finish;
+  logic append_valid;
+  logic [CELL_W-1:0] append_head;
+  ready_entry_t append_entry;
+  logic [SLICES-1:0] cand_set;
+  successor_t cand_new;
+  logic probe_valid;
+  logic [CELL_W-1:0] probe_head;
+  successor_t probe_successor;
   logic ready_valid;
   logic ready_take;
   logic [CELL_W-1:0] ready_head;
   ready_entry_t ready_entry;
+
+  // Jobs in each slice, from issue to verdict
+  pkt_id_t slice_job_id_q[SLICES][SLICE_JOBS];
+  logic [SLICE_JOBS-1:0] slice_job_valid_q[SLICES];
+  logic [SLICE_JOBS-1:0] slice_job_pending_q[SLICES];
+  logic [SLICE_JOBS-1:0] slice_job_taken_q[SLICES];
+  logic [SLICE_JOBS-1:0] slice_job_tracked_q[SLICES];
+  logic [JOB_PTR_W-1:0] slice_job_head_q[SLICES];
+  logic [JOB_PTR_W-1:0] slice_job_tail_q[SLICES];
+  logic [JOB_COUNT_W-1:0] slice_job_count_q[SLICES];
+  pkt_id_t last_job_q[SLICES];
+  logic [SLICES-1:0] last_job_open;
+  logic [SLICES-1:0] holds_carry_q;
+  logic [SLICES-1:0] cand_valid_q;
+  successor_t cand_q[SLICES];
+  logic [SLICES-1:0] reserved_q;
+  logic [SLICES-1:0] job_ready_q;
+  logic [SLICES-1:0] delivered_q;
+  logic [SLICES-1:0] head_closed_q;
+
+  // Issue
+  logic head_job;
+  logic head_direct;
+  logic [SLICES-1:0] slice_room;
+  logic [SLICES-1:0] cand_usable;
+  logic [SLICES-1:0] cand_older;
+  logic [SLICES-1:0] take_cand;
+  logic [SLICES-1:0] want;
   logic [SLICES-1:0] select_onehot;
   logic select_any;
+  logic job_credit;
+  logic direct_credit;
+  logic direct_go;
+  logic job_go;
+  logic issue_continuing;
+  logic [SLICE_INDEX_W-1:0] issue_slice;
+  pkt_id_t issue_id;
+  logic issue_tracked;
 
-  assign desc_take = desc_valid && desc_ready;
-  assign scanned_class = (desc.pkt_class == CLASS_TCP) || (desc.pkt_class == CLASS_UDP);
-  assign class_drop_bit = (32'(desc.pkt_class) < CLASSES) ? class_drop[desc.pkt_class] : 1'b1;
-  assign overloaded = buffer_cells_used > overload_threshold;
-  assign decide_no_table = scanned_class && (!image_valid || !scan_enable);
-  assign decide_overload = scanned_class && !decide_no_table && overloaded;
+  // Second issue stage
+  logic i1_job_q;
+  logic i1_direct_q;
+  logic [SLICE_INDEX_W-1:0] i1_slice_q;
+  pkt_id_t i1_id_q;
+  logic i1_tracked_q;
+  logic i1_continuing_q;
+  logic i1_holds_carry_q;
+  logic [JOB_PTR_W-1:0] i1_index_q;
+  packet_entry_t i1_packet;
+  logic i1_continue_flow;
+  job_out_t i1_job;
+  direct_out_t i1_direct;
 
-  // Fate of the packet
+  // Job output and carry
+  logic job_out_valid;
+  logic [$bits(job_out_t)-1:0] job_out_data;
+  job_out_t job_head;
+  logic [$clog2(JOB_DEPTH+1)-1:0] job_count;
+  logic job_deliver;
+  logic carry_ok;
+  /* verilator lint_off UNUSEDSIGNAL */  // room is reserved at issue, checked by the checker
+  logic request_in_ready;
+  logic response_in_ready;
+  logic direct_in_ready;
+  logic job_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [$bits(carry_request_t)-1:0] request_out;
+  logic [$clog2(JOB_DEPTH+1)-1:0] request_count;
+  logic response_valid;
+  logic [$bits(carry_response_t)-1:0] response_out;
+  /* verilator lint_off UNUSEDSIGNAL */  // the response ID is checked against the job by the checker
+  carry_response_t response_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // occupancy, watched by the checker
+  logic [$clog2(JOB_DEPTH+1)-1:0] response_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic direct_out_valid;
+  logic [$bits(direct_out_t)-1:0] direct_out_data;
+  direct_out_t direct_head;
+  logic [$clog2(DIRECT_DEPTH+1)-1:0] direct_count;
+
+  // Finishes
+  logic slice_finish_push;
+  order_finish_t slice_finish_in;
+  logic slice_finish_room;
+  logic slice_finish_valid;
+  logic slice_finish_take;
+  logic [$bits(order_finish_t)-1:0] slice_finish_out;
+  logic direct_finish_room;
+  logic direct_finish_valid;
+  logic direct_finish_take;
+  logic [$bits(order_finish_t)-1:0] direct_finish_out;
+  /* verilator lint_off UNUSEDSIGNAL */  // occupancies, watched by the checker
+  logic [$clog2(FINISH_DEPTH+1)-1:0] slice_finish_count;
+  logic [$clog2(FINISH_DEPTH+1)-1:0] direct_finish_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Input: a packet is taken with its fate, and leaves the input queue
+  // when its release link and its order link go in the same cycle.
+  logic order_sweep_done;
+
+  assign sweep_done = order_sweep_done;
+  assign flow_desc_ready = input_in_ready && order_sweep_done && fate_valid;
+  assign fate_ready = flow_desc_valid && flow_desc_ready;
+
   always_comb begin
-    decide_fate   = FATE_SCAN;
-    decide_reason = DROP_NONE;
-    if (desc.pkt_class == CLASS_MAC_ERROR) begin
-      decide_fate   = FATE_DROP;
-      decide_reason = DROP_MAC_ERROR;
-    end else if (!scanned_class) begin
-      decide_fate   = class_drop_bit ? FATE_DROP : FATE_FORWARD;
-      decide_reason = class_drop_bit ? DROP_CLASS : DROP_NONE;
-    end else if (decide_no_table) begin
-      decide_fate   = fail_closed ? FATE_DROP : FATE_FORWARD;
-      decide_reason = fail_closed ? DROP_NO_TABLE : DROP_NONE;
-    end else if (decide_overload) begin
-      decide_fate   = fail_closed ? FATE_DROP : FATE_FORWARD;
-      decide_reason = fail_closed ? DROP_OVERLOAD : DROP_NONE;
+    input_new = '0;
+    input_new.link.id = flow_desc.desc.id;
+    input_new.link.pred = flow_desc.pred;
+    input_new.link.pred_valid = flow_desc.tracked && flow_desc.pred_valid;
+    input_new.link.pkt_len = flow_desc.desc.pkt_len;
+    input_new.link.port = flow_desc.desc.port;
+    input_new.order.id = flow_desc.desc.id;
+    input_new.order.pred = flow_desc.pred;
+    input_new.order.pred_valid = flow_desc.tracked && flow_desc.pred_valid;
+    input_new.order.entry.gen = flow_desc.desc.id.gen;
+    input_new.order.entry.arrival = arrival_q;
+    input_new.order.entry.scan = flow_desc.scan;
+    input_new.order.entry.tracked = flow_desc.tracked;
+    input_new.packet.payload_offset = flow_desc.desc.payload_offset;
+    input_new.packet.payload_len = flow_desc.desc.payload_len;
+    input_new.packet.protocols[PROTO_TCP_BIT] = flow_desc.desc.pkt_class == CLASS_TCP;
+    input_new.packet.protocols[PROTO_UDP_BIT] = flow_desc.desc.pkt_class == CLASS_UDP;
+    input_new.packet.src_port = flow_desc.desc.tuple.src_port;
+    input_new.packet.dst_port = flow_desc.desc.tuple.dst_port;
+    input_new.packet.tcp_seq = flow_desc.desc.tcp_seq;
+    input_new.packet.flow = flow_desc.flow;
+    input_new.packet.carry_in_use = flow_desc.scan && flow_desc.carry_in_use;
+    input_new.packet.carry_out_en = flow_desc.scan && flow_desc.carry_out_en;
+    input_new.packet.fate = flow_desc.scan ? '0 : fate;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrival_q <= '0;
+    end else if (flow_desc_valid && flow_desc_ready) begin
+      arrival_q <= arrival_q + 1'b1;
     end
   end
 
-  always_comb begin
-    decide_pending = '0;
-    decide_pending.link.id = desc.id;
-    decide_pending.link.pred_valid = 1'b0;
-    decide_pending.link.pkt_len = desc.pkt_len;
-    decide_pending.link.port = desc.port;
-    decide_pending.scan = decide_fate == FATE_SCAN;
-    decide_pending.direct.id = desc.id;
-    decide_pending.direct.drop = decide_fate == FATE_DROP;
-    decide_pending.direct.reason = decide_reason;
-    decide_pending.direct.status = STATUS_UNSCANNED;
-    decide_pending.direct.action = (decide_fate == FATE_DROP) ? ACTION_DROP : ACTION_PASS;
-    decide_pending.entry.gen = desc.id.gen;
-    decide_pending.entry.payload_offset = desc.payload_offset;
-    decide_pending.entry.payload_len = desc.payload_len;
-    decide_pending.entry.protocols[PROTO_TCP_BIT] = desc.pkt_class == CLASS_TCP;
-    decide_pending.entry.protocols[PROTO_UDP_BIT] = desc.pkt_class == CLASS_UDP;
-    decide_pending.entry.src_port = desc.tuple.src_port;
-    decide_pending.entry.dst_port = desc.tuple.dst_port;
-    decide_pending.entry.tcp_seq = desc.tcp_seq;
-  end
-
-  // Waiting for the link
   mgd_fifo #(
-      .DEPTH(PENDING_DEPTH),
-      .WIDTH(PENDING_W)
-  ) u_pending (
+      .DEPTH(INPUT_DEPTH),
+      .WIDTH($bits(input_t))
+  ) u_input (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(desc_valid),
-      .in_ready(desc_ready),
-      .in_data(decide_pending),
-      .out_valid(pending_valid),
-      .out_ready(link_take),
-      .out_data(pending_out),
-      .count(pending_count)
+      .in_valid(flow_desc_valid && fate_valid && order_sweep_done),
+      .in_ready(input_in_ready),
+      .in_data(input_new),
+      .out_valid(input_valid),
+      .out_ready(input_take),
+      .out_data(input_out),
+      .count(input_count)
   );
 
-  assign pending_head = pending_t'(pending_out);
+  assign input_head = input_t'(input_out);
+  assign link_valid = input_valid && order_link_ready;
+  assign link = input_head.link;
+  assign order_link_valid = input_valid && link_ready;
+  assign input_take = input_valid && link_ready && order_link_ready;
 
-  // The link waits for room in the direct queue, so the packet never has to
-  // stay behind after its link has gone.
-  assign link_valid = pending_valid && (pending_head.scan || direct_in_ready);
-  assign link = pending_head.link;
-  assign link_take = link_valid && link_ready;
-
-  // Direct verdicts
-  mgd_fifo #(
-      .DEPTH(DIRECT_DEPTH),
-      .WIDTH(DIRECT_W)
-  ) u_direct (
+  // Job fields by head cell
+  mgd_ram_1r1w #(
+      .DEPTH(CELLS),
+      .WIDTH($bits(packet_entry_t))
+  ) u_packet_ram (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(link_take && !pending_head.scan),
-      .in_ready(direct_in_ready),
-      .in_data(pending_head.direct),
-      .out_valid(direct_valid),
-      .out_ready(direct_ready),
-      .out_data(direct_out),
-      .count(direct_count)
+      .read_en(direct_go || job_go),
+      .read_addr(issue_id.head),
+      .read_data(i1_packet),
+      .write_en(input_take),
+      .write_addr(input_head.link.id.head),
+      .write_data(input_head.packet)
   );
 
-  assign direct = release_verdict_t'(direct_out);
+  // Flow order
+  mgd_dispatch_order u_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sweep_done(order_sweep_done),
+      .link_valid(order_link_valid),
+      .link_ready(order_link_ready),
+      .link(input_head.order),
+      .finish_valid(order_finish_valid),
+      .finish_ready(order_finish_ready),
+      .finish(order_finish),
+      .append_valid(append_valid),
+      .append_head(append_head),
+      .append_entry(append_entry),
+      .last_job(last_job_q),
+      .last_job_open(last_job_open),
+      .cand_set(cand_set),
+      .cand(cand_new),
+      .probe_valid(probe_valid),
+      .probe_head(probe_head),
+      .probe_successor(probe_successor)
+  );
 
-  // Ready list
   mgd_dispatch_ready_list u_ready_list (
       .clk(clk),
       .rst_n(rst_n),
-      .append_valid(link_take && pending_head.scan),
-      .append_head(pending_head.link.id.head),
-      .append_entry(pending_head.entry),
+      .append_valid(append_valid),
+      .append_head(append_head),
+      .append_entry(append_entry),
       .out_valid(ready_valid),
       .out_ready(ready_take),
       .out_head(ready_head),
@@ -194,61 +328,350 @@ module mgd_dispatcher
       .list_count(ready_list_count)
   );
 
-  // Slice choice. A job is offered only to a slice whose queue has room, so
-  // it is taken in the cycle it is offered.
+  // Continuation is open while the slice's last job has not reached the
+  // point where its verdict may be taken, so a finish never races with it.
+  // Both decisions come from the registered state of the head job, which is
+  // taken as closed for one cycle after each verdict.
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_open
+    assign last_job_open[slice] = (slice_job_count_q[slice] > JOB_COUNT_W'(1))
+        || ((slice_job_count_q[slice] == JOB_COUNT_W'(1)) && !head_closed_q[slice]);
+  end
+
+  // Issue choice
+  assign head_job = ready_valid && ready_entry.scan;
+  assign head_direct = ready_valid && !ready_entry.scan;
+
+  always_comb begin
+    for (int unsigned slice = 0; slice < SLICES; slice++) begin
+      slice_room[slice] = job_ready_q[slice] && !reserved_q[slice]
+          && (slice_job_count_q[slice] < JOB_COUNT_W'(SLICE_JOBS));
+      cand_usable[slice] = cand_valid_q[slice] && last_job_open[slice];
+      cand_older[slice] = cand_q[slice].entry.arrival - ready_entry.arrival
+          >= ARRIVAL_W'(1 << (ARRIVAL_W - 1));
+      take_cand[slice] = cand_usable[slice] && (!head_job || cand_older[slice]);
+      want[slice] = slice_room[slice] && (head_job || take_cand[slice]);
+    end
+  end
+
   mgd_dispatch_select u_select (
       .clk(clk),
       .rst_n(rst_n),
-      .job_ready(job_ready),
-      .job_taken(job_valid),
+      .job_ready(want),
+      .job_taken(job_valid & job_ready),
       .slice_done(slice_done),
       .select_onehot(select_onehot),
       .select_any(select_any)
   );
 
-  assign job_valid  = ready_valid ? select_onehot : '0;
-  assign ready_take = ready_valid && select_any;
+  assign job_credit = (32'(job_count) + 32'(i1_job_q) < JOB_DEPTH)
+      && (32'(request_count) + 32'(i1_job_q) < JOB_DEPTH);
+  assign direct_credit = 32'(direct_count) + 32'(i1_direct_q) < DIRECT_DEPTH;
+  assign direct_go = head_direct && direct_credit;
+  assign job_go = select_any && job_credit && !direct_go;
+  assign issue_continuing = |(select_onehot & take_cand);
+  assign ready_take = direct_go || (job_go && !issue_continuing);
 
   always_comb begin
-    job = '0;
-    job.id.head = ready_head;
-    job.id.gen = ready_entry.gen;
-    job.payload_offset = ready_entry.payload_offset;
-    job.payload_len = ready_entry.payload_len;
-    job.protocols = ready_entry.protocols;
-    job.src_port = ready_entry.src_port;
-    job.dst_port = ready_entry.dst_port;
-    job.tcp_seq = ready_entry.tcp_seq;
-    job.carry_out_en = 1'b0;
-    job.carry_in = '0;
+    issue_slice = '0;
+    for (int unsigned slice = 0; slice < SLICES; slice++) begin
+      if (select_onehot[slice]) begin
+        issue_slice = SLICE_INDEX_W'(slice);
+      end
+    end
   end
 
-  // Counter pulses
+  always_comb begin
+    issue_id.head = ready_head;
+    issue_id.gen  = ready_entry.gen;
+    issue_tracked = ready_entry.tracked;
+    if (job_go && issue_continuing) begin
+      issue_id.head = cand_q[issue_slice].head;
+      issue_id.gen  = cand_q[issue_slice].entry.gen;
+      issue_tracked = 1'b1;
+    end
+  end
+
+  assign probe_valid = job_go;
+  assign probe_head  = issue_id.head;
+
+  // Jobs of each slice: allocated at issue, carry pending from the second
+  // stage until the acknowledge, removed when the verdict is taken
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_jobs
+    logic issue_here;
+    logic second_here;
+    logic deliver_here;
+    logic [JOB_PTR_W-1:0] previous_tail;
+
+    assign issue_here = job_go && select_onehot[slice];
+    assign second_here = i1_job_q && (i1_slice_q == SLICE_INDEX_W'(slice));
+    assign deliver_here = job_valid[slice] && job_ready[slice];
+    assign previous_tail = slice_job_tail_q[slice] - 1'b1;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slice_job_valid_q[slice] <= '0;
+        slice_job_head_q[slice] <= '0;
+        slice_job_tail_q[slice] <= '0;
+        slice_job_count_q[slice] <= '0;
+        reserved_q[slice] <= 1'b0;
+        job_ready_q[slice] <= 1'b0;
+        delivered_q[slice] <= 1'b0;
+        head_closed_q[slice] <= 1'b0;
+        cand_valid_q[slice] <= 1'b0;
+        holds_carry_q[slice] <= 1'b0;
+      end else begin
+        for (int unsigned index = 0; index < SLICE_JOBS; index++) begin
+          if (carry_ack_valid && slice_job_valid_q[slice][index]
+              && (slice_job_id_q[slice][index] == carry_ack_id)) begin
+            slice_job_pending_q[slice][index] <= 1'b0;
+          end
+        end
+        if (second_here) begin
+          slice_job_pending_q[slice][i1_index_q] <= i1_packet.carry_out_en;
+          holds_carry_q[slice] <= i1_continuing_q ? (i1_holds_carry_q || i1_packet.carry_out_en)
+              : i1_packet.carry_out_en;
+        end
+        if (issue_here) begin
+          slice_job_valid_q[slice][slice_job_tail_q[slice]] <= 1'b1;
+          slice_job_pending_q[slice][slice_job_tail_q[slice]] <= 1'b1;
+          slice_job_taken_q[slice][slice_job_tail_q[slice]] <= 1'b0;
+          slice_job_tracked_q[slice][slice_job_tail_q[slice]] <= issue_tracked;
+          slice_job_tail_q[slice] <= slice_job_tail_q[slice] + 1'b1;
+          if (issue_continuing) begin
+            slice_job_taken_q[slice][previous_tail] <= 1'b1;
+          end
+        end
+        if (slice_done[slice]) begin
+          slice_job_valid_q[slice][slice_job_head_q[slice]] <= 1'b0;
+          slice_job_head_q[slice] <= slice_job_head_q[slice] + 1'b1;
+        end
+        slice_job_count_q[slice] <= slice_job_count_q[slice] + JOB_COUNT_W'(issue_here)
+            - JOB_COUNT_W'(slice_done[slice]);
+        // The choice sees the slice's ready of the last cycle, so the slice
+        // stays reserved for one cycle after its job arrives, when that ready
+        // may still be the one from before the job.
+        job_ready_q[slice] <= job_ready[slice];
+        delivered_q[slice] <= deliver_here;
+        head_closed_q[slice] <= !slice_done[slice] && (slice_job_count_q[slice] != '0)
+            && !slice_job_pending_q[slice][slice_job_head_q[slice]];
+        if (issue_here) begin
+          reserved_q[slice] <= 1'b1;
+        end else if (delivered_q[slice]) begin
+          reserved_q[slice] <= 1'b0;
+        end
+
+        // A probe answer and a link can both name the successor of the
+        // last job, and then name the same packet.
+        if (issue_here) begin
+          cand_valid_q[slice] <= 1'b0;
+        end else if (cand_set[slice]) begin
+          cand_valid_q[slice] <= 1'b1;
+        end else if (second_here && probe_successor.valid && probe_successor.entry.scan) begin
+          cand_valid_q[slice] <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (issue_here) begin
+        slice_job_id_q[slice][slice_job_tail_q[slice]] <= issue_id;
+        last_job_q[slice] <= issue_id;
+      end
+      if (cand_set[slice]) begin
+        cand_q[slice] <= cand_new;
+      end else if (second_here && probe_successor.valid) begin
+        cand_q[slice] <= probe_successor;
+      end
+    end
+
+    assign slice_finish_ok[slice] = slice_finish_room && head_closed_q[slice];
+  end
+
+  // Second issue stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_class_valid <= 1'b0;
-      count_mac_error_valid <= 1'b0;
-      count_overload_forward <= 1'b0;
-      count_overload_drop <= 1'b0;
-      count_no_table_forward <= 1'b0;
-      count_no_table_drop <= 1'b0;
-      count_class_drop <= 1'b0;
+      i1_job_q <= 1'b0;
+      i1_direct_q <= 1'b0;
     end else begin
-      count_class_valid <= desc_take;
-      count_mac_error_valid <= desc_take && (desc.pkt_class == CLASS_MAC_ERROR);
-      count_overload_forward <= desc_take && decide_overload && !fail_closed;
-      count_overload_drop <= desc_take && decide_overload && fail_closed;
-      count_no_table_forward <= desc_take && decide_no_table && !fail_closed;
-      count_no_table_drop <= desc_take && decide_no_table && fail_closed;
-      count_class_drop <= desc_take && (decide_reason == DROP_CLASS);
+      i1_job_q <= job_go;
+      i1_direct_q <= direct_go;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (desc_take) begin
-      count_class <= desc.pkt_class;
-      count_mac_error_port <= desc.port;
+    if (job_go || direct_go) begin
+      i1_slice_q <= issue_slice;
+      i1_id_q <= issue_id;
+      i1_tracked_q <= issue_tracked;
+      i1_continuing_q <= issue_continuing;
+      i1_holds_carry_q <= holds_carry_q[issue_slice];
+      i1_index_q <= slice_job_tail_q[issue_slice];
     end
   end
+
+  // A continued job takes the carry the slice holds for the flow, if it
+  // holds one. Any other job that starts from the flow's carry reads it.
+  assign i1_continue_flow = i1_continuing_q && i1_holds_carry_q && i1_packet.carry_in_use;
+
+  always_comb begin
+    i1_job = '0;
+    i1_job.slice = i1_slice_q;
+    i1_job.needs_carry = i1_packet.carry_in_use && !i1_continue_flow;
+    i1_job.job.id = i1_id_q;
+    i1_job.job.payload_offset = i1_packet.payload_offset;
+    i1_job.job.payload_len = i1_packet.payload_len;
+    i1_job.job.protocols = i1_packet.protocols;
+    i1_job.job.src_port = i1_packet.src_port;
+    i1_job.job.dst_port = i1_packet.dst_port;
+    i1_job.job.tcp_seq = i1_packet.tcp_seq;
+    i1_job.job.carry_out_en = i1_packet.carry_out_en;
+    i1_job.job.continue_flow = i1_continue_flow;
+    i1_direct = '0;
+    i1_direct.tracked = i1_tracked_q;
+    i1_direct.verdict.id = i1_id_q;
+    i1_direct.verdict.drop = i1_packet.fate.drop;
+    i1_direct.verdict.reason = i1_packet.fate.reason;
+    i1_direct.verdict.status = STATUS_UNSCANNED;
+    i1_direct.verdict.action = i1_packet.fate.drop ? ACTION_DROP : ACTION_PASS;
+  end
+
+  mgd_fifo #(
+      .DEPTH(JOB_DEPTH),
+      .WIDTH($bits(job_out_t))
+  ) u_jobs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(i1_job_q),
+      .in_ready(job_in_ready),
+      .in_data(i1_job),
+      .out_valid(job_out_valid),
+      .out_ready(job_deliver),
+      .out_data(job_out_data),
+      .count(job_count)
+  );
+
+  mgd_fifo #(
+      .DEPTH(JOB_DEPTH),
+      .WIDTH($bits(carry_request_t))
+  ) u_carry_requests (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(i1_job_q && i1_job.needs_carry),
+      .in_ready(request_in_ready),
+      .in_data({i1_packet.flow, i1_id_q}),
+      .out_valid(carry_read_valid),
+      .out_ready(carry_read_ready),
+      .out_data(request_out),
+      .count(request_count)
+  );
+
+  assign {carry_read_flow, carry_read_id} = request_out;
+
+  // Every read waits for its response with a job in the job queue, so this
+  // queue cannot overflow although responses have no backpressure.
+  mgd_fifo #(
+      .DEPTH(JOB_DEPTH),
+      .WIDTH($bits(carry_response_t))
+  ) u_carry_responses (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(carry_resp_valid),
+      .in_ready(response_in_ready),
+      .in_data({carry_resp_id, carry_resp}),
+      .out_valid(response_valid),
+      .out_ready(job_deliver && job_head.needs_carry),
+      .out_data(response_out),
+      .count(response_count)
+  );
+
+  assign response_head = carry_response_t'(response_out);
+
+  // Job output from registers. The slice was free when it was chosen and
+  // is reserved until this job reaches it, so it always takes the job.
+  assign job_head = job_out_t'(job_out_data);
+  assign carry_ok = !job_head.needs_carry || response_valid;
+
+  always_comb begin
+    job_valid = '0;
+    for (int unsigned slice = 0; slice < SLICES; slice++) begin
+      job_valid[slice] = job_out_valid && carry_ok && (job_head.slice == SLICE_INDEX_W'(slice));
+    end
+    job = job_head.job;
+    if (job_head.needs_carry) begin
+      job.carry_in = response_head.carry;
+    end
+  end
+
+  assign job_deliver = |(job_valid & job_ready);
+
+  // Direct verdicts
+  mgd_fifo #(
+      .DEPTH(DIRECT_DEPTH),
+      .WIDTH($bits(direct_out_t))
+  ) u_direct (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(i1_direct_q),
+      .in_ready(direct_in_ready),
+      .in_data(i1_direct),
+      .out_valid(direct_out_valid),
+      .out_ready(direct_valid && direct_ready),
+      .out_data(direct_out_data),
+      .count(direct_count)
+  );
+
+  assign direct_head = direct_out_t'(direct_out_data);
+  assign direct_valid = direct_out_valid && direct_finish_room;
+  assign direct = direct_head.verdict;
+
+  // Finishes. Verdicts are taken one a cycle, so at most one slice finishes
+  // in a cycle.
+  always_comb begin
+    slice_finish_push = 1'b0;
+    slice_finish_in   = '0;
+    for (int unsigned slice = 0; slice < SLICES; slice++) begin
+      if (slice_done[slice]) begin
+        slice_finish_push = slice_job_tracked_q[slice][slice_job_head_q[slice]];
+        slice_finish_in.id = slice_job_id_q[slice][slice_job_head_q[slice]];
+        slice_finish_in.taken = slice_job_taken_q[slice][slice_job_head_q[slice]];
+      end
+    end
+  end
+
+  mgd_fifo #(
+      .DEPTH(FINISH_DEPTH),
+      .WIDTH($bits(order_finish_t))
+  ) u_slice_finish (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(slice_finish_push),
+      .in_ready(slice_finish_room),
+      .in_data(slice_finish_in),
+      .out_valid(slice_finish_valid),
+      .out_ready(slice_finish_take),
+      .out_data(slice_finish_out),
+      .count(slice_finish_count)
+  );
+
+  mgd_fifo #(
+      .DEPTH(FINISH_DEPTH),
+      .WIDTH($bits(order_finish_t))
+  ) u_direct_finish (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(direct_valid && direct_ready && direct_head.tracked),
+      .in_ready(direct_finish_room),
+      .in_data({direct_head.verdict.id, 1'b0}),
+      .out_valid(direct_finish_valid),
+      .out_ready(direct_finish_take),
+      .out_data(direct_finish_out),
+      .count(direct_finish_count)
+  );
+
+  assign order_finish_valid = slice_finish_valid || direct_finish_valid;
+  assign order_finish = direct_finish_valid ? order_finish_t'(direct_finish_out)
+      : order_finish_t'(slice_finish_out);
+  assign direct_finish_take = direct_finish_valid && order_finish_ready;
+  assign slice_finish_take = !direct_finish_valid && slice_finish_valid && order_finish_ready;
 
 endmodule

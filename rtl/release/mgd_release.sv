@@ -126,6 +126,7 @@ module mgd_release
   // Operation choice
   logic [SOURCES-1:0] verdict_request;
   logic [SOURCE_W-1:0] verdict_pointer_q;
+  logic verdict_pending;
   logic verdict_found;
   logic [SOURCE_W-1:0] verdict_source;
   logic prefer_verdict_q;
@@ -299,8 +300,9 @@ module mgd_release
   end
 
   assign take_pred_gone = credit_ok && gone_out_valid;
-  assign take_link = external_ok && link_valid && (!verdict_found || !prefer_verdict_q);
-  assign take_verdict = external_ok && verdict_found && (!link_valid || prefer_verdict_q);
+  assign verdict_pending = |verdict_request;
+  assign take_link = external_ok && link_valid && (!verdict_pending || !prefer_verdict_q);
+  assign take_verdict = external_ok && verdict_pending && (!link_valid || prefer_verdict_q);
   assign take_any = take_pred_gone || take_link || take_verdict;
 
   assign link_ready = take_link;

@@ -168,6 +168,27 @@ module mgd_top
   logic parser_desc_ready;
   pkt_desc_t parser_desc;
 
+  // Policy and dispatcher
+  logic policy_desc_valid;
+  logic policy_desc_ready;
+  pkt_desc_t policy_desc;
+  logic policy_desc_scan;
+  logic fate_valid;
+  logic fate_ready;
+  mgd_dispatch_pkg::fate_t fate;
+  flow_desc_t stand_in_desc;
+  logic [$bits(flow_desc_t)-1:0] flow_desc_data;
+  logic flow_desc_valid;
+  logic flow_desc_ready;
+  logic dispatch_sweep_done;
+  logic [SLICES-1:0] slice_finish_ok;
+  /* verilator lint_off UNUSEDSIGNAL */  // no carry is read until the flow tracker is built
+  logic carry_read_valid;
+  flow_handle_t carry_read_flow;
+  pkt_id_t carry_read_id;
+  logic [1:0] stand_in_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Engine slices
   logic [SLICES-1:0] slice_job_valid;
   logic [SLICES-1:0] slice_job_ready;
@@ -182,6 +203,8 @@ module mgd_top
   logic [CELL_W-1:0] slice_data_next[SLICES];
   logic [SLICES-1:0] slice_verdict_valid;
   logic [SLICES-1:0] slice_verdict_ready;
+  logic [SLICES-1:0] release_verdict_valid;
+  logic [SLICES-1:0] release_verdict_ready;
   verdict_t slice_verdict[SLICES];
   logic [SLICES-1:0] slice_carry_valid;
   /* verilator lint_off UNUSEDSIGNAL */  // carry goes to the flow tracker, not built yet
@@ -283,7 +306,7 @@ module mgd_top
       .regs_coalesce_time      (regs_coalesce_time),
       .regs_flow_table_base    (regs_flow_table_base),
       .regs_flow_sweep_interval(regs_flow_sweep_interval),
-      .status_ready            (release_sweep_done),
+      .status_ready            (release_sweep_done && dispatch_sweep_done),
       .status_active_epoch     (table_active_epoch),
       .status_image_valid      (table_image_valid),
       .status_load_busy        (table_load_busy),
@@ -334,7 +357,8 @@ module mgd_top
       .host_rready      (host_rready)
   );
 
-  // Ingress opens once the release table sweep after reset is done
+  // Ingress opens once the release and dispatcher table sweeps after reset
+  // are done
   mgd_packet_buffer u_packet_buffer (
       .clk               (clk),
       .rst_n             (core_rst_n),
@@ -344,7 +368,7 @@ module mgd_top
       .ingress_tkeep     (ingress_tkeep),
       .ingress_tlast     (ingress_tlast),
       .ingress_tuser     (ingress_user_t'(ingress_tuser)),
-      .admit_enable      (parser_ready && release_sweep_done),
+      .admit_enable      (parser_ready && release_sweep_done && dispatch_sweep_done),
       .ingress_beat_valid(buffer_beat_valid),
       .ingress_id        (buffer_ingress_id),
       .cells_used        (buffer_cells_used),
@@ -388,7 +412,7 @@ module mgd_top
       .parser_ready      (parser_ready)
   );
 
-  mgd_dispatcher u_dispatcher (
+  mgd_dispatch_policy u_dispatch_policy (
       .clk                   (clk),
       .rst_n                 (core_rst_n),
       .desc_valid            (parser_desc_valid),
@@ -400,16 +424,13 @@ module mgd_top
       .overload_threshold    (regs_overload_threshold),
       .buffer_cells_used     (buffer_cells_used),
       .image_valid           (table_image_valid),
-      .job_valid             (slice_job_valid),
-      .job_ready             (slice_job_ready),
-      .job                   (dispatch_job),
-      .slice_done            (slice_done),
-      .link_valid            (dispatch_link_valid),
-      .link_ready            (dispatch_link_ready),
-      .link                  (dispatch_link),
-      .direct_valid          (dispatch_direct_valid),
-      .direct_ready          (dispatch_direct_ready),
-      .direct                (dispatch_direct),
+      .tracker_desc_valid    (policy_desc_valid),
+      .tracker_desc_ready    (policy_desc_ready),
+      .tracker_desc          (policy_desc),
+      .tracker_desc_scan     (policy_desc_scan),
+      .fate_valid            (fate_valid),
+      .fate_ready            (fate_ready),
+      .fate                  (fate),
       .count_class_valid     (count_class_valid),
       .count_class           (count_class),
       .count_mac_error_valid (count_mac_error_valid),
@@ -419,6 +440,61 @@ module mgd_top
       .count_no_table_forward(count_no_table_forward),
       .count_no_table_drop   (count_no_table_drop),
       .count_class_drop      (count_class_drop)
+  );
+
+  // Until the flow tracker is built, a two-entry queue stands in for it and
+  // every packet is its own flow, with no carry.
+  always_comb begin
+    stand_in_desc = '0;
+    stand_in_desc.desc = policy_desc;
+    stand_in_desc.scan = policy_desc_scan;
+  end
+
+  mgd_fifo #(
+      .DEPTH(2),
+      .WIDTH($bits(flow_desc_t))
+  ) u_flow_stand_in (
+      .clk      (clk),
+      .rst_n    (core_rst_n),
+      .in_valid (policy_desc_valid),
+      .in_ready (policy_desc_ready),
+      .in_data  (stand_in_desc),
+      .out_valid(flow_desc_valid),
+      .out_ready(flow_desc_ready),
+      .out_data (flow_desc_data),
+      .count    (stand_in_count)
+  );
+
+  mgd_dispatcher u_dispatcher (
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .sweep_done      (dispatch_sweep_done),
+      .flow_desc_valid (flow_desc_valid),
+      .flow_desc_ready (flow_desc_ready),
+      .flow_desc       (flow_desc_t'(flow_desc_data)),
+      .fate_valid      (fate_valid),
+      .fate_ready      (fate_ready),
+      .fate            (fate),
+      .job_valid       (slice_job_valid),
+      .job_ready       (slice_job_ready),
+      .job             (dispatch_job),
+      .slice_finish_ok (slice_finish_ok),
+      .slice_done      (slice_done),
+      .carry_read_valid(carry_read_valid),
+      .carry_read_ready(1'b0),
+      .carry_read_flow (carry_read_flow),
+      .carry_read_id   (carry_read_id),
+      .carry_resp_valid(1'b0),
+      .carry_resp_id   ('0),
+      .carry_resp      ('0),
+      .carry_ack_valid (1'b0),
+      .carry_ack_id    ('0),
+      .link_valid      (dispatch_link_valid),
+      .link_ready      (dispatch_link_ready),
+      .link            (dispatch_link),
+      .direct_valid    (dispatch_direct_valid),
+      .direct_ready    (dispatch_direct_ready),
+      .direct          (dispatch_direct)
   );
 
   for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
@@ -456,6 +532,9 @@ module mgd_top
         .verdict_unrecorded      (slice_unrecorded[slice])
     );
 
+    // A verdict is taken only once the dispatcher lets its flow go
+    assign release_verdict_valid[slice] = slice_verdict_valid[slice] && slice_finish_ok[slice];
+    assign slice_verdict_ready[slice] = release_verdict_ready[slice] && slice_finish_ok[slice];
     assign slice_done[slice] = slice_verdict_valid[slice] && slice_verdict_ready[slice];
   end
 
@@ -469,8 +548,8 @@ module mgd_top
       .direct_valid         (dispatch_direct_valid),
       .direct_ready         (dispatch_direct_ready),
       .direct               (dispatch_direct),
-      .slice_verdict_valid  (slice_verdict_valid),
-      .slice_verdict_ready  (slice_verdict_ready),
+      .slice_verdict_valid  (release_verdict_valid),
+      .slice_verdict_ready  (release_verdict_ready),
       .slice_verdict        (slice_verdict),
       .egress_job_valid     (egress_job_valid),
       .egress_job_ready     (egress_job_ready),

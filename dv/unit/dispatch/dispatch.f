@@ -4,6 +4,7 @@ rtl/common/mgd_ram_1r1w.sv
 -f rtl/dispatch/dispatch.f
 dv/checkers/mgd_fifo_chk.sv
 dv/checkers/mgd_ram_1r1w_chk.sv
+dv/checkers/mgd_dispatch_order_chk.sv
 dv/checkers/mgd_dispatcher_chk.sv
 dv/checkers/mgd_dispatch_ready_list_chk.sv
 dv/checkers/mgd_dispatch_select_chk.sv

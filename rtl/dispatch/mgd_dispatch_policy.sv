@@ -1,0 +1,136 @@
+// Scan policy of each packet, decided ahead of the flow tracker
+//
+// A descriptor is decided from its class and the policy registers as it goes
+// to the flow tracker, which needs to know whether the packet will be
+// scanned. The fate of an unscanned packet waits in a queue and meets the
+// packet again at the dispatcher, because the tracker keeps descriptor order.
+module mgd_dispatch_policy
+  import mgd_pkg::*;
+  import mgd_dispatch_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     desc_valid,
+    output logic                     desc_ready,
+    input  pkt_desc_t                desc,
+    input  logic                     scan_enable,
+    input  logic                     fail_closed,
+    input  logic       [CLASSES-1:0] class_drop,
+    input  logic       [   CELL_W:0] overload_threshold,
+    input  logic       [   CELL_W:0] buffer_cells_used,
+    input  logic                     image_valid,
+    // to the flow tracker
+    output logic                     tracker_desc_valid,
+    input  logic                     tracker_desc_ready,
+    output pkt_desc_t                tracker_desc,
+    output logic                     tracker_desc_scan,
+    // to the dispatcher
+    output logic                     fate_valid,
+    input  logic                     fate_ready,
+    output fate_t                    fate,
+    // counter pulses
+    output logic                     count_class_valid,
+    output pkt_class_e               count_class,
+    output logic                     count_mac_error_valid,
+    output logic       [ PORT_W-1:0] count_mac_error_port,
+    output logic                     count_overload_forward,
+    output logic                     count_overload_drop,
+    output logic                     count_no_table_forward,
+    output logic                     count_no_table_drop,
+    output logic                     count_class_drop
+);
+
+  localparam int unsigned FATE_COUNT_W = $clog2(FATE_DEPTH + 1);
+
+  logic desc_take;
+  logic scanned_class;
+  logic class_drop_bit;
+  logic overloaded;
+  logic decide_no_table;
+  logic decide_overload;
+  logic decide_scan;
+  fate_t decide_fate;
+  logic fate_in_ready;
+  logic [$bits(fate_t)-1:0] fate_out;
+  /* verilator lint_off UNUSEDSIGNAL */  // occupancy, watched by the checker
+  logic [FATE_COUNT_W-1:0] fate_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign scanned_class = (desc.pkt_class == CLASS_TCP) || (desc.pkt_class == CLASS_UDP);
+  assign class_drop_bit = (32'(desc.pkt_class) < CLASSES) ? class_drop[desc.pkt_class] : 1'b1;
+  assign overloaded = buffer_cells_used > overload_threshold;
+  assign decide_no_table = scanned_class && (!image_valid || !scan_enable);
+  assign decide_overload = scanned_class && !decide_no_table && overloaded;
+  assign decide_scan = scanned_class && !decide_no_table && !decide_overload;
+
+  // Fate of the packet
+  always_comb begin
+    decide_fate = '0;
+    if (desc.pkt_class == CLASS_MAC_ERROR) begin
+      decide_fate.drop   = 1'b1;
+      decide_fate.reason = DROP_MAC_ERROR;
+    end else if (!scanned_class) begin
+      decide_fate.drop   = class_drop_bit;
+      decide_fate.reason = class_drop_bit ? DROP_CLASS : DROP_NONE;
+    end else if (decide_no_table) begin
+      decide_fate.drop   = fail_closed;
+      decide_fate.reason = fail_closed ? DROP_NO_TABLE : DROP_NONE;
+    end else if (decide_overload) begin
+      decide_fate.drop   = fail_closed;
+      decide_fate.reason = fail_closed ? DROP_OVERLOAD : DROP_NONE;
+    end
+  end
+
+  // The descriptor goes on only with room for its fate
+  assign tracker_desc_valid = desc_valid && fate_in_ready;
+  assign tracker_desc = desc;
+  assign tracker_desc_scan = decide_scan;
+  assign desc_ready = tracker_desc_ready && fate_in_ready;
+  assign desc_take = desc_valid && desc_ready;
+
+  mgd_fifo #(
+      .DEPTH(FATE_DEPTH),
+      .WIDTH($bits(fate_t))
+  ) u_fate_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(desc_take),
+      .in_ready(fate_in_ready),
+      .in_data(decide_fate),
+      .out_valid(fate_valid),
+      .out_ready(fate_ready),
+      .out_data(fate_out),
+      .count(fate_count)
+  );
+
+  assign fate = fate_t'(fate_out);
+
+  // Counter pulses
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_class_valid <= 1'b0;
+      count_mac_error_valid <= 1'b0;
+      count_overload_forward <= 1'b0;
+      count_overload_drop <= 1'b0;
+      count_no_table_forward <= 1'b0;
+      count_no_table_drop <= 1'b0;
+      count_class_drop <= 1'b0;
+    end else begin
+      count_class_valid <= desc_take;
+      count_mac_error_valid <= desc_take && (desc.pkt_class == CLASS_MAC_ERROR);
+      count_overload_forward <= desc_take && decide_overload && !fail_closed;
+      count_overload_drop <= desc_take && decide_overload && fail_closed;
+      count_no_table_forward <= desc_take && decide_no_table && !fail_closed;
+      count_no_table_drop <= desc_take && decide_no_table && fail_closed;
+      count_class_drop <= desc_take && decide_fate.drop && (decide_fate.reason == DROP_CLASS);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (desc_take) begin
+      count_class <= desc.pkt_class;
+      count_mac_error_port <= desc.port;
+    end
+  end
+
+endmodule
