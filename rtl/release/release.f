@@ -1,3 +1,4 @@
-// top: mgd_release mgd_egress
+// top: mgd_release mgd_egress mgd_completion
 rtl/release/mgd_release.sv
 rtl/release/mgd_egress.sv
+rtl/release/mgd_completion.sv
