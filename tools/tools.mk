@@ -23,8 +23,10 @@ sim-poppy:
 SYNTH_RUNS ?= \
   regs,mgd_regs,rtl/regs/regs.f \
   parser,mgd_parser,rtl/parser/parser.f \
+  dispatch_policy,mgd_dispatch_policy,rtl/dispatch/dispatch.f \
   dispatcher,mgd_dispatcher,rtl/dispatch/dispatch.f \
   release,mgd_release,rtl/release/release.f \
+  completion,mgd_completion,rtl/release/release.f \
   egress,mgd_egress,rtl/release/release.f \
   table_manager,mgd_table_manager,rtl/table/table.f \
   verdict_unit,mgd_verdict_unit,rtl/verdict/verdict.f \
