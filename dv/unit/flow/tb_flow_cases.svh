@@ -1,0 +1,308 @@
+// Directed and random cases of the flow-tracker testbench
+
+// A frame with a MAC error carrying the tuple of a tracked flow
+function automatic int add_mac_error(int flow, int len);
+  int number;
+  packet_t packet;
+  number = add_packet(-1, 32'h0, len, 0, 0, ACTION_PASS, 1, 0);
+  packet = packets[number];
+  packet.mac_error = 1;
+  packet.tuple_flow = flow;
+  packets[number] = packet;
+  return number;
+endfunction
+
+// A segment at a given sequence number, outside the flow's own stream
+function automatic int add_at(int flow, logic [31:0] seq, int len, action_e action = ACTION_PASS,
+                              bit hold = 0);
+  return add_packet(flow, seq, len, 0, 1, action, 0, hold);
+endfunction
+
+function automatic logic [31:0] stream_seq(int flow);
+  return flow_of(flow).next_seq;
+endfunction
+
+task automatic case_basic();
+  // Interleaved flows, untracked classes, back-to-back packets of one flow
+  for (int round = 0; round < 6; round++) begin
+    for (int flow = 0; flow < 8; flow++) begin
+      void'(add_next(flow, 40 + flow));
+      if (flow == 0) void'(add_next(flow, 20));
+    end
+    void'(add_packet(-1, 0, 30, 0, 0, ACTION_PASS, 0, 0));
+  end
+  wait_done();
+  if (dram_model.reads != 0) fail("DRAM read without an eviction");
+endtask
+
+task automatic case_new_pair();
+  // Two back-to-back packets of one new flow, TCP and UDP
+  for (int flow = 100; flow < 112; flow++) begin
+    void'(add_next(flow, 64));
+    void'(add_next(flow, 64));
+  end
+  wait_done();
+endtask
+
+task automatic case_joined_miss();
+  longint misses;
+  longint joins;
+  // Enough flows to push flow 0 out of the cache
+  for (int flow = 0; flow < 1400; flow++) void'(add_next(flow, 10));
+  wait_done();
+  misses = counts[CNT_FLOW_MISSES];
+  joins = counts[CNT_FLOW_JOINS];
+  for (int index = 0; index < 3; index++) void'(add_next(0, 100));
+  wait_done();
+  if (counts[CNT_FLOW_MISSES] - misses != 1 || counts[CNT_FLOW_JOINS] - joins != 2) begin
+    fail($sformatf("three packets of an evicted flow: %0d misses and %0d joins, expected 1 and 2",
+                   counts[CNT_FLOW_MISSES] - misses, counts[CNT_FLOW_JOINS] - joins));
+  end
+endtask
+
+task automatic case_set_full();
+  int held[4];
+  int finished_before;
+  // Flows installed 0, 256, 512, 768 and 1024 share set 0 (records come from the pool in order)
+  for (int flow = 0; flow <= 1024; flow++) begin
+    int number;
+    number = add_next(flow, 10, ACTION_PASS, (flow % FLOW_SETS) == 0 && flow < 1024);
+    if ((flow % FLOW_SETS) == 0 && flow < 1024) held[flow/FLOW_SETS] = number;
+  end
+  for (int flow = 2000; flow < 2100; flow++) void'(add_next(flow, 10));
+  repeat (6000) @(posedge clk);
+  if (counts[CNT_FLOW_SET_FULL] == 0) fail("the fifth flow of a set did not wait");
+  finished_before = finished;
+  if (packets[held[0] + 1].step == STEP_OUT && finished_before < 1000) begin
+    fail("side path stopped while a lookup waited for its set");
+  end
+  release_held(held[0]);
+  repeat (200) @(posedge clk);
+  for (int index = 1; index < 4; index++) release_held(held[index]);
+  wait_done();
+endtask
+
+task automatic case_evict_remiss();
+  // Fill every way, then each new flow evicts a dirty record that is missed again at once,
+  // while its write response is held back
+  for (int flow = 0; flow < FLOW_SETS * FLOW_WAYS; flow++) void'(add_next(flow, 10));
+  wait_done();
+  for (int flow = 0; flow < 300; flow++) begin
+    void'(add_next(FLOW_SETS * FLOW_WAYS + flow, 10));
+    void'(add_next(flow, 10));
+  end
+  wait_done();
+  if (dram_model.reads < 250 || dram_model.writes < 250) begin
+    fail($sformatf("%0d reads and %0d writes, expected most of 300 flows evicted and missed again",
+                   dram_model.reads, dram_model.writes));
+  end
+endtask
+
+task automatic case_drop_flow();
+  int first;
+  // TCP and UDP: the verdict of packet 1 comes after packet 2 is looked up
+  for (int flow = 3; flow <= 5; flow += 2) begin
+    first = add_next(flow, 50, ACTION_DROP_FLOW, 1);
+    void'(add_next(flow, 50));
+    void'(add_next(flow, 0));
+    repeat (300) @(posedge clk);
+    release_held(first);
+    wait_done();
+  end
+endtask
+
+task automatic case_dropped_range();
+  logic [31:0] seq2;
+  int second;
+  void'(add_next(0, 100));
+  seq2 = stream_seq(0);
+  second = add_next(0, 100, ACTION_DROP, 1);
+  // Resend before the verdict, then after it, then a partial overlap and a later segment
+  void'(add_at(0, seq2, 100));
+  repeat (300) @(posedge clk);
+  release_held(second);
+  wait_done();
+  void'(add_at(0, seq2, 100));
+  void'(add_at(0, seq2 + 50, 100));
+  void'(add_at(0, seq2 + 200, 100));
+  wait_done();
+  if (counts[CNT_TCP_DROPPED_RESEND] < 2) fail("resends of a dropped segment were not dropped");
+endtask
+
+task automatic case_mac_error();
+  logic [31:0] seq;
+  // A MAC-error frame, an overload forward and an overload drop between in-order segments
+  void'(add_next(0, 100));
+  seq = stream_seq(0);
+  void'(add_mac_error(0, 100));
+  void'(add_at(0, seq + 32'h4000_0000, 100, ACTION_PASS));
+  begin
+    int number;
+    packet_t packet;
+    number = add_packet(0, seq, 100, 0, 0, ACTION_PASS, 0, 0);
+    number = add_packet(0, seq, 100, 0, 0, ACTION_PASS, 1, 0);
+  end
+  wait_done();
+endtask
+
+task automatic case_mac_error_unscanned();
+  logic [31:0] seq;
+  void'(add_next(6, 100));
+  seq = stream_seq(6);
+  void'(add_mac_error(6, 100));
+  void'(add_packet(6, seq, 100, 0, 0, ACTION_PASS, 0, 0));
+  void'(add_packet(6, seq, 100, 0, 0, ACTION_PASS, 1, 0));
+  void'(add_next(6, 100));
+  void'(add_next(6, 100));
+  wait_done();
+endtask
+
+task automatic case_reset_dram();
+  longint reads;
+  longint closed;
+  for (int flow = 0; flow < 1500; flow++) void'(add_next(flow, 10));
+  for (int flow = 0; flow < 1500; flow++) void'(add_next(flow, 10));
+  wait_done();
+  if (dram_model.writes == 0) fail("no record reached DRAM before the reset");
+  in_reset = 1;
+  rst_n <= 1'b0;
+  dram_model.flush();
+  repeat (4) @(posedge clk);
+  clear_model();
+  rst_n <= 1'b1;
+  in_reset = 0;
+  closed = 0;
+  @(posedge clk);
+  while (!index_ready) begin
+    closed++;
+    if (desc_ready) fail("descriptors taken before the index clear ended");
+    @(posedge clk);
+  end
+  if (closed < FLOW_ROWS) fail($sformatf("index ready after %0d cycles", closed));
+  last_progress = tb_cycle;
+  reads = dram_model.reads;
+  for (int flow = 0; flow < 1000; flow++) void'(add_next(flow, 10));
+  wait_done();
+  if (dram_model.reads != reads) fail("a record was read from DRAM after reset without an install");
+endtask
+
+task automatic case_new_flows(int preload);
+  longint start;
+  longint reads;
+  real rate;
+  for (int flow = 0; flow < preload; flow++) void'(add_next(flow + 100000, 18));
+  wait_done(1_000_000);
+  reads = dram_model.reads;
+  first_send_cycle = -1;
+  for (int flow = 0; flow < 4096; flow++) void'(add_next(flow, 18));
+  wait_done(1_000_000);
+  rate = real'(last_out_cycle - first_send_cycle) / 4096.0;
+  $display("4,096 new flows after %0d: %0.2f cycles per packet, %0d collisions", preload, rate,
+           counts[CNT_FLOW_COLLISION]);
+  if (preload == 0 && dram_model.reads != reads) fail("new flows read DRAM");
+  if (rate > 2.69) fail($sformatf("%0.2f cycles per new flow, 148.8 Mpps needs 2.69", rate));
+  if (preload > 0 && counts[CNT_FLOW_COLLISION] == 0) fail("a full pool displaced nothing");
+endtask
+
+task automatic case_timeout();
+  // Idle longer than the timeout: restarts in place, counted as a timeout
+  flow_timeout = 2;
+  void'(add_next(0, 10));
+  void'(add_next(1, 10));
+  wait_done();
+  time_offset += 64'd4 << 20;
+  flow_of(0).expired = 1;
+  flow_of(1).expired = 1;
+  void'(add_next(0, 10));
+  void'(add_next(1, 10));
+  wait_done();
+endtask
+
+task automatic case_random(int flows_used, int count, bit with_reset);
+  for (int part = 0; part < (with_reset ? 2 : 1); part++) begin
+    for (int index = 0; index < count; index++) begin
+      int flow;
+      int kind;
+      int len;
+      action_e action;
+      bit scan;
+      bit dropped;
+      flow = $urandom_range(flows_used - 1);
+      kind = $urandom_range(99);
+      len = $urandom_range(99) < 10 ? 0 : $urandom_range(1, 1400);
+      action = ACTION_PASS;
+      case ($urandom_range(99))
+        0, 1, 2: action = ACTION_DROP;
+        3: action = ACTION_DROP_FLOW;
+        4, 5, 6, 7: action = ACTION_ALERT;
+        default: ;
+      endcase
+      scan = $urandom_range(99) < 95;
+      dropped = $urandom_range(99) < 3;
+      if (kind < 5) begin
+        void'(add_packet(-1, 0, len, 0, 0, ACTION_PASS, 0, 0));
+      end else if (kind < 8) begin
+        void'(add_mac_error(flow, len));
+      end else if (kind < 12) begin
+        void'(add_at(flow, stream_seq(flow) + 32'($urandom_range(1, 5000)), len, action));
+      end else if (kind < 16) begin
+        void'(add_at(flow, stream_seq(flow) - 32'($urandom_range(1, 3000)), len, action));
+      end else if (kind < 18) begin
+        flow_model model;
+        model = flow_of(flow);
+        void'(add_packet(flow, stream_seq(flow), len, 1, scan, action, dropped, 0));
+        model.next_seq = model.next_seq + 32'(len) + 1;
+      end else begin
+        flow_model model;
+        int number;
+        model = flow_of(flow);
+        if (!model.seq_started) void'(stream_seq(flow));
+        number = add_packet(flow, flow_of(flow).next_seq, len, 0, scan, action, dropped, 0);
+        if (!model.seq_started) begin
+          model.seq_started = 1;
+          model.next_seq = packets[number].seq;
+        end
+        model.next_seq = model.next_seq + 32'(len);
+      end
+    end
+    if (with_reset && part == 0) begin
+      repeat (count) @(posedge clk);
+      apply_reset(3 + $urandom_range(8));
+    end else begin
+      wait_done(2_000_000);
+    end
+  end
+endtask
+
+task automatic run_case(string name);
+  desc_percent = 100;
+  ready_percent = 100;
+  case (name)
+    "basic": case_basic();
+    "new_pair": case_new_pair();
+    "joined_miss": case_joined_miss();
+    "set_full": case_set_full();
+    "evict_remiss": case_evict_remiss();
+    "drop_flow": case_drop_flow();
+    "dropped_range": case_dropped_range();
+    "mac_error": begin
+      case_mac_error();
+      case_mac_error_unscanned();
+    end
+    "reset_dram": case_reset_dram();
+    "new_flows": case_new_flows(0);
+    "new_flows_full": case_new_flows(FLOW_RECORDS - 100);
+    "timeout": case_timeout();
+    "random": begin
+      desc_percent = 70;
+      ready_percent = 80;
+      case_random(2000, 4000, 1);
+    end
+    "random_small": begin
+      desc_percent = 90;
+      ready_percent = 70;
+      case_random(40, 3000, 1);
+    end
+    default: fail({"unknown test ", name});
+  endcase
+endtask
