@@ -35,6 +35,7 @@ SYNTH_RUNS ?= \
   chain_resolver,mgd_chain_resolver,rtl/engine/engine.f,-T,*u_lane.state_q* \
   scan_engine,mgd_scan_engine,rtl/engine/engine.f \
   engine_slice,mgd_engine_slice,rtl/verdict/verdict.f,rtl/engine/engine.f,-T,*u_lane.state_q* \
+  flow_tracker,mgd_flow_tracker,rtl/flow/flow.f \
   top_pnr,mgd_top,rtl/mgd_top_pnr.f,-T,*u_lane.state_q* \
   top,mgd_top,rtl/mgd_top.f,-T,*u_lane.state_q*
 

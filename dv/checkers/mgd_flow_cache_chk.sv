@@ -3,21 +3,21 @@ module mgd_flow_cache_chk
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   evict,
-    input logic                   takeover,
-    input logic [    ENTRY_W-1:0] victim_entry,
-    input logic [    ENTRY_W-1:0] hit_entry,
-    input logic [    ENTRIES-1:0] valid_q,
-    input logic [    ENTRIES-1:0] pending_q,
-    input logic [IN_FLIGHT_W-1:0] in_flight_q [ENTRIES],
-    input logic                   notice_dec,
-    input logic [    ENTRY_W-1:0] notice_entry,
-    input logic                   c1_update,
-    input logic [    ENTRY_W-1:0] c1_entry,
-    input logic                   rematch_push,
-    input logic [            1:0] reject_count
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                evict,
+    input logic                                takeover,
+    input logic [ENTRY_W-1:0]                  victim_entry,
+    input logic [ENTRY_W-1:0]                  hit_entry,
+    input logic [ENTRIES-1:0]                  valid_q,
+    input logic [ENTRIES-1:0]                  pending_q,
+    input logic [ENTRIES-1:0][IN_FLIGHT_W-1:0] in_flight_q,
+    input logic                                notice_dec,
+    input logic [ENTRY_W-1:0]                  notice_entry,
+    input logic                                c1_update,
+    input logic [ENTRY_W-1:0]                  c1_entry,
+    input logic                                rematch_push,
+    input logic [        1:0]                  reject_count
 );
 
   // An entry with packets in flight or an open miss is never given away
@@ -37,8 +37,7 @@ module mgd_flow_cache_chk
 
   // Candidates rejected per packet
   a_rejects :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rematch_push |-> reject_count < 2'(REJECTS));
+  assert property (@(posedge clk) disable iff (!rst_n) rematch_push |-> reject_count < 2'(REJECTS));
 
 endmodule
 

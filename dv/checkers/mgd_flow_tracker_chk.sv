@@ -2,35 +2,35 @@
 module mgd_flow_tracker_chk
   import mgd_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   index_ready,
-    input logic                   desc_ready,
-    input logic                   flow_desc_valid,
-    input logic                   flow_desc_ready,
-    input flow_desc_t             flow_desc,
-    input logic                   carry_resp_valid,
-    input logic                   carry_ack_valid,
-    input logic                   result_valid,
-    input logic                   completion_ready,
-    input logic                   carry_read_ready,
-    input logic [     SLICES-1:0] carry_overrun,
-    input logic [  DRAM_ID_W-1:0] dram_awid,
-    input logic [DRAM_ADDR_W-1:0] dram_awaddr,
-    input logic [            7:0] dram_awlen,
-    input logic                   dram_awvalid,
-    input logic                   dram_awready,
-    input logic [DRAM_DATA_W-1:0] dram_wdata,
-    input logic                   dram_wlast,
-    input logic                   dram_wvalid,
-    input logic                   dram_wready,
-    input logic [  DRAM_ID_W-1:0] dram_arid,
-    input logic [DRAM_ADDR_W-1:0] dram_araddr,
-    input logic [            7:0] dram_arlen,
-    input logic                   dram_arvalid,
-    input logic                   dram_arready,
-    input logic                   dram_rvalid,
-    input logic                   dram_rlast
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         index_ready,
+    input logic                         desc_ready,
+    input logic                         flow_desc_valid,
+    input logic                         flow_desc_ready,
+    input flow_desc_t                   flow_desc,
+    input logic                         carry_resp_valid,
+    input logic                         carry_ack_valid,
+    input logic                         result_valid,
+    input logic                         completion_ready,
+    input logic                         carry_read_ready,
+    input logic       [     SLICES-1:0] carry_overrun,
+    input logic       [  DRAM_ID_W-1:0] dram_awid,
+    input logic       [DRAM_ADDR_W-1:0] dram_awaddr,
+    input logic       [            7:0] dram_awlen,
+    input logic                         dram_awvalid,
+    input logic                         dram_awready,
+    input logic       [DRAM_DATA_W-1:0] dram_wdata,
+    input logic                         dram_wlast,
+    input logic                         dram_wvalid,
+    input logic                         dram_wready,
+    input logic       [  DRAM_ID_W-1:0] dram_arid,
+    input logic       [DRAM_ADDR_W-1:0] dram_araddr,
+    input logic       [            7:0] dram_arlen,
+    input logic                         dram_arvalid,
+    input logic                         dram_arready,
+    input logic                         dram_rvalid,
+    input logic                         dram_rlast
 );
 
   // Quiet in reset
@@ -44,18 +44,26 @@ module mgd_flow_tracker_chk
   // Handshakes hold
   a_flow_desc_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flow_desc_valid && !flow_desc_ready |=> flow_desc_valid && $stable(flow_desc));
+      flow_desc_valid && !flow_desc_ready |=> flow_desc_valid && $stable(
+      flow_desc
+  ));
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       dram_arvalid && !dram_arready |=> dram_arvalid &&
-      $stable({dram_arid, dram_araddr, dram_arlen}));
+      $stable(
+      {dram_arid, dram_araddr, dram_arlen}
+  ));
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       dram_awvalid && !dram_awready |=> dram_awvalid &&
-      $stable({dram_awid, dram_awaddr, dram_awlen}));
+      $stable(
+      {dram_awid, dram_awaddr, dram_awlen}
+  ));
   a_w_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dram_wvalid && !dram_wready |=> dram_wvalid && $stable({dram_wdata, dram_wlast}));
+      dram_wvalid && !dram_wready |=> dram_wvalid && $stable(
+      {dram_wdata, dram_wlast}
+  ));
 
   // A slice never sends a carry while its last one is still held
   a_carry_overrun :

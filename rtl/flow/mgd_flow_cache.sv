@@ -9,82 +9,83 @@ module mgd_flow_cache
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
+    input  logic                                               clk,
+    input  logic                                               rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // last-seen times keep bits 43:20 only
-    input  logic          [             63:0] time_ns,
-    input  logic          [             31:0] flow_timeout,
+    input  logic          [             63:0]                  time_ns,
+    input  logic          [             31:0]                  flow_timeout,
     /* verilator lint_on UNUSEDSIGNAL */
     // Index results
-    input  logic                              in_valid,
-    input  flow_op_t                          in_op,
-    input  index_result_t                     in_result,
-    output logic                              in_take,
-    output index_write_t                      index_write,
+    input  logic                                               in_valid,
+    input  flow_op_t                                           in_op,
+    input  index_result_t                                      in_result,
+    output logic                                               in_take,
+    output index_write_t                                       index_write,
     // Miss table and write-backs
-    input  logic                              miss_free,
-    input  logic          [       MISS_W-1:0] miss_free_index,
-    output logic                              miss_alloc,
-    output logic          [FLOW_RECORD_W-1:0] miss_alloc_record,
-    output logic          [      ENTRY_W-1:0] miss_alloc_entry,
-    output logic                              miss_release,
-    output logic          [       MISS_W-1:0] miss_release_index,
-    input  logic                              fill_valid,
-    input  logic          [       MISS_W-1:0] fill_miss,
-    input  logic          [      ENTRY_W-1:0] fill_entry,
+    input  logic                                               miss_free,
+    input  logic          [       MISS_W-1:0]                  miss_free_index,
+    input  logic          [       MISS_W-1:0]                  miss_of_record,
+    output logic                                               miss_alloc,
+    output logic          [FLOW_RECORD_W-1:0]                  miss_alloc_record,
+    output logic          [      ENTRY_W-1:0]                  miss_alloc_entry,
+    output logic                                               miss_release,
+    output logic          [       MISS_W-1:0]                  miss_release_index,
+    input  logic                                               fill_valid,
+    input  logic          [       MISS_W-1:0]                  fill_miss,
+    input  logic          [      ENTRY_W-1:0]                  fill_entry,
     /* verilator lint_off UNUSEDSIGNAL */  // padding bits
-    input  flow_record_t                      fill_record,
+    input  flow_record_t                                       fill_record,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                              fill_take,
-    input  logic                              writeback_free,
-    output logic                              writeback_reserve,
-    output logic          [FLOW_RECORD_W-1:0] writeback_record,
-    output logic                              writeback_data_valid,
-    output flow_record_t                      writeback_data,
-    output logic          [FLOW_RECORD_W-1:0] busy_query,
-    input  logic                              busy_result,
+    output logic                                               fill_take,
+    input  logic                                               writeback_free,
+    output logic                                               writeback_reserve,
+    output logic          [FLOW_RECORD_W-1:0]                  writeback_record,
+    output logic                                               writeback_data_valid,
+    output flow_record_t                                       writeback_data,
+    output logic          [FLOW_RECORD_W-1:0]                  busy_query,
+    input  logic                                               busy_result,
     // Finished lookups
-    input  logic                              out_room,
-    output logic                              out_push,
-    output flow_desc_t                        out_desc,
-    input  logic                              rematch_room,
-    output logic                              rematch_push,
-    output flow_op_t                          rematch_op,
-    output logic                              packet_write,
-    output logic          [       CELL_W-1:0] packet_write_index,
-    output packet_entry_t                     packet_write_data,
+    input  logic                                               out_room,
+    output logic                                               out_push,
+    output flow_desc_t                                         out_desc,
+    input  logic                                               rematch_room,
+    output logic                                               rematch_push,
+    output flow_op_t                                           rematch_op,
+    output logic                                               packet_write,
+    output logic          [       CELL_W-1:0]                  packet_write_index,
+    output packet_entry_t                                      packet_write_data,
     // Side path: release notices
-    input  logic                              notice_dec,
-    input  logic          [      ENTRY_W-1:0] notice_entry,
-    input  pkt_id_t                           notice_id,
+    input  logic                                               notice_dec,
+    input  logic          [      ENTRY_W-1:0]                  notice_entry,
+    input  pkt_id_t                                            notice_id,
     // Side path: completions
-    input  logic          [      ENTRY_W-1:0] completion_entry,
-    output logic                              completion_drop_flow,
-    output logic                              completion_range_valid,
-    output logic          [   FLOW_GEN_W-1:0] completion_generation,
-    input  logic                              range_read,
-    input  logic          [      ENTRY_W-1:0] range_read_entry,
-    output flow_range_t                       range_read_data,
-    input  logic                              set_drop_flow,
-    input  logic                              set_range,
-    input  logic          [      ENTRY_W-1:0] set_entry,
-    input  flow_range_t                       set_range_data,
+    input  logic          [      ENTRY_W-1:0]                  completion_entry,
+    output logic                                               completion_drop_flow,
+    output logic                                               completion_range_valid,
+    output logic          [   FLOW_GEN_W-1:0]                  completion_generation,
+    input  logic                                               range_read,
+    input  logic          [      ENTRY_W-1:0]                  range_read_entry,
+    output flow_range_t                                        range_read_data,
+    input  logic                                               set_drop_flow,
+    input  logic                                               set_range,
+    input  logic          [      ENTRY_W-1:0]                  set_entry,
+    input  flow_range_t                                        set_range_data,
     // Side path: carry
-    input  logic          [FLOW_RECORD_W-1:0] carry_lookup_record,
-    output logic                              carry_lookup_hit,
-    output logic          [      ENTRY_W-1:0] carry_lookup_entry,
-    input  logic                              carry_read,
-    input  logic          [      ENTRY_W-1:0] carry_read_entry,
-    output carry_t                            carry_read_data,
-    output logic                              carry_read_ok,
-    input  logic                              carry_write,
-    input  logic          [      ENTRY_W-1:0] carry_write_entry,
-    input  carry_t                            carry_write_data,
+    input  logic          [FLOW_RECORD_W-1:0]                  carry_lookup_record,
+    output logic                                               carry_lookup_hit,
+    output logic          [      ENTRY_W-1:0]                  carry_lookup_entry,
+    input  logic                                               carry_read,
+    input  logic          [      ENTRY_W-1:0]                  carry_read_entry,
+    output carry_t                                             carry_read_data,
+    output logic                                               carry_read_ok,
+    input  logic                                               carry_write,
+    input  logic          [      ENTRY_W-1:0]                  carry_write_entry,
+    input  carry_t                                             carry_write_data,
     // Counter pulses and checker view
-    output logic          [     COUNTERS-1:0] count_pulse,
-    output logic          [      ENTRIES-1:0] entry_valid,
-    output logic          [      ENTRIES-1:0] entry_pending,
-    output logic          [  IN_FLIGHT_W-1:0] entry_in_flight       [ENTRIES]
+    output logic          [     COUNTERS-1:0]                  count_pulse,
+    output logic          [      ENTRIES-1:0]                  entry_valid,
+    output logic          [      ENTRIES-1:0]                  entry_pending,
+    output logic          [      ENTRIES-1:0][IN_FLIGHT_W-1:0] entry_in_flight
 );
 
   typedef enum logic [1:0] {
@@ -102,18 +103,18 @@ module mgd_flow_cache
 
   localparam int unsigned PARKED_W = $bits(parked_t);
 
-  // Entry state
-  logic [TAG_W-1:0] tag_q[ENTRIES];
+  // Entry state. The wide fields are flops, like the single-bit ones, and are
+  // declared as packed vectors so synthesis builds them from flip-flops.
+  logic [ENTRIES-1:0][TAG_W-1:0] tag_q;
   logic [ENTRIES-1:0] valid_q;
   logic [ENTRIES-1:0] dirty_q;
   logic [ENTRIES-1:0] pending_q;
-  logic [MISS_W-1:0] miss_of_q[ENTRIES];
-  logic [IN_FLIGHT_W-1:0] in_flight_q[ENTRIES];
+  logic [ENTRIES-1:0][IN_FLIGHT_W-1:0] in_flight_q;
   logic [ENTRIES-1:0] drop_flow_q;
   logic [ENTRIES-1:0] range_valid_q;
   logic [ENTRIES-1:0] carry_ok_q;
-  logic [FLOW_GEN_W-1:0] generation_q[ENTRIES];
-  pkt_id_t last_q[ENTRIES];
+  logic [ENTRIES-1:0][FLOW_GEN_W-1:0] generation_q;
+  logic [ENTRIES-1:0][$bits(pkt_id_t)-1:0] last_q;
   logic [ENTRIES-1:0] last_valid_q;
   logic [FLOW_GEN_W-1:0] next_generation_q;
 
@@ -479,7 +480,7 @@ module mgd_flow_cache
   assign writeback_reserve = eviction;
   assign writeback_record = record_of(c0_set, tag_q[c0_victim_entry]);
   assign park_append = in_take && (decision == ACT_MISS || decision == ACT_JOIN);
-  assign park_append_miss = (decision == ACT_MISS) ? miss_free_index : miss_of_q[c0_hit_entry];
+  assign park_append_miss = (decision == ACT_MISS) ? miss_free_index : miss_of_record;
   assign park_write = park_append;
   assign park_write_slot = park_free_slot;
   assign park_write_data = '{
@@ -765,7 +766,7 @@ module mgd_flow_cache
       out_desc.tcp_case = tcp_case;
       out_desc.carry_in_use = tcp_case == TCP_CASE_IN_ORDER;
       out_desc.carry_out_en = tcp_case != TCP_CASE_NONE && tcp_case != TCP_CASE_RETRANSMIT;
-      out_desc.pred = last_q[c1_entry_q];
+      out_desc.pred = pkt_id_t'(last_q[c1_entry_q]);
       out_desc.pred_valid = pred_valid;
     end
     rematch_op = c1_op_q;
@@ -868,7 +869,6 @@ module mgd_flow_cache
   always_ff @(posedge clk) begin
     if (in_take && (decision == ACT_MISS || decision == ACT_INSTALL)) begin
       tag_q[c0_victim_entry] <= c0_record[FLOW_RECORD_W-1:FLOW_SET_W];
-      miss_of_q[c0_victim_entry] <= miss_free_index;
     end
     if (in_take && (decision == ACT_INSTALL || decision == ACT_TAKEOVER)) begin
       generation_q[lane_entry] <= next_generation_q;

@@ -13,6 +13,8 @@ module mgd_flow_dram
     // Miss allocation from the cache stage
     output logic                             miss_free,
     output logic         [       MISS_W-1:0] miss_free_index,
+    input  logic         [FLOW_RECORD_W-1:0] miss_query,
+    output logic         [       MISS_W-1:0] miss_of_record,
     input  logic                             miss_alloc,
     input  logic         [FLOW_RECORD_W-1:0] miss_alloc_record,
     input  logic         [      ENTRY_W-1:0] miss_alloc_entry,
@@ -235,6 +237,16 @@ module mgd_flow_dram
       if (miss_state_q[miss] == MISS_READY) begin
         read_any   = 1'b1;
         read_index = MISS_W'(miss);
+      end
+    end
+  end
+
+  // Open miss of a record, for a lookup that joins it
+  always_comb begin
+    miss_of_record = '0;
+    for (int miss = 0; miss < SLOTS; miss++) begin
+      if (miss_state_q[miss] != MISS_FREE && miss_record_q[miss] == miss_query) begin
+        miss_of_record = MISS_W'(miss);
       end
     end
   end

@@ -183,6 +183,7 @@ module mgd_flow_tracker
   // DRAM side
   logic miss_free;
   logic [MISS_W-1:0] miss_free_index;
+  logic [MISS_W-1:0] miss_of_record;
   logic miss_alloc;
   logic [FLOW_RECORD_W-1:0] miss_alloc_record;
   logic [ENTRY_W-1:0] miss_alloc_entry;
@@ -210,6 +211,8 @@ module mgd_flow_tracker
       .table_base          (flow_table_base),
       .miss_free           (miss_free),
       .miss_free_index     (miss_free_index),
+      .miss_query          (miss_alloc_record),
+      .miss_of_record      (miss_of_record),
       .miss_alloc          (miss_alloc),
       .miss_alloc_record   (miss_alloc_record),
       .miss_alloc_entry    (miss_alloc_entry),
@@ -315,7 +318,7 @@ module mgd_flow_tracker
   /* verilator lint_off UNUSEDSIGNAL */  // watched by the checker
   logic [ENTRIES-1:0] entry_valid;
   logic [ENTRIES-1:0] entry_pending;
-  logic [IN_FLIGHT_W-1:0] entry_in_flight[ENTRIES];
+  logic [ENTRIES-1:0][IN_FLIGHT_W-1:0] entry_in_flight;
   logic [SLICES-1:0] carry_overrun;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -331,6 +334,7 @@ module mgd_flow_tracker
       .index_write           (index_write),
       .miss_free             (miss_free),
       .miss_free_index       (miss_free_index),
+      .miss_of_record        (miss_of_record),
       .miss_alloc            (miss_alloc),
       .miss_alloc_record     (miss_alloc_record),
       .miss_alloc_entry      (miss_alloc_entry),
