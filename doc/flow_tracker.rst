@@ -2,20 +2,50 @@ Flow-tracking specification
 ===========================
 
 The flow tracker ties every TCP and UDP packet to its flow. It keeps one
-64-byte record per flow in DRAM, finds the record through an on-chip index,
-works on records in a 4,096-entry context cache, checks TCP sequence numbers,
-holds the carry that lets matches cross segments, and keeps per-flow order and
-drop-flow through links to the release scheduler. Widths are those of the
-full-size build.
+64-byte record per flow in DRAM, finds the record through an on-chip index of
+fingerprints and record numbers, works on records in a 4,096-entry context
+cache, checks TCP sequence numbers, holds the carry that lets matches cross
+segments, and keeps per-flow order and drop-flow through links to the release
+scheduler. Figures are those of the full-size build unless a table gives both.
+
+.. list-table:: Capacities
+   :header-rows: 1
+
+   * - Item
+     - Full size
+     - ``make pnr``
+   * - Flow records in DRAM
+     - 1,048,576
+     - 8,192
+   * - Index rows per bank (two banks, eight entries a row)
+     - 131,072
+     - 1,024
+   * - Index entries
+     - 2,097,152
+     - 16,384
+   * - Stash entries
+     - 64
+     - 64
+   * - Context cache
+     - 4,096 (1,024 sets of 4 ways)
+     - 1,024 (256 sets of 4 ways)
+   * - Outstanding misses, outstanding write-backs
+     - 32, 32
+     - 32, 32
+
+The package gives these as ``FLOW_RECORD_W``, ``FLOW_ROW_W`` and
+``FLOW_SET_W`` for both builds (``MGD_CFG_PNR`` selects the small one).
 
 Ports
 -----
 
-The tracker sits between the parser and the dispatcher. Every descriptor
-passes through it in order. TCP and UDP descriptors are looked up and leave
-with ``tracked`` set. Descriptors of every other class (MAC-error frames
-included) pass straight through behind the lookups ahead of them, with
-``tracked`` clear, so the dispatcher keeps a single input in arrival order.
+The tracker sits between the parser and the dispatcher, and every descriptor
+passes through it. TCP and UDP descriptors are looked up and leave with
+``tracked`` set. Descriptors of every other class (MAC-error frames included)
+pass through the same pipeline with ``tracked`` clear, so the dispatcher keeps
+a single input. Packets of one flow leave in arrival order. Packets of
+different flows may leave out of arrival order, because a packet that waits
+for a DRAM read does not hold up other flows.
 Every port below is idle and every ``ready`` is low while ``rst_n`` is
 asserted.
 
@@ -58,7 +88,7 @@ asserted.
    * - ``flow_desc_valid``, ``flow_desc_ready``, ``flow_desc``
      - out
      - ``flow_desc_t``
-     - the descriptor with its flow, in descriptor order (fields below)
+     - the descriptor with its flow, in flow order (fields below)
    * - ``carry_read_valid``, ``carry_read_ready``, ``carry_read_flow``,
        ``carry_read_id``
      - in
@@ -139,169 +169,131 @@ asserted.
 dropped range) and an opaque ``tag`` that comes back in the result.
 ``flow_result_t`` holds the packet ID, the tag and the two drop flags.
 
-Record addressing
------------------
+Flow index
+----------
 
-The DRAM table holds 1,048,576 records of 64 bytes in 262,144 buckets of four
-records. The table is split in two halves of 131,072 buckets. A record number
-is ``{half, bucket[16:0], slot[1:0]}`` (20 bits), and the record lives at
-table base plus 64 times the record number.
+Hashes
+~~~~~~
 
-Three keyed hashes of the 5-tuple are computed with the seeds in
-``FLOW_SEED0``, ``FLOW_SEED1`` and ``FLOW_SEED2``. Each hash runs the package
-function ``tribica_hash`` as a chain over the 32-bit words of the key
-(``x = tribica_hash(x ^ word, seed)``, starting from ``x = 0``), so the seed
-enters every round and no fixed fold can be used to build collisions. The key
-words are the source address, the destination address (one word each for
-IPv4, four for IPv6), ``{src_port, dst_port}`` and ``{protocol, ipv6}``.
+The key words of a packet are the four words of the source address, the four
+words of the destination address (IPv4 uses the low word and zeros),
+``{src_port, dst_port}`` and ``{protocol, ipv6}``. Every word ``i`` is hashed
+on its own with the package function ``tribica_hash`` and the seed
+``base ^ (0x9E3779B9 * (i + 1))``, and the ten results are folded by XOR.
+The bases are ``FLOW_SEED0`` (left row), ``FLOW_SEED1`` (right row) and
+``FLOW_SEED2`` (fingerprint). The row number is the top ``FLOW_ROW_W`` bits
+of its hash and the fingerprint the top 13 bits of its own. Because the seed
+enters every word, no fixed fold of the key can be used to build
+collisions. The hashes take four pipeline stages of one add each.
 
-.. list-table:: Hashes
-   :header-rows: 1
+Rows, stash and placement
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-   * - Hash
-     - Seed
-     - Use
-   * - Left
-     - ``FLOW_SEED0``
-     - bits [31:15] name the bucket in the left half
-   * - Right
-     - ``FLOW_SEED1``
-     - bits [31:15] name the bucket in the right half
-   * - Fingerprint
-     - ``FLOW_SEED2``
-     - bits [31:20] are the 12-bit fingerprint
+An index entry is ``{valid, fingerprint[12:0], record}`` (34 bits), and a row
+holds eight. Each bank is one 1R1W RAM of 131,072 rows of 272 bits, so the
+index is 71.3 Mbit. A lookup reads its left row and its right row in the same
+cycle and compares the fingerprint with all sixteen entries and with the
+stash. The stash holds 64 entries of fingerprint, both row numbers and record
+in flops, and an entry matches only when all three agree. Candidates are
+taken in the order left row, right row, stash. The first candidate that the
+packet has not already rejected is looked up in the context cache. If its
+stored key differs (a fingerprint false positive, counted in
+``FLOW_FALSE_MATCHES``), the packet goes back to the index with that record
+added to its rejected list. A packet can reject up to three records, and a
+checker asserts that a fourth is never needed.
 
-The index holds one 13-bit entry per record: ``valid`` in bit 12 and the
-fingerprint in bits [11:0]. It is kept as two RAMs, one per half, each with
-131,072 rows of four entries (52 bits), so one lookup reads the left bucket's
-row and the right bucket's row in the same cycle. The index is 13.6 Mbit in
-all.
+A packet with no candidate is a new flow. It takes a free entry in the row
+with more free entries (the left one on a tie), and a record from the free
+pool. When both rows are full it goes to the stash (``FLOW_STASHED``). When
+the stash is full as well, or the pool is empty, it displaces a flow of its
+rows. Records are never moved between entries, so the index never needs a
+record's key from DRAM.
 
-A lookup compares the fingerprint with every valid entry of both rows. Each
-match names a candidate record, left bucket first and then by slot. The
-candidate is looked up in the context cache and, on a miss, read from DRAM
-(one 64-byte read). Its stored key is then compared with the packet's. A
-fingerprint false positive moves on to the next candidate. A new flow takes a
-record as follows:
+Displacement takes over the victim's record in place, with no DRAM read. The
+victim is the entry at a rotating position among the sixteen entries of the
+two rows. An entry whose record has packets in flight, an open miss or an
+unanswered write-back is passed over, and the next position is tried in the
+next cycle. The new flow keeps the victim's record number and index slot,
+with its own fingerprint, and starts from a fresh context with a new
+generation. The displaced flow's next packet then misses in the index (or
+false-matches the slot) and starts again as a new flow. Each displacement is
+counted in ``FLOW_COLLISIONS``. In the rare case that the pool is empty and
+both rows are empty, the packet passes untracked and is counted in
+``FLOW_COLLISIONS`` too.
 
-1. A free entry (valid clear) in the bucket with fewer valid entries, the left
-   one on a tie. No DRAM read is needed, because the record is written from
-   scratch.
-2. When both buckets are full, a victim read fetches both buckets (one
-   256-byte read in each half, which also waits for any unacknowledged
-   write-back of those records). A record older than ``FLOW_TIMEOUT`` counts
-   as free and is taken first. Otherwise the record with the oldest last-seen
-   time is displaced and the collision is counted.
-3. A record whose cache entry has packets in flight is never a victim (see
-   `What the models found`_). If all eight are in flight, the lookup waits
-   until one is released, as for a set with every way in flight.
+The free pool hands out record numbers in order from a counter after reset.
 
-At one million live flows, 5.5% of new flows find both buckets full and
-displace another flow, against 63% for a direct-mapped table of the same
-size. The figure comes from inserting 1,000,000 flows into 2 x 131,072
-buckets of four with uniform random hashes, less loaded bucket first, left
-on a tie. This line prints 0.054683:
+Pending installs
+~~~~~~~~~~~~~~~~
 
-.. code-block:: sh
-
-   python3 -c "import random;exec('r=random.Random(1);h=131072;B=[[0]*h,[0]*h];d=0\nfor _ in range(10**6):\n i=[r.randrange(h),r.randrange(h)];s=int(B[1][i[1]]<B[0][i[0]])\n if B[s][i[s]]<4:B[s][i[s]]+=1\n else:d+=1\nprint(d/10**6)')"
-
-With the same seed no flow is displaced at 500,000 flows, 0.5% at 800,000 and
-2.1% at 900,000.
-
-Records that time out stay valid in the index until something frees them.
-The table sweep does this in the background. Every ``FLOW_SWEEP_INTERVAL``
-cycles it reads one bucket (256 bytes) of a record range that is neither
-cached, nor being missed, nor written back, and clears the index entry of
-each record whose last-seen time is older than ``FLOW_TIMEOUT``. An install
-of any record of the swept bucket while the sweep read is outstanding voids
-that sweep result, because the read may have been served before a later
-write-back of the bucket. With an interval of 64 cycles the sweep covers the
-table in 42 ms and takes one eighth of the read bandwidth.
+An op reads both rows as it enters stage I1. Two index writes can be missing
+from that read: the one in its read cycle (the RAM returns old data) and the
+one in its first I1 cycle. Both are patched into the op's copy of the rows.
+The install of the op one stage ahead (in I2, not yet written) is patched in
+as well, so two new flows never choose one slot. A packet whose fingerprint
+and rows equal those of a new flow in I2 waits in I1 until that install is
+written in the cache stage, and then finds it as its candidate. So two
+back-to-back packets of a new flow find one record.
 
 Reset
------
+~~~~~
 
-After reset the index is cleared by a sweep that writes one row in each half
-per cycle (eight entries), which takes 131,072 cycles (328 us). Ingress
-``tready`` stays low until the sweep ends, and ``STATUS.ready`` is set then.
-DRAM contents are never trusted after a reset. A record is only read through a
-valid index entry, and every valid entry was set by an install after the
-reset, so a flow that resumes after a reset starts from the root as a new
-flow.
+After reset both banks are cleared one row per cycle, which takes 131,072
+cycles (328 us), 1,024 in the ``make pnr`` build. ``index_ready`` stays low
+until then, and it must hold ingress closed. The stash, the cache state, the
+miss table and the pool are reset with the flops. DRAM contents are never
+trusted after a reset, because a record is read only through a valid index
+entry and every valid entry was set by an install after the reset. A flow
+that resumes after a reset therefore starts from the root as a new flow.
 
 Flow record
 -----------
 
-A record is two 256-bit beats. Multi-byte fields are little-endian.
+A record is two 256-bit beats, beat 0 holding bits [255:0]. The layout is
+the packed ``flow_record_t`` of the flow package, lowest field first.
 
 .. list-table:: Flow record (64 bytes)
    :header-rows: 1
 
-   * - Byte
-     - Bits
+   * - Bits
      - Field
-   * - 0
-     - 160
-     - addresses: IPv4 source in bytes 0 to 3, destination in bytes 4 to 7,
-       bytes 8 to 19 zero. IPv6: a 160-bit keyed digest of both addresses
-   * - 20
-     - 16
-     - source port
-   * - 22
-     - 16
-     - destination port
-   * - 24
-     - 8
-     - [0] IPv6, [1] UDP (0 for TCP), [2] drop-flow, [3] dropped range
-       valid, [5:4] TCP state, [6] carry valid, [7] zero
-   * - 25
-     - 8
-     - flow generation
-   * - 26
-     - 24
+   * - [0]
+     - UDP (0 for TCP)
+   * - [1]
+     - IPv6
+   * - [17:2], [33:18]
+     - destination port, source port
+   * - [193:34]
+     - addresses. IPv4: source in [65:34], destination in [97:66], the rest
+       zero. IPv6: a 160-bit keyed digest of both addresses
+   * - [217:194]
      - last-seen time, ``time[43:20]`` (units of 2^20 ns)
-   * - 29
-     - 8
-     - [1:0] carry byte count, [5:2] last chunk valid for alignments 0 to 3,
-       [7:6] zero
-   * - 30
-     - 32
+   * - [249:218]
      - TCP expected sequence
-   * - 34
-     - 32
-     - dropped range start sequence
-   * - 38
-     - 16
-     - dropped range length in bytes, [15:14] zero
-   * - 40
-     - 24
-     - carry, last three payload bytes (byte 40 is the oldest)
-   * - 43
-     - 32
-     - carry next-sequence tag
-   * - 47
-     - 16
-     - carry image-generation tag
-   * - 49
-     - 120
-     - carry lanes: alignment ``k`` (0 to 3) at bits ``[29k+28:29k]`` of this
-       field, chain state in the low 15 bits and last chunk ID in the high
-       14. Bits [119:116] zero
+   * - [251:250]
+     - TCP state (0 none, 1 expected sequence valid)
+   * - [253], [254], [255]
+     - drop-flow, dropped range valid, carry written
+   * - [263:256]
+     - flow generation
+   * - [277:264], [309:278]
+     - dropped range length, dropped range start sequence
+   * - [504:310]
+     - carry (``carry_t``, 195 bits at full size, 171 in ``make pnr``)
+   * - above
+     - zero
 
-TCP state 0 means no sequence is tracked yet (UDP flows stay there), and 1
-means the expected sequence is valid. The full IPv6 5-tuple (290 bits) does
-not fit beside the 195 bits of carry and the 113 bits of flow state, so IPv6
-addresses are compared through the digest. A false match then needs the same
-buckets, fingerprint, ports and 160-bit keyed digest. The digest is the
-fingerprint hash chain run with five further seeds derived from
-``FLOW_SEED2`` by adding 1 to 5, one 32-bit word each.
+The full IPv6 5-tuple (290 bits) does not fit beside the carry and the flow
+state, so IPv6 addresses are compared through the digest. The digest is five
+further hashes of the eight address words with the bases ``FLOW_SEED2 + 1``
+to ``FLOW_SEED2 + 5``, 32 bits each. A false match then needs the same rows,
+fingerprint, ports and 160-bit keyed digest.
 
 Context cache
 -------------
 
 The cache holds 4,096 entries in 1,024 sets of four ways, indexed by record
-number bits [9:0] and tagged with bits [19:10]. It is write-back. An entry is
+bits [9:0] and tagged with the bits above. It is write-back. An entry is
 split across these arrays:
 
 .. list-table:: Context arrays
@@ -310,147 +302,199 @@ split across these arrays:
    * - Array
      - Kind
      - Fields
-   * - Tags and state
+     - Read by
+     - Written by
+   * - Entry state
      - flops
-     - tag, valid, dirty, miss pending
-   * - Ownership
-     - flops
-     - in-flight count (14 bits), drop-flow, dropped range, generation, last
-       packet ID and valid, scan hold
-   * - Key
+     - tag, valid, dirty, miss open, in-flight count (14 bits), last packet
+       and its valid bit, drop-flow, dropped range valid, carry written,
+       generation
+     - C0, C1, side path
+     - C0, C1, side path
+   * - Lookup array
+     - 1R1W RAM, 252 bits
+     - key, TCP state, expected sequence, last-seen time
+     - C0 (for C1), eviction
+     - C1
+   * - Carry array
      - 1R1W RAM
-     - addresses, ports, flags, generation
-   * - TCP
+     - carry
+     - carry read, eviction
+     - carry write, fill
+   * - Range array
      - 1R1W RAM
-     - TCP state, expected sequence, last-seen time
-   * - Carry
-     - 1R1W RAM
-     - carry fields of the record
+     - dropped range start and length
+     - completion, eviction
+     - completion, fill
 
-The context pipeline has two ports. The lookup port takes fills, replays of
-joined lookups, new lookups and aging probes, in that priority order. The side
-port takes carry reads, carry writes, completions and release notices, and it
-never waits for the lookup port. Each port has an R stage that reads the RAM
-arrays and an M stage that decides, reads and writes the flops, and writes the
-RAMs. Tag, miss-table and ownership decisions are made only in M, against the
-flops as they stand, so an aging probe and a lookup of one entry can never
-both decide from an old copy. When both M stages work on one entry in the same
-cycle, the side port applies its update to the lookup port's result of that
-cycle. When an op moves from R to M, it takes any RAM value that an M stage
-writes to the same entry in that cycle in place of what it read
-(same-index forwarding).
+The entry state is about 60 bits for each of the 4,096 entries, held in
+flops because every stage reads it in the cycle it decides.
 
-Up to 32 misses are outstanding, one miss-table entry and AXI read ID each,
-and DRAM may return them in any order. Up to 32 write-backs are outstanding,
-one AXI write ID each. A lookup on a record with an open miss joins that
-miss, and joined lookups replay in order after the fill, ahead of new lookups.
-The miss entry stays open until its last replay has left M, and a lookup that
-reaches M while it is open joins it too. A miss on a record with an
-unacknowledged write-back waits for the write response before it reads, and
-the victim read and the table sweep do the same. A way with packets in flight
-(in-flight count not zero) or with an open miss is never chosen for eviction.
-When every way of a set is taken, the lookup goes back to the front of the
-lookup input and retries, while the side port keeps draining packets.
+Lookup pipeline
+~~~~~~~~~~~~~~~
 
-Lookup
-------
+A descriptor runs through the hash stages, I0 (index read), I1 (candidates
+and placement), I2 (waiting for the cache stage), C0 and C1. C0 takes one op
+per cycle from three lanes, in this priority:
 
-For each packet the parser's descriptor (issued after the last beat, with the
-MAC-error bit) runs these steps. An early hint after the headers may only
-prefetch a record into the cache and changes no flow state.
+1. A fill, when its record has arrived from DRAM. It writes the carry and
+   range arrays and the entry state, and C1 writes the lookup array.
+2. A replay of a packet that joined a miss, after that miss has been filled.
+3. The op in I2.
 
-1. Hash, read both index rows, form the candidate list.
-2. For each candidate: cache hit with a matching key gives the flow. An open
-   miss is joined. A miss takes a way (evicting an idle one, with write-back
-   if dirty) and reads the record. A key mismatch moves to the next
-   candidate.
-3. No match: install a new record as described under `Record addressing`_,
-   set its index entry, initialize the context and bump the generation.
-4. A matching record older than ``FLOW_TIMEOUT`` with nothing in flight
-   restarts as a new flow in place (counted as a timeout, not a collision).
-5. In M: update last-seen, apply the TCP case table, increment the in-flight
-   count, take the last packet ID as the packet's predecessor and store the
-   packet as the new last packet. The link request goes to the release
-   scheduler with the packet.
+Every tag, miss and ownership decision is made in C0 against the flops as
+they stand. For the op from I2 the outcomes are:
 
-Only a packet that will be scanned updates the TCP state and, later, the
-carry. Packets dropped for a MAC error, dropped or forwarded unscanned by the
-overload policy leave the expected sequence and the carry unchanged. They
-still get a link and a completion, so they keep per-flow order and
-drop-flow. Frames with a MAC error and frames of classes other than TCP and
-UDP never reach the flow tracker, because their descriptor carries no
-5-tuple.
-
-.. list-table:: TCP case table (scanned packets)
+.. list-table:: Cache stage outcomes
    :header-rows: 1
 
    * - Case
+     - Outcome
+   * - Candidate cached, no open miss
+     - hit (``FLOW_HITS``), the lookup array is read for C1
+   * - Candidate cached with an open miss
+     - the packet is parked behind that miss (``FLOW_JOINS``)
+   * - Candidate not cached
+     - a way is taken, a miss entry is opened with its AXI read ID, and the
+       packet is parked as the first of the miss (``FLOW_MISSES``)
+   * - New flow
+     - a way is taken and the record is installed without a DRAM read
+       (``FLOW_NEW``), and the index is written
+   * - No way free, no miss entry, no parking slot or no write-back slot
+     - the op waits in I2 (``FLOW_SET_FULL`` once per op when no way is free)
+
+A way is free when it is invalid, or idle (no packets in flight, no open
+miss and not held by the op in C1). Invalid ways are taken first, then clean
+idle ones, then dirty idle ones. A dirty victim is read out of the three
+arrays in C0 and written back from C1 (``FLOW_WRITEBACKS``).
+
+C1 compares the stored key with the packet's. A mismatch sends the packet
+back to the index. Otherwise C1 applies the TCP case table, writes the lookup
+array, raises the in-flight count, takes the last packet as the packet's
+predecessor, stores the packet as the new last packet and writes the packet
+table. A matching record whose last-seen time is older than ``FLOW_TIMEOUT``
+and that has nothing in flight restarts in place as a new flow, counted in
+``FLOW_TIMEOUTS`` (a timeout of 0 turns this off).
+
+A lookup array read in C0 takes the write that C1 makes in the same cycle
+(same-index forwarding), so the second of two back-to-back packets of a flow
+sees the first one's TCP update.
+
+Misses
+~~~~~~
+
+Up to 32 misses are outstanding, one miss entry and AXI read ID each, and
+DRAM may return them in any order. Parked packets sit in a 64-slot parking
+RAM, linked per miss in arrival order. Filled misses drain one at a time:
+their packets replay into C0 in order, and a packet that reaches C0 while the
+miss is still open joins the end of the list. The miss closes, and the way's
+miss bit clears, only when the list is empty and no replay is on its way. A
+packet of the flow that comes later therefore hits after every replay.
+
+A miss on a record whose write-back has not been answered waits for that
+write response before its read is issued, because AXI does not order a read
+behind a write with another ID. Up to 32 write-backs are outstanding, one AXI
+write ID each.
+
+A lookup that waits in I2 holds the lookups behind it, but fills, replays and
+the whole side path go on, so a set whose ways are all in flight drains and
+the waiting lookup then proceeds.
+
+Lookup results
+--------------
+
+Only a packet that will be scanned (``desc_scan``) changes its flow's TCP
+state and, later, its carry. Unscanned packets (dropped or forwarded by the
+overload policy, or without an image) still get a flow, a link and a
+completion, so they keep per-flow order and drop-flow. Frames with a MAC
+error and frames of other classes are not tracked, because their descriptors
+have class ``CLASS_MAC_ERROR`` or another class that is not TCP or UDP.
+
+.. list-table:: TCP case table (scanned TCP packets)
+   :header-rows: 1
+
+   * - Case
+     - ``tcp_case``
      - Carry-in
      - Carry-out
      - Expected sequence
      - Counter
-   * - SYN, or TCP state 0
+   * - SYN, or TCP state 0 (new flow)
+     - ``TCP_CASE_INIT``
      - no
      - yes
      - seq + length (+1 for SYN)
      - ``FLOW_TCP_INIT``
    * - In order (seq = expected)
+     - ``TCP_CASE_IN_ORDER``
      - yes
      - yes
      - seq + length
      - ``FLOW_TCP_IN_ORDER``
    * - Gap (seq after expected)
+     - ``TCP_CASE_GAP``
      - no
      - yes
      - seq + length
      - ``FLOW_TCP_GAP``
    * - Overlap past expected (seq before, seq + length after)
+     - ``TCP_CASE_OVERLAP``
      - no
      - yes
      - seq + length
      - ``FLOW_TCP_OVERLAP``
    * - Wholly old (seq + length at or before expected)
+     - ``TCP_CASE_RETRANSMIT``
      - no
      - no
      - unchanged
      - ``FLOW_TCP_RETRANSMIT``
 
-Sequence compares are modulo 2^32 (serial-number arithmetic). UDP packets are
-scanned alone with no carry. A carry-in is still checked against its tags by
-the engine, and a tag mismatch starts the lanes at the root.
+Sequence compares are modulo 2^32. UDP packets and unscanned packets get
+``TCP_CASE_NONE`` and neither carry-in nor carry-out. A SYN and a new flow
+give no carry-in, so the engine starts with no valid carry bytes. A carry-in
+is still checked against its tags by the engine.
 
-Completion and release
-----------------------
+Side path
+---------
 
-The side port handles, for every packet in flight:
+Carry reads, carry writes, completions and release notices each have their
+own short pipeline, and none waits for a lookup or for another. Each finds
+its entry through its own copy of the packet table (8,192 entries of entry,
+generation, TCP flag, sequence and length, written by C1), except the carry
+read, which compares the flow handle with the tags of its set. An entry with
+packets in flight is never evicted, so the entry a packet was given stays its
+entry until its release notice.
 
-* Carry read, when the flow moves to another engine. It reads the carry array.
-* Carry write, at the end of a scan with carry-out. It writes the carry with
-  its next-sequence and image-generation tags and acknowledges after the write
-  cycle. The flow is held from scan start until that acknowledgement.
-* Completion, with the verdict. It runs in flow order, like scans.
-* Release notice, from the release scheduler. It decrements the in-flight
-  count and clears the last packet if it names this packet.
+* Carry read: the carry array entry, with ``valid`` cleared when no carry
+  has been written since the flow started. A carry write in the same cycle
+  is forwarded.
+* Carry write: the per-slice holding register is written into the carry
+  array, and ``carry_ack`` follows two cycles later.
+* Release notice: the in-flight count drops by one, and the last packet is
+  cleared if it names this packet. A lookup that reads the last packet in the
+  same cycle gets no link.
+* Completion, in three stages, for a packet whose generation matches the
+  entry's:
 
-A completion whose generation differs from the entry's only releases
-ownership. Because a record with packets in flight is never displaced or
-restarted, this cannot happen in a correct design, and a checker asserts it.
-Otherwise the completion does this, in order:
+  1. If drop-flow is set, ``result.drop_flow`` is set.
+  2. If the packet is TCP and ``[seq, seq + length)`` overlaps the dropped
+     range, ``result.drop_range`` is set.
+  3. A drop-flow verdict sets drop-flow.
+  4. A TCP packet with a drop or drop-flow verdict and a payload records its
+     own range as the dropped range (one range, the latest). Packets with
+     ``dropped`` set (MAC error, class, overload) record nothing, so the
+     sender's good resend is not dropped.
 
-1. If drop-flow is set, the packet is dropped (``DROP_FLOW_FLAG``).
-2. If the packet is TCP and its range ``[seq, seq + length)`` overlaps the
-   recorded dropped range, the packet is dropped and counted in
-   ``FLOW_DROP_RETRANSMIT``. A resend of a segment that completed a split
-   signature is scanned without carry-in, so this is what drops it again.
-3. A drop-flow verdict sets drop-flow.
-4. A TCP packet whose final verdict is drop or drop-flow records its own
-   range as the dropped range (one range, the latest). Drops for a MAC error,
-   a class or the overload policy record nothing, so the sender's good resend
-   of such a segment is not dropped.
+  A completion with a stale generation changes nothing and is counted in
+  ``FLOW_STALE_GEN``. It cannot happen, because a record with packets in
+  flight is never displaced or restarted.
 
-Drop-flow is also handed down the link chain at release, so a packet whose
-completion passed before the flag was set is still dropped if its
-predecessor carried the flag.
+Drop-flow is also handed down the link chain by the release scheduler, so a
+packet that completed before the flag was set is still dropped if its
+predecessor carried the flag. ``FLOW_DROP_FLOW`` counts the packets that the
+flag turns into drops here, and ``FLOW_DROP_RETRANSMIT`` those that the
+dropped range turns into drops.
 
 Where requests meet
 -------------------
@@ -461,45 +505,39 @@ Where requests meet
    * - Case
      - Outcome
    * - Two packets of one flow back to back on a hit
-     - the second reads the first's TCP update by forwarding, links behind it
-   * - Second packet while the first's miss is open
-     - joins the miss and replays after the fill, in arrival order
-   * - New lookup that enters R while the fill is in the pipeline
-     - reaches M while the miss is open and joins behind the replays
-   * - Lookup and completion or release notice on one entry in one cycle
-     - both apply, and the side update is applied to the lookup's result
+     - the second reads the first's TCP update by forwarding and links
+       behind it
+   * - Packets of a flow while its miss is open
+     - join the miss and replay after the fill, in arrival order
+   * - Packet that reaches C0 while the miss drains
+     - joins the end of the list and replays after the others
+   * - Two back-to-back packets of one new flow
+     - the second waits in I1 for the first's install, then hits its record
+   * - Two new flows on one row
+     - the second sees the first's pending install and takes another slot
+   * - Lookup and release notice on one entry in one cycle
+     - both apply to the in-flight count, and the lookup gets no link to the
+       released packet
    * - Completion and eviction of one entry
      - cannot meet, because the entry has packets in flight until the
        release notice
-   * - Aging probe and lookup on one entry
-     - both decide in M in pipeline order. A probe ahead of the lookup evicts
-       only with nothing in flight, and the lookup then misses. A probe
-       behind the lookup sees the count the lookup raised
-   * - Miss on a record with an unacknowledged write-back
+   * - Miss on a record with an unanswered write-back
      - waits for the write response, then reads
-   * - Table sweep read and an install of the same bucket
-     - the sweep result for that bucket is discarded
-   * - Two new flows on one bucket row
-     - the index row is read and written in the lookup M stage with
-       forwarding, so the second sees the first's entry and takes another
-       slot
-   * - Two live flows whose buckets are both full
-     - the older idle record is displaced and counted. A flow with packets
-       in flight is never displaced
+   * - Displacement of a record with packets in flight, an open miss or an
+       unanswered write-back
+     - never happens, the next entry is tried
    * - New flow on a set with every way in flight
-     - retries from the lookup input. Carry reads, carry writes, completions
-       and release notices keep flowing, so the set drains
-   * - Stale generation at completion
-     - only releases ownership (asserted never to happen)
-   * - Link to a packet already released
-     - the release scheduler sees no link, because IDs carry their
-       allocation generation
+     - waits in I2. Carry reads, carry writes, completions and release
+       notices keep flowing, so the set drains
+   * - Fill and carry write or completion range write in one cycle
+     - the side write goes first, the fill waits a cycle
 
 Counters
 --------
 
 The number after each name is its index in the counter bank of the register
-map.
+map. ``count_pulse`` sets one bit for one cycle per event, and no counter
+gets two events in one cycle.
 
 .. list-table::
    :header-rows: 1
@@ -507,9 +545,9 @@ map.
    * - Counter
      - Counts
    * - ``FLOW_LOOKUPS`` (40)
-     - descriptors looked up
+     - tracked descriptors that left the tracker
    * - ``FLOW_HITS`` (41)
-     - lookups that found their record in the cache (joined lookups excluded)
+     - lookups that found their candidate in the cache (replays excluded)
    * - ``FLOW_MISSES`` (42)
      - record reads for lookups
    * - ``FLOW_JOINS`` (43)
@@ -517,35 +555,145 @@ map.
    * - ``FLOW_FALSE_MATCHES`` (44)
      - candidates whose key differed from the packet's
    * - ``FLOW_NEW`` (45)
-     - new flows installed
+     - new flows installed, displacements included
    * - ``FLOW_COLLISIONS`` (33)
-     - live flows displaced from a full pair of buckets
+     - flows displaced, and packets passed untracked for want of a record
    * - ``FLOW_TIMEOUTS`` (46)
-     - records reused because they were older than ``FLOW_TIMEOUT``
-   * - ``FLOW_VICTIM_READS`` (47)
-     - victim reads of two full buckets
+     - records restarted because they were older than ``FLOW_TIMEOUT``
+   * - ``FLOW_STASHED`` (47)
+     - new flows placed in the stash
    * - ``FLOW_SET_FULL`` (48)
-     - lookups sent back because every way of the set, or every victim, was
-       in flight
+     - lookups that waited because no way of their set was free
    * - ``FLOW_WRITEBACKS`` (49)
      - dirty records written back
    * - ``FLOW_SWEEP_FREED`` (50)
-     - index entries cleared by the table sweep
+     - index entries freed by the table sweep (the sweep is not built, so
+       this stays 0)
    * - ``FLOW_TCP_INIT`` (51), ``FLOW_TCP_IN_ORDER`` (52), ``FLOW_TCP_GAP``
        (34), ``FLOW_TCP_OVERLAP`` (36), ``FLOW_TCP_RETRANSMIT`` (35)
      - scanned TCP packets per case of the TCP table
    * - ``FLOW_DROP_FLOW`` (38)
-     - packets dropped by the drop-flow flag or by a link hand-down
+     - completions turned into drops by the drop-flow flag
    * - ``FLOW_DROP_RETRANSMIT`` (37)
-     - packets dropped because they overlap the dropped range
+     - completions turned into drops by the dropped range
    * - ``FLOW_STALE_GEN`` (53)
      - completions with a stale generation (zero in a correct design)
+
+Not built
+---------
+
+These parts of the plan are not in the RTL yet:
+
+* The table sweep that frees index entries of records idle past
+  ``FLOW_TIMEOUT``, with its return of freed records to the pool.
+  ``FLOW_SWEEP_INTERVAL`` is not used. Without it the pool runs dry after
+  1,048,576 new flows (8,192 in ``make pnr``), and from then on every new
+  flow displaces an idle one. A timed-out record is still restarted in place
+  when its own flow comes back.
+* The aging sweep of the context cache. Dirty entries stay until a lookup
+  needs their way.
+* Moving stash entries back into a row when a row entry frees. Entries leave
+  the stash only by reset.
+* A prefetch of the record after the headers. The parser's descriptor comes
+  after the last beat, so the lookup starts there.
+* DRAM error responses are ignored.
+
+Tests
+-----
+
+The unit testbench (``dv/unit/flow``, listed in its ``tests.txt``) runs the
+tracker at the ``make pnr`` flow size against the AXI4 DRAM model (60-cycle
+latency, responses reordered, write responses delayed where the table says)
+and a transaction-level model of flows in the testbench. The model predicts
+the TCP case, carry flags, completion results and counters. Per-flow order,
+links and one flow handle per live flow are checked on every packet, and
+every carry read must return the flow's last carry write. The bound checkers
+assert that an entry with packets in flight or an open miss is never evicted
+or taken over, that every release notice finds its packet counted, that at
+most 32 reads are outstanding, that the AXI and output handshakes hold, and
+that nothing is valid or ready in reset.
+
+.. list-table:: Unit tests (``make test``)
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``flow_basic``
+     - interleaved TCP, UDP and IPv6 flows, untracked classes, back-to-back
+       packets of one flow on a hit (FT-01)
+   * - ``flow_new_pair``
+     - two back-to-back packets of one new flow, TCP and UDP (DR-25)
+   * - ``flow_joined_miss``
+     - three back-to-back packets of an evicted flow: one read, two joins
+       (FT-02, DR-05)
+   * - ``flow_set_full``
+     - four flows of one set held in flight and a fifth flow of that set,
+       with traffic and completions continuing (FT-06, DR-12)
+   * - ``flow_evict_remiss``
+     - evictions of dirty records missed again at once while their write
+       responses are held back by up to 300 cycles (FT-05, DR-13)
+   * - ``flow_drop_flow``
+     - drop-flow verdict after the next packet and a zero-payload packet
+       were looked up, TCP and UDP (FT-08, DR-08)
+   * - ``flow_dropped_range``
+     - a dropped segment resent before and after its verdict, a partial
+       overlap and a later segment (FT-10, DR-16)
+   * - ``flow_mac_error``
+     - a MAC-error frame, an overload forward and an overload drop in
+       mid-flow, then the good resend (FT-11, FT-12, DR-20)
+   * - ``flow_reset_dram``
+     - reset with records in DRAM: ``index_ready`` low for every row, every
+       flow new, no DRAM read without an install (FT-21, DR-21)
+   * - ``flow_new_flows``
+     - 4,096 new flows back to back on an empty index (FT-22, DR-25)
+   * - ``flow_new_flows_full``
+     - 4,096 new flows after 8,092 installed flows, so the pool runs dry and
+       flows are displaced (DR-25)
+   * - ``flow_timeout``
+     - flows idle past ``FLOW_TIMEOUT`` restart in place (FT-17)
+   * - ``flow_random``, ``flow_random_small``
+     - random traffic over 2,000 and 40 flows (all TCP cases, SYN, zero
+       payloads, untracked classes, MAC errors, drops and drop-flow,
+       unscanned packets, backpressure), reset asserted for 3 to 10 cycles
+       in mid-traffic, from random initial state
+
+.. list-table:: Measured results
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Target
+     - Measured by
+   * - 4,096 new flows back to back, empty index
+     - 2.53 cycles per packet, no DRAM read
+     - 2.69 (148.8 Mpps)
+     - ``make test`` (``flow_new_flows``)
+   * - 4,096 new flows, pool empty after 100
+     - 2.29 cycles per packet, 3,996 displacements
+     - 2.69 (148.8 Mpps)
+     - ``make test`` (``flow_new_flows_full``)
+
+The FT cases of the flow-tracker test cases not run as directed tests yet
+are FT-03, FT-04, FT-07, FT-09, FT-13 to FT-16, FT-18 to FT-20, FT-23 and
+FT-24. FT-18 and FT-19 occur in ``flow_new_flows_full`` and the random
+tests without a directed check. FT-15, FT-16 and FT-20 belong to the table
+sweep and the victim read, which are not built.
 
 Protocol models
 ---------------
 
 Two Murphi models are checked by ``make model`` (``dv/murphi/run.sh``), which
-needs ``rumur`` on the path.
+needs ``rumur`` on the path. They were written for the plan before the index
+revision and have not been changed with it. The message model already takes
+over a displaced record without a DRAM read and lets a free record be
+installed without one, which is what the revised index does. It models one
+record standing for both rows, so the stash, the row choice and the pending
+installs are outside it, as the index races were before. The pipeline model
+has a lookup port and a side port, each with an R and an M stage. The RTL
+decides tags, misses and ownership in C0 and raises the in-flight count in
+C1, and it keeps the way of the op in C1 out of the eviction choice in
+between. That step is checked by the bound checker in simulation, not by the
+model.
 
 The message model works at the level of whole messages: lookup, join, miss,
 fill, eviction and write-back, aging, the table sweep, scan with carry read
@@ -577,9 +725,9 @@ Deadlock detection is on.
    * - Model
      - Result
    * - Message model (``dv/murphi/flow_messages.m``)
-     - no error, 1,337,245 states, about 40 s on two threads
+     - no error, 1,337,245 states, 36 s on two threads
    * - Pipeline model (``dv/murphi/flow_pipeline.m``)
-     - no error, 533,180 states, about 35 s on two threads
+     - no error, 533,180 states, 51 s on two threads
    * - Deliberate faults (``dv/murphi/faults.py``)
      - 11 of 11 caught
 
@@ -589,8 +737,8 @@ What the models found
 * Displacing a flow with packets in flight breaks per-flow order. The flow's
   next packet becomes a new flow with a fresh link chain and can leave ahead
   of the packet still in flight. So a record with packets in flight is never a
-  victim and never restarts on timeout, and a lookup that finds all eight
-  victims in flight waits. Since displacement now only hits idle records, the
+  victim and never restarts on timeout, and a new flow that finds every
+  victim of its rows busy waits. Since displacement now only hits idle records, the
   generation check at completion can no longer fire, and it is kept as an
   assertion.
 * A new lookup of a flow that entered the pipeline behind a fill overtook the
@@ -608,12 +756,20 @@ What we had to decide
   a 160-bit keyed digest (a deviation from a full key compare for IPv6 flows
   only).
 * Timed-out records are freed by a background table sweep, since the index
-  has no time field.
+  has no time field (not built yet).
 * A new record in a free entry is written without a DRAM read. A free entry
-  never has a write-back in flight, because the sweep frees only records with
-  none and a reset clears everything.
-* Ownership, tag and miss decisions are made in one M stage per port against
-  flops, and the side port's update is applied after the lookup port's.
+  never has a write-back in flight, because records come from the pool once
+  after reset, and a displaced record with a write-back in flight is passed
+  over.
+* A displacement takes over the victim's record and slot in place, so it
+  needs no DRAM read and no free record.
+* Tag, miss and ownership decisions are made in C0 against the flops, and the
+  side path's updates land in the same flops in the same cycle.
+* A lookup that can not go on waits in front of C0 and holds the lookups
+  behind it. Fills, replays and the side path keep going, which is what the
+  deadlock check of the models needs.
+* The tracker hands packets on in flow order, not in arrival order, and the
+  dispatcher must complete the packets of a flow in flow order.
 * Only verdict drops record a dropped range.
 
 Deliberate faults
