@@ -407,8 +407,13 @@ package mgd_pkg;
     action_e action;
   } release_verdict_t;
 
-  // Flow tracker
-`ifdef MGD_CFG_PNR
+  // Flow tracker. The tiny size is a testbench build whose rows and stash
+  // fill after a few hundred flows.
+`ifdef MGD_FLOW_TINY
+  localparam int unsigned FLOW_RECORD_W = 10;
+  localparam int unsigned FLOW_ROW_W = 2;
+  localparam int unsigned FLOW_SET_W = 6;
+`elsif MGD_CFG_PNR
   localparam int unsigned FLOW_RECORD_W = 13;
   localparam int unsigned FLOW_ROW_W = 10;
   localparam int unsigned FLOW_SET_W = 8;

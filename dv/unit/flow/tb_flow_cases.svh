@@ -202,6 +202,61 @@ task automatic case_new_flows(int preload);
   if (preload == 0 && dram_model.reads != reads) fail("new flows read DRAM");
   if (rate > 2.69) fail($sformatf("%0.2f cycles per new flow, 148.8 Mpps needs 2.69", rate));
   if (preload > 0 && counts[CNT_FLOW_COLLISION] == 0) fail("a full pool displaced nothing");
+  if (preload > 0 && counts[CNT_FLOW_FALSE_MATCHES] == 0) fail("no fingerprint false match seen");
+  $display("%0d fingerprint false matches, %0d flows stashed", counts[CNT_FLOW_FALSE_MATCHES],
+           counts[CNT_FLOW_STASHED]);
+endtask
+
+task automatic case_tcp_cases();
+  logic [31:0] seq;
+  // Flow 0 starts just below 2^32, so its stream wraps
+  void'(add_next(0, 1000));
+  void'(add_next(0, 1000));
+  seq = stream_seq(0);
+  void'(add_next(0, 3000));
+  void'(add_next(0, 1000));
+  void'(add_at(0, seq, 1000));
+  void'(add_at(0, seq + 2000, 3000));
+  void'(add_at(0, seq + 9000, 100));
+  void'(add_at(0, seq + 9100, 0));
+  void'(add_at(0, seq + 9100, 10));
+  // SYN restarts the expected sequence
+  void'(add_packet(0, 32'h1234_0000, 0, 1, 1, ACTION_PASS, 0, 0));
+  void'(add_at(0, 32'h1234_0001, 50));
+  void'(add_at(0, 32'h1234_0033, 50));
+  wait_done();
+  if (counts[CNT_TCP_GAP] == 0 || counts[CNT_TCP_OVERLAP] == 0 ||
+      counts[CNT_TCP_RETRANSMIT] == 0 || counts[CNT_FLOW_TCP_IN_ORDER] < 4) begin
+    fail("a case of the TCP table was not reached");
+  end
+endtask
+
+task automatic case_stash();
+  longint collisions;
+  // Tiny build: 64 row entries, so flows spill into the stash and then displace idle flows
+  for (int flow = 0; flow < 110; flow++) void'(add_next(flow, 10));
+  wait_done();
+  for (int flow = 0; flow < 110; flow++) void'(add_next(flow, 10));
+  wait_done();
+  if (counts[CNT_FLOW_STASHED] < 30) fail("the stash was hardly used");
+  if (counts[CNT_FLOW_COLLISION] != 0) fail("displacement before the stash was full");
+  for (int flow = 200; flow < 300; flow++) void'(add_next(flow, 10));
+  wait_done();
+  collisions = counts[CNT_FLOW_COLLISION];
+  if (collisions == 0) fail("a full stash displaced nothing");
+  // Displaced flows come back as new flows and the model follows them, which it can see
+  // only for TCP, so UDP flows stay out of this part
+  allow_displaced = 1;
+  for (int round = 0; round < 3; round++) begin
+    for (int flow = 0; flow < 110; flow++) begin
+      if (!flow_is_tcp(flow) || !flow_is_tcp(flow + 200)) continue;
+      void'(add_next(flow, 10));
+      void'(add_next(flow + 200, 10));
+    end
+    wait_done();
+  end
+  $display("stash: %0d stashed, %0d displaced, %0d restarts seen", counts[CNT_FLOW_STASHED],
+           counts[CNT_FLOW_COLLISION], restarts_seen);
 endtask
 
 task automatic case_timeout();
@@ -293,6 +348,8 @@ task automatic run_case(string name);
     "new_flows": case_new_flows(0);
     "new_flows_full": case_new_flows(FLOW_RECORDS - 100);
     "timeout": case_timeout();
+    "tcp_cases": case_tcp_cases();
+    "stash": case_stash();
     "random": begin
       desc_percent = 70;
       ready_percent = 80;

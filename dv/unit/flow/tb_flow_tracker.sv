@@ -219,6 +219,8 @@ module tb_flow_tracker;
   int notice_delay = 8;
   int scan_cycles = 8;
   bit check_cases = 1;
+  bit allow_displaced;
+  int restarts_seen;
   bit stopped;
   string test_name;
 
@@ -485,6 +487,34 @@ module tb_flow_tracker;
                      packet.tracked));
     end
     if (flow_desc.scan !== packet.scan) fail($sformatf("packet %0d scan flag lost", number));
+    // A displaced flow restarts as new: accepted only for a flow with nothing in flight and
+    // nothing sent behind this packet, and the model restarts with it
+    if (packet.tracked && allow_displaced && !packet.fresh &&
+        flow_desc.tcp_case == TCP_CASE_INIT && packet.expected_case != TCP_CASE_INIT &&
+        !flow_desc.pred_valid && flow_of(packet.flow).last_packet == number &&
+        (packet.previous < 0 || !packets.exists(packet.previous) ||
+         packets[packet.previous].step == STEP_DONE)) begin
+      flow_model model;
+      model = flow_of(packet.flow);
+      restarts_seen++;
+      model.drop_flow = 0;
+      model.range_valid = 0;
+      model.carry_valid = 0;
+      model.tcp_state = 1;
+      model.expected = packet.seq + 32'(packet.len);
+      expected_counts[CNT_FLOW_TCP_INIT]++;
+      case (packet.expected_case)
+        TCP_CASE_IN_ORDER: expected_counts[CNT_FLOW_TCP_IN_ORDER]--;
+        TCP_CASE_GAP: expected_counts[CNT_TCP_GAP]--;
+        TCP_CASE_OVERLAP: expected_counts[CNT_TCP_OVERLAP]--;
+        TCP_CASE_RETRANSMIT: expected_counts[CNT_TCP_RETRANSMIT]--;
+        default: ;
+      endcase
+      expected_counts[CNT_FLOW_NEW]++;
+      packet.expected_case = TCP_CASE_INIT;
+      packet.previous = -1;
+      packets[number] = packet;
+    end
     if (packet.tracked && check_cases) begin
       if (flow_desc.tcp_case != packet.expected_case) begin
         fail($sformatf("packet %0d flow %0d seq %0h: TCP case %s, expected %s", number,
