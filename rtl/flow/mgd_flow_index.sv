@@ -1,10 +1,9 @@
 // Flow index: two banks of rows of eight (fingerprint, record) entries and
 // a stash, searched for every lookup. After reset every row is cleared before
-// the first lookup. An op reads both rows when it enters I1, and every index
-// write that it could have missed (the one in its read cycle, the one in the
-// current cycle and the install still waiting in I2) is patched into its
-// copy, so two new flows never take one slot and a new flow is found by the
-// packet right behind it.
+// the first lookup. An op reads both rows when it enters I1 and patches in
+// the index write of the previous cycle, which the RAM read missed. An op
+// that shares a row with an install still in I2 waits for it, so two new
+// flows never take one slot and a new flow is found by the packet behind it.
 module mgd_flow_index
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
@@ -120,7 +119,8 @@ module mgd_flow_index
 
   // Stash
   logic [FLOW_STASH-1:0] stash_valid_q;
-  stash_entry_t stash_q[FLOW_STASH];
+  // Searched by every lookup, so flops, declared packed
+  stash_entry_t [FLOW_STASH-1:0] stash_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -141,11 +141,6 @@ module mgd_flow_index
   // Rows as I1 sees them
   index_row_t i1_rows[2];
   index_row_t i1_rows_q[2];
-  logic i2_pending;
-
-  // An install still in I2 is not yet written
-  assign i2_pending = i2_valid_q && !out_take && !i2_result_q.found &&
-      i2_op_q.tracked && (i2_result_q.place == PLACE_ROW);
 
   logic [FLOW_ROW_W-1:0] i1_row[2];
 
@@ -155,12 +150,9 @@ module mgd_flow_index
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
       i1_rows[bank] = i1_first_q ? bank_read_data[bank] : i1_rows_q[bank];
-      if (i1_first_q && last_write_valid_q && last_write_right_q == 1'(bank) &&
+      if (last_write_valid_q && last_write_right_q == 1'(bank) &&
           last_write_row_q == i1_row[bank]) begin
         i1_rows[bank] = last_write_data_q;
-      end
-      if (write.row_valid && write.right == 1'(bank) && write.row == i1_row[bank]) begin
-        i1_rows[bank] = write.data;
       end
     end
   end
@@ -171,43 +163,24 @@ module mgd_flow_index
     end
   end
 
-  // Patched view: the install waiting in I2 takes its slot
-  index_row_t view_rows[2];
+  // A stash slot promised to the install in I2 is not free
+  logic i2_install;
   logic [FLOW_STASH-1:0] view_stash_used;
 
-  logic [FLOW_ROW_W-1:0] i2_place_row;
-  logic [FLOW_ROW_W-1:0] i1_place_row;
-
-  assign i2_place_row = i2_result_q.place_right ? i2_op_q.right_row : i2_op_q.left_row;
-  assign i1_place_row = i2_result_q.place_right ? i1_op_q.right_row : i1_op_q.left_row;
-
-  always_comb begin
-    view_rows = i1_rows;
-    if (i2_pending && i2_place_row == i1_place_row) begin
-      view_rows[i2_result_q.place_right][i2_result_q.place_slot] = '{
-          valid: 1'b1,
-          fingerprint: i2_op_q.fingerprint,
-          record: i2_result_q.record
-      };
-    end
-  end
+  assign i2_install = i2_valid_q && i2_op_q.tracked && !i2_result_q.found;
 
   always_comb begin
     view_stash_used = stash_valid_q;
-    if (write.stash_valid) begin
-      view_stash_used[write.stash_slot] = write.stash.valid;
-    end
-    if (i2_valid_q && !out_take && !i2_result_q.found && i2_op_q.tracked &&
-        i2_result_q.place == PLACE_STASH) begin
+    if (i2_install && i2_result_q.place == PLACE_STASH) begin
       view_stash_used[i2_result_q.stash_slot] = 1'b1;
     end
   end
 
-  // The packet right behind a new flow of the same key waits for its install
-  assign i1_hold = i1_valid_q && i1_op_q.tracked && i2_valid_q && !out_take &&
-      i2_op_q.tracked && !i2_result_q.found &&
-      i2_op_q.fingerprint == i1_op_q.fingerprint &&
-      i2_op_q.left_row == i1_op_q.left_row && i2_op_q.right_row == i1_op_q.right_row;
+  // An op that shares a row with an install in I2 waits until that install
+  // is written and has reached it through last_write, so the index write
+  // never has a combinational path into I1
+  assign i1_hold = i1_valid_q && i1_op_q.tracked && i2_install &&
+      (i2_op_q.left_row == i1_op_q.left_row || i2_op_q.right_row == i1_op_q.right_row);
 
   // Candidate search
   function automatic logic rejected(input logic [1:0] count,
@@ -231,13 +204,13 @@ module mgd_flow_index
     found_record = '0;
     for (int bank = 0; bank < 2; bank++) begin
       for (int slot = 0; slot < FLOW_ROW_ENTRIES; slot++) begin
-        if (!found && view_rows[bank][slot].valid &&
-            view_rows[bank][slot].fingerprint == i1_op_q.fingerprint &&
+        if (!found && i1_rows[bank][slot].valid &&
+            i1_rows[bank][slot].fingerprint == i1_op_q.fingerprint &&
             !rejected(
-                i1_op_q.reject_count, i1_op_q.rejects, view_rows[bank][slot].record
+                i1_op_q.reject_count, i1_op_q.rejects, i1_rows[bank][slot].record
             )) begin
           found = 1'b1;
-          found_record = view_rows[bank][slot].record;
+          found_record = i1_rows[bank][slot].record;
         end
       end
     end
@@ -251,15 +224,6 @@ module mgd_flow_index
         found = 1'b1;
         found_record = stash_q[slot].record;
       end
-    end
-    if (!found && write.stash_valid && write.stash.valid &&
-        write.stash.fingerprint == i1_op_q.fingerprint &&
-        write.stash.left_row == i1_op_q.left_row && write.stash.right_row == i1_op_q.right_row &&
-        !rejected(
-            i1_op_q.reject_count, i1_op_q.rejects, write.stash.record
-        )) begin
-      found = 1'b1;
-      found_record = write.stash.record;
     end
   end
 
@@ -282,7 +246,7 @@ module mgd_flow_index
       free_count[bank] = '0;
       free_slot[bank]  = '0;
       for (int slot = FLOW_ROW_ENTRIES - 1; slot >= 0; slot--) begin
-        if (!view_rows[bank][slot].valid) begin
+        if (!i1_rows[bank][slot].valid) begin
           free_count[bank] = free_count[bank] + 1'b1;
           free_slot[bank]  = 3'(slot);
         end else begin
@@ -369,8 +333,8 @@ module mgd_flow_index
       i2_result_q.place_right <= place_right;
       i2_result_q.place_slot <= free_slot[place_right];
       i2_result_q.stash_slot <= stash_slot;
-      i2_result_q.left <= view_rows[0];
-      i2_result_q.right <= view_rows[1];
+      i2_result_q.left <= i1_rows[0];
+      i2_result_q.right <= i1_rows[1];
     end
   end
 

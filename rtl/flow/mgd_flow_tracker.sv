@@ -150,10 +150,40 @@ module mgd_flow_tracker
       .count    (rematch_count)
   );
 
-  assign index_in_valid = rematch_valid || hash_valid;
-  assign index_in_op = rematch_valid ? flow_op_t'(rematch_raw) : hash_op;
-  assign rematch_ready = index_in_ready;
-  assign hash_ready = index_in_ready && !rematch_valid;
+  // The skid keeps the cache stage's stall off the hash and queue readies.
+  // A descriptor offered to it stays offered until taken, even when a
+  // rematch arrives meanwhile.
+  logic skid_in_ready;
+  logic [$bits(flow_op_t)-1:0] skid_out;
+  logic hash_offered_q;
+  logic take_rematch;
+
+  assign take_rematch = rematch_valid && !hash_offered_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hash_offered_q <= 1'b0;
+    end else begin
+      hash_offered_q <= hash_valid && !take_rematch && !skid_in_ready;
+    end
+  end
+
+  mgd_skid #(
+      .WIDTH($bits(flow_op_t))
+  ) u_index_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (take_rematch || hash_valid),
+      .in_ready (skid_in_ready),
+      .in_data  (take_rematch ? rematch_raw : hash_op),
+      .out_valid(index_in_valid),
+      .out_ready(index_in_ready),
+      .out_data (skid_out)
+  );
+
+  assign index_in_op = flow_op_t'(skid_out);
+  assign rematch_ready = skid_in_ready && take_rematch;
+  assign hash_ready = skid_in_ready && !take_rematch;
 
   // Index
   logic index_out_valid;
