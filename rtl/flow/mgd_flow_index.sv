@@ -50,16 +50,20 @@ module mgd_flow_index
   logic i1_valid_q;
   logic i1_first_q;
   flow_op_t i1_op_q;
-  logic i2_valid_q;
-  flow_op_t i2_op_q;
-  index_result_t i2_result_q;
+  // I2 holds two ops, so that I1 moves on registered state alone and the
+  // cache stage's decision only selects which slot is kept
+  logic [1:0] i2_valid_q;
+  flow_op_t i2_op_q[2];
+  index_result_t i2_result_q[2];
+  flow_op_t i1_out_op;
+  index_result_t i1_out_result;
 
   logic i2_advance;
   logic i1_hold;
   logic i1_advance;
   logic i0_advance;
 
-  assign i2_advance = !i2_valid_q || out_take;
+  assign i2_advance = !i2_valid_q[1];
   assign i1_advance = i1_valid_q && !i1_hold && i2_advance;
   assign i0_advance = i0_valid_q && (!i1_valid_q || i1_advance);
   assign in_ready   = ready && (!i0_valid_q || i0_advance);
@@ -164,23 +168,28 @@ module mgd_flow_index
   end
 
   // A stash slot promised to the install in I2 is not free
-  logic i2_install;
   logic [FLOW_STASH-1:0] view_stash_used;
 
-  assign i2_install = i2_valid_q && i2_op_q.tracked && !i2_result_q.found;
+  logic [1:0] i2_installs;
+  logic [1:0] i2_shares_row;
 
   always_comb begin
     view_stash_used = stash_valid_q;
-    if (i2_install && i2_result_q.place == PLACE_STASH) begin
-      view_stash_used[i2_result_q.stash_slot] = 1'b1;
+    for (int slot = 0; slot < 2; slot++) begin
+      i2_installs[slot] = i2_valid_q[slot] && i2_op_q[slot].tracked && !i2_result_q[slot].found;
+      i2_shares_row[slot] = i2_op_q[slot].left_row == i1_op_q.left_row ||
+          i2_op_q[slot].right_row == i1_op_q.right_row;
+      if (i2_installs[slot] && i2_result_q[slot].place == PLACE_STASH) begin
+        view_stash_used[i2_result_q[slot].stash_slot] = 1'b1;
+      end
     end
   end
+
 
   // An op that shares a row with an install in I2 waits until that install
   // is written and has reached it through last_write, so the index write
   // never has a combinational path into I1
-  assign i1_hold = i1_valid_q && i1_op_q.tracked && i2_install &&
-      (i2_op_q.left_row == i1_op_q.left_row || i2_op_q.right_row == i1_op_q.right_row);
+  assign i1_hold = i1_valid_q && i1_op_q.tracked && |(i2_installs & i2_shares_row);
 
   // Candidate search
   function automatic logic rejected(input logic [1:0] count,
@@ -294,7 +303,7 @@ module mgd_flow_index
       i0_valid_q <= 1'b0;
       i1_valid_q <= 1'b0;
       i1_first_q <= 1'b0;
-      i2_valid_q <= 1'b0;
+      i2_valid_q <= '0;
     end else begin
       if (in_valid && in_ready) begin
         i0_valid_q <= 1'b1;
@@ -310,10 +319,13 @@ module mgd_flow_index
           i1_valid_q <= 1'b0;
         end
       end
-      if (i1_advance) begin
-        i2_valid_q <= 1'b1;
-      end else if (out_take) begin
-        i2_valid_q <= 1'b0;
+      // Slot 0 is the head; a take shifts slot 1 down
+      if (out_take) begin
+        i2_valid_q[0] <= i2_valid_q[1] || i1_advance;
+        i2_valid_q[1] <= i2_valid_q[1] && i1_advance;
+      end else if (i1_advance) begin
+        i2_valid_q[0] <= 1'b1;
+        i2_valid_q[1] <= i2_valid_q[0];
       end
     end
   end
@@ -325,21 +337,44 @@ module mgd_flow_index
     if (i0_advance) begin
       i1_op_q <= i0_op_q;
     end
-    if (i1_advance) begin
-      i2_op_q <= i1_op_q;
-      i2_result_q.found <= found;
-      i2_result_q.record <= found ? found_record : pool_next_q[FLOW_RECORD_W-1:0];
-      i2_result_q.place <= place;
-      i2_result_q.place_right <= place_right;
-      i2_result_q.place_slot <= free_slot[place_right];
-      i2_result_q.stash_slot <= stash_slot;
-      i2_result_q.left <= i1_rows[0];
-      i2_result_q.right <= i1_rows[1];
+  end
+
+  always_comb begin
+    i1_out_op = i1_op_q;
+    i1_out_result.found = found;
+    i1_out_result.record = found ? found_record : pool_next_q[FLOW_RECORD_W-1:0];
+    i1_out_result.place = place;
+    i1_out_result.place_right = place_right;
+    i1_out_result.place_slot = free_slot[place_right];
+    i1_out_result.stash_slot = stash_slot;
+    i1_out_result.left = i1_rows[0];
+    i1_out_result.right = i1_rows[1];
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_take) begin
+      if (i2_valid_q[1]) begin
+        i2_op_q[0] <= i2_op_q[1];
+        i2_result_q[0] <= i2_result_q[1];
+      end else begin
+        i2_op_q[0] <= i1_out_op;
+        i2_result_q[0] <= i1_out_result;
+      end
+      i2_op_q[1] <= i1_out_op;
+      i2_result_q[1] <= i1_out_result;
+    end else if (i1_advance) begin
+      if (i2_valid_q[0]) begin
+        i2_op_q[1] <= i1_out_op;
+        i2_result_q[1] <= i1_out_result;
+      end else begin
+        i2_op_q[0] <= i1_out_op;
+        i2_result_q[0] <= i1_out_result;
+      end
     end
   end
 
-  assign out_valid  = i2_valid_q;
-  assign out_op     = i2_op_q;
-  assign out_result = i2_result_q;
+  assign out_valid  = i2_valid_q[0];
+  assign out_op     = i2_op_q[0];
+  assign out_result = i2_result_q[0];
 
 endmodule
