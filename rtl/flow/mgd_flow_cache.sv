@@ -64,10 +64,12 @@ module mgd_flow_cache
     output logic                                               completion_range_valid,
     output logic          [   FLOW_GEN_W-1:0]                  completion_generation,
     input  logic                                               range_read,
+    input  logic                                               side_range_read,
     input  logic          [      ENTRY_W-1:0]                  range_read_entry,
     output flow_range_t                                        range_read_data,
     input  logic                                               set_drop_flow,
     input  logic                                               set_range,
+    input  logic                                               side_range_write,
     input  logic          [      ENTRY_W-1:0]                  set_entry,
     input  flow_range_t                                        set_range_data,
     // Side path: carry
@@ -75,10 +77,12 @@ module mgd_flow_cache
     output logic                                               carry_lookup_hit,
     output logic          [      ENTRY_W-1:0]                  carry_lookup_entry,
     input  logic                                               carry_read,
+    input  logic                                               side_carry_read,
     input  logic          [      ENTRY_W-1:0]                  carry_read_entry,
     output carry_t                                             carry_read_data,
     output logic                                               carry_read_ok,
     input  logic                                               carry_write,
+    input  logic                                               side_carry_write,
     input  logic          [      ENTRY_W-1:0]                  carry_write_entry,
     input  carry_t                                             carry_write_data,
     // Counter pulses and checker view
@@ -396,15 +400,11 @@ module mgd_flow_cache
   } decision_e;
 
   decision_e decision;
-  logic side_carry_read;
-  logic side_range_read;
   logic writeback_ok;
   logic room_ok;
   logic set_full;
   logic displace_busy;
 
-  assign side_carry_read = carry_read;
-  assign side_range_read = range_read;
   assign writeback_ok = !c0_victim_dirty ||
       (writeback_free && !side_carry_read && !side_range_read);
   assign room_ok = out_room && rematch_room;
@@ -445,7 +445,7 @@ module mgd_flow_cache
   end
 
   // Lane choice: fills, then replays, then the index lane
-  assign take_fill = fill_valid && !carry_write && !set_range;
+  assign take_fill = fill_valid && !side_carry_write && !side_range_write;
   assign take_replay = !take_fill && replay_valid_q && room_ok;
   assign fill_take = take_fill;
   assign in_take = !take_fill && !take_replay && (decision != ACT_WAIT) && (decision != ACT_ROTATE);
@@ -463,15 +463,15 @@ module mgd_flow_cache
   assign l_read = lane_hit || eviction;
   assign l_read_entry = lane_entry;
   assign carry_array_read = carry_read || eviction;
-  assign carry_array_read_entry = carry_read ? carry_read_entry : c0_victim_entry;
+  assign carry_array_read_entry = side_carry_read ? carry_read_entry : c0_victim_entry;
   assign range_array_read = range_read || eviction;
-  assign range_array_read_entry = range_read ? range_read_entry : c0_victim_entry;
+  assign range_array_read_entry = side_range_read ? range_read_entry : c0_victim_entry;
   assign carry_array_write = carry_write || take_fill;
-  assign carry_array_write_entry = carry_write ? carry_write_entry : fill_entry;
-  assign carry_array_write_data = carry_write ? carry_write_data : fill_record.carry;
+  assign carry_array_write_entry = side_carry_write ? carry_write_entry : fill_entry;
+  assign carry_array_write_data = side_carry_write ? carry_write_data : fill_record.carry;
   assign range_array_write = set_range || take_fill;
-  assign range_array_write_entry = set_range ? set_entry : fill_entry;
-  assign range_array_write_data = set_range ? set_range_data : fill_record.range;
+  assign range_array_write_entry = side_range_write ? set_entry : fill_entry;
+  assign range_array_write_data = side_range_write ? set_range_data : fill_record.range;
 
   // Miss allocation, write-back reservation, parking
   assign miss_alloc = in_take && decision == ACT_MISS;

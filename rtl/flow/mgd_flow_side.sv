@@ -60,6 +60,10 @@ module mgd_flow_side
     input  carry_t                               carry_read_data,
     input  logic                                 carry_read_ok,
     output logic                                 carry_write,
+    output logic                                 side_carry_write,
+    output logic                                 side_carry_read,
+    output logic                                 side_range_read,
+    output logic                                 side_range_write,
     output logic             [      ENTRY_W-1:0] carry_write_entry,
     output carry_t                               carry_write_data,
     // Counter pulses
@@ -315,6 +319,13 @@ module mgd_flow_side
   assign carry_write_entry = entry_of(table_data[2].record[FLOW_SET_W-1:0], table_data[2].way);
   assign carry_write_data = write_1_carry_q;
   assign carry_ack_valid = ack_q;
+
+  // Array ports the side path may use this cycle, from registers and the
+  // request, so the cache stage's choice does not wait for table reads
+  assign side_carry_write = write_1_q;
+  assign side_carry_read = read_take;
+  assign side_range_read = completion_1_q;
+  assign side_range_write = completion_2_q;
   assign carry_ack_id = ack_id_q;
   assign carry_ack_flow = ack_flow_q;
 

@@ -341,6 +341,10 @@ module mgd_flow_tracker
   carry_t carry_read_data;
   logic carry_read_ok;
   logic carry_write_side;
+  logic side_carry_write;
+  logic side_carry_read;
+  logic side_range_read;
+  logic side_range_write;
   logic [ENTRY_W-1:0] carry_write_entry;
   carry_t carry_write_data;
   logic [COUNTERS-1:0] cache_count;
@@ -413,6 +417,10 @@ module mgd_flow_tracker
       .carry_read_data       (carry_read_data),
       .carry_read_ok         (carry_read_ok),
       .carry_write           (carry_write_side),
+      .side_carry_write      (side_carry_write),
+      .side_carry_read       (side_carry_read),
+      .side_range_read       (side_range_read),
+      .side_range_write      (side_range_write),
       .carry_write_entry     (carry_write_entry),
       .carry_write_data      (carry_write_data),
       .count_pulse           (cache_count),
@@ -471,6 +479,10 @@ module mgd_flow_tracker
       .carry_read_data       (carry_read_data),
       .carry_read_ok         (carry_read_ok),
       .carry_write           (carry_write_side),
+      .side_carry_write      (side_carry_write),
+      .side_carry_read       (side_carry_read),
+      .side_range_read       (side_range_read),
+      .side_range_write      (side_range_write),
       .carry_write_entry     (carry_write_entry),
       .carry_write_data      (carry_write_data),
       .count_pulse           (side_count)
