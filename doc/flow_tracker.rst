@@ -226,14 +226,14 @@ The free pool hands out record numbers in order from a counter after reset.
 Pending installs
 ~~~~~~~~~~~~~~~~
 
-An op reads both rows as it enters stage I1. Two index writes can be missing
-from that read: the one in its read cycle (the RAM returns old data) and the
-one in its first I1 cycle. Both are patched into the op's copy of the rows.
-The install of the op one stage ahead (in I2, not yet written) is patched in
-as well, so two new flows never choose one slot. A packet whose fingerprint
-and rows equal those of a new flow in I2 waits in I1 until that install is
-written in the cache stage, and then finds it as its candidate. So two
-back-to-back packets of a new flow find one record.
+An op reads both rows as it enters stage I1, and the index write of the
+previous cycle, which the RAM read can not see, is patched into its copy of
+the rows in every I1 cycle. An op that shares a row with a new flow waiting
+in I2 stays in I1 until that install has been written in the cache stage and
+patched in. So two new flows never choose one slot, and the second of two
+back-to-back packets of a new flow finds the first one's record. Stash slots
+promised to new flows in I2 are not offered again. The cost is a wait of a
+few cycles for a packet that shares a row with a new flow just ahead of it.
 
 Reset
 ~~~~~
@@ -333,9 +333,11 @@ flops because every stage reads it in the cycle it decides.
 Lookup pipeline
 ~~~~~~~~~~~~~~~
 
-A descriptor runs through the hash stages, I0 (index read), I1 (candidates
-and placement), I2 (waiting for the cache stage), C0 and C1. C0 takes one op
-per cycle from three lanes, in this priority:
+A descriptor runs through the hash stages, a skid buffer, I0 (index read),
+I1 (candidates and placement), I2 (two slots waiting for the cache stage), C0
+and C1. I1 moves on when an I2 slot is free, so the cache stage's decision
+never reaches back into the index pipeline. C0 takes one op per cycle from
+three lanes, in this priority:
 
 1. A fill, when its record has arrived from DRAM. It writes the carry and
    range arrays and the entry state, and C1 writes the lookup array.
@@ -514,7 +516,7 @@ Where requests meet
    * - Two back-to-back packets of one new flow
      - the second waits in I1 for the first's install, then hits its record
    * - Two new flows on one row
-     - the second sees the first's pending install and takes another slot
+     - the second waits in I1 for the first's install and takes another slot
    * - Lookup and release notice on one entry in one cycle
      - both apply to the in-flight count, and the lookup gets no link to the
        released packet
@@ -531,6 +533,8 @@ Where requests meet
        notices keep flowing, so the set drains
    * - Fill and carry write or completion range write in one cycle
      - the side write goes first, the fill waits a cycle
+   * - Eviction and carry read or completion range read in one cycle
+     - the side read goes first, the eviction waits a cycle
 
 Counters
 --------
@@ -651,6 +655,14 @@ that nothing is valid or ready in reset.
        flows are displaced (DR-25)
    * - ``flow_timeout``
      - flows idle past ``FLOW_TIMEOUT`` restart in place (FT-17)
+   * - ``flow_tcp_cases``
+     - every case of the TCP table, a SYN that restarts the sequence, and a
+       stream that wraps past 2^32 (FT-23)
+   * - ``flow_stash``
+     - a tiny testbench build (four rows a bank, ``MGD_FLOW_TINY``): flows
+       spill into the stash and are found there, then a full stash makes new
+       flows displace idle ones, and displaced TCP flows come back as new
+       flows (FT-14)
    * - ``flow_random``, ``flow_random_small``
      - random traffic over 2,000 and 40 flows (all TCP cases, SYN, zero
        payloads, untracked classes, MAC errors, drops and drop-flow,
@@ -674,10 +686,12 @@ that nothing is valid or ready in reset.
      - ``make test`` (``flow_new_flows_full``)
 
 The FT cases of the flow-tracker test cases not run as directed tests yet
-are FT-03, FT-04, FT-07, FT-09, FT-13 to FT-16, FT-18 to FT-20, FT-23 and
-FT-24. FT-18 and FT-19 occur in ``flow_new_flows_full`` and the random
-tests without a directed check. FT-15, FT-16 and FT-20 belong to the table
-sweep and the victim read, which are not built.
+are FT-03, FT-04, FT-07, FT-09, FT-13, FT-15, FT-16, FT-18 to FT-20 and
+FT-24. Fingerprint false matches (FT-18) occur in ``flow_new_flows_full``,
+which fails if it sees none, and two new flows on one row (FT-19) occur in
+``flow_new_flows``, both checked by the model but not set up on purpose.
+FT-09 is a release-scheduler case. FT-15, FT-16 and FT-20 belong to the
+table sweep and the victim read, which are not built.
 
 Protocol models
 ---------------
