@@ -663,6 +663,10 @@ that nothing is valid or ready in reset.
        spill into the stash and are found there, then a full stash makes new
        flows displace idle ones, and displaced TCP flows come back as new
        flows (FT-14)
+   * - ``flow_displace_busy``
+     - tiny build: more flows than row and stash entries, each with a packet
+       held in flight, so new flows wait without displacing anyone until the
+       packets are released (FT-13)
    * - ``flow_random``, ``flow_random_small``
      - random traffic over 2,000 and 40 flows (all TCP cases, SYN, zero
        payloads, untracked classes, MAC errors, drops and drop-flow,
@@ -686,8 +690,7 @@ that nothing is valid or ready in reset.
      - ``make test`` (``flow_new_flows_full``)
 
 The FT cases of the flow-tracker test cases not run as directed tests yet
-are FT-03, FT-04, FT-07, FT-09, FT-13, FT-15, FT-16, FT-18 to FT-20 and
-FT-24. Fingerprint false matches (FT-18) occur in ``flow_new_flows_full``,
+are FT-03, FT-04, FT-07, FT-09, FT-15, FT-16, FT-18 to FT-20 and FT-24. Fingerprint false matches (FT-18) occur in ``flow_new_flows_full``,
 which fails if it sees none, and two new flows on one row (FT-19) occur in
 ``flow_new_flows``, both checked by the model but not set up on purpose.
 FT-09 is a release-scheduler case. FT-15, FT-16 and FT-20 belong to the

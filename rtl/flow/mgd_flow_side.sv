@@ -88,6 +88,7 @@ module mgd_flow_side
 
   // Ports open one cycle after reset
   logic open_q;
+  logic read_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,7 +331,6 @@ module mgd_flow_side
   assign carry_ack_flow = ack_flow_q;
 
   // Carry reads
-  logic read_take;
   logic read_1_q;
   pkt_id_t read_1_id_q;
   logic read_1_ok_q;

@@ -259,6 +259,22 @@ task automatic case_stash();
            counts[CNT_FLOW_COLLISION], restarts_seen);
 endtask
 
+task automatic case_displace_busy();
+  int held[$];
+  // Tiny build: more flows than row and stash entries, every one with a packet held in flight,
+  // so the last new flows find no idle victim and wait
+  for (int flow = 0; flow < 240; flow++) begin
+    if (!flow_is_tcp(flow)) continue;
+    held.push_back(add_next(flow, 10, ACTION_PASS, 1));
+  end
+  repeat (3000) @(posedge clk);
+  if (counts[CNT_FLOW_COLLISION] != 0) fail("a flow with a packet in flight was displaced");
+  if (counts[CNT_FLOW_NEW] == expected_counts[CNT_FLOW_NEW]) fail("no new flow had to wait");
+  foreach (held[index]) release_held(held[index]);
+  wait_done();
+  if (counts[CNT_FLOW_COLLISION] == 0) fail("no flow was displaced after the release");
+endtask
+
 task automatic case_timeout();
   // Idle longer than the timeout: restarts in place, counted as a timeout
   flow_timeout = 2;
@@ -350,6 +366,7 @@ task automatic run_case(string name);
     "timeout": case_timeout();
     "tcp_cases": case_tcp_cases();
     "stash": case_stash();
+    "displace_busy": case_displace_busy();
     "random": begin
       desc_percent = 70;
       ready_percent = 80;
