@@ -689,12 +689,13 @@ that nothing is valid or ready in reset.
      - 2.69 (148.8 Mpps)
      - ``make test`` (``flow_new_flows_full``)
 
-The FT cases of the flow-tracker test cases not run as directed tests yet
-are FT-03, FT-04, FT-07, FT-09, FT-15, FT-16, FT-18 to FT-20 and FT-24. Fingerprint false matches (FT-18) occur in ``flow_new_flows_full``,
-which fails if it sees none, and two new flows on one row (FT-19) occur in
-``flow_new_flows``, both checked by the model but not set up on purpose.
-FT-09 is a release-scheduler case. FT-15, FT-16 and FT-20 belong to the
-table sweep and the victim read, which are not built.
+The FT cases of the flow-tracker test cases not run as directed tests yet are
+FT-03, FT-04, FT-07, FT-09, FT-15, FT-16, FT-18 to FT-20 and FT-24.
+Fingerprint false matches (FT-18) occur in ``flow_new_flows_full``, which
+fails if it sees none, and two new flows on one row (FT-19) occur in
+``flow_new_flows``, both checked by the model but not set up on purpose. FT-09
+is a release-scheduler case. FT-15, FT-16 and FT-20 belong to the table sweep
+and the victim read, which are not built.
 
 Protocol models
 ---------------
