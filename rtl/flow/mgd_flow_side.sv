@@ -324,13 +324,16 @@ module mgd_flow_side
   // Array ports the side path may use this cycle, from registers and the
   // request, so the cache stage's choice does not wait for table reads
   assign side_carry_write = write_1_q;
-  assign side_carry_read = read_take;
+  assign side_carry_read = request_q;
   assign side_range_read = completion_1_q;
   assign side_range_write = completion_2_q;
   assign carry_ack_id = ack_id_q;
   assign carry_ack_flow = ack_flow_q;
 
-  // Carry reads
+  // Carry reads: the request is registered before the tag compare
+  logic request_q;
+  flow_handle_t request_flow_q;
+  pkt_id_t request_id_q;
   logic read_1_q;
   pkt_id_t read_1_id_q;
   logic read_1_ok_q;
@@ -344,24 +347,28 @@ module mgd_flow_side
   carry_t read_now;
 
   assign read_take = carry_read_valid && carry_read_ready;
-  assign carry_lookup_record = carry_read_flow;
-  assign carry_read = read_take && carry_lookup_hit;
+  assign carry_lookup_record = request_flow_q;
+  assign carry_read = request_q && carry_lookup_hit;
   assign carry_read_entry = carry_lookup_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      request_q <= 1'b0;
       read_1_q <= 1'b0;
       resp_valid_q <= 1'b0;
       write_last_valid_q <= 1'b0;
     end else begin
-      read_1_q <= read_take;
+      request_q <= read_take;
+      read_1_q <= request_q;
       resp_valid_q <= read_1_q;
       write_last_valid_q <= carry_write;
     end
   end
 
   always_ff @(posedge clk) begin
-    read_1_id_q <= carry_read_id;
+    request_flow_q <= carry_read_flow;
+    request_id_q <= carry_read_id;
+    read_1_id_q <= request_id_q;
     read_1_entry_q <= carry_lookup_entry;
     read_1_ok_q <= carry_read && (carry_read_ok ||
         (carry_write && carry_write_entry == carry_lookup_entry));

@@ -488,6 +488,13 @@ module mgd_flow_tracker
       .count_pulse           (side_count)
   );
 
-  assign count_pulse = cache_count | side_count;
+  // Counter pulses leave from a register, one cycle after their event
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_pulse <= '0;
+    end else begin
+      count_pulse <= cache_count | side_count;
+    end
+  end
 
 endmodule
