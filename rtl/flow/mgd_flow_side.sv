@@ -89,6 +89,7 @@ module mgd_flow_side
   // Ports open one cycle after reset
   logic open_q;
   logic read_take;
+  logic request_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -235,9 +236,12 @@ module mgd_flow_side
   assign result = result_q;
 
   // Carry writes: one holding register per slice, round robin
-  logic [SLICES-1:0] hold_valid_q;
-  pkt_id_t hold_id_q[SLICES];
-  carry_t hold_carry_q[SLICES];
+  // Sized to a power of two so that the pick can not index past the end
+  localparam int unsigned HOLDS = 1 << SLICE_W;
+
+  logic [HOLDS-1:0] hold_valid_q;
+  pkt_id_t hold_id_q[HOLDS];
+  carry_t hold_carry_q[HOLDS];
   logic [SLICE_W-1:0] turn_q;
   logic hold_any;
   logic [SLICE_W-1:0] hold_pick;
@@ -258,7 +262,7 @@ module mgd_flow_side
     end
   end
 
-  assign carry_overrun = carry_write_valid & hold_valid_q;
+  assign carry_overrun = carry_write_valid & hold_valid_q[SLICES-1:0];
   assign table_read[2] = hold_any && open_q;
   assign table_read_index[2] = hold_id_q[hold_pick].head;
 
@@ -331,7 +335,6 @@ module mgd_flow_side
   assign carry_ack_flow = ack_flow_q;
 
   // Carry reads: the request is registered before the tag compare
-  logic request_q;
   flow_handle_t request_flow_q;
   pkt_id_t request_id_q;
   logic read_1_q;
