@@ -60,6 +60,10 @@ module mgd_flow_side
     input  carry_t                               carry_read_data,
     input  logic                                 carry_read_ok,
     output logic                                 carry_write,
+    output logic                                 side_carry_write,
+    output logic                                 side_carry_read,
+    output logic                                 side_range_read,
+    output logic                                 side_range_write,
     output logic             [      ENTRY_W-1:0] carry_write_entry,
     output carry_t                               carry_write_data,
     // Counter pulses
@@ -84,6 +88,8 @@ module mgd_flow_side
 
   // Ports open one cycle after reset
   logic open_q;
+  logic read_take;
+  logic request_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -230,9 +236,12 @@ module mgd_flow_side
   assign result = result_q;
 
   // Carry writes: one holding register per slice, round robin
-  logic [SLICES-1:0] hold_valid_q;
-  pkt_id_t hold_id_q[SLICES];
-  carry_t hold_carry_q[SLICES];
+  // Sized to a power of two so that the pick can not index past the end
+  localparam int unsigned HOLDS = 1 << SLICE_W;
+
+  logic [HOLDS-1:0] hold_valid_q;
+  pkt_id_t hold_id_q[HOLDS];
+  carry_t hold_carry_q[HOLDS];
   logic [SLICE_W-1:0] turn_q;
   logic hold_any;
   logic [SLICE_W-1:0] hold_pick;
@@ -253,7 +262,7 @@ module mgd_flow_side
     end
   end
 
-  assign carry_overrun = carry_write_valid & hold_valid_q;
+  assign carry_overrun = carry_write_valid & hold_valid_q[SLICES-1:0];
   assign table_read[2] = hold_any && open_q;
   assign table_read_index[2] = hold_id_q[hold_pick].head;
 
@@ -315,11 +324,19 @@ module mgd_flow_side
   assign carry_write_entry = entry_of(table_data[2].record[FLOW_SET_W-1:0], table_data[2].way);
   assign carry_write_data = write_1_carry_q;
   assign carry_ack_valid = ack_q;
+
+  // Array ports the side path may use this cycle, from registers and the
+  // request, so the cache stage's choice does not wait for table reads
+  assign side_carry_write = write_1_q;
+  assign side_carry_read = request_q;
+  assign side_range_read = completion_1_q;
+  assign side_range_write = completion_2_q;
   assign carry_ack_id = ack_id_q;
   assign carry_ack_flow = ack_flow_q;
 
-  // Carry reads
-  logic read_take;
+  // Carry reads: the request is registered before the tag compare
+  flow_handle_t request_flow_q;
+  pkt_id_t request_id_q;
   logic read_1_q;
   pkt_id_t read_1_id_q;
   logic read_1_ok_q;
@@ -333,24 +350,28 @@ module mgd_flow_side
   carry_t read_now;
 
   assign read_take = carry_read_valid && carry_read_ready;
-  assign carry_lookup_record = carry_read_flow;
-  assign carry_read = read_take && carry_lookup_hit;
+  assign carry_lookup_record = request_flow_q;
+  assign carry_read = request_q && carry_lookup_hit;
   assign carry_read_entry = carry_lookup_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      request_q <= 1'b0;
       read_1_q <= 1'b0;
       resp_valid_q <= 1'b0;
       write_last_valid_q <= 1'b0;
     end else begin
-      read_1_q <= read_take;
+      request_q <= read_take;
+      read_1_q <= request_q;
       resp_valid_q <= read_1_q;
       write_last_valid_q <= carry_write;
     end
   end
 
   always_ff @(posedge clk) begin
-    read_1_id_q <= carry_read_id;
+    request_flow_q <= carry_read_flow;
+    request_id_q <= carry_read_id;
+    read_1_id_q <= request_id_q;
     read_1_entry_q <= carry_lookup_entry;
     read_1_ok_q <= carry_read && (carry_read_ok ||
         (carry_write && carry_write_entry == carry_lookup_entry));

@@ -150,10 +150,40 @@ module mgd_flow_tracker
       .count    (rematch_count)
   );
 
-  assign index_in_valid = rematch_valid || hash_valid;
-  assign index_in_op = rematch_valid ? flow_op_t'(rematch_raw) : hash_op;
-  assign rematch_ready = index_in_ready;
-  assign hash_ready = index_in_ready && !rematch_valid;
+  // The skid keeps the cache stage's stall off the hash and queue readies.
+  // A descriptor offered to it stays offered until taken, even when a
+  // rematch arrives meanwhile.
+  logic skid_in_ready;
+  logic [$bits(flow_op_t)-1:0] skid_out;
+  logic hash_offered_q;
+  logic take_rematch;
+
+  assign take_rematch = rematch_valid && !hash_offered_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hash_offered_q <= 1'b0;
+    end else begin
+      hash_offered_q <= hash_valid && !take_rematch && !skid_in_ready;
+    end
+  end
+
+  mgd_skid #(
+      .WIDTH($bits(flow_op_t))
+  ) u_index_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (take_rematch || hash_valid),
+      .in_ready (skid_in_ready),
+      .in_data  (take_rematch ? rematch_raw : hash_op),
+      .out_valid(index_in_valid),
+      .out_ready(index_in_ready),
+      .out_data (skid_out)
+  );
+
+  assign index_in_op = flow_op_t'(skid_out);
+  assign rematch_ready = skid_in_ready && take_rematch;
+  assign hash_ready = skid_in_ready && !take_rematch;
 
   // Index
   logic index_out_valid;
@@ -183,6 +213,7 @@ module mgd_flow_tracker
   // DRAM side
   logic miss_free;
   logic [MISS_W-1:0] miss_free_index;
+  logic [MISS_W-1:0] miss_of_record;
   logic miss_alloc;
   logic [FLOW_RECORD_W-1:0] miss_alloc_record;
   logic [ENTRY_W-1:0] miss_alloc_entry;
@@ -210,6 +241,8 @@ module mgd_flow_tracker
       .table_base          (flow_table_base),
       .miss_free           (miss_free),
       .miss_free_index     (miss_free_index),
+      .miss_query          (miss_alloc_record),
+      .miss_of_record      (miss_of_record),
       .miss_alloc          (miss_alloc),
       .miss_alloc_record   (miss_alloc_record),
       .miss_alloc_entry    (miss_alloc_entry),
@@ -308,6 +341,10 @@ module mgd_flow_tracker
   carry_t carry_read_data;
   logic carry_read_ok;
   logic carry_write_side;
+  logic side_carry_write;
+  logic side_carry_read;
+  logic side_range_read;
+  logic side_range_write;
   logic [ENTRY_W-1:0] carry_write_entry;
   carry_t carry_write_data;
   logic [COUNTERS-1:0] cache_count;
@@ -315,7 +352,7 @@ module mgd_flow_tracker
   /* verilator lint_off UNUSEDSIGNAL */  // watched by the checker
   logic [ENTRIES-1:0] entry_valid;
   logic [ENTRIES-1:0] entry_pending;
-  logic [IN_FLIGHT_W-1:0] entry_in_flight[ENTRIES];
+  logic [ENTRIES-1:0][IN_FLIGHT_W-1:0] entry_in_flight;
   logic [SLICES-1:0] carry_overrun;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -331,6 +368,7 @@ module mgd_flow_tracker
       .index_write           (index_write),
       .miss_free             (miss_free),
       .miss_free_index       (miss_free_index),
+      .miss_of_record        (miss_of_record),
       .miss_alloc            (miss_alloc),
       .miss_alloc_record     (miss_alloc_record),
       .miss_alloc_entry      (miss_alloc_entry),
@@ -379,6 +417,10 @@ module mgd_flow_tracker
       .carry_read_data       (carry_read_data),
       .carry_read_ok         (carry_read_ok),
       .carry_write           (carry_write_side),
+      .side_carry_write      (side_carry_write),
+      .side_carry_read       (side_carry_read),
+      .side_range_read       (side_range_read),
+      .side_range_write      (side_range_write),
       .carry_write_entry     (carry_write_entry),
       .carry_write_data      (carry_write_data),
       .count_pulse           (cache_count),
@@ -437,11 +479,22 @@ module mgd_flow_tracker
       .carry_read_data       (carry_read_data),
       .carry_read_ok         (carry_read_ok),
       .carry_write           (carry_write_side),
+      .side_carry_write      (side_carry_write),
+      .side_carry_read       (side_carry_read),
+      .side_range_read       (side_range_read),
+      .side_range_write      (side_range_write),
       .carry_write_entry     (carry_write_entry),
       .carry_write_data      (carry_write_data),
       .count_pulse           (side_count)
   );
 
-  assign count_pulse = cache_count | side_count;
+  // Counter pulses leave from a register, one cycle after their event
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_pulse <= '0;
+    end else begin
+      count_pulse <= cache_count | side_count;
+    end
+  end
 
 endmodule
