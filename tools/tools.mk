@@ -24,8 +24,10 @@ SYNTH_RUNS ?= \
   regs,mgd_regs,rtl/regs/regs.f \
   alert_dma,mgd_alert_dma,rtl/alert/alert.f \
   parser,mgd_parser,rtl/parser/parser.f \
+  dispatch_policy,mgd_dispatch_policy,rtl/dispatch/dispatch.f \
   dispatcher,mgd_dispatcher,rtl/dispatch/dispatch.f \
   release,mgd_release,rtl/release/release.f \
+  completion,mgd_completion,rtl/release/release.f \
   egress,mgd_egress,rtl/release/release.f \
   table_manager,mgd_table_manager,rtl/table/table.f \
   verdict_unit,mgd_verdict_unit,rtl/verdict/verdict.f \
@@ -36,6 +38,7 @@ SYNTH_RUNS ?= \
   chain_resolver,mgd_chain_resolver,rtl/engine/engine.f,-T,*u_lane.state_q* \
   scan_engine,mgd_scan_engine,rtl/engine/engine.f \
   engine_slice,mgd_engine_slice,rtl/verdict/verdict.f,rtl/engine/engine.f,-T,*u_lane.state_q* \
+  flow_tracker,mgd_flow_tracker,rtl/flow/flow.f \
   top_pnr,mgd_top,rtl/mgd_top_pnr.f,-T,*u_lane.state_q* \
   top,mgd_top,rtl/mgd_top.f,-T,*u_lane.state_q*
 
