@@ -31,6 +31,7 @@ SYNTH_RUNS ?= \
   packet_buffer,mgd_packet_buffer,rtl/buffer/buffer.f \
   tribica_lookup_14,mgd_tribica_lookup,rtl/engine/engine.f,-G,ADDR_W=14 \
   tribica_lookup_11,mgd_tribica_lookup,rtl/engine/engine.f,-G,ADDR_W=11 \
+  chain_step,mgd_chain_step,rtl/engine/engine.f,-T,state_q* \
   chain_lane,mgd_chain_lane,rtl/engine/engine.f,-T,state_q* \
   chain_resolver,mgd_chain_resolver,rtl/engine/engine.f,-T,*u_lane.state_q* \
   scan_engine,mgd_scan_engine,rtl/engine/engine.f \

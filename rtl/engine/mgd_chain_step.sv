@@ -1,0 +1,184 @@
+// Chain state register of one lane and its one-cycle step.
+//
+// The continuation RAM of each epoch is addressed by the next state, so the
+// RAM's own address register holds the state and its row (next chunk and
+// child) is ready at the start of the step. In the step we compare the row's
+// chunk with the lane's chunk, compare the state with up to 16 ranges of the
+// pair entry, and pick the child, the first range hit or the default. The
+// ranges and the default arrive one cycle ahead and are registered here, so
+// the only loop is RAM data, compare, select and RAM address.
+module mgd_chain_step #(
+    parameter int unsigned STATES = 262144,
+    parameter int unsigned STATE_W = 18,
+    parameter int unsigned CHUNK_W = 32,
+    parameter int unsigned RANGES = 16,
+    parameter int unsigned EPOCHS = 2,
+    parameter logic [STATE_W-1:0] ROOT = '0,
+    localparam int unsigned ROW_W = 1 + CHUNK_W + STATE_W,
+    localparam int unsigned ADDR_W = $clog2(STATES),
+    localparam int unsigned EPOCH_W = (EPOCHS > 1) ? $clog2(EPOCHS) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Step inputs, one cycle ahead of the step
+    input logic step_valid,
+    input logic step_take,
+    input logic [EPOCH_W-1:0] step_epoch,
+    input logic [CHUNK_W-1:0] step_chunk,
+    input logic [RANGES-1:0] step_range_valid,
+    input logic [RANGES-1:0][STATE_W-1:0] step_range_lo,
+    input logic [RANGES-1:0][STATE_W-1:0] step_range_hi,
+    input logic [RANGES-1:0][STATE_W-1:0] step_range_target,
+    input logic [STATE_W-1:0] step_default,
+
+    // Start state of the next packet, taken in place of this cycle's result
+    input logic preload,
+    input logic [STATE_W-1:0] preload_state,
+
+    // Step results, one cycle after the step
+    output logic result_valid,
+    output logic result_take,
+    output logic [STATE_W-1:0] result_old,
+    output logic [STATE_W-1:0] result_new,
+    output logic result_continued,
+
+    // Continuation table writes into an idle epoch
+    input logic write_valid,
+    input logic [EPOCH_W-1:0] write_epoch,
+    input logic [ADDR_W-1:0] write_addr,
+    input logic [ROW_W-1:0] write_row
+);
+
+  typedef struct packed {
+    logic valid;
+    logic [CHUNK_W-1:0] chunk;
+    logic [STATE_W-1:0] child;
+  } row_t;
+
+  // Step stage registers
+  logic valid_q;
+  logic take_q;
+  logic [EPOCH_W-1:0] epoch_q;
+  logic [CHUNK_W-1:0] chunk_q;
+  logic [RANGES-1:0] range_valid_q;
+  logic [RANGES-1:0][STATE_W-1:0] range_lo_q;
+  logic [RANGES-1:0][STATE_W-1:0] range_hi_q;
+  logic [RANGES-1:0][STATE_W-1:0] range_target_q;
+  logic [STATE_W-1:0] default_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+      take_q  <= 1'b0;
+    end else begin
+      valid_q <= step_valid;
+      take_q  <= step_valid && step_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_valid) begin
+      epoch_q <= step_epoch;
+      chunk_q <= step_chunk;
+      range_valid_q <= step_range_valid;
+      range_lo_q <= step_range_lo;
+      range_hi_q <= step_range_hi;
+      range_target_q <= step_range_target;
+      default_q <= step_default;
+    end
+  end
+
+  // Continuation RAMs
+  logic [STATE_W-1:0] state_q;
+  logic [STATE_W-1:0] state_next;
+  row_t row[EPOCHS];
+  row_t row_active;
+
+  for (genvar e = 0; e < EPOCHS; e++) begin : g_epoch
+    logic write_here;
+    logic [ROW_W-1:0] read_row;
+
+    assign write_here = write_valid && (write_epoch == EPOCH_W'(e));
+
+    mgd_ram_sp #(
+        .DEPTH(STATES),
+        .WIDTH(ROW_W)
+    ) u_continuation (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (1'b1),
+        .we   (write_here),
+        .addr (write_here ? write_addr : ADDR_W'(state_next)),
+        .wdata(write_row),
+        .rdata(read_row)
+    );
+
+    assign row[e] = row_t'(read_row);
+  end
+
+  assign row_active = row[epoch_q];
+
+  // Ranges, innermost first
+  logic [ RANGES-1:0] range_hit;
+  logic [ RANGES-1:0] range_first;
+  logic [STATE_W-1:0] range_state;
+  logic [STATE_W-1:0] fallback;
+
+  always_comb begin
+    for (int r = 0; r < RANGES; r++) begin
+      range_hit[r] = range_valid_q[r] && (range_lo_q[r] <= state_q) && (state_q <= range_hi_q[r]);
+    end
+    range_first = range_hit & ~(range_hit - RANGES'(1));
+    range_state = '0;
+    for (int r = 0; r < RANGES; r++) begin
+      range_state |= range_first[r] ? range_target_q[r] : '0;
+    end
+    fallback = (range_hit != '0) ? range_state : default_q;
+  end
+
+  // Select
+  logic continued;
+  logic [STATE_W-1:0] state_step;
+
+  assign continued  = row_active.valid && (row_active.chunk == chunk_q);
+  assign state_step = continued ? row_active.child : fallback;
+
+  always_comb begin
+    if (preload) begin
+      state_next = preload_state;
+    end else if (take_q) begin
+      state_next = state_step;
+    end else begin
+      state_next = state_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ROOT;
+    end else if (preload || take_q) begin
+      state_q <= state_next;
+    end
+  end
+
+  // Results
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid <= 1'b0;
+      result_take  <= 1'b0;
+    end else begin
+      result_valid <= valid_q;
+      result_take  <= take_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q) begin
+      result_old <= state_q;
+      result_new <= take_q ? state_step : state_q;
+      result_continued <= take_q && continued;
+    end
+  end
+
+endmodule
