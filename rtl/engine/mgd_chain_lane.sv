@@ -12,7 +12,8 @@ module mgd_chain_lane
   import mgd_pkg::*;
   import mgd_engine_pkg::*;
 #(
-    parameter int unsigned LANE = 0
+    parameter int unsigned LANE = 0,
+    parameter int unsigned SLICE_INDEX = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -242,7 +243,8 @@ module mgd_chain_lane
 
   mgd_engine_delay #(
       .DEPTH(CHAIN_STAGES + 1),
-      .WIDTH(DETECT_OUTS * SIG_OUT_W)
+      .WIDTH(DETECT_OUTS * SIG_OUT_W),
+      .RING_START(SLICE_INDEX)
   ) u_outs (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -11,7 +11,9 @@
 module mgd_chain_resolver
   import mgd_pkg::*;
   import mgd_engine_pkg::*;
-(
+#(
+    parameter int unsigned SLICE_INDEX = 0
+) (
     input  logic                                 clk,
     input  logic                                 rst_n,
     // Window stage
@@ -122,11 +124,13 @@ module mgd_chain_resolver
   // ---------------------------------------------------------------------------
   // Packet queues
 
+  // The count starts at the slice index so that the counters of different
+  // slices are not merged into one register (only differences are used).
   logic [15:0] cycle_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cycle_q <= '0;
+      cycle_q <= 16'(SLICE_INDEX);
     end else begin
       cycle_q <= cycle_q + 1'b1;
     end
@@ -256,7 +260,8 @@ module mgd_chain_resolver
 
   for (genvar a = 0; a < LANES; a++) begin : g_lane
     mgd_chain_lane #(
-        .LANE(a)
+        .LANE(a),
+        .SLICE_INDEX(SLICE_INDEX)
     ) u_lane (
         .clk                     (clk),
         .rst_n                   (rst_n),

@@ -5,7 +5,8 @@
 // cycles later, so its output is valid exactly DEPTH cycles after the input.
 module mgd_engine_delay #(
     parameter int unsigned DEPTH = 1,
-    parameter int unsigned WIDTH = 8
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned RING_START = 0
 ) (
     /* verilator lint_off UNUSEDSIGNAL */  // a line of no stages is a wire
     input  logic             clk,
@@ -70,12 +71,15 @@ module mgd_engine_delay #(
       localparam int unsigned RING = 1 << $clog2(DEPTH);
       localparam int unsigned RING_W = $clog2(RING);
 
+      // Lines of different slices start their rings at different slots. Equal
+      // free-running pointers would otherwise be merged by synthesis into one
+      // register that drives every slice.
       logic [RING_W-1:0] write_ptr_q;
       logic [RING_W-1:0] read_ptr;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          write_ptr_q <= '0;
+          write_ptr_q <= RING_W'(RING_START);
         end else begin
           write_ptr_q <= write_ptr_q + 1'b1;
         end
