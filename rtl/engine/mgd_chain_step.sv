@@ -2,20 +2,20 @@
 //
 // The continuation RAM of each epoch is addressed by the next state, so the
 // RAM's own address register holds the state and its row (next chunk and
-// child) is ready at the start of the step. In the step we compare the row's
+// child) is ready at the start of the step. The root has no number and no
+// row, so it is kept as a clear valid bit beside the state. In the step we compare the row's
 // chunk with the lane's chunk, compare the state with up to 16 ranges of the
 // pair entry, and pick the child, the first range hit or the default. The
 // ranges and the default arrive one cycle ahead and are registered here, so
 // the only loop is RAM data, compare, select and RAM address.
 module mgd_chain_step #(
-    parameter int unsigned STATES = 262144,
-    parameter int unsigned STATE_W = 18,
-    parameter int unsigned CHUNK_W = 32,
-    parameter int unsigned RANGES = 16,
-    parameter int unsigned EPOCHS = 2,
-    parameter logic [STATE_W-1:0] ROOT = '0,
-    localparam int unsigned ROW_W = 1 + CHUNK_W + STATE_W,
-    localparam int unsigned ADDR_W = $clog2(STATES),
+    parameter  int unsigned STATES  = 262144,
+    parameter  int unsigned STATE_W = 18,
+    parameter  int unsigned CHUNK_W = 32,
+    parameter  int unsigned RANGES  = 16,
+    parameter  int unsigned EPOCHS  = 2,
+    localparam int unsigned ROW_W   = 1 + CHUNK_W + STATE_W,
+    localparam int unsigned ADDR_W  = $clog2(STATES),
     localparam int unsigned EPOCH_W = (EPOCHS > 1) ? $clog2(EPOCHS) : 1
 ) (
     input logic clk,
@@ -30,16 +30,20 @@ module mgd_chain_step #(
     input logic [RANGES-1:0][STATE_W-1:0] step_range_lo,
     input logic [RANGES-1:0][STATE_W-1:0] step_range_hi,
     input logic [RANGES-1:0][STATE_W-1:0] step_range_target,
+    input logic step_default_valid,
     input logic [STATE_W-1:0] step_default,
 
     // Start state of the next packet, taken in place of this cycle's result
     input logic preload,
+    input logic preload_valid,
     input logic [STATE_W-1:0] preload_state,
 
     // Step results, one cycle after the step
     output logic result_valid,
     output logic result_take,
+    output logic result_old_valid,
     output logic [STATE_W-1:0] result_old,
+    output logic result_new_valid,
     output logic [STATE_W-1:0] result_new,
     output logic result_continued,
 
@@ -51,10 +55,16 @@ module mgd_chain_step #(
 );
 
   typedef struct packed {
-    logic valid;
-    logic [CHUNK_W-1:0] chunk;
     logic [STATE_W-1:0] child;
+    logic [CHUNK_W-1:0] chunk;
+    logic valid;
   } row_t;
+
+  // A state with its valid bit clear is the root
+  typedef struct packed {
+    logic valid;
+    logic [STATE_W-1:0] number;
+  } state_t;
 
   // Step stage registers
   logic valid_q;
@@ -65,7 +75,7 @@ module mgd_chain_step #(
   logic [RANGES-1:0][STATE_W-1:0] range_lo_q;
   logic [RANGES-1:0][STATE_W-1:0] range_hi_q;
   logic [RANGES-1:0][STATE_W-1:0] range_target_q;
-  logic [STATE_W-1:0] default_q;
+  state_t default_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -85,13 +95,13 @@ module mgd_chain_step #(
       range_lo_q <= step_range_lo;
       range_hi_q <= step_range_hi;
       range_target_q <= step_range_target;
-      default_q <= step_default;
+      default_q <= {step_default_valid, step_default};
     end
   end
 
   // Continuation RAMs
-  logic [STATE_W-1:0] state_q;
-  logic [STATE_W-1:0] state_next;
+  state_t state_q;
+  state_t state_next;
   row_t row[EPOCHS];
   row_t row_active;
 
@@ -109,7 +119,7 @@ module mgd_chain_step #(
         .rst_n(rst_n),
         .en   (1'b1),
         .we   (write_here),
-        .addr (write_here ? write_addr : ADDR_W'(state_next)),
+        .addr (write_here ? write_addr : ADDR_W'(state_next.number)),
         .wdata(write_row),
         .rdata(read_row)
     );
@@ -120,33 +130,34 @@ module mgd_chain_step #(
   assign row_active = row[epoch_q];
 
   // Ranges, innermost first
-  logic [ RANGES-1:0] range_hit;
-  logic [ RANGES-1:0] range_first;
+  logic [RANGES-1:0] range_hit;
+  logic [RANGES-1:0] range_first;
   logic [STATE_W-1:0] range_state;
-  logic [STATE_W-1:0] fallback;
+  state_t fallback;
 
   always_comb begin
     for (int r = 0; r < RANGES; r++) begin
-      range_hit[r] = range_valid_q[r] && (range_lo_q[r] <= state_q) && (state_q <= range_hi_q[r]);
+      range_hit[r] = state_q.valid && range_valid_q[r] && (range_lo_q[r] <= state_q.number) &&
+          (state_q.number <= range_hi_q[r]);
     end
     range_first = range_hit & ~(range_hit - RANGES'(1));
     range_state = '0;
     for (int r = 0; r < RANGES; r++) begin
       range_state |= range_first[r] ? range_target_q[r] : '0;
     end
-    fallback = (range_hit != '0) ? range_state : default_q;
+    fallback = (range_hit != '0) ? {1'b1, range_state} : default_q;
   end
 
   // Select
-  logic continued;
-  logic [STATE_W-1:0] state_step;
+  logic   continued;
+  state_t state_step;
 
-  assign continued  = row_active.valid && (row_active.chunk == chunk_q);
-  assign state_step = continued ? row_active.child : fallback;
+  assign continued  = state_q.valid && row_active.valid && (row_active.chunk == chunk_q);
+  assign state_step = continued ? {1'b1, row_active.child} : fallback;
 
   always_comb begin
     if (preload) begin
-      state_next = preload_state;
+      state_next = {preload_valid, preload_state};
     end else if (take_q) begin
       state_next = state_step;
     end else begin
@@ -156,7 +167,7 @@ module mgd_chain_step #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= ROOT;
+      state_q <= '0;
     end else if (preload || take_q) begin
       state_q <= state_next;
     end
@@ -175,8 +186,8 @@ module mgd_chain_step #(
 
   always_ff @(posedge clk) begin
     if (valid_q) begin
-      result_old <= state_q;
-      result_new <= take_q ? state_step : state_q;
+      {result_old_valid, result_old} <= state_q;
+      {result_new_valid, result_new} <= take_q ? state_step : state_q;
       result_continued <= take_q && continued;
     end
   end
