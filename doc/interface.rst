@@ -229,12 +229,15 @@ drop action with their drop reason. The timestamp is
 Scanning
 --------
 
-The scanned stream of a packet is its payload, preceded by up to three
-carried bytes of its flow when the packet continues an in-order TCP stream
-under the same table image (the carry-in rules are in the flow-tracking
-specification). Stream positions count from 0. ``c`` is the number of carried
-bytes and ``L`` the stream length, so the payload is positions ``c`` to
-``L-1``.
+The scanned stream of a packet is its payload, preceded by the valid carried
+bytes of its flow when the packet continues an in-order TCP stream under the
+same table image (the carry-in rules are in the flow-tracking specification).
+A carry holds up to three bytes and a count of how many are valid, so the
+stream starts with 0 to 3 carried bytes. Stream positions count from 0. ``c``
+is the number of valid carried bytes and ``L`` the stream length, so the
+payload is positions ``c`` to ``L-1``. The engine keeps three carry byte
+slots in front of the payload and masks every window that starts on a slot
+that is not valid, so no fill byte is ever part of a match.
 
 Occurrences are found in the flow's in-order byte stream since its carry
 chain began (the last packet that was scanned without an accepted carry-in),
@@ -310,7 +313,9 @@ are zero.
 Scan order sorts events by step position, then by detector kind, then by
 signature ID. The step position of an occurrence ending at ``e`` is
 ``e - r`` with ``r = len mod 4``, or ``e - 4`` when ``len`` is a multiple of
-4. The detector kinds are ordered as follows.
+4. For a short signature that is its first byte, for a signature with a
+suffix it is the first suffix byte, and for a whole-chunk signature it is
+the first byte of its last chunk. The detector kinds are ordered as follows.
 
 .. list-table::
    :header-rows: 1
@@ -338,11 +343,13 @@ signature ID. The step position of an occurrence ending at ``e`` is
      - suffix 3
      - length 4k + 3, k at least 1
    * - 6
-     - chunk
-     - length 4
-   * - 7
      - whole chunks
-     - length 4k, k at least 2
+     - length 4k, k at least 1 (4-byte signatures included)
+
+A lane produces its events of one step in this order, so the event slots of
+a lane are short 1, short 2, short 3, four slots of each suffix list and
+eight slots of the state list (23 in all), and the four lanes of a cycle
+follow stream order.
 
 The verdict record keeps the first 16 qualifying events in scan order, each
 as signature ID and end offset, and exact counts of all occurrences and of
@@ -353,9 +360,11 @@ Table image
 
 The host loads a table image into the idle epoch and the block switches to
 it between packets. An image is a byte string in host memory. Word ``w`` is
-bytes ``16w`` to ``16w + 15`` read as a little-endian 128-bit number, and a
-packed field at bit ``b`` of a multi-word item sits in word ``b / 128`` of
-the item, bit ``b mod 128``.
+bytes ``16w`` to ``16w + 15`` read as a little-endian 128-bit number. Every
+item of every table fits one word, so item ``i`` of a table is word ``i`` of
+that table's item section, with its packed fields from bit 0 up and the
+unused high bits zero. The image has the same length for every rule set of
+a build, because every table is written in full.
 
 Layout
 ~~~~~~
@@ -371,8 +380,8 @@ Layout
      - 4
      - see below
    * - seeds
-     - 14
-     - 8 seed slots of 32 bits for each of the 7 hashed detectors, four to
+     - 16
+     - 8 seed slots of 32 bits for each of the 8 hashed detectors, four to
        a word. Detector ``d`` slot ``s`` is word ``4 + 2d + s / 4``, bits
        ``32 (s mod 4)``. Slots ``0`` to ``U-1`` seed the levels and slot
        ``U`` seeds the low-node tag. Unused slots are zero
@@ -380,19 +389,94 @@ Layout
      - 32
      - one range a word, ``{group[3:0], hi[15:0], lo[15:0], valid}`` from
        bit 36 down to bit 0
-   * - detectors
+   * - hashed detectors
      - see below
-     - chunk, short 2, short 3, pair, suffix 1, suffix 2, suffix 3, each as
-       level sections 0 to ``U-1``, then the low section, then the items
-   * - short 1 items
+     - detectors 0 to 7 in order, each as level sections 0 to ``U-1``, then
+       the low section, then the items
+   * - short 1
      - 256
      - one item a word, indexed by the byte value
+   * - continuation
+     - ``2^T``
+     - one row a word, indexed by state
+   * - range memory
+     - ``2^R``
+     - one range a word
+   * - state lists
+     - ``2^P``
+     - one list entry a word
+   * - suffix 1, 2 and 3 lists
+     - ``2^Q1``, ``2^Q2``, ``2^Q3``
+     - one list entry a word, the three memories in order
    * - trailer
      - 1
      - bits [31:0] hold the CRC-32, the rest is zero
 
-The detector order ``d`` is 0 chunk, 1 short 2, 2 short 3, 3 pair, 4
-suffix 1, 5 suffix 2, 6 suffix 3.
+The table ID is the one in ``table_id_e`` of the package. The table manager
+broadcasts every word after the port ranges as a ``table_write_t`` with the
+table ID, the section (level number, 14 for a low section, 15 for items)
+and the word index inside the section. Seeds and port ranges are held by the
+table manager itself.
+
+.. list-table:: Tables
+   :header-rows: 1
+   :widths: 8 22 16 16 38
+
+   * - ID
+     - Table
+     - Full size
+     - ``make pnr``
+     - Address
+   * - 0
+     - chunk detector
+     - ``A`` = 15
+     - 12
+     - chunk ID
+   * - 1, 2
+     - short 2, short 3 detectors
+     - 13, 13
+     - 10, 10
+     - short ID
+   * - 3
+     - pair detector
+     - 16
+     - 13
+     - pair entry
+   * - 4, 5, 6
+     - suffix 1, 2, 3 detectors
+     - 14, 13, 13
+     - 11, 10, 10
+     - suffix entry
+   * - 7
+     - output detector
+     - 16
+     - 13
+     - output entry
+   * - 8
+     - short 1 table
+     - 8
+     - 8
+     - byte value
+   * - 9
+     - continuation table (``T``)
+     - 18
+     - 15
+     - state
+   * - 10
+     - range memory (``R``)
+     - 15
+     - 12
+     - range
+   * - 11
+     - state list memory (``P``)
+     - 15
+     - 12
+     - list entry
+   * - 12, 13, 14
+     - suffix list memories (``Q1``, ``Q2``, ``Q3``)
+     - 14, 13, 13
+     - 11, 10, 10
+     - list entry
 
 .. list-table:: Header
    :header-rows: 1
@@ -406,7 +490,7 @@ suffix 1, 5 suffix 2, 6 suffix 3.
      - magic ``0x4D474449``
    * - 0
      - [39:32]
-     - format version, 1
+     - format version, 2
    * - 0
      - [47:40]
      - build configuration, 0 full size, 1 ``make pnr``
@@ -417,16 +501,22 @@ suffix 1, 5 suffix 2, 6 suffix 3.
      - [127:96]
      - number of signatures
    * - 1
-     - [7:0], [15:8], ... [63:56]
-     - geometry in bytes 0 to 7: signature ID width, then the address
-       widths of the chunk, short 2, short 3, pair and suffix detectors,
-       then the pair and suffix slot counts
+     - [127:0]
+     - geometry in bytes 0 to 15: signature ID width, state width, then
+       the address widths of the chunk, short 2, short 3 and pair
+       detectors, the range memory, the output detector, the suffix 1, 2
+       and 3 detectors, the state list memory and the suffix 1, 2 and 3
+       list memories, and in byte 15 the state list size in bits [7:4] and
+       the suffix list size in bits [3:0] (``0x84``)
    * - 2
      - [31:0]
      - image serial, free for software, not checked
    * - 2, 3
      - other bits
      - zero
+
+The image is 11,260,752 bytes in the full-size build and 1,377,104 bytes in
+the ``make pnr`` build.
 
 The CRC-32 is the IEEE 802.3 CRC (reflected, polynomial ``0xEDB88320``,
 initial value and final XOR ``0xFFFFFFFF``, as zlib computes it) over every
@@ -449,12 +539,14 @@ until a good load completes.
 TriBiCa detectors
 ~~~~~~~~~~~~~~~~~
 
-The chunk, short 2, short 3, pair and suffix detectors are trie-bitmap
-minimal perfect hashes, as in the TriBiCa paper ("A 10-Gbps High-Speed
-Single-Chip Network Intrusion Detection and Prevention System", sections IV
-and V). A detector with address width ``A`` has ``U = (A - 3) / 2``
-(integer division) aggregated levels of 4-ary nodes and one level of
-compressed low nodes of ``2^c`` items, ``c = A - 2U``.
+The chunk, short 2, short 3, pair, suffix and output detectors are
+trie-bitmap minimal perfect hashes, as in the TriBiCa paper ("A 10-Gbps
+High-Speed Single-Chip Network Intrusion Detection and Prevention System",
+sections IV and V). A detector with address width ``A`` has
+``U = (A - 3) / 2`` (integer division) aggregated levels of 4-ary nodes and
+one level of compressed low nodes of ``2^c`` items, ``c = A - 2U``. So the
+13-bit detectors have 5 levels and low nodes of 8 items, and the 16-bit
+ones have 6 levels and low nodes of 16 items.
 
 Each level ``l`` has ``4^l`` nodes of ``2^(A + 1 - 2l)`` bins, so
 ``2^(A+1)`` entries in all. An entry has a data bit (some item of the node
@@ -467,9 +559,7 @@ word ``i / 32`` bits ``4 (i mod 32)``. Entry index is
 The low section has ``2^A`` slots of 32 bits, four to a word, slot ``i`` at
 word ``i / 4``, bits ``32 (i mod 4)``. A slot has a 16-bit tag in bits
 [15:0] and a valid bit in bit 16. Low node ``n`` owns slots ``n * 2^c`` to
-``n * 2^c + 2^c - 1``.
-
-The item section has ``2^A`` items, each padded to a whole number of words.
+``n * 2^c + 2^c - 1``. The item section has ``2^A`` items.
 
 Keys are at most 32 bits and are zero-extended. The level hash is
 
@@ -503,127 +593,343 @@ the whole key with the item.
    if item[address].key != key: miss
    hit: address and item[address]
 
-The compiler must leave at most one matching tag in a low node, and reseeds a
-level when it cannot partition a node. The address of a hit is the item's ID
-(chunk ID, short ID).
+The compiler leaves at most one matching tag in a low node, and draws a new
+seed for a level when it cannot partition a node of that level. The address
+of a hit is the item's ID (chunk ID, short ID).
 
 Keys and items
 ~~~~~~~~~~~~~~
 
-Bytes are taken in stream order, the first byte in the lowest bits. Struct
-fields are listed from bit 0 up. Full-size widths are shown, with signature
-ID width ``S`` (13), chunk address width ``C`` (14) and state width
-``C + 1``.
+Bytes are taken in stream order, the first byte in the lowest bits. Fields
+are listed from bit 0 up with their full-size widths. ``S`` is the
+signature ID width (13), ``T`` the state width (18), ``C`` the chunk address
+width (15) and ``H`` the wider of the short 2 and short 3 address widths
+(13). The ``make pnr`` widths follow from the same fields.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 30 56
+   :widths: 16 28 44 12
 
-   * - Detector
+   * - Table
      - Key
      - Item fields from bit 0
+     - Bits
    * - chunk
      - 4 bytes
-     - key 32, first 1, output
-   * - short 2
-     - 2 bytes
-     - key 24 (upper 8 bits zero), output
-   * - short 3
-     - 3 bytes
-     - key 24, output
+     - key 32, ``start`` 1, ``state`` ``T``
+     - 51
+   * - short 2, short 3
+     - 2 or 3 bytes
+     - key 24 (upper byte zero for short 2), output
+     - 99
    * - short 1
      - the byte (direct index)
      - output
+     - 75
    * - pair
-     - ``prev_chunk | cur_chunk << C``
-     - key ``2C``, default state ``C+1``, 8 pair slots
+     - ``prev_id | cur_id << C``
+     - key ``2C``, ``two_valid`` 1, ``two_state`` ``T``, ``range_base`` 15,
+       ``range_count`` 5
+     - 69
+   * - range
+     - none
+     - ``lo`` ``T``, ``hi`` ``T``, ``target`` ``T``
+     - 54
+   * - continuation
+     - none
+     - ``valid`` 1, ``chunk`` 32, ``child`` ``T``
+     - 51
+   * - output
+     - the state
+     - key ``T``, ``list_base`` 15, ``list_count`` 4
+     - 37
    * - suffix ``j``
-     - ``prev_chunk | short << C``, where ``short`` is the byte for
-       ``j = 1`` and the short ID for ``j = 2, 3``
-     - key ``C`` + short 3 address width, 4 suffix slots
+     - ``state | short << T``
+     - key ``T + H``, ``list_base`` 14, ``list_count`` 3
+     - 48
+   * - list entry
+     - none
+     - ``sig`` ``S``, rule 61
+     - 74
 
-An output is ``valid 1, sig S, rule 61`` (rule fields from bit 0:
+An output is ``valid 1, sig S, rule 61``. The rule fields from bit 0 are
 ``end_min``, ``end_max``, ``protocols``, ``port_groups``, ``prio``,
-``action``, ``stat_group``). A pair slot is ``valid 1, is_output 1, lo C+1,
-hi C+1, payload S+61``. An exception's payload holds the target state in its
-low ``C+1`` bits and the relative flag above them. An output's payload holds
-the signature ID in its low ``S`` bits and the rule above. A suffix slot is
-``valid 1, lo C+1, hi C+1, sig S, rule 61``. A chunk item's ``first`` bit
-says the chunk is the first chunk of some signature of 4 or more bytes, so
-its one-chunk state exists.
+``action`` and ``stat_group``, as in `Rules and verdict`_. A chunk item's
+``start`` bit says that the chunk is the first chunk of some signature of 4
+or more bytes, and ``state`` is then its one-chunk state. A suffix key's
+``short`` is the byte for ``j = 1`` and the short ID of the suffix bytes for
+``j = 2, 3``. A list is ``list_count`` consecutive entries from
+``list_base`` in the list memory of its kind, ordered by signature ID.
+Unused items and rows are zero.
 
 Chain states
 ~~~~~~~~~~~~
 
 A signature of ``len`` bytes is split into ``len / 4`` chunks and a suffix of
-``len mod 4`` bytes. Signatures of 1 to 3 bytes are short strings. Each
-prefix of one or more whole chunks of a signature is a chain state. A
-one-chunk state is numbered with its chunk ID. Multi-chunk states are
-numbered ``2^C + k``, with ``k`` the preorder index of the state in a
-depth-first walk of the failure tree (the tree in which a state's parent is
-its longest proper chunk-suffix that is a chain state, or the root). The
-root is the all-ones state. All states that have a multi-chunk state ``Q`` as
-a chunk-suffix, ``Q`` included, then form one range of numbers.
+``len mod 4`` bytes. Signatures of 1 to 3 bytes are short strings and have
+no chunk. Each prefix of one or more whole chunks of a signature is a chain
+state, so the states are the nodes of an Aho-Corasick automaton over chunks.
+The failure parent of a state is its longest proper chunk-suffix that is
+also a state, or the root. The compiler numbers the states from 0 in the
+preorder of a depth-first walk of this failure tree. Every state that ends
+in a state ``Q`` (``Q`` included) is then in the range ``[Q, Q + n - 1]``,
+where ``n`` is the size of ``Q``'s subtree. The root has no number, and a
+lane at the root has its state valid bit clear, because all ``2^T`` numbers
+are states.
 
-Lane ``a`` of a scan engine sees stream positions ``4t + a``. Its chain state
-is the longest chain state that ends at the lane's last chunk. Each cycle it
-steps as follows, ``prev`` being the lane's previous chunk and ``cur`` the
-chunk at the new position.
+Lane ``a`` of a scan engine sees stream positions ``4t + a`` and holds the
+longest chain state that ends at its last chunk, and that chunk's ID
+(``prev``, none when the chunk is not in the chunk detector). At each
+position ``p`` with ``p + 4 <= L`` it steps with the chunk ``cur`` of bytes
+``p`` to ``p + 3``. The first rule that applies gives the new state.
 
 .. code-block:: text
 
    step(state, prev, cur):
-     if cur runs past the stream end: no step, state and prev stay
-     if cur is not a stored chunk: ROOT
-     one = cur.first ? cur.id : ROOT
-     if state == ROOT or prev is not a stored chunk: one
-     entry = pair(prev.id, cur.id)
-     if entry misses: one
-     for each valid exception slot in slot order:
-       if lo <= state <= hi:
-         return relative ? (state + target) mod 2^(C+1) : target
-     return entry.default_state
+     hit = chunk detector lookup of cur              may miss
+     if state is not ROOT and cont[state].valid and cont[state].chunk == cur:
+       return cont[state].child                       continuation
+     if prev and hit and the pair detector holds (prev, hit.id) as e:
+       for i in 0 .. e.range_count - 1:               innermost first
+         r = range[e.range_base + i]
+         if state is not ROOT and r.lo <= state <= r.hi:
+           return r.target                            range
+       if e.two_valid: return e.two_state             two-chunk default
+     if hit and hit.start: return hit.state           one-chunk default
+     return ROOT
 
-A pair entry's output slots name signatures of two or more whole chunks. Each
-fires when ``lo <= new state <= hi`` and the new state is not the root. A
-suffix entry's slots fire when ``lo <= state <= hi`` for the lane's state
-before the step (the state that ends at ``prev``), the state is not the root,
-``prev`` is a stored chunk, the ``j`` suffix bytes are a stored short string
-(always true for ``j = 1``) and they end inside the stream. Short and chunk
-signatures come from their detectors' outputs directly. The compiler orders a
-pair entry's output slots and a suffix entry's slots by signature ID.
+After the step ``prev`` becomes ``hit.id``, or none on a miss. The
+continuation row of a state holds one of its children, which is always the
+deepest successor. The ranges of a pair key ``(p, c)`` cover every state
+that ends in a state ``Q`` of two or more chunks that has a child through
+``c``, with that child as the target, innermost first. The compiler leaves
+out the range of ``Q`` when ``Q`` has no other state in its subtree and its
+continuation row holds the child. Where a state has several children, it
+puts in the continuation row the child whose key would otherwise carry the
+most ranges, so that ``(p, c)`` keys stay balanced. A pair key exists only
+when it has ranges or a two-chunk state, so signatures that share their
+endings after unrelated prefixes (``user.php?`` and ``auth.php?``) use
+neither ranges nor extra keys.
 
-The image is rejected by the compiler when any capacity is exceeded, with the
-name of the capacity. They are the detector sizes (``2^A`` items each), the
-multi-chunk states (``2^C - 1``), 8 slots in a pair entry, 4 slots in a
-suffix entry, the signature count and 32 port ranges. A set with two
-signatures of the same bytes is rejected as a duplicate, and a window whose
-``end_max`` does not fit 14 bits is rejected. A window with depth 0 and a
-non-zero offset is kept and never qualifies.
+The chunk detector holds only the chunks that some key needs: every first
+chunk, the second chunk of every two-chunk prefix, and both chunks of every
+pair key with ranges. A deeper chunk is checked by the continuation row
+alone, so it has no chunk ID.
+
+Outputs
+~~~~~~~
+
+Outputs are looked up from states that the step has already produced, so
+they never sit in the loop.
+
+- After every step whose new state is not the root, the output detector is
+  looked up with the new state. Its list holds every whole-chunk signature
+  (4-byte signatures included) that ends at this state, nested ones
+  included: the state's own signature and those of every state on its
+  failure chain. Each entry is an event of kind 6 ending at ``p + 4``.
+- At every position ``p`` and for ``j = 1, 2, 3`` with ``p + j <= L``, when
+  the lane's state before the step is not the root, the suffix ``j``
+  detector is looked up with that state and the short ID of bytes ``p`` to
+  ``p + j - 1`` (the byte itself for ``j = 1``, none when the short detector
+  misses). Its list holds every signature of ``4k + j`` bytes whose chunks
+  form a state on the failure chain of the lane's state and whose suffix is
+  those bytes. Each entry is an event of kind ``2 + j`` ending at ``p + j``.
+- At every position ``p`` the short 1 table is read with byte ``p``, and
+  for ``j = 2, 3`` with ``p + j <= L`` the short ``j`` detector is looked
+  up with bytes ``p`` to ``p + j - 1``. A valid output is an event of kind
+  ``j - 1`` ending at ``p + j``.
+
+Every event ending at ``e <= c`` is dropped. A state list holds at most 8
+entries and a suffix list at most 4. States and suffix keys with equal lists
+can share one list. Each occurrence starts at exactly one alignment, so
+exactly one lane reports it.
+
+Limits
+~~~~~~
+
+The compiler rejects a rule set that does not fit, and names the first
+limit it exceeds with the key or state at fault. It never writes an image
+that drops an occurrence.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 14 38
+
+   * - Limit
+     - Full size
+     - ``make pnr``
+     - Rejected as
+   * - signatures, IDs below
+     - 8,192
+     - 1,024
+     - ``signature count``, ``signature ID``
+   * - signature length
+     - 1 to 128
+     - 1 to 128
+     - ``signature length``
+   * - two signatures of the same bytes
+     - none
+     - none
+     - ``duplicate signature``
+   * - ``end_max`` of a window
+     - 16,383
+     - 16,383
+     - ``window``
+   * - port ranges
+     - 32
+     - 32
+     - ``port ranges``
+   * - chain states
+     - 262,144
+     - 32,768
+     - ``chain states``
+   * - chunk detector keys
+     - 32,768
+     - 4,096
+     - ``chunk detector size``
+   * - short 2, short 3 detector keys
+     - 8,192 each
+     - 1,024 each
+     - ``short2 detector size``, ``short3 detector size``
+   * - pair keys
+     - 40,960
+     - 5,120
+     - ``pair detector size``
+   * - ranges of one pair key
+     - 16
+     - 16
+     - ``ranges per key``, with the key's chunks
+   * - range memory
+     - 32,768
+     - 4,096
+     - ``range memory``
+   * - output detector keys (states with outputs)
+     - 65,536
+     - 8,192
+     - ``output detector size``
+   * - suffix keys, lengths 1, 2, 3
+     - 16,384, 8,192, 8,192
+     - 2,048, 1,024, 1,024
+     - ``suffix1 detector size`` (and 2, 3)
+   * - entries of one state list
+     - 8
+     - 8
+     - ``state list``, with the state
+   * - entries of one suffix list
+     - 4
+     - 4
+     - ``suffix list``, with the state and suffix bytes
+   * - state list memory
+     - 32,768
+     - 4,096
+     - ``state list memory``
+   * - suffix list memories, lengths 1, 2, 3
+     - 16,384, 8,192, 8,192
+     - 2,048, 1,024, 1,024
+     - ``suffix1 list memory`` (and 2, 3)
+   * - a detector that no seed partitions
+     - 64 seeds a level
+     - 64 seeds a level
+     - ``chunk partition`` (and the other detectors)
+
+The step compares every candidate in one cycle, so one continuation row per
+state, 16 ranges per key and the list sizes are fixed. For example, 33
+unrelated parents that end in the same chunk and each branch to the same
+two next chunks need at least 17 ranges on one key, and the runs of ``0x90``
+of 4 to 36 bytes put 9 signatures in the list of the 36-byte state. Both
+are rejected. A window with depth 0 and a non-zero offset is kept and never
+qualifies.
+
+Table memory
+~~~~~~~~~~~~
+
+Every lane of every slice holds every table, once per epoch. The RAM bits of
+one lane and epoch follow from the packed widths above. A hashed detector
+needs ``U * 2^(A+1)`` level entries of 3 bits, ``2^A`` low slots of 17 bits
+and ``2^A`` items.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Table
+     - Full size (bits)
+     - ``make pnr`` (bits)
+   * - chunk detector
+     - 3,407,872
+     - 364,544
+   * - short 2 and short 3 detectors
+     - 2,392,064
+     - 268,288
+   * - pair detector
+     - 7,995,392
+     - 851,968
+   * - suffix 1, 2 and 3 detectors
+     - 3,112,960
+     - 315,392
+   * - output detector
+     - 5,898,240
+     - 638,976
+   * - short 1 table
+     - 19,200
+     - 18,432
+   * - continuation table
+     - 13,369,344
+     - 1,572,864
+   * - range memory
+     - 1,769,472
+     - 184,320
+   * - state and suffix list memories
+     - 4,849,664
+     - 581,632
+   * - one lane and epoch
+     - 42,814,208
+     - 4,796,416
+   * - whole block (4 lanes, 2 epochs, 10 or 2 slices)
+     - 3,425,136,640
+     - 76,742,656
+
+The whole full-size block holds about 428 MB of matching tables. These are
+the packed widths only. The RAM bits after synthesis are reported by
+``make synth``.
 
 Carry between packets
 ~~~~~~~~~~~~~~~~~~~~~
 
-The carry of a flow holds its last three stream bytes (fewer when the flow
-has seen fewer), and for each alignment ``k`` (0 to 3) the chain state and
-the last chunk ID of the lane that ended at that alignment, tagged with the
-TCP sequence number that follows the packet and the 16-bit image generation.
+The carry of a flow holds its last three stream bytes and how many of them
+are valid (0 to 3), and for each alignment ``k`` (0 to 3) the chain state
+and the last chunk ID of the lane that ended at that alignment. It is tagged
+with the TCP sequence number that follows the packet and the 16-bit image
+generation. A SYN and a new flow give a carry with no valid byte, and a
+stream shorter than three bytes leaves as many valid bytes as it has. A
+window that starts before the first valid byte is masked, so a first segment
+that starts with a signature's last byte never matches against invented
+bytes. Fewer than three valid bytes can only follow a stream with no whole
+chunk, so every lane of such a carry is at the root.
+
 The alignment of stream position ``p`` is ``(start + p) mod 4``, where
 ``start`` is the TCP sequence number of stream position 0, so lane ``a``
-serves alignment ``(start + a) mod 4``. A lane that completes no chunk in a
-packet carries its incoming state and chunk on unchanged. A carry-in is used
-only when its sequence tag equals the packet's sequence number and its image
-generation equals the one of the packet's epoch. Otherwise the lanes start at
-the root with no carried bytes, and ``CARRY_MISMATCH`` counts a carry that was
+serves alignment ``(start + a) mod 4`` and starts with that alignment's
+state and chunk. A lane that completes no chunk in a packet carries its
+incoming state and chunk on unchanged. A carry-in is used only when its
+sequence tag equals the packet's sequence number and its image generation
+equals the one of the packet's epoch. Otherwise the lanes start at the root
+with no carried bytes, and ``CARRY_MISMATCH`` counts a carry that was
 offered and refused.
 
-In ``carry_t`` the bytes are in stream order with the oldest in bits [7:0],
-the ``byte_count`` valid bytes in the low bits and unused bits zero. Lane
-carry ``k`` belongs to the lane whose chunks start at positions ``p`` with
-``(start + p) mod 4 = k``. A lane with no carried state and no whole chunk in
-the packet carries out the root with ``last_chunk_valid`` clear, and
-``last_chunk_valid`` is clear whenever the lane's last chunk is not a stored
-chunk (``last_chunk`` is then zero).
+Outputs are looked up from the new state of every step, so a whole-chunk
+signature that ends on the last byte of a packet is reported by that packet,
+and the next packet, which starts from the carried state, never reports it
+again. A suffix or short signature that ends on the last byte is reported in
+the same way, by the lookup at its own position.
+
+In ``carry_t`` the bytes are in stream order with the oldest valid byte in
+bits [7:0], ``byte_count`` the number of valid bytes and unused bits zero.
+Lane carry ``k`` belongs to the lane whose chunks start at positions ``p``
+with ``(start + p) mod 4 = k``. A lane at the root has ``state_valid``
+clear and ``state`` zero. ``last_chunk_valid`` is clear whenever the lane's
+last chunk is not in the chunk detector or the lane has seen no chunk, and
+``last_chunk`` is then zero.
 
 Table load and epochs
 ---------------------
@@ -985,6 +1291,9 @@ Requests that meet
 Build configurations
 --------------------
 
+The ``make pnr`` build (``MGD_CFG_PNR``) has 2 slices and tables for 1,024
+signatures. Every table width is a package parameter.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
@@ -998,12 +1307,36 @@ Build configurations
    * - Signature ID width ``S``
      - 13
      - 10
-   * - Chunk and pair address width
-     - 14
-     - 11
-   * - Short 2, short 3 address width
-     - 12, 13
-     - 9, 10
-   * - Suffix address width
+   * - State width ``T`` (chain states)
+     - 18 (262,144)
+     - 15 (32,768)
+   * - Chunk detector address width ``C``
+     - 15
      - 12
-     - 9
+   * - Short 2, short 3 address widths
+     - 13, 13
+     - 10, 10
+   * - Pair detector address width, pair keys
+     - 16, 40,960
+     - 13, 5,120
+   * - Range memory address width, ranges per key
+     - 15, 16
+     - 12, 16
+   * - Output detector address width
+     - 16
+     - 13
+   * - Suffix 1, 2, 3 address widths
+     - 14, 13, 13
+     - 11, 10, 10
+   * - State list, suffix 1, 2, 3 list address widths
+     - 15, 14, 13, 13
+     - 12, 11, 10, 10
+   * - List entries in all
+     - 65,536
+     - 8,192
+   * - State list, suffix list sizes
+     - 8, 4
+     - 8, 4
+   * - Events per lane and cycle
+     - 23
+     - 23

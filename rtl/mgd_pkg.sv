@@ -11,20 +11,40 @@ package mgd_pkg;
   localparam int unsigned SLICES = 2;
 `endif
   localparam int unsigned SIG_ID_W = 10;
-  localparam int unsigned CHUNK_ADDR_W = 11;
-  localparam int unsigned SHORT2_ADDR_W = 9;
+  localparam int unsigned STATE_W = 15;
+  localparam int unsigned CHUNK_ADDR_W = 12;
+  localparam int unsigned SHORT2_ADDR_W = 10;
   localparam int unsigned SHORT3_ADDR_W = 10;
-  localparam int unsigned PAIR_ADDR_W = 11;
-  localparam int unsigned SUFFIX_ADDR_W = 9;
+  localparam int unsigned PAIR_ADDR_W = 13;
+  localparam int unsigned PAIR_KEYS = 5120;
+  localparam int unsigned RANGE_ADDR_W = 12;
+  localparam int unsigned OUTPUT_ADDR_W = 13;
+  localparam int unsigned SUFFIX1_ADDR_W = 11;
+  localparam int unsigned SUFFIX2_ADDR_W = 10;
+  localparam int unsigned SUFFIX3_ADDR_W = 10;
+  localparam int unsigned STATE_LIST_ADDR_W = 12;
+  localparam int unsigned SUFFIX1_LIST_ADDR_W = 11;
+  localparam int unsigned SUFFIX2_LIST_ADDR_W = 10;
+  localparam int unsigned SUFFIX3_LIST_ADDR_W = 10;
   localparam logic [7:0] CONFIG_ID = 8'h01;
 `else
   localparam int unsigned SLICES = 10;
   localparam int unsigned SIG_ID_W = 13;
-  localparam int unsigned CHUNK_ADDR_W = 14;
-  localparam int unsigned SHORT2_ADDR_W = 12;
+  localparam int unsigned STATE_W = 18;
+  localparam int unsigned CHUNK_ADDR_W = 15;
+  localparam int unsigned SHORT2_ADDR_W = 13;
   localparam int unsigned SHORT3_ADDR_W = 13;
-  localparam int unsigned PAIR_ADDR_W = 14;
-  localparam int unsigned SUFFIX_ADDR_W = 12;
+  localparam int unsigned PAIR_ADDR_W = 16;
+  localparam int unsigned PAIR_KEYS = 40960;
+  localparam int unsigned RANGE_ADDR_W = 15;
+  localparam int unsigned OUTPUT_ADDR_W = 16;
+  localparam int unsigned SUFFIX1_ADDR_W = 14;
+  localparam int unsigned SUFFIX2_ADDR_W = 13;
+  localparam int unsigned SUFFIX3_ADDR_W = 13;
+  localparam int unsigned STATE_LIST_ADDR_W = 15;
+  localparam int unsigned SUFFIX1_LIST_ADDR_W = 14;
+  localparam int unsigned SUFFIX2_LIST_ADDR_W = 13;
+  localparam int unsigned SUFFIX3_LIST_ADDR_W = 13;
   localparam logic [7:0] CONFIG_ID = 8'h00;
 `endif
 
@@ -65,13 +85,46 @@ package mgd_pkg;
   localparam int unsigned LANES = 4;
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned CARRY_BYTES = 3;
-  localparam int unsigned STATE_W = CHUNK_ADDR_W + 1;
-  localparam logic [STATE_W-1:0] STATE_ROOT = '1;
-  localparam int unsigned CHUNKS = 1 << CHUNK_ADDR_W;
-  localparam int unsigned MULTI_STATES = CHUNKS - 1;
-  localparam int unsigned PAIR_SLOTS = 8;
-  localparam int unsigned SUFFIX_SLOTS = 4;
+  localparam int unsigned CARRY_COUNT_W = 2;
   localparam int unsigned SHORT1_ADDR_W = 8;
+
+  // Matching table capacities, per lane and epoch. Every table is addressed
+  // by a power of two of items. The pair detector stops at PAIR_KEYS, and the
+  // three suffix detectors together at SUFFIX_KEYS, because the compiler
+  // rejects a set past these counts.
+  localparam int unsigned STATES = 1 << STATE_W;
+  localparam int unsigned CHUNKS = 1 << CHUNK_ADDR_W;
+  localparam int unsigned SHORT2_ITEMS = 1 << SHORT2_ADDR_W;
+  localparam int unsigned SHORT3_ITEMS = 1 << SHORT3_ADDR_W;
+  localparam int unsigned PAIR_ITEMS = 1 << PAIR_ADDR_W;
+  localparam int unsigned RANGES = 1 << RANGE_ADDR_W;
+  localparam int unsigned OUTPUT_ITEMS = 1 << OUTPUT_ADDR_W;
+  localparam int unsigned SUFFIX1_ITEMS = 1 << SUFFIX1_ADDR_W;
+  localparam int unsigned SUFFIX2_ITEMS = 1 << SUFFIX2_ADDR_W;
+  localparam int unsigned SUFFIX3_ITEMS = 1 << SUFFIX3_ADDR_W;
+  localparam int unsigned SUFFIX_KEYS = SUFFIX1_ITEMS + SUFFIX2_ITEMS + SUFFIX3_ITEMS;
+  localparam int unsigned STATE_LIST_ENTRIES = 1 << STATE_LIST_ADDR_W;
+  localparam int unsigned SUFFIX1_LIST_ENTRIES = 1 << SUFFIX1_LIST_ADDR_W;
+  localparam int unsigned SUFFIX2_LIST_ENTRIES = 1 << SUFFIX2_LIST_ADDR_W;
+  localparam int unsigned SUFFIX3_LIST_ENTRIES = 1 << SUFFIX3_LIST_ADDR_W;
+  localparam int unsigned LIST_ENTRIES = STATE_LIST_ENTRIES + SUFFIX1_LIST_ENTRIES +
+      SUFFIX2_LIST_ENTRIES + SUFFIX3_LIST_ENTRIES;
+
+  // Fixed widths of the step and of the output lists
+  localparam int unsigned RANGES_PER_KEY = 16;
+  localparam int unsigned RANGE_COUNT_W = $clog2(RANGES_PER_KEY + 1);
+  localparam int unsigned STATE_LIST_MAX = 8;
+  localparam int unsigned STATE_LIST_COUNT_W = $clog2(STATE_LIST_MAX + 1);
+  localparam int unsigned SUFFIX_LIST_MAX = 4;
+  localparam int unsigned SUFFIX_LIST_COUNT_W = $clog2(SUFFIX_LIST_MAX + 1);
+  localparam int unsigned SUFFIX_LIST_ADDR_W = SUFFIX1_LIST_ADDR_W;
+
+  // A suffix key holds the state and the short ID of the suffix bytes, which
+  // is the byte itself for one byte and the short detector address otherwise
+  localparam int unsigned SHORT_ID_W = (SHORT3_ADDR_W > SHORT2_ADDR_W) ?
+      SHORT3_ADDR_W : SHORT2_ADDR_W;
+  localparam int unsigned PAIR_KEY_W = 2 * CHUNK_ADDR_W;
+  localparam int unsigned SUFFIX_KEY_W = STATE_W + SHORT_ID_W;
 
   // TriBiCa lookup geometry: upper levels resolve two address bits each,
   // the low node resolves the remaining three or four bits by tag compare
@@ -156,10 +209,11 @@ package mgd_pkg;
     logic valid;
   } sig_out_t;
 
-  // Table items, as stored in item memory and in the image
+  // Table items, as stored in item memory and in the image (fields from
+  // bit 0 up are listed last)
   typedef struct packed {
-    sig_out_t out;
-    logic first;
+    logic [STATE_W-1:0] state;
+    logic start;
     logic [31:0] key;
   } chunk_item_t;
 
@@ -170,38 +224,42 @@ package mgd_pkg;
 
   typedef struct packed {sig_out_t out;} short1_item_t;
 
-  // Pair slot: an exception (lo, hi, target, relative) or an output range
   typedef struct packed {
-    logic [RULE_W+SIG_ID_W-1:0] payload;
+    logic [RANGE_COUNT_W-1:0] range_count;
+    logic [RANGE_ADDR_W-1:0] range_base;
+    logic [STATE_W-1:0] two_state;
+    logic two_valid;
+    logic [PAIR_KEY_W-1:0] key;
+  } pair_item_t;
+
+  typedef struct packed {
+    logic [STATE_W-1:0] target;
     logic [STATE_W-1:0] hi;
     logic [STATE_W-1:0] lo;
-    logic is_output;
+  } range_t;
+
+  typedef struct packed {
+    logic [STATE_W-1:0] child;
+    logic [31:0] chunk;
     logic valid;
-  } pair_slot_t;
+  } continuation_t;
 
   typedef struct packed {
-    logic relative;
-    logic [STATE_W-1:0] target;
-  } pair_exception_t;
+    logic [STATE_LIST_COUNT_W-1:0] list_count;
+    logic [STATE_LIST_ADDR_W-1:0] list_base;
+    logic [STATE_W-1:0] key;
+  } output_item_t;
 
   typedef struct packed {
-    pair_slot_t [PAIR_SLOTS-1:0] slots;
-    logic [STATE_W-1:0] default_state;
-    logic [2*CHUNK_ADDR_W-1:0] key;
-  } pair_item_t;
+    logic [SUFFIX_LIST_COUNT_W-1:0] list_count;
+    logic [SUFFIX_LIST_ADDR_W-1:0] list_base;
+    logic [SUFFIX_KEY_W-1:0] key;
+  } suffix_item_t;
 
   typedef struct packed {
     rule_t rule;
     logic [SIG_ID_W-1:0] sig;
-    logic [STATE_W-1:0] hi;
-    logic [STATE_W-1:0] lo;
-    logic valid;
-  } suffix_slot_t;
-
-  typedef struct packed {
-    suffix_slot_t [SUFFIX_SLOTS-1:0] slots;
-    logic [CHUNK_ADDR_W+SHORT3_ADDR_W-1:0] key;
-  } suffix_item_t;
+  } list_entry_t;
 
   typedef struct packed {
     logic [PORT_GROUP_W-1:0] group;
@@ -253,18 +311,20 @@ package mgd_pkg;
     logic [63:0] timestamp;
   } pkt_desc_t;
 
-  // Cross-packet scan context of one flow
+  // Cross-packet scan context of one flow. A lane at the root has
+  // state_valid clear, because every 18-bit value is a chain state.
   typedef struct packed {
     logic [CHUNK_ADDR_W-1:0] last_chunk;
     logic last_chunk_valid;
     logic [STATE_W-1:0] state;
+    logic state_valid;
   } lane_carry_t;
 
   typedef struct packed {
     logic [IMAGE_GEN_W-1:0] image_gen;
     logic [31:0] next_seq;
     lane_carry_t [LANES-1:0] lanes;
-    logic [1:0] byte_count;
+    logic [CARRY_COUNT_W-1:0] byte_count;
     logic [CARRY_BYTES*8-1:0] bytes;
     logic valid;
   } carry_t;
@@ -311,10 +371,12 @@ package mgd_pkg;
   } verdict_t;
 
   // Table image words broadcast by the table manager into the idle epoch.
-  // Sections of a detector: levels 0 to U-1, then TABLE_SECTION_LOW and
-  // TABLE_SECTION_ITEMS. Item words arrive in order, lowest word first.
+  // Sections of a hashed detector: levels 0 to U-1, then TABLE_SECTION_LOW
+  // and TABLE_SECTION_ITEMS. Every other table has only TABLE_SECTION_ITEMS.
+  // Words of a section arrive in order, one item a word.
   localparam int unsigned TABLE_WORD_W = 128;
   localparam int unsigned TABLE_WORD_ADDR_W = 20;
+  localparam logic [7:0] TABLE_FORMAT_VERSION = 8'd2;
 
   typedef enum logic [3:0] {
     TABLE_CHUNK = 4'd0,
@@ -324,10 +386,17 @@ package mgd_pkg;
     TABLE_SUFFIX1 = 4'd4,
     TABLE_SUFFIX2 = 4'd5,
     TABLE_SUFFIX3 = 4'd6,
-    TABLE_SHORT1 = 4'd7
+    TABLE_OUTPUT = 4'd7,
+    TABLE_SHORT1 = 4'd8,
+    TABLE_CONTINUATION = 4'd9,
+    TABLE_RANGE = 4'd10,
+    TABLE_STATE_LIST = 4'd11,
+    TABLE_SUFFIX1_LIST = 4'd12,
+    TABLE_SUFFIX2_LIST = 4'd13,
+    TABLE_SUFFIX3_LIST = 4'd14
   } table_id_e;
 
-  localparam int unsigned HASHED_DETECTORS = 7;
+  localparam int unsigned HASHED_DETECTORS = 8;
   localparam logic [3:0] TABLE_SECTION_LOW = 4'd14;
   localparam logic [3:0] TABLE_SECTION_ITEMS = 4'd15;
 
@@ -340,12 +409,10 @@ package mgd_pkg;
     logic valid;
   } table_write_t;
 
-  typedef logic [SEED_W-1:0] detector_seeds_t[MAX_LEVELS];
-
   // Engine to resolver to verdict unit, one cycle of four positions.
-  // Event slots per lane in scan order: short 1, short 2, short 3,
-  // suffix 1, 2 and 3 slots, chunk, whole-chunk slots.
-  localparam int unsigned EVENTS_PER_LANE = 3 + 3 * SUFFIX_SLOTS + 1 + PAIR_SLOTS;
+  // Event slots per lane in scan order: short 1, short 2, short 3, the
+  // suffix 1, 2 and 3 lists, then the state list.
+  localparam int unsigned EVENTS_PER_LANE = 3 + 3 * SUFFIX_LIST_MAX + STATE_LIST_MAX;
   localparam int unsigned EVENTS_PER_CYCLE = LANES * EVENTS_PER_LANE;
 
   typedef struct packed {
