@@ -21,6 +21,10 @@ module mgd_chain_resolver_chk (
     input logic tail_in_ready,
     input logic tail_pop,
     input logic tail_out_valid,
+    input logic carry_push,
+    input logic carry_in_ready,
+    input logic carry_pop,
+    input logic carry_out_valid,
     input logic scan_valid,
     input logic scan_first,
     input logic scan_last,
@@ -68,6 +72,10 @@ module mgd_chain_resolver_chk (
   assert property (@(posedge clk) disable iff (!rst_n) tail_push |-> tail_in_ready);
   a_tail_pop :
   assert property (@(posedge clk) disable iff (!rst_n) tail_pop |-> tail_out_valid);
+  a_carry_push :
+  assert property (@(posedge clk) disable iff (!rst_n) carry_push |-> carry_in_ready);
+  a_carry_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) carry_pop |-> carry_out_valid);
 
   // One carry and one done pulse per packet, with its last events
   a_carry_at_last :
@@ -89,16 +97,20 @@ bind mgd_chain_resolver mgd_chain_resolver_chk u_mgd_chain_resolver_chk (
     .lanes_out_valid (lanes_out_valid),
     .states_push     (detect_first),
     .states_in_ready (states_in_ready),
-    .states_pop      (step_first),
+    .states_pop      (issue_first),
     .states_out_valid(states_out_valid),
     .packet_push     (window_first),
     .packet_in_ready (packet_in_ready),
-    .packet_pop      (compare_last),
+    .packet_pop      (event_last),
     .packet_out_valid(packet_out_valid),
     .tail_push       (window_last),
     .tail_in_ready   (tail_in_ready),
-    .tail_pop        (compare_last),
+    .tail_pop        (event_last),
     .tail_out_valid  (tail_out_valid),
+    .carry_push      (result_last),
+    .carry_in_ready  (carry_in_ready),
+    .carry_pop       (event_last),
+    .carry_out_valid (carry_out_valid),
     .scan_valid      (scan_valid),
     .scan_first      (scan_first),
     .scan_last       (scan_last),

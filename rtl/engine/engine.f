@@ -7,6 +7,7 @@ rtl/engine/mgd_engine_delay.sv
 rtl/engine/mgd_scan_feeder.sv
 rtl/engine/mgd_scan_lane.sv
 rtl/engine/mgd_scan_engine.sv
+rtl/engine/mgd_list_memory.sv
 rtl/engine/mgd_chain_step.sv
 rtl/engine/mgd_chain_lane.sv
 rtl/engine/mgd_chain_resolver.sv

@@ -1,13 +1,12 @@
 // One lane of the chain and suffix resolver.
 //
-// At the detect stage the lane keys the pair detector with its previous and
-// current chunk IDs, and the suffix detectors with its previous chunk ID and
-// the short IDs. When those results arrive the chain state takes its one-cycle
-// step, the only loop in the lane, in which the state register is compared
-// with all eight slot ranges at once and the first exception that holds it
-// gives the next state. Output ranges are compared one stage later against
-// registered copies of the old and new state, and each slot becomes one event
-// in scan order.
+// At the detect stage we key the pair detector with the previous and current
+// chunk IDs and read the key's ranges, so the pair entry reaches the chain
+// step fully formed. The step (mgd_chain_step) is the only loop. Outputs are
+// looked up afterwards from the states it produced: the output detector with
+// the new state, the three suffix detectors with the state before the step
+// and the suffix bytes. Their lists, read from banked list memories, become
+// the lane's events together with the short-string outputs, in slot order.
 module mgd_chain_lane
   import mgd_pkg::*;
   import mgd_engine_pkg::*;
@@ -18,106 +17,116 @@ module mgd_chain_lane
     input logic clk,
     input logic rst_n,
     // Detect stage
-    /* verilator lint_off UNUSEDSIGNAL */  // the detect stage reads only the lane fields
+    /* verilator lint_off UNUSEDSIGNAL */  // each stage reads the meta fields it needs
     input scan_meta_t meta_detect,
-    /* verilator lint_on UNUSEDSIGNAL */
     input lane_detect_t detect,
     input logic carry_chunk_valid_detect,
     input logic [CHUNK_ADDR_W-1:0] carry_chunk_detect,
-    // Chain step stage
-    /* verilator lint_off UNUSEDSIGNAL */  // the step stage reads only the framing bits
-    input scan_meta_t meta_step,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic [STATE_W-1:0] carry_state_step,
+    // Issue stage
+    input scan_meta_t meta_issue,
+    input logic carry_state_valid_issue,
+    input logic [STATE_W-1:0] carry_state_issue,
+    // Result stage
+    input scan_meta_t meta_result,
     output lane_carry_t carry_out,
-    // Compare stage
-    /* verilator lint_off UNUSEDSIGNAL */  // the compare stage needs no framing bits
-    input scan_meta_t meta_compare,
+    // List and event stages, events one cycle after the event stage
+    input scan_meta_t meta_list,
+    input scan_meta_t meta_event,
     /* verilator lint_on UNUSEDSIGNAL */
-    // Events, one stage after compare
     output lane_event_t [EVENTS_PER_LANE-1:0] events,
     // Tables
     input table_write_t table_write,
     input logic [SEED_W-1:0] pair_seeds[EPOCHS][MAX_LEVELS],
+    input logic [SEED_W-1:0] output_seeds[EPOCHS][MAX_LEVELS],
     input logic [SEED_W-1:0] suffix_seeds[3][EPOCHS][MAX_LEVELS]
 );
 
   localparam int unsigned SUFFIXES = 3;
-  localparam int unsigned DETECT_OUTS = 4;
-
-  typedef struct packed {
-    logic cur_fits;
-    logic cur_valid;
-    logic cur_first;
-    logic [CHUNK_ADDR_W-1:0] cur_id;
-    logic prev_valid;
-    logic [CHUNK_ADDR_W-1:0] prev_id;
-  } step_info_t;
+  localparam int unsigned SHORTS = 3;
+  localparam int unsigned RESULT_STAGES = CHAIN_STAGES + STEP_STAGES;
+  localparam int unsigned EVENT_STAGES = RESULT_STAGES + LOOKUP_STAGES + LIST_LATENCY;
 
   typedef struct packed {
     logic epoch;
+    logic [31:0] chunk_bytes;
+    logic start;
+    logic [STATE_W-1:0] one_state;
+  } pair_side_t;
+
+  typedef struct packed {
+    logic last_chunk_valid;
+    logic [CHUNK_ADDR_W-1:0] last_chunk;
+    logic [7:0] first_byte;
+    logic short2_hit;
+    logic [SHORT2_ADDR_W-1:0] short2_id;
+    logic short3_hit;
+    logic [SHORT3_ADDR_W-1:0] short3_id;
+  } result_side_t;
+
+  typedef struct packed {
     logic [SUFFIX_KEY_W-1:0] key;
+    logic epoch;
   } suffix_issue_t;
 
-  // ---------------------------------------------------------------------------
-  // Detect stage, previous chunk and lookup keys
+  function automatic logic fits(input logic valid, input logic [3:0] remaining,
+                                input int unsigned bytes);
+    return lane_fits(valid, remaining, LANE, bytes);
+  endfunction
 
-  logic fits_detect[1:LANES];
+  // ---------------------------------------------------------------------------
+  // Detect stage, previous chunk
+
   logic cur_valid_detect;
   logic prev_valid_detect;
   logic [CHUNK_ADDR_W-1:0] prev_id_detect;
+  logic prev_valid_next;
+  logic [CHUNK_ADDR_W-1:0] prev_id_next;
   logic prev_valid_q;
   logic [CHUNK_ADDR_W-1:0] prev_id_q;
 
-  for (genvar k = 1; k <= LANES; k++) begin : g_fits_detect
-    assign fits_detect[k] = lane_fits(meta_detect.valid, meta_detect.remaining, LANE, k);
-  end
-
-  assign cur_valid_detect = fits_detect[4] && detect.chunk_hit;
+  assign cur_valid_detect = fits(meta_detect.valid, meta_detect.remaining, 4) && detect.chunk_hit;
   assign prev_valid_detect = meta_detect.first ? carry_chunk_valid_detect : prev_valid_q;
   assign prev_id_detect = meta_detect.first ? carry_chunk_detect : prev_id_q;
+
+  // A miss clears the previous chunk, and a lane with no whole chunk keeps it
+  always_comb begin
+    if (fits(meta_detect.valid, meta_detect.remaining, 4)) begin
+      prev_valid_next = cur_valid_detect;
+      prev_id_next = cur_valid_detect ? detect.chunk_id : '0;
+    end else begin
+      prev_valid_next = prev_valid_detect;
+      prev_id_next = prev_valid_detect ? prev_id_detect : '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prev_valid_q <= 1'b0;
     end else if (meta_detect.valid) begin
-      prev_valid_q <= fits_detect[4] ? cur_valid_detect : prev_valid_detect;
+      prev_valid_q <= prev_valid_next;
     end
   end
 
   always_ff @(posedge clk) begin
     if (meta_detect.valid) begin
-      if (fits_detect[4]) begin
-        prev_id_q <= cur_valid_detect ? detect.chunk_id : '0;
-      end else begin
-        prev_id_q <= prev_id_detect;
-      end
+      prev_id_q <= prev_id_next;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Pair lookup
+  // Pair lookup and ranges
 
-  logic pair_issue_valid;
-  logic [PAIR_KEY_W:0] pair_issue_data;
   logic pair_result_valid;
   logic pair_result_hit;
-  /* verilator lint_off UNUSEDSIGNAL */  // the item holds all we need, and its key is compared inside
+  /* verilator lint_off UNUSEDSIGNAL */  // the entry holds all we need, and its key is compared inside
   logic [PAIR_ADDR_W-1:0] pair_result_addr;
   pair_item_t pair_result_item;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  mgd_engine_delay #(
-      .DEPTH(CHAIN_STAGES - PAIR_LATENCY),
-      .WIDTH(PAIR_KEY_W + 1)
-  ) u_pair_issue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (cur_valid_detect && prev_valid_detect),
-      .in_data  ({meta_detect.epoch, detect.chunk_id, prev_id_detect}),
-      .out_valid(pair_issue_valid),
-      .out_data (pair_issue_data)
-  );
+  pair_side_t pair_side_detect;
+  pair_side_t pair_side;
+  /* verilator lint_off UNUSEDSIGNAL */  // equal to the pair result valid
+  logic pair_side_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   mgd_tribica_lookup #(
       .ADDR_W  (PAIR_ADDR_W),
@@ -127,9 +136,9 @@ module mgd_chain_lane
   ) u_pair (
       .clk         (clk),
       .rst_n       (rst_n),
-      .lookup_valid(pair_issue_valid),
-      .lookup_epoch(pair_issue_data[PAIR_KEY_W]),
-      .lookup_key  (pair_issue_data[PAIR_KEY_W-1:0]),
+      .lookup_valid(meta_detect.valid && cur_valid_detect && prev_valid_detect),
+      .lookup_epoch(meta_detect.epoch),
+      .lookup_key  ({detect.chunk_id, prev_id_detect}),
       .result_valid(pair_result_valid),
       .result_hit  (pair_result_hit),
       .result_addr (pair_result_addr),
@@ -138,60 +147,294 @@ module mgd_chain_lane
       .seeds       (pair_seeds)
   );
 
-  // ---------------------------------------------------------------------------
-  // Suffix lookups, keyed by the previous chunk and the suffix bytes
+  assign pair_side_detect.epoch = meta_detect.epoch;
+  assign pair_side_detect.chunk_bytes = detect.chunk_bytes;
+  assign pair_side_detect.start = cur_valid_detect && detect.chunk_start;
+  assign pair_side_detect.one_state = detect.chunk_state;
 
-  logic suffix_valid_detect[SUFFIXES];
-  suffix_issue_t suffix_issue_detect[SUFFIXES];
-  logic suffix_issue_valid[SUFFIXES];
-  suffix_issue_t suffix_issue[SUFFIXES];
-  logic suffix_result_valid[SUFFIXES];
-  logic suffix_result_hit[SUFFIXES];
-  /* verilator lint_off UNUSEDSIGNAL */  // stored keys are compared inside the lookup
-  suffix_item_t suffix_result_item[SUFFIXES];
-  /* verilator lint_on UNUSEDSIGNAL */
+  mgd_engine_delay #(
+      .DEPTH(PAIR_LATENCY),
+      .WIDTH($bits(pair_side_t))
+  ) u_pair_side (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (meta_detect.valid),
+      .in_data  (pair_side_detect),
+      .out_valid(pair_side_valid),
+      .out_data (pair_side)
+  );
+
+  // The default is fixed before the step: the two-chunk state of the pair
+  // entry, else the one-chunk state of the chunk, else the root.
+  logic pair_hit;
+  logic default_valid_next;
+  logic [STATE_W-1:0] default_state_next;
+  logic [RANGE_COUNT_W-1:0] range_count_next;
+  logic default_valid_q;
+  logic [STATE_W-1:0] default_state_q;
+  logic [RANGE_COUNT_W-1:0] range_count_q;
+  logic [31:0] chunk_bytes_q;
+  logic [RANGES_PER_KEY-1:0][RANGE_W-1:0] range_entries;
+
+  assign pair_hit = pair_result_valid && pair_result_hit;
 
   always_comb begin
-    suffix_valid_detect[0] = prev_valid_detect && fits_detect[1];
-    suffix_valid_detect[1] = prev_valid_detect && fits_detect[2] && detect.short2_hit;
-    suffix_valid_detect[2] = prev_valid_detect && fits_detect[3] && detect.short3_hit;
-    suffix_issue_detect[0].key = {SHORT3_ADDR_W'(detect.first_byte), prev_id_detect};
-    suffix_issue_detect[1].key = {SHORT3_ADDR_W'(detect.short2_id), prev_id_detect};
-    suffix_issue_detect[2].key = {SHORT3_ADDR_W'(detect.short3_id), prev_id_detect};
+    if (pair_hit && pair_result_item.two_valid) begin
+      default_valid_next = 1'b1;
+      default_state_next = pair_result_item.two_state;
+    end else begin
+      default_valid_next = pair_side.start;
+      default_state_next = pair_side.start ? pair_side.one_state : '0;
+    end
+    range_count_next = pair_hit ? pair_result_item.range_count : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    default_valid_q <= default_valid_next;
+    default_state_q <= default_state_next;
+    range_count_q   <= range_count_next;
+    chunk_bytes_q   <= pair_side.chunk_bytes;
+  end
+
+  mgd_list_memory #(
+      .ENTRIES (RANGES),
+      .WAYS    (RANGES_PER_KEY),
+      .WIDTH   (RANGE_W),
+      .TABLE_ID(TABLE_RANGE)
+  ) u_ranges (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .read_valid  (pair_hit && (pair_result_item.range_count != '0)),
+      .read_epoch  (pair_side.epoch),
+      .read_base   (pair_result_item.range_base),
+      .read_entries(range_entries),
+      .table_write (table_write)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Chain step
+
+  logic [RANGES_PER_KEY-1:0] range_valid;
+  logic [RANGES_PER_KEY-1:0][STATE_W-1:0] range_lo;
+  logic [RANGES_PER_KEY-1:0][STATE_W-1:0] range_hi;
+  logic [RANGES_PER_KEY-1:0][STATE_W-1:0] range_target;
+
+  always_comb begin
+    for (int i = 0; i < RANGES_PER_KEY; i++) begin
+      range_t entry;
+      entry = range_entries[i];
+      range_valid[i] = (RANGE_COUNT_W'(i) < range_count_q);
+      range_lo[i] = entry.lo;
+      range_hi[i] = entry.hi;
+      range_target[i] = entry.target;
+    end
+  end
+
+  // Continuation rows into the idle epoch
+  logic continuation_write_valid_q;
+  logic continuation_write_epoch_q;
+  logic [STATE_W-1:0] continuation_write_addr_q;
+  logic [CONTINUATION_W-1:0] continuation_write_row_q;
+  logic continuation_write_take;
+
+  assign continuation_write_take = table_write.valid &&
+      (table_write.table_id == TABLE_CONTINUATION) && (table_write.section == TABLE_SECTION_ITEMS);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      continuation_write_valid_q <= 1'b0;
+    end else begin
+      continuation_write_valid_q <= continuation_write_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (continuation_write_take) begin
+      continuation_write_epoch_q <= table_write.epoch;
+      continuation_write_addr_q  <= table_write.word[STATE_W-1:0];
+      continuation_write_row_q   <= table_write.data[CONTINUATION_W-1:0];
+    end
+  end
+
+  logic result_valid;
+  logic result_take;
+  logic result_old_valid;
+  logic [STATE_W-1:0] result_old;
+  logic result_new_valid;
+  logic [STATE_W-1:0] result_new;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  logic result_continued;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mgd_chain_step #(
+      .STATES (STATES),
+      .STATE_W(STATE_W),
+      .RANGES (RANGES_PER_KEY),
+      .EPOCHS (EPOCHS)
+  ) u_step (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .step_valid        (meta_issue.valid),
+      .step_take         (fits(meta_issue.valid, meta_issue.remaining, 4)),
+      .step_epoch        (meta_issue.epoch),
+      .step_chunk        (chunk_bytes_q),
+      .step_range_valid  (range_valid),
+      .step_range_lo     (range_lo),
+      .step_range_hi     (range_hi),
+      .step_range_target (range_target),
+      .step_default_valid(default_valid_q),
+      .step_default      (default_state_q),
+      .preload           (meta_issue.valid && meta_issue.first),
+      .preload_valid     (carry_state_valid_issue),
+      .preload_state     (carry_state_issue),
+      .result_valid      (result_valid),
+      .result_take       (result_take),
+      .result_old_valid  (result_old_valid),
+      .result_old        (result_old),
+      .result_new_valid  (result_new_valid),
+      .result_new        (result_new),
+      .result_continued  (result_continued),
+      .write_valid       (continuation_write_valid_q),
+      .write_epoch       (continuation_write_epoch_q),
+      .write_addr        (continuation_write_addr_q),
+      .write_row         (continuation_write_row_q)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Result stage: carry-out and output lookups
+
+  result_side_t result_side_detect;
+  result_side_t result_side;
+  /* verilator lint_off UNUSEDSIGNAL */  // equal to the result stage meta valid
+  logic result_side_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign result_side_detect.last_chunk_valid = prev_valid_next;
+  assign result_side_detect.last_chunk = prev_id_next;
+  assign result_side_detect.first_byte = detect.first_byte;
+  assign result_side_detect.short2_hit = detect.short2_hit;
+  assign result_side_detect.short2_id = detect.short2_id;
+  assign result_side_detect.short3_hit = detect.short3_hit;
+  assign result_side_detect.short3_id = detect.short3_id;
+
+  mgd_engine_delay #(
+      .DEPTH(RESULT_STAGES),
+      .WIDTH($bits(result_side_t)),
+      .RING_START(SLICE_INDEX)
+  ) u_result_side (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (meta_detect.valid),
+      .in_data  (result_side_detect),
+      .out_valid(result_side_valid),
+      .out_data (result_side)
+  );
+
+  assign carry_out.state_valid = result_new_valid;
+  assign carry_out.state = result_new_valid ? result_new : '0;
+  assign carry_out.last_chunk_valid = result_side.last_chunk_valid;
+  assign carry_out.last_chunk = result_side.last_chunk;
+
+  // Output detector, keyed by the new state
+  logic output_issue_valid;
+  logic [STATE_W:0] output_issue_data;
+  logic output_result_valid;
+  logic output_result_hit;
+  /* verilator lint_off UNUSEDSIGNAL */  // the entry holds all we need
+  logic [OUTPUT_ADDR_W-1:0] output_result_addr;
+  output_item_t output_result_item;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mgd_engine_delay #(
+      .DEPTH(LOOKUP_STAGES - OUTPUT_LATENCY),
+      .WIDTH(STATE_W + 1)
+  ) u_output_issue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (result_valid && result_take && result_new_valid),
+      .in_data  ({meta_result.epoch, result_new}),
+      .out_valid(output_issue_valid),
+      .out_data (output_issue_data)
+  );
+
+  mgd_tribica_lookup #(
+      .ADDR_W  (OUTPUT_ADDR_W),
+      .KEY_BITS(STATE_W),
+      .ITEM_W  (OUTPUT_ITEM_W),
+      .TABLE_ID(TABLE_OUTPUT)
+  ) u_output (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lookup_valid(output_issue_valid),
+      .lookup_epoch(output_issue_data[STATE_W]),
+      .lookup_key  (output_issue_data[STATE_W-1:0]),
+      .result_valid(output_result_valid),
+      .result_hit  (output_result_hit),
+      .result_addr (output_result_addr),
+      .result_item (output_result_item),
+      .table_write (table_write),
+      .seeds       (output_seeds)
+  );
+
+  // Suffix detectors, keyed by the state before the step and the suffix bytes
+  logic suffix_valid_result[SUFFIXES];
+  suffix_issue_t suffix_issue_result[SUFFIXES];
+  logic suffix_result_valid[SUFFIXES];
+  logic suffix_result_hit[SUFFIXES];
+  suffix_item_t suffix_result_item[SUFFIXES];
+
+  always_comb begin
+    logic [SHORT_ID_W-1:0] short_id[SUFFIXES];
+    short_id[0] = SHORT_ID_W'(result_side.first_byte);
+    short_id[1] = SHORT_ID_W'(result_side.short2_id);
+    short_id[2] = SHORT_ID_W'(result_side.short3_id);
+    suffix_valid_result[0] = result_valid && result_old_valid &&
+        fits(meta_result.valid, meta_result.remaining, 1);
+    suffix_valid_result[1] = result_valid && result_old_valid &&
+        fits(meta_result.valid, meta_result.remaining, 2) && result_side.short2_hit;
+    suffix_valid_result[2] = result_valid && result_old_valid &&
+        fits(meta_result.valid, meta_result.remaining, 3) && result_side.short3_hit;
     for (int j = 0; j < SUFFIXES; j++) begin
-      suffix_issue_detect[j].epoch = meta_detect.epoch;
+      suffix_issue_result[j].key   = {short_id[j], result_old};
+      suffix_issue_result[j].epoch = meta_result.epoch;
     end
   end
 
   for (genvar j = 0; j < SUFFIXES; j++) begin : g_suffix
     localparam table_id_e SUFFIX_TABLE = table_id_e'(4'(TABLE_SUFFIX1) + 4'(j));
-    /* verilator lint_off UNUSEDSIGNAL */  // the item holds all we need
-    logic [SUFFIX_ADDR_W-1:0] result_addr;
+    localparam int unsigned ADDR_W = (j == 0) ? SUFFIX1_ADDR_W :
+        (j == 1) ? SUFFIX2_ADDR_W : SUFFIX3_ADDR_W;
+    localparam int unsigned LATENCY = tribica_latency(ADDR_W);
+
+    logic issue_valid;
+    suffix_issue_t issue;
+    /* verilator lint_off UNUSEDSIGNAL */  // the entry holds all we need
+    logic [ADDR_W-1:0] result_addr;
     /* verilator lint_on UNUSEDSIGNAL */
 
     mgd_engine_delay #(
-        .DEPTH(CHAIN_STAGES - SUFFIX_LATENCY),
+        .DEPTH(LOOKUP_STAGES - LATENCY),
         .WIDTH($bits(suffix_issue_t))
     ) u_issue (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (suffix_valid_detect[j]),
-        .in_data  (suffix_issue_detect[j]),
-        .out_valid(suffix_issue_valid[j]),
-        .out_data (suffix_issue[j])
+        .in_valid (suffix_valid_result[j]),
+        .in_data  (suffix_issue_result[j]),
+        .out_valid(issue_valid),
+        .out_data (issue)
     );
 
     mgd_tribica_lookup #(
-        .ADDR_W  (SUFFIX_ADDR_W),
+        .ADDR_W  (ADDR_W),
         .KEY_BITS(SUFFIX_KEY_W),
         .ITEM_W  (SUFFIX_ITEM_W),
         .TABLE_ID(SUFFIX_TABLE)
     ) u_lookup (
         .clk         (clk),
         .rst_n       (rst_n),
-        .lookup_valid(suffix_issue_valid[j]),
-        .lookup_epoch(suffix_issue[j].epoch),
-        .lookup_key  (suffix_issue[j].key),
+        .lookup_valid(issue_valid),
+        .lookup_epoch(issue.epoch),
+        .lookup_key  (issue.key),
         .result_valid(suffix_result_valid[j]),
         .result_hit  (suffix_result_hit[j]),
         .result_addr (result_addr),
@@ -202,178 +445,103 @@ module mgd_chain_lane
   end
 
   // ---------------------------------------------------------------------------
-  // Detect stage to step and compare stages
+  // List stage
 
-  step_info_t step_info_detect;
-  step_info_t step_info;
-  /* verilator lint_off UNUSEDSIGNAL */  // equal to the step stage meta valid
-  logic step_info_valid;
+  logic state_list_hit;
+  logic [STATE_LIST_COUNT_W-1:0] state_count_q;
+  logic [STATE_LIST_MAX-1:0][LIST_ENTRY_W-1:0] state_entries;
+  logic [SUFFIX_LIST_COUNT_W-1:0] suffix_count_q[SUFFIXES];
+  logic [SUFFIX_LIST_MAX-1:0][LIST_ENTRY_W-1:0] suffix_entries[SUFFIXES];
+
+  assign state_list_hit = output_result_valid && output_result_hit;
+
+  always_ff @(posedge clk) begin
+    state_count_q <= state_list_hit ? output_result_item.list_count : '0;
+  end
+
+  mgd_list_memory #(
+      .ENTRIES (STATE_LIST_ENTRIES),
+      .WAYS    (STATE_LIST_MAX),
+      .WIDTH   (LIST_ENTRY_W),
+      .TABLE_ID(TABLE_STATE_LIST)
+  ) u_state_list (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .read_valid  (state_list_hit && (output_result_item.list_count != '0)),
+      .read_epoch  (meta_list.epoch),
+      .read_base   (output_result_item.list_base),
+      .read_entries(state_entries),
+      .table_write (table_write)
+  );
+
+  for (genvar j = 0; j < SUFFIXES; j++) begin : g_suffix_list
+    localparam table_id_e LIST_TABLE = table_id_e'(4'(TABLE_SUFFIX1_LIST) + 4'(j));
+    localparam int unsigned LIST_ADDR_W = (j == 0) ? SUFFIX1_LIST_ADDR_W :
+        (j == 1) ? SUFFIX2_LIST_ADDR_W : SUFFIX3_LIST_ADDR_W;
+
+    logic list_hit;
+
+    assign list_hit = suffix_result_valid[j] && suffix_result_hit[j];
+
+    always_ff @(posedge clk) begin
+      suffix_count_q[j] <= list_hit ? suffix_result_item[j].list_count : '0;
+    end
+
+    mgd_list_memory #(
+        .ENTRIES (1 << LIST_ADDR_W),
+        .WAYS    (SUFFIX_LIST_MAX),
+        .WIDTH   (LIST_ENTRY_W),
+        .TABLE_ID(LIST_TABLE)
+    ) u_list (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .read_valid  (list_hit && (suffix_result_item[j].list_count != '0)),
+        .read_epoch  (meta_list.epoch),
+        .read_base   (suffix_result_item[j].list_base[LIST_ADDR_W-1:0]),
+        .read_entries(suffix_entries[j]),
+        .table_write (table_write)
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Event stage
+
+  sig_out_t [SHORTS-1:0] shorts_detect;
+  sig_out_t [SHORTS-1:0] shorts_event;
+  /* verilator lint_off UNUSEDSIGNAL */  // equal to the event stage meta valid
+  logic shorts_event_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  sig_out_t [DETECT_OUTS-1:0] outs_detect;
-  sig_out_t [DETECT_OUTS-1:0] outs_compare;
-  logic outs_compare_valid;
 
   always_comb begin
-    step_info_detect.cur_fits = fits_detect[4];
-    step_info_detect.cur_valid = cur_valid_detect;
-    step_info_detect.cur_first = detect.chunk_first;
-    step_info_detect.cur_id = cur_valid_detect ? detect.chunk_id : '0;
-    step_info_detect.prev_valid = prev_valid_detect;
-    step_info_detect.prev_id = prev_id_detect;
-
-    // Short 1, short 2, short 3, chunk
-    outs_detect[0] = detect.short1_out;
-    outs_detect[0].valid = detect.short1_out.valid && fits_detect[1];
-    outs_detect[1] = detect.short2_out;
-    outs_detect[2] = detect.short3_out;
-    outs_detect[3] = detect.chunk_out;
+    shorts_detect[0] = detect.short1_out;
+    shorts_detect[0].valid = detect.short1_out.valid &&
+        fits(meta_detect.valid, meta_detect.remaining, 1);
+    shorts_detect[1] = detect.short2_out;
+    shorts_detect[2] = detect.short3_out;
   end
 
   mgd_engine_delay #(
-      .DEPTH(CHAIN_STAGES),
-      .WIDTH($bits(step_info_t))
-  ) u_step_info (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (meta_detect.valid),
-      .in_data  (step_info_detect),
-      .out_valid(step_info_valid),
-      .out_data (step_info)
-  );
-
-  mgd_engine_delay #(
-      .DEPTH(CHAIN_STAGES + 1),
-      .WIDTH(DETECT_OUTS * SIG_OUT_W),
+      .DEPTH(EVENT_STAGES),
+      .WIDTH(SHORTS * SIG_OUT_W),
       .RING_START(SLICE_INDEX)
-  ) u_outs (
+  ) u_shorts (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (meta_detect.valid),
-      .in_data  (outs_detect),
-      .out_valid(outs_compare_valid),
-      .out_data (outs_compare)
+      .in_data  (shorts_detect),
+      .out_valid(shorts_event_valid),
+      .out_data (shorts_event)
   );
 
-  // ---------------------------------------------------------------------------
-  // Chain step
-
-  logic [STATE_W-1:0] state_q;
-  logic [STATE_W-1:0] state_old;
-  logic [STATE_W-1:0] state_step;
-  logic [STATE_W-1:0] state_one;
-  logic [STATE_W-1:0] state_chosen;
-  logic [PAIR_SLOTS-1:0] exception_hit;
-  logic [STATE_W-1:0] exception_target[PAIR_SLOTS];
-  logic pair_hit;
-  logic step_take;
-
-  assign state_old = meta_step.first ? carry_state_step : state_q;
-  assign pair_hit  = pair_result_valid && pair_result_hit;
-  assign step_take = meta_step.valid && step_info.cur_fits;
-  assign state_one = step_info.cur_first ? STATE_W'(step_info.cur_id) : STATE_ROOT;
-
-  // Every slot compares and adds in parallel, and the first hit wins
-  always_comb begin
-    for (int s = 0; s < PAIR_SLOTS; s++) begin
-      pair_slot_t slot;
-      pair_exception_t exception;
-      slot = pair_result_item.slots[s];
-      exception = slot.payload[$bits(pair_exception_t)-1:0];
-      exception_hit[s] = slot.valid && !slot.is_output && (slot.lo <= state_old) &&
-          (state_old <= slot.hi);
-      exception_target[s] = exception.relative ? state_old + exception.target : exception.target;
-    end
-    state_chosen = pair_result_item.default_state;
-    for (int s = PAIR_SLOTS - 1; s >= 0; s--) begin
-      if (exception_hit[s]) begin
-        state_chosen = exception_target[s];
-      end
-    end
-  end
-
-  always_comb begin
-    if (!step_info.cur_valid) begin
-      state_step = STATE_ROOT;
-    end else if ((state_old == STATE_ROOT) || !step_info.prev_valid || !pair_hit) begin
-      state_step = state_one;
-    end else begin
-      state_step = state_chosen;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= STATE_ROOT;
-    end else if (meta_step.valid) begin
-      state_q <= step_take ? state_step : state_old;
-    end
-  end
-
-  // Last chunk after each step. In the cycle after a packet's last step this
-  // register and the state register hold the lane's carry-out.
-  logic last_chunk_valid_q;
-  logic [CHUNK_ADDR_W-1:0] last_chunk_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_chunk_valid_q <= 1'b0;
-    end else if (meta_step.valid) begin
-      last_chunk_valid_q <= step_info.cur_fits ? step_info.cur_valid : step_info.prev_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (meta_step.valid) begin
-      last_chunk_q <= step_info.cur_fits ? step_info.cur_id : step_info.prev_id;
-    end
-  end
-
-  assign carry_out.state = state_q;
-  assign carry_out.last_chunk_valid = last_chunk_valid_q;
-  assign carry_out.last_chunk = last_chunk_q;
-
-  // ---------------------------------------------------------------------------
-  // Compare stage registers
-
-  logic [STATE_W-1:0] state_old_q;
-  logic [STATE_W-1:0] state_new_q;
-  logic pair_hit_q;
-  pair_slot_t [PAIR_SLOTS-1:0] pair_slots_q;
-  logic suffix_hit_q[SUFFIXES];
-  suffix_slot_t [SUFFIX_SLOTS-1:0] suffix_slots_q[SUFFIXES];
-
-  always_ff @(posedge clk) begin
-    if (meta_step.valid) begin
-      state_old_q  <= state_old;
-      state_new_q  <= state_step;
-      pair_hit_q   <= pair_hit && step_take;
-      pair_slots_q <= pair_result_item.slots;
-      for (int j = 0; j < SUFFIXES; j++) begin
-        suffix_hit_q[j]   <= suffix_result_valid[j] && suffix_result_hit[j];
-        suffix_slots_q[j] <= suffix_result_item[j].slots;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Events
-
-  lane_event_t [EVENTS_PER_LANE-1:0] events_next;
+  // An occurrence that ends in the carried bytes belongs to the previous packet
   logic [PKT_LEN_W-1:0] end_offset[1:LANES];
   logic end_inside[1:LANES];
-  logic old_live;
-  logic new_live;
 
-  assign old_live = (state_old_q != STATE_ROOT);
-  assign new_live = (state_new_q != STATE_ROOT);
-
-  // An occurrence ending in the carried bytes belongs to the previous packet
   for (genvar k = 1; k <= LANES; k++) begin : g_end
     logic [PKT_LEN_W-1:0] stream_end;
-    assign stream_end = meta_compare.position + PKT_LEN_W'(LANE + k);
-    assign end_inside[k] = meta_compare.valid && outs_compare_valid &&
-        (stream_end > PKT_LEN_W'(meta_compare.carry_count));
-    assign end_offset[k] = stream_end - PKT_LEN_W'(meta_compare.carry_count);
+    assign stream_end = meta_event.position + PKT_LEN_W'(LANE + k);
+    assign end_inside[k] = meta_event.valid && (stream_end > PKT_LEN_W'(meta_event.carry_count));
+    assign end_offset[k] = stream_end - PKT_LEN_W'(meta_event.carry_count);
   end
 
   function automatic lane_event_t make_event(input logic valid, input logic [SIG_ID_W-1:0] sig,
@@ -386,49 +554,38 @@ module mgd_chain_lane
     return lane_event;
   endfunction
 
+  lane_event_t [EVENTS_PER_LANE-1:0] events_next;
+
   always_comb begin
-    // Short strings
-    for (int k = 1; k <= 3; k++) begin
+    for (int k = 1; k <= SHORTS; k++) begin
       events_next[SLOT_SHORT1+k-1] = make_event(
-        outs_compare[k-1].valid && end_inside[k],
-        outs_compare[k-1].sig,
-        outs_compare[k-1].rule,
+        shorts_event[k-1].valid && end_inside[k],
+        shorts_event[k-1].sig,
+        shorts_event[k-1].rule,
         end_offset[k]
       );
     end
 
-    // Suffixes, tested against the state before the step
     for (int j = 0; j < SUFFIXES; j++) begin
-      for (int s = 0; s < SUFFIX_SLOTS; s++) begin
-        suffix_slot_t slot;
-        slot = suffix_slots_q[j][s];
-        events_next[SLOT_SUFFIX+j*SUFFIX_SLOTS+s] = make_event(
-          suffix_hit_q[j] && slot.valid && old_live && (slot.lo <= state_old_q) &&
-                (state_old_q <= slot.hi) && end_inside[j+1],
-          slot.sig,
-          slot.rule,
+      for (int i = 0; i < SUFFIX_LIST_MAX; i++) begin
+        list_entry_t entry;
+        entry = suffix_entries[j][i];
+        events_next[SLOT_SUFFIX+j*SUFFIX_LIST_MAX+i] = make_event(
+          (SUFFIX_LIST_COUNT_W'(i) < suffix_count_q[j]) && end_inside[j+1],
+          entry.sig,
+          entry.rule,
           end_offset[j+1]
         );
       end
     end
 
-    // 4-byte signatures
-    events_next[SLOT_CHUNK] = make_event(
-      outs_compare[3].valid && end_inside[4],
-      outs_compare[3].sig,
-      outs_compare[3].rule,
-      end_offset[4]
-    );
-
-    // Whole-chunk signatures, tested against the new state
-    for (int s = 0; s < PAIR_SLOTS; s++) begin
-      pair_slot_t slot;
-      slot = pair_slots_q[s];
-      events_next[SLOT_PAIR+s] = make_event(
-        pair_hit_q && slot.valid && slot.is_output && new_live && (slot.lo <= state_new_q) &&
-              (state_new_q <= slot.hi) && end_inside[4],
-        slot.payload[SIG_ID_W-1:0],
-        slot.payload[SIG_ID_W+:RULE_W],
+    for (int i = 0; i < STATE_LIST_MAX; i++) begin
+      list_entry_t entry;
+      entry = state_entries[i];
+      events_next[SLOT_STATE+i] = make_event(
+        (STATE_LIST_COUNT_W'(i) < state_count_q) && end_inside[4],
+        entry.sig,
+        entry.rule,
         end_offset[4]
       );
     end

@@ -4,10 +4,10 @@
 // The window stage sends a packet context with the first window of each
 // packet and the last stream bytes with its last window. Small queues carry
 // these to the stages that need them: carried chunk IDs to the detect stage,
-// carried states to the step stage, and the packet fields and carry tags to
-// the compare stage. At the last step of a packet the lanes' states and
-// chunks are rotated from lane order back to stream alignment for the
-// carry-out.
+// carried states to the issue stage, and the packet fields and carry tags to
+// the event stage. The lanes' states and chunks after a packet's last step
+// wait in a queue until its last events leave, and are then rotated from
+// lane order back to stream alignment for the carry-out.
 module mgd_chain_resolver
   import mgd_pkg::*;
   import mgd_engine_pkg::*;
@@ -25,6 +25,7 @@ module mgd_chain_resolver
     // Tables
     input  table_write_t                         table_write,
     input  logic          [          SEED_W-1:0] pair_seeds     [EPOCHS][MAX_LEVELS],
+    input  logic          [          SEED_W-1:0] output_seeds   [EPOCHS][MAX_LEVELS],
     input  logic          [          SEED_W-1:0] suffix_seeds   [     3][    EPOCHS][MAX_LEVELS],
     // Events to the verdict unit
     output logic                                 scan_valid,
@@ -42,18 +43,16 @@ module mgd_chain_resolver
 
   localparam int unsigned COUNT_W = $clog2(CONTEXT_QUEUE_DEPTH + 1);
 
-  typedef struct packed {
-    lane_carry_t [LANES-1:0] lanes;
-    logic [1:0] start_align;
-  } lanes_entry_t;
+  typedef struct packed {lane_carry_t [LANES-1:0] lanes;} lanes_entry_t;
 
   typedef struct packed {
+    logic [LANES-1:0] valid;
     logic [LANES-1:0][STATE_W-1:0] states;
-    logic [1:0] start_align;
   } states_entry_t;
 
   typedef struct packed {
     scan_packet_t packet;
+    logic [1:0] start_align;
     logic carry_out_en;
     logic [31:0] next_seq;
     logic [PKT_LEN_W-1:0] len_cycles;
@@ -64,8 +63,10 @@ module mgd_chain_resolver
   // Stage meta
 
   scan_meta_t meta_detect;
-  scan_meta_t meta_step;
-  scan_meta_t meta_compare;
+  scan_meta_t meta_issue;
+  scan_meta_t meta_result;
+  scan_meta_t meta_list;
+  scan_meta_t meta_event;
 
   function automatic scan_meta_t qualify(input logic valid, input scan_meta_t meta);
     scan_meta_t result;
@@ -76,10 +77,14 @@ module mgd_chain_resolver
 
   logic detect_valid;
   scan_meta_t detect_data;
-  logic step_valid;
-  scan_meta_t step_data;
-  logic compare_valid;
-  scan_meta_t compare_data;
+  logic issue_valid;
+  scan_meta_t issue_data;
+  logic result_valid;
+  scan_meta_t result_data;
+  logic list_valid;
+  scan_meta_t list_data;
+  logic event_valid;
+  scan_meta_t event_data;
 
   mgd_engine_delay #(
       .DEPTH(DETECT_STAGES),
@@ -96,30 +101,56 @@ module mgd_chain_resolver
   mgd_engine_delay #(
       .DEPTH(CHAIN_STAGES),
       .WIDTH($bits(scan_meta_t))
-  ) u_meta_step (
+  ) u_meta_issue (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (meta_detect.valid),
       .in_data  (meta_detect),
-      .out_valid(step_valid),
-      .out_data (step_data)
+      .out_valid(issue_valid),
+      .out_data (issue_data)
   );
 
   mgd_engine_delay #(
-      .DEPTH(1),
+      .DEPTH(STEP_STAGES),
       .WIDTH($bits(scan_meta_t))
-  ) u_meta_compare (
+  ) u_meta_result (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (meta_step.valid),
-      .in_data  (meta_step),
-      .out_valid(compare_valid),
-      .out_data (compare_data)
+      .in_valid (meta_issue.valid),
+      .in_data  (meta_issue),
+      .out_valid(result_valid),
+      .out_data (result_data)
   );
 
-  assign meta_detect  = qualify(detect_valid, detect_data);
-  assign meta_step    = qualify(step_valid, step_data);
-  assign meta_compare = qualify(compare_valid, compare_data);
+  mgd_engine_delay #(
+      .DEPTH(LOOKUP_STAGES),
+      .WIDTH($bits(scan_meta_t))
+  ) u_meta_list (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (meta_result.valid),
+      .in_data  (meta_result),
+      .out_valid(list_valid),
+      .out_data (list_data)
+  );
+
+  mgd_engine_delay #(
+      .DEPTH(LIST_LATENCY),
+      .WIDTH($bits(scan_meta_t))
+  ) u_meta_event (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (meta_list.valid),
+      .in_data  (meta_list),
+      .out_valid(event_valid),
+      .out_data (event_data)
+  );
+
+  assign meta_detect = qualify(detect_valid, detect_data);
+  assign meta_issue  = qualify(issue_valid, issue_data);
+  assign meta_result = qualify(result_valid, result_data);
+  assign meta_list   = qualify(list_valid, list_data);
+  assign meta_event  = qualify(event_valid, event_data);
 
   // ---------------------------------------------------------------------------
   // Packet queues
@@ -139,16 +170,18 @@ module mgd_chain_resolver
   logic window_first;
   logic window_last;
   logic detect_first;
-  logic step_first;
-  logic compare_first;
-  logic compare_last;
+  logic issue_first;
+  logic result_last;
+  logic event_first;
+  logic event_last;
 
-  assign window_first  = window_meta.valid && window_meta.first;
-  assign window_last   = window_meta.valid && window_meta.last;
-  assign detect_first  = meta_detect.valid && meta_detect.first;
-  assign step_first    = meta_step.valid && meta_step.first;
-  assign compare_first = meta_compare.valid && meta_compare.first;
-  assign compare_last  = meta_compare.valid && meta_compare.last;
+  assign window_first = window_meta.valid && window_meta.first;
+  assign window_last  = window_meta.valid && window_meta.last;
+  assign detect_first = meta_detect.valid && meta_detect.first;
+  assign issue_first  = meta_issue.valid && meta_issue.first;
+  assign result_last  = meta_result.valid && meta_result.last;
+  assign event_first  = meta_event.valid && meta_event.first;
+  assign event_last   = meta_event.valid && meta_event.last;
 
   /* verilator lint_off UNUSEDSIGNAL */  // queue status is read by the bound checker
   logic lanes_in_ready;
@@ -163,13 +196,15 @@ module mgd_chain_resolver
   logic tail_in_ready;
   logic tail_out_valid;
   logic [COUNT_W-1:0] tail_count;
+  logic carry_in_ready;
+  logic carry_out_valid;
+  logic [COUNT_W-1:0] carry_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   lanes_entry_t lanes_in;
   lanes_entry_t lanes_head;
 
   assign lanes_in.lanes = window_context.lanes;
-  assign lanes_in.start_align = window_context.start_align;
 
   mgd_fifo #(
       .DEPTH(CONTEXT_QUEUE_DEPTH),
@@ -191,9 +226,9 @@ module mgd_chain_resolver
 
   always_comb begin
     for (int a = 0; a < LANES; a++) begin
+      states_in.valid[a]  = lanes_head.lanes[a].state_valid;
       states_in.states[a] = lanes_head.lanes[a].state;
     end
-    states_in.start_align = lanes_head.start_align;
   end
 
   mgd_fifo #(
@@ -206,7 +241,7 @@ module mgd_chain_resolver
       .in_ready (states_in_ready),
       .in_data  (states_in),
       .out_valid(states_out_valid),
-      .out_ready(step_first),
+      .out_ready(issue_first),
       .out_data (states_head),
       .count    (states_count)
   );
@@ -215,6 +250,7 @@ module mgd_chain_resolver
   packet_entry_t packet_head;
 
   assign packet_in.packet = window_context.packet;
+  assign packet_in.start_align = window_context.start_align;
   assign packet_in.carry_out_en = window_context.carry_out_en;
   assign packet_in.next_seq = window_context.next_seq;
   assign packet_in.len_cycles = window_context.len_cycles;
@@ -230,7 +266,7 @@ module mgd_chain_resolver
       .in_ready (packet_in_ready),
       .in_data  (packet_in),
       .out_valid(packet_out_valid),
-      .out_ready(compare_last),
+      .out_ready(event_last),
       .out_data (packet_head),
       .count    (packet_count)
   );
@@ -247,7 +283,7 @@ module mgd_chain_resolver
       .in_ready (tail_in_ready),
       .in_data  (window_tail),
       .out_valid(tail_out_valid),
-      .out_ready(compare_last),
+      .out_ready(event_last),
       .out_data (tail_head),
       .count    (tail_count)
   );
@@ -256,6 +292,7 @@ module mgd_chain_resolver
   // Lanes
 
   lane_carry_t [LANES-1:0] carry_lanes;
+  lane_carry_t [LANES-1:0] carry_lanes_head;
   lane_event_t [LANES-1:0][EVENTS_PER_LANE-1:0] lane_events;
 
   for (genvar a = 0; a < LANES; a++) begin : g_lane
@@ -269,30 +306,36 @@ module mgd_chain_resolver
         .detect                  (detect[a]),
         .carry_chunk_valid_detect(lanes_head.lanes[a].last_chunk_valid),
         .carry_chunk_detect      (lanes_head.lanes[a].last_chunk),
-        .meta_step               (meta_step),
-        .carry_state_step        (states_head.states[a]),
+        .meta_issue              (meta_issue),
+        .carry_state_valid_issue (states_head.valid[a]),
+        .carry_state_issue       (states_head.states[a]),
+        .meta_result             (meta_result),
         .carry_out               (carry_lanes[a]),
-        .meta_compare            (meta_compare),
+        .meta_list               (meta_list),
+        .meta_event              (meta_event),
         .events                  (lane_events[a]),
         .table_write             (table_write),
         .pair_seeds              (pair_seeds),
+        .output_seeds            (output_seeds),
         .suffix_seeds            (suffix_seeds)
     );
   end
 
-  // ---------------------------------------------------------------------------
-  // Carry-out lanes, back in stream alignment
-
-  // The lanes hold their carry-out in the cycle after the last step, which is
-  // the compare stage of the last cycle. The next packet's first step writes
-  // the alignment register only at the end of that cycle.
-  logic [1:0] step_align_q;
-
-  always_ff @(posedge clk) begin
-    if (step_first) begin
-      step_align_q <= states_head.start_align;
-    end
-  end
+  // Lane carries after the last step, held until the packet's last events
+  mgd_fifo #(
+      .DEPTH(CONTEXT_QUEUE_DEPTH),
+      .WIDTH($bits(carry_lanes))
+  ) u_carry_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (result_last),
+      .in_ready (carry_in_ready),
+      .in_data  (carry_lanes),
+      .out_valid(carry_out_valid),
+      .out_ready(event_last),
+      .out_data (carry_lanes_head),
+      .count    (carry_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Event stage outputs
@@ -303,15 +346,14 @@ module mgd_chain_resolver
   pkt_id_t carry_id_q;
   logic done_q;
   logic [15:0] overhead_q;
+  logic event_valid_q;
+  logic event_first_q;
 
   always_ff @(posedge clk) begin
-    if (compare_first) begin
+    if (event_first) begin
       scan_packet_q <= packet_head.packet;
     end
   end
-
-  logic event_valid_q;
-  logic event_first_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -320,22 +362,23 @@ module mgd_chain_resolver
       carry_valid_q <= 1'b0;
       done_q <= 1'b0;
     end else begin
-      event_valid_q <= meta_compare.valid;
-      event_first_q <= compare_first;
-      carry_valid_q <= compare_last && packet_head.carry_out_en;
-      done_q <= compare_last;
+      event_valid_q <= meta_event.valid;
+      event_first_q <= event_first;
+      carry_valid_q <= event_last && packet_head.carry_out_en;
+      done_q <= event_last;
     end
   end
 
-  // Scan cycles run from the first window to the last event stage
+  // Carry-out lanes go back to stream alignment. Scan cycles run from the
+  // first window to the last event stage.
   always_ff @(posedge clk) begin
-    if (compare_last) begin
+    if (event_last) begin
       carry_id_q <= packet_head.packet.id;
       carry_q.valid <= 1'b1;
       carry_q.image_gen <= packet_head.packet.image_gen;
       carry_q.next_seq <= packet_head.next_seq;
       for (int k = 0; k < LANES; k++) begin
-        carry_q.lanes[k] <= carry_lanes[LANE_W'(k)-step_align_q];
+        carry_q.lanes[k] <= carry_lanes_head[LANE_W'(k)-packet_head.start_align];
       end
       carry_q.byte_count <= tail_head.byte_count;
       carry_q.bytes <= tail_head.bytes;

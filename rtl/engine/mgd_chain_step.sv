@@ -9,11 +9,11 @@
 // ranges and the default arrive one cycle ahead and are registered here, so
 // the only loop is RAM data, compare, select and RAM address.
 module mgd_chain_step #(
-    parameter  int unsigned STATES  = 262144,
-    parameter  int unsigned STATE_W = 18,
+    parameter  int unsigned STATES  = mgd_pkg::STATES,
+    parameter  int unsigned STATE_W = mgd_pkg::STATE_W,
     parameter  int unsigned CHUNK_W = 32,
-    parameter  int unsigned RANGES  = 16,
-    parameter  int unsigned EPOCHS  = 2,
+    parameter  int unsigned RANGES  = mgd_pkg::RANGES_PER_KEY,
+    parameter  int unsigned EPOCHS  = mgd_pkg::EPOCHS,
     localparam int unsigned ROW_W   = 1 + CHUNK_W + STATE_W,
     localparam int unsigned ADDR_W  = $clog2(STATES),
     localparam int unsigned EPOCH_W = (EPOCHS > 1) ? $clog2(EPOCHS) : 1

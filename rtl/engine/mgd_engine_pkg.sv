@@ -18,14 +18,27 @@ package mgd_engine_pkg;
   localparam int unsigned SHORT2_LATENCY = tribica_latency(SHORT2_ADDR_W);
   localparam int unsigned SHORT3_LATENCY = tribica_latency(SHORT3_ADDR_W);
   localparam int unsigned PAIR_LATENCY = tribica_latency(PAIR_ADDR_W);
-  localparam int unsigned SUFFIX_LATENCY = tribica_latency(SUFFIX_ADDR_W);
+  localparam int unsigned OUTPUT_LATENCY = tribica_latency(OUTPUT_ADDR_W);
+  localparam int unsigned SUFFIX1_LATENCY = tribica_latency(SUFFIX1_ADDR_W);
+  localparam int unsigned SUFFIX2_LATENCY = tribica_latency(SUFFIX2_ADDR_W);
+  localparam int unsigned SUFFIX3_LATENCY = tribica_latency(SUFFIX3_ADDR_W);
   localparam int unsigned SHORT1_LATENCY = 1;
+  localparam int unsigned LIST_LATENCY = 1;
 
-  // Window stage to detect stage, and detect stage to chain step stage
+  // Pipeline stages of a lane, counted from the window stage:
+  //   detect  chunk, short 1, short 2 and short 3 results
+  //   issue   pair entry and its ranges, into the chain step
+  //   result  states before and after the step
+  //   list    output and suffix entries, list memories read
+  //   event   list entries and short outputs become events
   localparam int unsigned DETECT_STAGES = max2(
       max2(CHUNK_LATENCY, SHORT1_LATENCY), max2(SHORT2_LATENCY, SHORT3_LATENCY)
   );
-  localparam int unsigned CHAIN_STAGES = max2(PAIR_LATENCY, SUFFIX_LATENCY);
+  localparam int unsigned CHAIN_STAGES = PAIR_LATENCY + LIST_LATENCY;
+  localparam int unsigned STEP_STAGES = 2;
+  localparam int unsigned LOOKUP_STAGES = max2(
+      max2(OUTPUT_LATENCY, SUFFIX1_LATENCY), max2(SUFFIX2_LATENCY, SUFFIX3_LATENCY)
+  );
 
   // Stream window of four positions and three bytes of look-ahead
   localparam int unsigned WINDOW_BYTES = LANES + CARRY_BYTES;
@@ -34,19 +47,20 @@ package mgd_engine_pkg;
   localparam int unsigned SIG_OUT_W = $bits(sig_out_t);
   localparam int unsigned CHUNK_KEY_W = 32;
   localparam int unsigned SHORT_KEY_W = 24;
-  localparam int unsigned PAIR_KEY_W = 2 * CHUNK_ADDR_W;
-  localparam int unsigned SUFFIX_KEY_W = CHUNK_ADDR_W + SHORT3_ADDR_W;
   localparam int unsigned CHUNK_ITEM_W = $bits(chunk_item_t);
   localparam int unsigned SHORT_ITEM_W = $bits(short_item_t);
   localparam int unsigned SHORT1_ITEM_W = $bits(short1_item_t);
   localparam int unsigned PAIR_ITEM_W = $bits(pair_item_t);
+  localparam int unsigned OUTPUT_ITEM_W = $bits(output_item_t);
   localparam int unsigned SUFFIX_ITEM_W = $bits(suffix_item_t);
+  localparam int unsigned RANGE_W = $bits(range_t);
+  localparam int unsigned LIST_ENTRY_W = $bits(list_entry_t);
+  localparam int unsigned CONTINUATION_W = $bits(continuation_t);
 
-  // Event slots of one lane
+  // Event slots of one lane, in scan order
   localparam int unsigned SLOT_SHORT1 = 0;
   localparam int unsigned SLOT_SUFFIX = 3;
-  localparam int unsigned SLOT_CHUNK = SLOT_SUFFIX + 3 * SUFFIX_SLOTS;
-  localparam int unsigned SLOT_PAIR = SLOT_CHUNK + 1;
+  localparam int unsigned SLOT_STATE = SLOT_SUFFIX + 3 * SUFFIX_LIST_MAX;
 
   // Packet slots held between scan start and verdict out
   localparam int unsigned VERDICT_QUEUE_DEPTH = 4;
@@ -83,9 +97,10 @@ package mgd_engine_pkg;
   // Detector results of one lane at the detect stage
   typedef struct packed {
     logic chunk_hit;
-    logic chunk_first;
+    logic chunk_start;
+    logic [STATE_W-1:0] chunk_state;
     logic [CHUNK_ADDR_W-1:0] chunk_id;
-    sig_out_t chunk_out;
+    logic [31:0] chunk_bytes;
     logic short2_hit;
     logic [SHORT2_ADDR_W-1:0] short2_id;
     sig_out_t short2_out;

@@ -132,6 +132,7 @@ module mgd_engine_slice
       .detect         (detect),
       .table_write    (table_write),
       .pair_seeds     (detector_seeds[int'(TABLE_PAIR)]),
+      .output_seeds   (detector_seeds[int'(TABLE_OUTPUT)]),
       .suffix_seeds   (suffix_seeds),
       .scan_valid     (scan_valid),
       .scan_first     (scan_first),

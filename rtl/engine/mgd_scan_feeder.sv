@@ -163,9 +163,7 @@ module mgd_scan_feeder
       if (take_accept) begin
         take_desc.lanes[a] = j.carry_in.lanes[LANE_W'(take_start_align+LANE_W'(a))];
       end else begin
-        take_desc.lanes[a].state = STATE_ROOT;
-        take_desc.lanes[a].last_chunk_valid = 1'b0;
-        take_desc.lanes[a].last_chunk = '0;
+        take_desc.lanes[a] = '0;
       end
     end
   end

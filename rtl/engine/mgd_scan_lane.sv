@@ -217,6 +217,10 @@ module mgd_scan_lane
 
   logic [7:0] first_byte;
   logic first_byte_valid;
+  logic [31:0] chunk_bytes;
+  /* verilator lint_off UNUSEDSIGNAL */  // the chunk fits wherever the lookup was issued
+  logic chunk_bytes_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   mgd_engine_delay #(
       .DEPTH(DETECT_STAGES),
@@ -230,12 +234,24 @@ module mgd_scan_lane
       .out_data (first_byte)
   );
 
+  mgd_engine_delay #(
+      .DEPTH(DETECT_STAGES),
+      .WIDTH(32)
+  ) u_chunk_bytes (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fits_4),
+      .in_data  (lane_bytes),
+      .out_valid(chunk_bytes_valid),
+      .out_data (chunk_bytes)
+  );
+
   always_comb begin
     detect.chunk_hit = chunk_result_valid && chunk_result_hit;
-    detect.chunk_first = chunk_result_item.first;
+    detect.chunk_start = detect.chunk_hit && chunk_result_item.start;
+    detect.chunk_state = chunk_result_item.state;
     detect.chunk_id = chunk_result_addr;
-    detect.chunk_out = chunk_result_item.out;
-    detect.chunk_out.valid = detect.chunk_hit && chunk_result_item.out.valid;
+    detect.chunk_bytes = chunk_bytes;
     detect.short2_hit = short2_result_valid && short2_result_hit;
     detect.short2_id = short2_result_addr;
     detect.short2_out = short2_result_item.out;

@@ -4,7 +4,7 @@ package mgd_table_image_pkg;
   import mgd_pkg::*;
 
   localparam logic [31:0] IMAGE_MAGIC = 32'h4D47_4449;
-  localparam logic [7:0] IMAGE_VERSION = 8'd1;
+  localparam logic [7:0] IMAGE_VERSION = TABLE_FORMAT_VERSION;
   localparam int unsigned HEADER_WORDS = 4;
   localparam int unsigned SEED_WORDS = 2 * HASHED_DETECTORS;
   localparam int unsigned RANGE_WORDS = PORT_RANGES;
@@ -44,19 +44,11 @@ package mgd_table_image_pkg;
       1: return SHORT2_ADDR_W;
       2: return SHORT3_ADDR_W;
       3: return PAIR_ADDR_W;
-      default: return SUFFIX_ADDR_W;
+      4: return SUFFIX1_ADDR_W;
+      5: return SUFFIX2_ADDR_W;
+      6: return SUFFIX3_ADDR_W;
+      default: return OUTPUT_ADDR_W;
     endcase
-  endfunction
-
-  function automatic int unsigned detector_item_words(input int unsigned detector);
-    int unsigned item_w;
-    case (detector)
-      0: item_w = $bits(chunk_item_t);
-      1, 2: item_w = $bits(short_item_t);
-      3: item_w = $bits(pair_item_t);
-      default: item_w = $bits(suffix_item_t);
-    endcase
-    return (item_w + TABLE_WORD_W - 1) / TABLE_WORD_W;
   endfunction
 
   // Segments of one detector: its levels, the low section and the items
@@ -64,21 +56,32 @@ package mgd_table_image_pkg;
     return tribica_levels(detector_addr_w(detector)) + 2;
   endfunction
 
-  localparam int unsigned SEGMENTS = 3 + detector_segments(
-      0
-  ) + detector_segments(
-      1
-  ) + detector_segments(
-      2
-  ) + detector_segments(
-      3
-  ) + detector_segments(
-      4
-  ) + detector_segments(
-      5
-  ) + detector_segments(
-      6
-  ) + 2;
+  function automatic int unsigned hashed_segments();
+    int unsigned total = 0;
+    for (int unsigned d = 0; d < HASHED_DETECTORS; d++) total += detector_segments(d);
+    return total;
+  endfunction
+
+  // Tables after the hashed detectors, one item a word
+  localparam int unsigned PLAIN_TABLES = 7;
+
+  function automatic table_id_e plain_table_id(input int unsigned index);
+    return table_id_e'(4'(int'(TABLE_SHORT1) + index));
+  endfunction
+
+  function automatic int unsigned plain_table_words(input int unsigned index);
+    case (index)
+      0: return SHORT1_WORDS;
+      1: return STATES;
+      2: return RANGES;
+      3: return STATE_LIST_ENTRIES;
+      4: return SUFFIX1_LIST_ENTRIES;
+      5: return SUFFIX2_LIST_ENTRIES;
+      default: return SUFFIX3_LIST_ENTRIES;
+    endcase
+  endfunction
+
+  localparam int unsigned SEGMENTS = 3 + hashed_segments() + PLAIN_TABLES + 1;
   localparam int unsigned SEGMENT_W = $clog2(SEGMENTS);
 
   function automatic segment_t image_segment(input int unsigned index);
@@ -114,17 +117,17 @@ package mgd_table_image_pkg;
           segment.words   = TABLE_WORD_ADDR_W'(1 << (addr_w - 2));
         end else begin
           segment.section = TABLE_SECTION_ITEMS;
-          segment.words   = TABLE_WORD_ADDR_W'((1 << addr_w) * detector_item_words(d));
+          segment.words   = TABLE_WORD_ADDR_W'(1 << addr_w);
         end
         return segment;
       end
       base += levels + 2;
     end
-    if (index == base) begin
+    if (index < base + PLAIN_TABLES) begin
       segment.kind = SEGMENT_TABLE;
-      segment.table_id = TABLE_SHORT1;
+      segment.table_id = plain_table_id(index - base);
       segment.section = TABLE_SECTION_ITEMS;
-      segment.words = TABLE_WORD_ADDR_W'(SHORT1_WORDS);
+      segment.words = TABLE_WORD_ADDR_W'(plain_table_words(index - base));
       return segment;
     end
     segment.kind  = SEGMENT_TRAILER;
@@ -143,15 +146,24 @@ package mgd_table_image_pkg;
   localparam int unsigned IMAGE_WORDS = image_words();
   localparam int unsigned IMAGE_BYTES = IMAGE_WORDS * WORD_BYTES;
 
-  // Geometry bytes of header word 1
-  localparam logic [63:0] IMAGE_GEOMETRY = {
-    8'(SUFFIX_SLOTS),
-    8'(PAIR_SLOTS),
-    8'(SUFFIX_ADDR_W),
+  // Geometry bytes of header word 1, byte 0 lowest
+  localparam logic [127:0] IMAGE_GEOMETRY = {
+    4'(STATE_LIST_MAX),
+    4'(SUFFIX_LIST_MAX),
+    8'(SUFFIX3_LIST_ADDR_W),
+    8'(SUFFIX2_LIST_ADDR_W),
+    8'(SUFFIX1_LIST_ADDR_W),
+    8'(STATE_LIST_ADDR_W),
+    8'(SUFFIX3_ADDR_W),
+    8'(SUFFIX2_ADDR_W),
+    8'(SUFFIX1_ADDR_W),
+    8'(OUTPUT_ADDR_W),
+    8'(RANGE_ADDR_W),
     8'(PAIR_ADDR_W),
     8'(SHORT3_ADDR_W),
     8'(SHORT2_ADDR_W),
     8'(CHUNK_ADDR_W),
+    8'(STATE_W),
     8'(SIG_ID_W)
   };
 

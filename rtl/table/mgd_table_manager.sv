@@ -378,7 +378,7 @@ module mgd_table_manager
       if (header_magic_bad_q) begin
         beat_fault  = 1'b1;
         beat_result = RESULT_MAGIC;
-      end else if (header_config_bad_q || beat_data_s1[63:0] != IMAGE_GEOMETRY) begin
+      end else if (header_config_bad_q || beat_data_s1 != IMAGE_GEOMETRY) begin
         beat_fault  = 1'b1;
         beat_result = RESULT_GEOMETRY;
       end else if (header_length_bad_q) begin
