@@ -1,17 +1,34 @@
-"""Table compiler: signatures and port ranges to every detector, chain state and rule."""
+"""Table compiler: signatures and port ranges to every detector, chain state and list.
+
+Python API, used by the reference model and the unit test generators:
+
+- ``compile_tables(signatures, port_ranges, geometry, seed)`` returns a ``Tables``
+  or raises ``CapacityError`` whose message starts with the limit's name
+  (see the interface specification, "Limits") and names the key or state.
+- ``census(signatures, geometry)`` lists every limit a set exceeds without
+  building the detectors, with the table counts.
+- ``read_signature_file(path)`` and ``parse_signature_text(text)`` read the
+  signature format described above ``parse_signature_text``.
+- ``signature_kind(length)`` and ``step_offset(length)`` give the scan order.
+
+A ``Tables`` holds the hashed detectors (``detectors``, ``items``, indexed by
+the table IDs of ``config``), the plain tables (``short1``, ``continuation``,
+``ranges``, ``lists``) and the compiler's own maps: ``chunk_ids`` (chunk bytes
+to chunk ID), ``short_ids`` (2 or 3 bytes to short ID), ``states`` (tuple of
+chunk bytes to state number) and ``state_chunks`` (the reverse).
+"""
 
 import random
 from dataclasses import dataclass, field
 
 from . import config, tribica
-from .config import CHUNK, PAIR, SHORT2, SHORT3, SUFFIX1, SUFFIX2, SUFFIX3
+from .config import (CHUNK, OUTPUT, PAIR, SHORT2, SHORT3, SUFFIX1, SUFFIX2, SUFFIX3,
+                     RANGES_PER_KEY, STATE_LIST_MAX, SUFFIX_LIST_MAX)
 from .tribica import CapacityError
 
 MAX_SIGNATURE_BYTES = 128
 WINDOW_LIMIT = (1 << config.PKT_LEN_W) - 1
-EXACT_SEARCH_RUNS = 24
-BACKGROUND = ("background",)
-NOTHING = ("nothing",)
+SUFFIX_DETECTORS = (SUFFIX1, SUFFIX2, SUFFIX3)
 
 
 @dataclass(frozen=True)
@@ -60,10 +77,14 @@ class Tables:
     geometry: config.Geometry
     signatures: list
     port_ranges: list
-    detectors: list
-    items: list
-    short1: list
+    detectors: list = field(default_factory=lambda: [None] * 8)
+    items: list = field(default_factory=lambda: [dict() for _ in range(8)])
+    short1: list = field(default_factory=lambda: [None] * 256)
+    continuation: dict = field(default_factory=dict)
+    ranges: list = field(default_factory=list)
+    lists: dict = field(default_factory=dict)
     chunk_ids: dict = field(default_factory=dict)
+    short_ids: dict = field(default_factory=dict)
     states: dict = field(default_factory=dict)
     state_chunks: dict = field(default_factory=dict)
     stats: dict = field(default_factory=dict)
@@ -81,17 +102,30 @@ class Tables:
 
 
 def signature_kind(length):
-    """Detector kind in scan order (short 1 .. whole chunks)."""
+    """Detector kind in scan order: short 1 to 3, suffix 1 to 3, whole chunks."""
     if length <= 3:
         return length - 1
-    if length == 4:
-        return 6
-    return 7 if length % 4 == 0 else 2 + length % 4
+    if length % 4 == 0:
+        return config.KIND_STATE
+    return 2 + length % 4
 
 
 def step_offset(length):
     """Distance from the step position to the end of an occurrence."""
     return length % 4 or 4
+
+
+def chunks_of(pattern):
+    return tuple(pattern[4 * i:4 * i + 4] for i in range(len(pattern) // 4))
+
+
+def chunk_key(piece):
+    return int.from_bytes(piece, "little")
+
+
+def state_name(chunks, number=None):
+    text = " ".join(piece.hex() for piece in chunks)
+    return f"state {number} ({text})" if number is not None else f"state ({text})"
 
 
 def check_input(signatures, port_ranges, geometry):
@@ -123,131 +157,186 @@ def check_input(signatures, port_ranges, geometry):
             raise CapacityError("port range field", str(port_range))
 
 
-def chunks_of(pattern):
-    return [pattern[4 * i:4 * i + 4] for i in range(len(pattern) // 4)]
+class Automaton:
+    """Aho-Corasick automaton over 4-byte chunks, numbered in failure-tree preorder.
 
+    Nodes are list indices with node 0 the root. ``number[n]`` is the state
+    number of node ``n`` and ``size[n]`` the size of its failure subtree, so
+    every state that ends in node ``n`` is numbered in
+    ``[number[n], number[n] + size[n] - 1]``."""
 
-def first_match(ranges, state, default, modulus):
-    for lo, hi, target, relative in ranges:
-        if lo <= state <= hi:
-            return (state + target) % modulus if relative else target
-    return default
+    def __init__(self, sequences):
+        self.children = [{}]
+        self.chunk = [None]
+        self.parent = [0]
+        self.depth = [0]
+        self.ends = {}
+        for sequence in sequences:
+            node = 0
+            for piece in sequence:
+                child = self.children[node].get(piece)
+                if child is None:
+                    child = len(self.children)
+                    self.children[node][piece] = child
+                    self.children.append({})
+                    self.chunk.append(piece)
+                    self.parent.append(node)
+                    self.depth.append(self.depth[node] + 1)
+                node = child
+            self.ends[sequence] = node
+        self._fail_links()
+        self._number()
 
-
-# Exception ranges
-#
-# The points are the multi-chunk states that can precede the pair (they end in
-# its first chunk) with their successors. We look for a short first-match list
-# of ranges, each absolute (one target) or relative (state + delta). States
-# between the points can never occur with this pair, so ranges may cover them.
-
-def _runs(points, default, modulus):
-    runs = []
-    for state, successor in points:
-        colors = {("absolute", successor), ("relative", (successor - state) % modulus)}
-        if successor == default:
-            colors.add(BACKGROUND)
-        if runs and runs[-1][2] & colors:
-            runs[-1][1] = state
-            runs[-1][2] &= colors
-        else:
-            runs.append([state, state, colors])
-    return runs
-
-
-def _exact(runs):
-    """Fewest ranges by dynamic programming over runs (painting with overlaps)."""
-    memo = {}
-    count = len(runs)
-
-    def best(first, last, under):
-        if first > last:
-            return 0, ()
-        if under is not BACKGROUND and not any(under in runs[i][2] for i in range(first, last + 1)):
-            under = NOTHING
-        key = (first, last, under)
-        if key in memo:
-            return memo[key]
-        result = (count + 1, ())
-        if under in runs[first][2]:
-            result = best(first + 1, last, under)
-        for color in runs[first][2]:
-            if color is BACKGROUND:
-                continue
-            for end in range(first, last + 1):
-                inner = best(first + 1, end, color)
-                rest = best(end + 1, last, under)
-                cost = 1 + inner[0] + rest[0]
-                if cost < result[0]:
-                    result = (cost, inner[1] + ((first, end, color),) + rest[1])
-        memo[key] = result
-        return result
-
-    return list(best(0, count - 1, BACKGROUND)[1])
-
-
-def _greedy(runs):
-    """Largest pure range first; decided runs are transparent to later ranges."""
-    remaining = list(range(len(runs)))
-    strokes = []
-    while any(BACKGROUND not in runs[i][2] for i in remaining):
-        candidates = set()
-        for i in remaining:
-            candidates |= runs[i][2]
-        candidates.discard(BACKGROUND)
-        best = None
-        for color in candidates:
-            start, score = None, 0
-            for position, i in enumerate(remaining + [None]):
-                if i is not None and color in runs[i][2]:
-                    if start is None:
-                        start, score = position, 0
-                    score += BACKGROUND not in runs[i][2]
+    def _fail_links(self):
+        count = len(self.children)
+        self.fail = [0] * count
+        self.order = [0]
+        position = 0
+        while position < len(self.order):
+            node = self.order[position]
+            position += 1
+            for piece, child in self.children[node].items():
+                self.order.append(child)
+                if node == 0:
                     continue
-                if start is not None and (best is None or score > best[0]):
-                    best = (score, start, position - 1, color)
-                start = None
-        _, start, end, color = best
-        strokes.append((remaining[start], remaining[end], color))
-        remaining = remaining[:start] + remaining[end + 1:]
-    return strokes
+                back = self.fail[node]
+                while back and piece not in self.children[back]:
+                    back = self.fail[back]
+                self.fail[child] = self.children[back].get(piece, 0)
+
+    def _number(self):
+        count = len(self.children)
+        below = [[] for _ in range(count)]
+        for node in self.order[1:]:
+            below[self.fail[node]].append(node)
+        self.number = [None] * count
+        self.size = [1] * count
+        self.node_of = [0] * (count - 1)
+        next_number = 0
+        stack = list(reversed(below[0]))
+        while stack:
+            node = stack.pop()
+            self.number[node] = next_number
+            self.node_of[next_number] = node
+            next_number += 1
+            stack.extend(reversed(below[node]))
+        for number in range(count - 2, -1, -1):
+            node = self.node_of[number]
+            if self.fail[node]:
+                self.size[self.fail[node]] += self.size[node]
+
+    @property
+    def state_count(self):
+        return len(self.children) - 1
+
+    def chunks(self, node):
+        pieces = []
+        while node:
+            pieces.append(self.chunk[node])
+            node = self.parent[node]
+        return tuple(reversed(pieces))
 
 
-def exception_ranges(points, default, modulus, nested):
-    """First-match list of (lo, hi, target, relative) that maps every point right."""
-    needed = [i for i, (_, successor) in enumerate(points) if successor != default]
-    if not needed:
-        return []
-    points = points[needed[0]:needed[-1] + 1]
-    runs = _runs(points, default, modulus)
-    plans = [_greedy(runs)]
-    if len(runs) <= EXACT_SEARCH_RUNS:
-        plans.append(_exact(runs))
-    candidates = [nested]
-    for plan in plans:
-        ranges = []
-        for first, last, (kind, value) in plan:
-            ranges.append((runs[first][0], runs[last][1], value, int(kind == "relative")))
-        candidates.append(ranges)
-    for ranges in sorted(candidates, key=len):
-        if all(first_match(ranges, s, default, modulus) == v for s, v in points):
-            return ranges
-    raise AssertionError("no exception list reproduces the transitions")
+def _territory_clear(automaton, node, piece, chosen):
+    """True when every state whose deepest state with a child through piece is
+    node, node itself aside, has piece in its continuation row.
+
+    Those are the states of node's failure subtree outside the subtrees of
+    deeper states that have a child through piece."""
+    number, size, node_of = automaton.number, automaton.size, automaton.node_of
+    children, depth = automaton.children, automaton.depth
+    position = number[node] + 1
+    end = number[node] + size[node]
+    while position < end:
+        state = node_of[position]
+        if piece in children[state] and depth[state] >= 2:
+            position += size[state]
+            continue
+        if chosen.get(state) != piece:
+            return False
+        position += 1
+    return True
+
+
+def choose_continuations(automaton):
+    """Child of every state for its continuation row, and the ranges of each pair key.
+
+    The range of a state Q with a child through c covers Q's failure subtree
+    and is left out when every state it would decide has c in its own
+    continuation row. A state with several children takes the child whose
+    range that saves, and among those the one whose key carries the most
+    ranges, so that keys stay balanced."""
+    children, depth = automaton.children, automaton.depth
+    number, size, node_of = automaton.number, automaton.size, automaton.node_of
+    members = {}
+    for node in automaton.order[1:]:
+        if depth[node] >= 2:
+            for piece in children[node]:
+                members.setdefault((automaton.chunk[node], piece), []).append(node)
+    load = {key: len(nodes) for key, nodes in members.items()}
+
+    # Deeper states in the failure tree first, so a state sees its subtree's choices
+    chosen = {}
+    for position in range(len(node_of) - 1, -1, -1):
+        node = node_of[position]
+        if not children[node]:
+            continue
+        if depth[node] < 2:
+            chosen[node] = min(children[node])
+            continue
+        last = automaton.chunk[node]
+        saving = [piece for piece in children[node]
+                  if _territory_clear(automaton, node, piece, chosen)]
+        if saving:
+            piece = max(saving, key=lambda p: (load[(last, p)], p))
+            load[(last, piece)] -= 1
+        else:
+            piece = min(children[node])
+        chosen[node] = piece
+
+    # Ranges by a sweep over each key's nested subtrees, innermost first
+    ranges = {}
+    for key, nodes in members.items():
+        last, piece = key
+        kept = set()
+        for node in nodes:
+            if node in kept:
+                continue
+            if chosen.get(node) != piece or not _territory_clear(automaton, node, piece, chosen):
+                kept.add(node)
+        key_ranges = []
+        for node in kept:
+            lo = number[node]
+            key_ranges.append((lo, lo + size[node] - 1, number[children[node][piece]]))
+        if key_ranges:
+            key_ranges.sort(key=lambda r: (r[1] - r[0], r[0]))
+            ranges[key] = key_ranges
+    return chosen, ranges
 
 
 def compile_tables(signatures, port_ranges=(), geometry=config.FULL, seed=1):
-    """Build every table; raise CapacityError naming the first capacity the set exceeds."""
+    """Build every table; raise CapacityError naming the first limit the set exceeds."""
     return _compile(signatures, port_ranges, geometry, seed, census=None)
 
 
 def census(signatures, geometry=config.FULL):
-    """Every capacity the set exceeds, as (name, detail), and the table counts.
+    """Every limit the set exceeds, as (name, detail), and the table counts.
 
-    No detector is built. Chunk and short IDs are numbered in sorted order, so
-    the slot counts of pair entries can differ slightly from a real build."""
+    No detector is built, and chunk and short IDs are numbered in sorted order,
+    so only the TriBiCa partition limits are left unchecked."""
     found = []
-    stats = _compile(signatures, (), geometry, 1, census=found).stats
-    return found, stats
+    tables = _compile(signatures, (), geometry, 1, census=found)
+    return found, tables.stats
+
+
+def _share(lists, memory, entries):
+    """Base of a list in its memory, reusing an equal list already placed."""
+    base = lists.get(entries)
+    if base is None:
+        base = len(memory)
+        lists[entries] = base
+        memory.extend(entries)
+    return base
 
 
 def _compile(signatures, port_ranges, geometry, seed, census):
@@ -260,209 +349,204 @@ def _compile(signatures, port_ranges, geometry, seed, census):
     port_ranges = list(port_ranges)
     check_input(signatures, port_ranges, geometry)
     rng = random.Random(seed)
-    chunk_w = geometry.chunk_w
+    tables = Tables(geometry, signatures, port_ranges)
     outputs = {s.sig_id: (s.sig_id, rule_bits(s)) for s in signatures}
+    state_w = geometry.state_w
 
-    # Short strings and chunks
-    short1 = [None] * 256
-    short_keys = {SHORT2: {}, SHORT3: {}}
-    chunk_first, chunk_output = {}, {}
+    # Short strings and chunk sequences
+    short_texts = {SHORT2: {}, SHORT3: {}}
+    whole, suffixed = {}, {}
     for signature in signatures:
         pattern = signature.pattern
         length = len(pattern)
+        output = outputs[signature.sig_id]
         if length == 1:
-            short1[pattern[0]] = outputs[signature.sig_id]
-        elif length in (2, 3):
-            short_keys[SHORT2 if length == 2 else SHORT3][pattern] = outputs[signature.sig_id]
+            tables.short1[pattern[0]] = output
+            continue
+        if length in (2, 3):
+            short_texts[SHORT2 if length == 2 else SHORT3][pattern] = output
+            continue
+        sequence = chunks_of(pattern)
+        suffix = pattern[4 * len(sequence):]
+        if suffix:
+            suffixed.setdefault(sequence, {})[suffix] = signature.sig_id
+            if len(suffix) >= 2:
+                short_texts[SHORT2 if len(suffix) == 2 else SHORT3].setdefault(suffix, None)
         else:
-            pieces = chunks_of(pattern)
-            for piece in pieces:
-                chunk_first.setdefault(piece, False)
-            chunk_first[pieces[0]] = True
-            if length == 4:
-                chunk_output[pieces[0]] = outputs[signature.sig_id]
-            suffix = pattern[4 * len(pieces):]
-            if len(suffix) in (2, 3):
-                short_keys[SHORT2 if len(suffix) == 2 else SHORT3].setdefault(suffix, None)
+            whole[sequence] = signature.sig_id
+    automaton = Automaton(sorted(set(whole) | set(suffixed)))
+    if automaton.state_count > geometry.states:
+        exceeded("chain states", f"{automaton.state_count} > {geometry.states}")
+    number, fail, order = automaton.number, automaton.fail, automaton.order
 
-    detectors = [None] * 7
-    items = [dict() for _ in range(7)]
-    chunk_key = {piece: int.from_bytes(piece, "little") for piece in chunk_first}
-    short_ids = {}
-    if census is None:
-        detectors[CHUNK] = tribica.build(chunk_key.values(), chunk_w, rng, "chunk")
-        chunk_ids = {piece: detectors[CHUNK].address[key] for piece, key in chunk_key.items()}
-        for kind, name in ((SHORT2, "short2"), (SHORT3, "short3")):
-            keys = {text: int.from_bytes(text, "little") for text in short_keys[kind]}
-            detectors[kind] = tribica.build(keys.values(), geometry.addr_w(kind), rng, name)
-            for text, key in keys.items():
-                short_ids[text] = detectors[kind].address[key]
-    else:
-        chunk_ids = {piece: index for index, piece in enumerate(sorted(chunk_key))}
-        if len(chunk_ids) > 1 << chunk_w:
-            exceeded("chunk detector size", f"{len(chunk_ids)} keys, {1 << chunk_w} items")
-        for kind, name in ((SHORT2, "short2"), (SHORT3, "short3")):
-            if len(short_keys[kind]) > 1 << geometry.addr_w(kind):
-                exceeded(f"{name} detector size",
-                         f"{len(short_keys[kind])} keys, {1 << geometry.addr_w(kind)} items")
-            short_ids.update({text: index for index, text in enumerate(sorted(short_keys[kind]))})
-    for piece, address in chunk_ids.items():
-        items[CHUNK][address] = (chunk_key[piece], int(chunk_first[piece]), chunk_output.get(piece))
-    for kind in (SHORT2, SHORT3):
-        for text, output in short_keys[kind].items():
-            items[kind][short_ids[text]] = (int.from_bytes(text, "little"), output)
-
-    # Chain states as chunk-ID tuples
-    states = set()
-    for signature in signatures:
-        ids = tuple(chunk_ids[p] for p in chunks_of(signature.pattern))
-        for end in range(1, len(ids) + 1):
-            states.add(ids[:end])
-    multi = [s for s in states if len(s) > 1]
-    if len(multi) > geometry.multi_states:
-        exceeded("multi-chunk states", f"{len(multi)} > {geometry.multi_states}")
-    # A census numbers states in a space wide enough for the set
-    id_w = max(chunk_w, len(chunk_ids).bit_length(), len(multi).bit_length())
-    multi_base = 1 << id_w
-    root = (1 << (id_w + 1)) - 1
-    modulus = 1 << (id_w + 1)
-
-    parent = {}
-    children = {(): []}
-    for state in states:
-        children.setdefault(state, [])
-    for state in states:
-        up = ()
-        for start in range(1, len(state)):
-            if state[start:] in states:
-                up = state[start:]
-                break
-        parent[state] = up
-        children[up].append(state)
-    for node, kids in children.items():
-        kids.sort(key=lambda s: tuple(reversed(s[:len(s) - len(node)])))
-
-    number = {(): root}
-    span = {}
-    next_index = 0
-    stack = [((), False)]
-    while stack:
-        node, done = stack.pop()
-        if done:
-            span[node] = (span[node], next_index - 1)
-            continue
-        span[node] = next_index
-        if len(node) == 1:
-            number[node] = node[0]
-        elif len(node) > 1:
-            number[node] = multi_base + next_index
-            next_index += 1
-        stack.append((node, True))
-        for kid in reversed(children[node]):
-            stack.append((kid, False))
-
-    def subtree(state):
-        first, last = span[state]
-        return multi_base + first, multi_base + last
-
-    # Pair entries: transitions and whole-chunk outputs
-    extends = {}
-    for state in multi:
-        extends.setdefault((state[-2], state[-1]), set()).add(state[:-1])
-    ends_in = {}
-    for state in multi:
-        ends_in.setdefault(state[-1], []).append(state)
-    pair_outputs = {}
-    for signature in signatures:
-        ids = tuple(chunk_ids[p] for p in chunks_of(signature.pattern))
-        if len(signature.pattern) % 4 == 0 and len(ids) >= 2:
-            lo, hi = subtree(ids)
-            pair_outputs.setdefault((ids[-2], ids[-1]), []).append(
-                (lo, hi) + outputs[signature.sig_id])
-
-    pair_entries = {}
-    largest = 0
-    over = 0
-    for pair in sorted(set(extends) | set(pair_outputs)):
-        previous, current = pair
-        grown = extends.get(pair, set())
-        one = number[(current,)] if (current,) in states else root
-        default = number[(previous, current)] if (previous,) in grown else one
-        points = []
-        for state in ends_in.get(previous, []):
-            ancestor = state
-            while ancestor and ancestor not in grown:
-                ancestor = parent[ancestor]
-            successor = number[ancestor + (current,)] if ancestor else one
-            points.append((number[state], successor))
-        points.sort()
-        nested = sorted(((subtree(q) + (number[q + (current,)], 0)) for q in grown if len(q) > 1),
-                        key=lambda r: r[1] - r[0])
-        exceptions = exception_ranges(points, default, modulus, nested)
-        out = sorted(pair_outputs.get(pair, []), key=lambda o: o[2])
-        slots = [("exception",) + e for e in exceptions] + [("output",) + o for o in out]
-        largest = max(largest, len(slots))
-        if len(slots) > geometry.pair_slots:
-            over += 1
-            if census is None or over == 1:
-                exceeded("pair slots", f"pair of chunk IDs {pair} needs {len(slots)} "
-                         f"({len(exceptions)} exceptions, {len(out)} outputs)")
-        pair_entries[previous | current << chunk_w] = (default, slots)
-    if len(pair_entries) > 1 << geometry.pair_w:
-        exceeded("pair detector size", f"{len(pair_entries)} keys, {1 << geometry.pair_w} items")
-    if census is None:
-        detectors[PAIR] = tribica.build(pair_entries.keys(), geometry.pair_w, rng, "pair")
-        for key, (default, slots) in pair_entries.items():
-            items[PAIR][detectors[PAIR].address[key]] = (key, default, slots)
-
-    # Suffix entries
-    suffix_entries = {SUFFIX1: {}, SUFFIX2: {}, SUFFIX3: {}}
-    for signature in signatures:
-        length = len(signature.pattern)
-        if length < 5 or length % 4 == 0:
-            continue
-        ids = tuple(chunk_ids[p] for p in chunks_of(signature.pattern))
-        suffix = signature.pattern[4 * len(ids):]
-        short = suffix[0] if len(suffix) == 1 else short_ids[suffix]
-        lo, hi = (0, root - 1) if len(ids) == 1 else subtree(ids)
-        suffix_entries[SUFFIX1 + len(suffix) - 1].setdefault(ids[-1] | short << chunk_w, []).append(
-            (lo, hi) + outputs[signature.sig_id])
-    largest_suffix = 0
-    for kind in (SUFFIX1, SUFFIX2, SUFFIX3):
-        entries = suffix_entries[kind]
-        name = config.DETECTOR_NAMES[kind]
-        for key, slots in entries.items():
-            slots.sort(key=lambda s: s[2])
-            largest_suffix = max(largest_suffix, len(slots))
-            if len(slots) > geometry.suffix_slots:
-                exceeded("suffix slots", f"{name} key {key:#x} needs {len(slots)}")
-                if census is not None:
-                    break
-        if len(entries) > 1 << geometry.addr_w(kind):
-            exceeded(f"{name} detector size", f"{len(entries)} keys, {1 << geometry.addr_w(kind)} items")
+    # Continuation rows and pair keys
+    chosen, ranges = choose_continuations(automaton)
+    largest_ranges = max((len(r) for r in ranges.values()), default=0)
+    for key, key_ranges in sorted(ranges.items(), key=lambda item: -len(item[1])):
+        if len(key_ranges) <= RANGES_PER_KEY:
+            break
+        exceeded("ranges per key", f"key ({key[0].hex()}, {key[1].hex()}) needs "
+                 f"{len(key_ranges)} ranges, {RANGES_PER_KEY} fit")
         if census is None:
-            detectors[kind] = tribica.build(entries.keys(), geometry.addr_w(kind), rng, name)
-            for key, slots in entries.items():
-                items[kind][detectors[kind].address[key]] = (key, slots)
+            break
+    range_total = sum(len(r) for r in ranges.values())
+    if range_total > 1 << geometry.range_w:
+        exceeded("range memory", f"{range_total} ranges, {1 << geometry.range_w} fit")
+    pair_keys = set(ranges)
+    for node in automaton.children[0].values():
+        for piece in automaton.children[node]:
+            pair_keys.add((automaton.chunk[node], piece))
+    if len(pair_keys) > geometry.pair_keys:
+        exceeded("pair detector size", f"{len(pair_keys)} keys, {geometry.pair_keys} fit")
 
-    tables = Tables(geometry, signatures, port_ranges, detectors, items, short1)
-    tables.chunk_ids = chunk_ids
-    tables.states = {tuple(s): number[s] for s in states}
-    tables.state_chunks = {number[s]: s for s in states}
+    # Chunk detector: first chunks, second chunks, both chunks of keys with ranges
+    needed_chunks = set(automaton.children[0])
+    for first, second in pair_keys:
+        needed_chunks.add(second)
+    for first, second in ranges:
+        needed_chunks.add(first)
+    for kind in (SHORT2, SHORT3):
+        if len(short_texts[kind]) > geometry.capacity(kind):
+            exceeded(f"{config.DETECTOR_NAMES[kind]} detector size",
+                     f"{len(short_texts[kind])} keys, {geometry.capacity(kind)} fit")
+    if len(needed_chunks) > geometry.capacity(CHUNK):
+        exceeded("chunk detector size", f"{len(needed_chunks)} keys, {geometry.capacity(CHUNK)} fit")
+
+    def place(kind, keys):
+        if census is not None:
+            return {key: address for address, key in enumerate(sorted(keys))}
+        detector = tribica.build(keys, geometry.addr_w(kind), rng, config.DETECTOR_NAMES[kind])
+        tables.detectors[kind] = detector
+        return detector.address
+
+    chunk_address = place(CHUNK, [chunk_key(p) for p in needed_chunks])
+    tables.chunk_ids = {piece: chunk_address[chunk_key(piece)] for piece in needed_chunks}
+    for kind in (SHORT2, SHORT3):
+        address = place(kind, [chunk_key(t) for t in short_texts[kind]])
+        for text, output in short_texts[kind].items():
+            tables.short_ids[text] = address[chunk_key(text)]
+            tables.items[kind][address[chunk_key(text)]] = (chunk_key(text), output)
+    first_state = {automaton.chunk[n]: number[n] for n in automaton.children[0].values()}
+    for piece, chunk_id in tables.chunk_ids.items():
+        start = piece in first_state
+        tables.items[CHUNK][chunk_id] = (chunk_key(piece), int(start), first_state.get(piece, 0))
+
+    chunk_w = geometry.chunk_w
+    pair_items = {}
+    two_states = {}
+    for node in automaton.children[0].values():
+        for piece, child in automaton.children[node].items():
+            two_states[(automaton.chunk[node], piece)] = number[child]
+    for key in sorted(pair_keys):
+        key_ranges = ranges.get(key, [])
+        base = len(tables.ranges)
+        tables.ranges.extend(key_ranges)
+        two = two_states.get(key)
+        packed = tables.chunk_ids[key[0]] | tables.chunk_ids[key[1]] << chunk_w
+        pair_items[packed] = (packed, int(two is not None), two or 0,
+                              base if key_ranges else 0, len(key_ranges))
+    address = place(PAIR, list(pair_items))
+    for packed, item in pair_items.items():
+        tables.items[PAIR][address[packed]] = item
+    for node, piece in chosen.items():
+        child = automaton.children[node][piece]
+        tables.continuation[number[node]] = (chunk_key(piece), number[child])
+
+    # State lists: every whole-chunk signature on the failure chain
+    state_lists = [()] * len(order)
+    suffix_lists = [None] * len(order)
+    empty = {}
+    largest_state_list = largest_suffix_list = 0
+    over_state = over_suffix = 0
+    own_whole = {automaton.ends[sequence]: sig_id for sequence, sig_id in whole.items()}
+    own_suffixed = {automaton.ends[sequence]: texts for sequence, texts in suffixed.items()}
+    for node in order[1:]:
+        own = own_whole.get(node)
+        inherited = state_lists[fail[node]]
+        state_lists[node] = tuple(sorted(inherited + (own,))) if own is not None else inherited
+        own_suffixes = own_suffixed.get(node)
+        inherited = suffix_lists[fail[node]] or empty
+        if own_suffixes:
+            merged = dict(inherited)
+            for text, sig_id in own_suffixes.items():
+                merged[text] = tuple(sorted(merged.get(text, ()) + (sig_id,)))
+            suffix_lists[node] = merged
+        else:
+            suffix_lists[node] = inherited
+        if len(state_lists[node]) > STATE_LIST_MAX:
+            over_state += 1
+            if over_state == 1:
+                exceeded("state list", f"{state_name(automaton.chunks(node), number[node])} ends "
+                         f"{len(state_lists[node])} signatures, {STATE_LIST_MAX} fit")
+        largest_state_list = max(largest_state_list, len(state_lists[node]))
+        for text, sig_ids in suffix_lists[node].items():
+            largest_suffix_list = max(largest_suffix_list, len(sig_ids))
+            if len(sig_ids) > SUFFIX_LIST_MAX:
+                over_suffix += 1
+                if over_suffix == 1:
+                    exceeded("suffix list", f"{state_name(automaton.chunks(node), number[node])} "
+                             f"and suffix {text.hex()} end {len(sig_ids)} signatures, "
+                             f"{SUFFIX_LIST_MAX} fit")
+
+    # Output and suffix detectors over shared lists
+    memories = {config.STATE_LIST: [], config.SUFFIX1_LIST: [], config.SUFFIX2_LIST: [],
+                config.SUFFIX3_LIST: []}
+    placed = {table: {} for table in memories}
+    output_items = {}
+    suffix_items = {kind: {} for kind in SUFFIX_DETECTORS}
+    for node in order[1:]:
+        sig_ids = state_lists[node]
+        if sig_ids:
+            entries = tuple(outputs[s] for s in sig_ids)
+            base = _share(placed[config.STATE_LIST], memories[config.STATE_LIST], entries)
+            output_items[number[node]] = (number[node], base, len(entries))
+        for text, sig_ids in suffix_lists[node].items():
+            kind = SUFFIX1 + len(text) - 1
+            table = config.SUFFIX1_LIST + len(text) - 1
+            short = text[0] if len(text) == 1 else tables.short_ids[text]
+            entries = tuple(outputs[s] for s in sig_ids)
+            base = _share(placed[table], memories[table], entries)
+            key = number[node] | short << state_w
+            suffix_items[kind][key] = (key, base, len(entries))
+    if len(output_items) > geometry.capacity(OUTPUT):
+        exceeded("output detector size",
+                 f"{len(output_items)} states with outputs, {geometry.capacity(OUTPUT)} fit")
+    for kind in SUFFIX_DETECTORS:
+        if len(suffix_items[kind]) > geometry.capacity(kind):
+            exceeded(f"{config.DETECTOR_NAMES[kind]} detector size",
+                     f"{len(suffix_items[kind])} keys, {geometry.capacity(kind)} fit")
+    for table, memory in memories.items():
+        if len(memory) > geometry.capacity(table):
+            exceeded(f"{config.TABLE_NAMES[table]} memory",
+                     f"{len(memory)} entries, {geometry.capacity(table)} fit")
+    for kind, items in [(OUTPUT, output_items)] + [(k, suffix_items[k]) for k in SUFFIX_DETECTORS]:
+        address = place(kind, list(items))
+        for key, item in items.items():
+            tables.items[kind][address[key]] = item
+    tables.lists = memories
+
+    tables.states = {automaton.chunks(n): number[n] for n in order[1:]}
+    tables.state_chunks = {s: c for c, s in tables.states.items()}
     tables.stats = {
         "signatures": len(signatures),
-        "chunks": len(chunk_ids),
-        "short2": len(short_keys[SHORT2]),
-        "short3": len(short_keys[SHORT3]),
-        "multi_states": len(multi),
-        "pairs": len(pair_entries),
-        "largest_pair": largest,
-        "pairs_over_slots": over,
-        "suffix1": len(suffix_entries[SUFFIX1]),
-        "suffix2": len(suffix_entries[SUFFIX2]),
-        "suffix3": len(suffix_entries[SUFFIX3]),
-        "largest_suffix": largest_suffix,
-        "reseeds": sum(d.reseeds for d in detectors if d is not None),
+        "states": automaton.state_count,
+        "chunks": len(needed_chunks),
+        "short2": len(short_texts[SHORT2]),
+        "short3": len(short_texts[SHORT3]),
+        "pair_keys": len(pair_keys),
+        "pair_keys_with_ranges": len(ranges),
+        "ranges": range_total,
+        "largest_ranges": largest_ranges,
+        "continuation_rows": len(chosen),
+        "output_keys": len(output_items),
+        "suffix1": len(suffix_items[SUFFIX1]),
+        "suffix2": len(suffix_items[SUFFIX2]),
+        "suffix3": len(suffix_items[SUFFIX3]),
+        "state_list_entries": len(memories[config.STATE_LIST]),
+        "suffix_list_entries": sum(len(memories[t]) for t in memories if t != config.STATE_LIST),
+        "largest_state_list": largest_state_list,
+        "largest_suffix_list": largest_suffix_list,
+        "reseeds": sum(d.reseeds for d in tables.detectors if d is not None),
     }
     return tables.index()
 

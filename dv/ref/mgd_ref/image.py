@@ -4,8 +4,9 @@ import zlib
 from dataclasses import dataclass
 
 from . import config
-from .config import (CHUNK, PAIR, SECTION_ITEMS, SECTION_LOW, SHORT2, SHORT3, SUFFIX1, SUFFIX2,
-                     SUFFIX3, WORD_BITS, WORD_BYTES)
+from .config import (CHUNK, CONTINUATION, HASHED, OUTPUT, PAIR, PLAIN, RANGE, SECTION_ITEMS,
+                     SECTION_LOW, SHORT1_TABLE, SHORT2, SHORT3, STATE_LIST, SUFFIX1, SUFFIX1_LIST,
+                     SUFFIX2, SUFFIX3, WORD_BITS, WORD_BYTES)
 from .tribica import Detector
 
 RESULT_GOOD = 1
@@ -14,6 +15,8 @@ RESULT_GEOMETRY = 3
 RESULT_LENGTH = 4
 RESULT_CRC = 5
 WORD_MASK = (1 << WORD_BITS) - 1
+LIST_TABLES = (STATE_LIST, SUFFIX1_LIST, SUFFIX1_LIST + 1, SUFFIX1_LIST + 2)
+SUFFIX_DETECTORS = (SUFFIX1, SUFFIX2, SUFFIX3)
 
 
 class ImageError(Exception):
@@ -26,7 +29,7 @@ def _field(value, offset, width):
     return (value >> offset) & ((1 << width) - 1)
 
 
-# Item packing
+# Item packing, fields from bit 0 up as in mgd_pkg
 
 def pack_output(output, geometry):
     if output is None:
@@ -41,75 +44,69 @@ def unpack_output(bits, geometry):
     return _field(bits, 1, geometry.sig_w), _field(bits, 1 + geometry.sig_w, config.RULE_W)
 
 
-def pack_item(kind, item, geometry):
+def _list_fields(table, geometry):
+    """(key width, base width, count width) of an output or suffix item."""
+    if table == OUTPUT:
+        return geometry.state_w, geometry.state_list_w, config.count_w(config.STATE_LIST_MAX)
+    return geometry.suffix_key_w, geometry.suffix_base_w, config.count_w(config.SUFFIX_LIST_MAX)
+
+
+def pack_item(table, item, geometry):
     state_w = geometry.state_w
-    if kind == CHUNK:
-        key, first, output = item
-        return key | first << 32 | pack_output(output, geometry) << 33
-    if kind in (SHORT2, SHORT3):
+    if table == CHUNK:
+        key, start, state = item
+        return key | start << 32 | state << 33
+    if table in (SHORT2, SHORT3):
         key, output = item
-        return key | pack_output(output, geometry) << 24
-    if kind == PAIR:
-        key, default, slots = item
-        bits = key | default << (2 * geometry.chunk_w)
-        base = 2 * geometry.chunk_w + state_w
-        for index, slot in enumerate(slots):
-            if slot[0] == "exception":
-                _, lo, hi, target, relative = slot
-                payload, is_output = target | relative << state_w, 0
-            else:
-                _, lo, hi, sig, rule = slot
-                payload, is_output = sig | rule << geometry.sig_w, 1
-            packed = 1 | is_output << 1 | lo << 2 | hi << (2 + state_w) | payload << (2 + 2 * state_w)
-            bits |= packed << (base + index * geometry.pair_slot_w)
-        return bits
-    key, slots = item
-    bits = key
-    for index, (lo, hi, sig, rule) in enumerate(slots):
-        packed = (1 | lo << 1 | hi << (1 + state_w) | sig << (1 + 2 * state_w)
-                  | rule << (1 + 2 * state_w + geometry.sig_w))
-        bits |= packed << (geometry.suffix_key_w + index * geometry.suffix_slot_w)
-    return bits
+        return key | pack_output(output, geometry) << config.SHORT_KEY_W
+    if table == SHORT1_TABLE:
+        return pack_output(item, geometry)
+    if table == PAIR:
+        key, two_valid, two_state, base, count = item
+        offset = 2 * geometry.chunk_w
+        return (key | two_valid << offset | two_state << (offset + 1)
+                | base << (offset + 1 + state_w) | count << (offset + 1 + state_w + geometry.range_w))
+    if table == RANGE:
+        lo, hi, target = item
+        return lo | hi << state_w | target << (2 * state_w)
+    if table == CONTINUATION:
+        chunk, child = item
+        return 1 | chunk << 1 | child << 33
+    if table in (OUTPUT,) + SUFFIX_DETECTORS:
+        key, base, count = item
+        key_w, base_w, _ = _list_fields(table, geometry)
+        return key | base << key_w | count << (key_w + base_w)
+    sig, rule = item
+    return sig | rule << geometry.sig_w
 
 
-def unpack_item(kind, bits, geometry):
+def unpack_item(table, bits, geometry):
+    """The item tuple, or None for an empty word of a plain table."""
     state_w = geometry.state_w
-    if kind == CHUNK:
-        return (_field(bits, 0, 32), _field(bits, 32, 1),
-                unpack_output(bits >> 33, geometry))
-    if kind in (SHORT2, SHORT3):
-        return _field(bits, 0, 24), unpack_output(bits >> 24, geometry)
-    if kind == PAIR:
-        key = _field(bits, 0, 2 * geometry.chunk_w)
-        default = _field(bits, 2 * geometry.chunk_w, state_w)
-        base = 2 * geometry.chunk_w + state_w
-        slots = []
-        for index in range(geometry.pair_slots):
-            slot = _field(bits, base + index * geometry.pair_slot_w, geometry.pair_slot_w)
-            if not slot & 1:
-                slots.append(None)
-                continue
-            lo, hi = _field(slot, 2, state_w), _field(slot, 2 + state_w, state_w)
-            payload = slot >> (2 + 2 * state_w)
-            if slot & 2:
-                slots.append(("output", lo, hi, _field(payload, 0, geometry.sig_w),
-                              _field(payload, geometry.sig_w, config.RULE_W)))
-            else:
-                slots.append(("exception", lo, hi, _field(payload, 0, state_w),
-                              _field(payload, state_w, 1)))
-        return key, default, slots
-    key = _field(bits, 0, geometry.suffix_key_w)
-    slots = []
-    for index in range(geometry.suffix_slots):
-        slot = _field(bits, geometry.suffix_key_w + index * geometry.suffix_slot_w,
-                      geometry.suffix_slot_w)
-        if not slot & 1:
-            slots.append(None)
-            continue
-        slots.append((_field(slot, 1, state_w), _field(slot, 1 + state_w, state_w),
-                      _field(slot, 1 + 2 * state_w, geometry.sig_w),
-                      _field(slot, 1 + 2 * state_w + geometry.sig_w, config.RULE_W)))
-    return key, slots
+    if table == CHUNK:
+        return _field(bits, 0, 32), _field(bits, 32, 1), _field(bits, 33, state_w)
+    if table in (SHORT2, SHORT3):
+        return (_field(bits, 0, config.SHORT_KEY_W),
+                unpack_output(bits >> config.SHORT_KEY_W, geometry))
+    if table == SHORT1_TABLE:
+        return unpack_output(bits, geometry)
+    if table == PAIR:
+        offset = 2 * geometry.chunk_w
+        return (_field(bits, 0, offset), _field(bits, offset, 1),
+                _field(bits, offset + 1, state_w),
+                _field(bits, offset + 1 + state_w, geometry.range_w),
+                _field(bits, offset + 1 + state_w + geometry.range_w,
+                       config.count_w(config.RANGES_PER_KEY)))
+    if table == RANGE:
+        return _field(bits, 0, state_w), _field(bits, state_w, state_w), _field(bits, 2 * state_w, state_w)
+    if table == CONTINUATION:
+        if not bits & 1:
+            return None
+        return _field(bits, 1, 32), _field(bits, 33, state_w)
+    if table in (OUTPUT,) + SUFFIX_DETECTORS:
+        key_w, base_w, count_w = _list_fields(table, geometry)
+        return _field(bits, 0, key_w), _field(bits, key_w, base_w), _field(bits, key_w + base_w, count_w)
+    return _field(bits, 0, geometry.sig_w), _field(bits, geometry.sig_w, config.RULE_W)
 
 
 # Writer
@@ -138,26 +135,41 @@ def _port_range_words(port_ranges):
 
 
 def detector_words(kind, detector, items, geometry):
-    """Word lists of one detector: level sections, low section, items."""
+    """Word lists of one hashed detector: level sections, low section, items."""
     sections = []
     for level in range(detector.levels):
-        words = [0] * geometry.level_words(kind)
+        words = [0] * ((1 << (detector.addr_w + 1)) // 32)
         for index, entry in enumerate(detector.level_entries[level]):
             if entry:
                 words[index // 32] |= entry << (4 * (index % 32))
         sections.append((level, words))
-    low = [0] * geometry.low_words(kind)
+    low = [0] * ((1 << detector.addr_w) // 4)
     for index, slot in enumerate(detector.low_slots):
-        low[index // 4] |= slot << (32 * (index % 4))
+        if slot:
+            low[index // 4] |= slot << (32 * (index % 4))
     sections.append((SECTION_LOW, low))
-    per_item = geometry.item_words(kind)
-    item_words = [0] * ((1 << detector.addr_w) * per_item)
+    item_words = [0] * (1 << detector.addr_w)
     for address, item in items.items():
-        bits = pack_item(kind, item, geometry)
-        for part in range(per_item):
-            item_words[address * per_item + part] = (bits >> (WORD_BITS * part)) & WORD_MASK
+        item_words[address] = pack_item(kind, item, geometry)
     sections.append((SECTION_ITEMS, item_words))
     return sections
+
+
+def plain_words(table, tables):
+    geometry = tables.geometry
+    words = [0] * (1 << geometry.addr_w(table))
+    if table == SHORT1_TABLE:
+        rows = enumerate(tables.short1)
+    elif table == CONTINUATION:
+        rows = tables.continuation.items()
+    elif table == RANGE:
+        rows = enumerate(tables.ranges)
+    else:
+        rows = enumerate(tables.lists[table])
+    for index, item in rows:
+        if item is not None:
+            words[index] = pack_item(table, item, geometry)
+    return words
 
 
 def _to_bytes(words):
@@ -170,14 +182,16 @@ def _seal(body_words):
 
 
 def write_image(tables, serial=0):
+    """The image bytes of compiled tables, trailer and CRC included."""
     geometry = tables.geometry
     words = _header(geometry, geometry.image_bytes, len(tables.signatures), serial)
     words += _seed_words(tables.seeds)
     words += _port_range_words(tables.port_ranges)
-    for kind in range(7):
+    for kind in HASHED:
         for _, section in detector_words(kind, tables.detectors[kind], tables.items[kind], geometry):
             words += section
-    words += [pack_output(output, geometry) for output in tables.short1]
+    for table in PLAIN:
+        words += plain_words(table, tables)
     image = _seal(words)
     assert len(image) == geometry.image_bytes
     return image
@@ -198,7 +212,7 @@ def bad_image(image, fault, geometry):
     elif fault == "config":
         words[0] ^= 1 << 40
     elif fault == "geometry":
-        words[1] ^= 1 << 56
+        words[1] ^= 1 << 120
     elif fault == "length":
         words[0] += WORD_BYTES << 64
     else:
@@ -218,39 +232,50 @@ class ParsedImage:
     detectors: list
     items: list
     short1: list
+    continuation: dict
+    ranges: list
+    lists: dict
 
 
 def check_image(image, geometry, table_len=None):
     """The table manager's result code for this image."""
     try:
-        read_image(image, geometry, table_len)
+        read_image(image, geometry, table_len, header_only=True)
     except ImageError as error:
         return error.result
     return RESULT_GOOD
 
 
-def read_image(image, geometry, table_len=None):
+def _words(image):
+    return [int.from_bytes(image[i:i + WORD_BYTES], "little") for i in range(0, len(image), WORD_BYTES)]
+
+
+def read_image(image, geometry, table_len=None, header_only=False):
+    """Every table of an image, after the checks of the table manager."""
     if len(image) < 2 * WORD_BYTES or len(image) % WORD_BYTES:
         raise ImageError(RESULT_LENGTH, "image is not a whole number of words")
-    words = [int.from_bytes(image[i:i + WORD_BYTES], "little")
-             for i in range(0, len(image), WORD_BYTES)]
-    word0 = words[0]
+    word0 = int.from_bytes(image[:WORD_BYTES], "little")
+    word1 = int.from_bytes(image[WORD_BYTES:2 * WORD_BYTES], "little")
     if _field(word0, 0, 32) != config.MAGIC or _field(word0, 32, 8) != config.FORMAT_VERSION:
         raise ImageError(RESULT_MAGIC, "bad magic or format version")
     if (_field(word0, 40, 8) != geometry.config_id
-            or _field(words[1], 0, 64) != int.from_bytes(geometry.geometry_bytes, "little")):
+            or word1 != int.from_bytes(geometry.geometry_bytes, "little")):
         raise ImageError(RESULT_GEOMETRY, "configuration or geometry differs")
     length = _field(word0, 64, 32)
     expected = table_len if table_len is not None else len(image)
     if length != geometry.image_bytes or length != expected or len(image) != length:
         raise ImageError(RESULT_LENGTH, f"length {length}, geometry gives {geometry.image_bytes}")
-    if zlib.crc32(image[:-WORD_BYTES]) & 0xFFFFFFFF != words[-1]:
+    trailer = int.from_bytes(image[-WORD_BYTES:], "little")
+    if zlib.crc32(image[:-WORD_BYTES]) & 0xFFFFFFFF != trailer:
         raise ImageError(RESULT_CRC, "CRC mismatch")
+    if header_only:
+        return None
 
+    words = _words(image)
     position = config.HEADER_WORDS
     seed_words = words[position:position + config.SEED_WORDS]
     seeds = [[_field(seed_words[2 * d + s // 4], 32 * (s % 4), 32) for s in range(config.SEED_SLOTS)]
-             for d in range(7)]
+             for d in range(len(HASHED))]
     position += config.SEED_WORDS
     port_ranges = []
     for word in words[position:position + config.PORT_RANGE_WORDS]:
@@ -259,138 +284,151 @@ def read_image(image, geometry, table_len=None):
     position += config.PORT_RANGE_WORDS
 
     detectors, items = [], []
-    for kind in range(7):
+    for kind in HASHED:
         detector = Detector(geometry.addr_w(kind))
         detector.seeds = seeds[kind][:detector.levels + 1]
         kind_items = {}
         for section, count in geometry.detector_sections(kind):
-            chunk = words[position:position + count]
+            part = words[position:position + count]
             position += count
             if section == SECTION_LOW:
-                detector.low_slots = [_field(chunk[i // 4], 32 * (i % 4), 32)
-                                      for i in range(1 << detector.addr_w)]
+                for index, word in enumerate(part):
+                    for slot in range(4):
+                        if word:
+                            detector.low_slots[4 * index + slot] = _field(word, 32 * slot, 32)
             elif section == SECTION_ITEMS:
-                per_item = geometry.item_words(kind)
-                for address in range(1 << detector.addr_w):
-                    bits = 0
-                    for part in range(per_item):
-                        bits |= chunk[address * per_item + part] << (WORD_BITS * part)
-                    item = unpack_item(kind, bits, geometry)
-                    kind_items[address] = item
-                    detector.keys[address] = item[0]
+                for address, word in enumerate(part):
+                    if word:
+                        item = unpack_item(kind, word, geometry)
+                        kind_items[address] = item
+                        detector.keys[address] = item[0]
             else:
-                detector.level_entries[section] = [
-                    _field(chunk[i // 32], 4 * (i % 32), 4) for i in range(1 << (detector.addr_w + 1))]
+                entries = detector.level_entries[section]
+                for index, word in enumerate(part):
+                    if word:
+                        for slot in range(32):
+                            entries[32 * index + slot] = _field(word, 4 * slot, 4)
         detectors.append(detector)
         items.append(kind_items)
-    short1 = [unpack_output(word, geometry) for word in words[position:position + 256]]
-    position += 256
+
+    plain = {}
+    for table in PLAIN:
+        count = 1 << geometry.addr_w(table)
+        plain[table] = words[position:position + count]
+        position += count
     assert position == len(words) - 1
+    short1 = [unpack_output(word, geometry) for word in plain[SHORT1_TABLE]]
+    continuation = {state: unpack_item(CONTINUATION, word, geometry)
+                    for state, word in enumerate(plain[CONTINUATION]) if word}
+    ranges = [unpack_item(RANGE, word, geometry) for word in plain[RANGE]]
+    lists = {table: [unpack_item(table, word, geometry) for word in plain[table]]
+             for table in LIST_TABLES}
     return ParsedImage(geometry, _field(word0, 96, 32), _field(words[2], 0, 32), seeds,
-                       port_ranges, detectors, items, short1)
+                       port_ranges, detectors, items, short1, continuation, ranges, lists)
 
 
 def table_writes(image, geometry):
-    """(table_id, section, word, data) for every word the table manager routes to a slice."""
-    words = [int.from_bytes(image[i:i + WORD_BYTES], "little")
-             for i in range(0, len(image), WORD_BYTES)]
+    """(table_id, section, word, data) for every word the table manager broadcasts."""
+    words = _words(image)
     position = config.HEADER_WORDS + config.SEED_WORDS + config.PORT_RANGE_WORDS
     writes = []
-    for kind in range(7):
-        for section, count in geometry.detector_sections(kind):
+    for table in HASHED + PLAIN:
+        for section, count in geometry.table_sections(table):
             for index in range(count):
-                writes.append((kind, section, index, words[position + index]))
+                writes.append((table, section, index, words[position + index]))
             position += count
-    for index in range(256):
-        writes.append((config.SHORT1_TABLE, SECTION_ITEMS, index, words[position + index]))
     return writes
 
 
 # Table-driven scan
 
 class TableScanner:
-    """Runs the specification's per-lane step over the tables read back from an image."""
+    """Runs the specification's per-lane step and output lookups over the tables of an image.
+
+    A lane is (state, chunk ID), with None for the root and for no chunk."""
 
     def __init__(self, parsed):
         self.parsed = parsed
         self.geometry = parsed.geometry
-        self.cache = [dict() for _ in range(7)]
+        self.cache = [dict() for _ in HASHED]
 
     def lookup(self, kind, key):
+        """(address, item) of a hashed detector, or None on a miss."""
         cache = self.cache[kind]
         if key not in cache:
             address = self.parsed.detectors[kind].lookup(key)
             cache[key] = None if address is None else (address, self.parsed.items[kind][address])
         return cache[key]
 
-    def step(self, state, previous, current):
-        """New state and the pair entry used for outputs (None when not looked up)."""
-        geometry = self.geometry
-        root = geometry.root
-        if current is None:
-            return root, None
-        address, (_, first, _) = current
-        one = address if first else root
-        if state == root or previous is None:
-            return one, None
-        pair = self.lookup(PAIR, previous | address << geometry.chunk_w)
-        if pair is None:
-            return one, None
-        _, default, slots = pair[1]
-        for slot in slots:
-            if slot is not None and slot[0] == "exception":
-                _, lo, hi, target, relative = slot
-                if lo <= state <= hi:
-                    if relative:
-                        return (state + target) % (1 << geometry.state_w), pair
-                    return target, pair
-        return default, pair
+    def step(self, state, previous, chunk):
+        """New state and chunk ID of a lane for the 4 bytes of chunk (an int)."""
+        hit = self.lookup(CHUNK, chunk)
+        chunk_id = None if hit is None else hit[0]
+        if state is not None:
+            row = self.parsed.continuation.get(state)
+            if row is not None and row[0] == chunk:
+                return row[1], chunk_id
+        if previous is not None and hit is not None:
+            pair = self.lookup(PAIR, previous | chunk_id << self.geometry.chunk_w)
+            if pair is not None:
+                _, two_valid, two_state, base, count = pair[1]
+                for lo, hi, target in self.parsed.ranges[base:base + count]:
+                    if state is not None and lo <= state <= hi:
+                        return target, chunk_id
+                if two_valid:
+                    return two_state, chunk_id
+        if hit is not None and hit[1][1]:
+            return hit[1][2], chunk_id
+        return None, chunk_id
+
+    def _list(self, table, base, count):
+        return self.parsed.lists[table][base:base + count]
 
     def scan(self, stream, carried=0, lanes_in=None):
-        """Events (step, kind, sig, end offset, rule) and per-lane (state, last chunk) at the end."""
+        """Events (step, kind, sig, end offset, rule) in scan order and the lanes at the end."""
         geometry = self.geometry
-        root = geometry.root
-        chunk_w = geometry.chunk_w
+        state_w = geometry.state_w
         length = len(stream)
-        lanes = list(lanes_in) if lanes_in else [(root, None)] * 4
+        lanes = list(lanes_in) if lanes_in else [(None, None)] * 4
         events = []
 
-        def emit(position, kind, output, end):
-            if output is not None and end > carried:
-                events.append((position, kind, output[0], end - carried, output[1]))
+        def emit(position, kind, sig, rule, end):
+            if end > carried:
+                events.append((position, kind, sig, end - carried, rule))
 
         for position in range(length):
             lane = position % 4
             state, previous = lanes[lane]
-            emit(position, 0, self.parsed.short1[stream[position]], position + 1)
+            output = self.parsed.short1[stream[position]]
+            if output is not None:
+                emit(position, config.KIND_SHORT1, output[0], output[1], position + 1)
             shorts = {1: stream[position]}
             for width, kind in ((2, SHORT2), (3, SHORT3)):
                 if position + width <= length:
                     hit = self.lookup(kind, int.from_bytes(stream[position:position + width], "little"))
                     if hit is not None:
                         shorts[width] = hit[0]
-                        emit(position, width - 1, hit[1][1], position + width)
-            if previous is not None and state != root:
-                for width, kind in ((1, SUFFIX1), (2, SUFFIX2), (3, SUFFIX3)):
+                        if hit[1][1] is not None:
+                            emit(position, width - 1, hit[1][1][0], hit[1][1][1], position + width)
+            if state is not None:
+                for width, kind in zip((1, 2, 3), SUFFIX_DETECTORS):
                     if width not in shorts or position + width > length:
                         continue
-                    entry = self.lookup(kind, previous | shorts[width] << chunk_w)
+                    entry = self.lookup(kind, state | shorts[width] << state_w)
                     if entry is None:
                         continue
-                    for slot in entry[1][1]:
-                        if slot is not None and slot[0] <= state <= slot[1]:
-                            emit(position, 2 + width, (slot[2], slot[3]), position + width)
+                    _, base, count = entry[1]
+                    for sig, rule in self._list(SUFFIX1_LIST + width - 1, base, count):
+                        emit(position, config.KIND_SUFFIX1 + width - 1, sig, rule, position + width)
             if position + 4 > length:
                 continue
-            current = self.lookup(CHUNK, int.from_bytes(stream[position:position + 4], "little"))
-            if current is not None:
-                emit(position, 6, current[1][2], position + 4)
-            new_state, pair = self.step(state, previous, current)
-            if pair is None and current is not None and previous is not None:
-                pair = self.lookup(PAIR, previous | current[0] << chunk_w)
-            if pair is not None and new_state != root:
-                for slot in pair[1][2]:
-                    if slot is not None and slot[0] == "output" and slot[1] <= new_state <= slot[2]:
-                        emit(position, 7, (slot[3], slot[4]), position + 4)
-            lanes[lane] = (new_state, None if current is None else current[0])
+            chunk = int.from_bytes(stream[position:position + 4], "little")
+            new_state, chunk_id = self.step(state, previous, chunk)
+            if new_state is not None:
+                entry = self.lookup(OUTPUT, new_state)
+                if entry is not None:
+                    _, base, count = entry[1]
+                    for sig, rule in self._list(STATE_LIST, base, count):
+                        emit(position, config.KIND_STATE, sig, rule, position + 4)
+            lanes[lane] = (new_state, chunk_id)
         return sorted(events), lanes

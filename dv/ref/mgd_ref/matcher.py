@@ -18,7 +18,7 @@ class Event:
 
 
 def find_events(signatures, stream, carried=0, history=b""):
-    """Every occurrence that ends past the carried bytes, in scan order.
+    """Every occurrence that ends past the carried bytes, in scan order, by plain byte search.
 
     history is the flow's in-order stream before the carried bytes, so that an
     occurrence that began packets ago is found as the carried chain state finds it."""
@@ -43,6 +43,9 @@ def find_events(signatures, stream, carried=0, history=b""):
 
 @dataclass
 class Carry:
+    """Carry of a flow. data holds the valid bytes only (0 to 3), and lanes the
+    (state, chunk ID) of each alignment, None for the root and for no chunk."""
+
     data: bytes = b""
     lanes: list = field(default_factory=list)
     next_seq: int = 0
@@ -51,28 +54,28 @@ class Carry:
     # Model only: the flow's stream since its lanes last started at the root
     history: bytes = b""
 
+    @property
+    def byte_count(self):
+        return len(self.data)
+
 
 def lane_walk(tables, stream, lanes_in):
     """Per lane, the longest chain state ending at its last whole chunk, found by
-    trying every chunk suffix against the compiler's state list."""
-    root = tables.geometry.root
+    trying every chunk suffix of the lane's input against the compiler's state list."""
     lanes_out = []
     for lane in range(4):
-        state, previous = lanes_in[lane]
-        history = tables.state_chunks.get(state, ()) if state != root else ()
+        state, chunk_id = lanes_in[lane]
+        history = tables.state_chunks[state] if state is not None else ()
         for position in range(lane, len(stream) - 3, 4):
-            chunk = tables.chunk_ids.get(stream[position:position + 4])
-            previous = chunk
-            if chunk is None:
-                history = ()
-                continue
-            grown = history + (chunk,)
+            piece = stream[position:position + 4]
+            chunk_id = tables.chunk_ids.get(piece)
+            grown = history + (piece,)
             history = ()
             for start in range(len(grown)):
                 if grown[start:] in tables.states:
                     history = grown[start:]
                     break
-        lanes_out.append((tables.states[history] if history else root, previous))
+        lanes_out.append((tables.states[history] if history else None, chunk_id))
     return lanes_out
 
 
@@ -89,14 +92,14 @@ class PacketResult:
 
 def scan_packet(tables, payload, seq=0, carry_in=None, image_gen=0, signatures=None):
     """Events and carry-out of one packet under the carry rules."""
-    root = tables.geometry.root
     offered = carry_in is not None and carry_in.valid
     accepted = offered and carry_in.next_seq == seq and carry_in.image_gen == image_gen
-    carried = carry_in.data if accepted else b""
+    carried = carry_in.data[-3:] if accepted else b""
     history = carry_in.history[:len(carry_in.history) - len(carried)] if accepted else b""
     stream = carried + payload
     start = (seq - len(carried)) & SEQ_MASK
-    lanes_in = [carry_in.lanes[(start + lane) % 4] if accepted else (root, None) for lane in range(4)]
+    lanes_in = [carry_in.lanes[(start + lane) % 4] if accepted else (None, None)
+                for lane in range(4)]
     events = find_events(signatures if signatures is not None else tables.signatures, stream,
                          len(carried), history)
     lanes_out = lane_walk(tables, stream, lanes_in)
