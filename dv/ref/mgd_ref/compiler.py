@@ -347,7 +347,12 @@ def _compile(signatures, port_ranges, geometry, seed, census):
 
     signatures = sorted(signatures, key=lambda s: s.sig_id)
     port_ranges = list(port_ranges)
-    check_input(signatures, port_ranges, geometry)
+    try:
+        check_input(signatures, port_ranges, geometry)
+    except CapacityError as error:
+        if census is None:
+            raise
+        census.append((error.capacity, str(error).split(": ", 1)[-1]))
     rng = random.Random(seed)
     tables = Tables(geometry, signatures, port_ranges)
     outputs = {s.sig_id: (s.sig_id, rule_bits(s)) for s in signatures}

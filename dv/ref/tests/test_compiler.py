@@ -1,19 +1,25 @@
 """Table compiler and image writer, checked by scanning the image against plain byte search."""
 
+import dataclasses
 import random
+import re
+import subprocess
 import sys
 import zlib
 from pathlib import Path
 
 import pytest
 
-sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "ref"))
+sys.path.insert(0, str(ROOT / "dv" / "tests" / "gen"))
 
+import gen_signatures  # noqa: E402
 from mgd_ref import compiler, config, image, matcher, tribica  # noqa: E402
 from mgd_ref.compiler import Rule, Signature  # noqa: E402
 from mgd_ref.tribica import CapacityError  # noqa: E402
 
-CASES = Path(__file__).resolve().parents[2] / "tests" / "cases" / "signatures"
+CASES = ROOT / "dv" / "tests" / "cases" / "signatures"
 
 
 def load(name):
@@ -35,27 +41,39 @@ def brute(tables, stream, carried=0):
 def assert_agree(tables, scanner, payload):
     events, lanes = scanner.scan(payload)
     assert events == brute(tables, payload), payload
-    assert lanes == matcher.lane_walk(tables, payload, [(tables.geometry.root, None)] * 4)
+    assert lanes == matcher.lane_walk(tables, payload, [(None, None)] * 4)
+    return events
 
 
 def sweep(tables, scanner, seed, count=40, longest=400):
     rng = random.Random(seed)
+    found = 0
     for index in range(count):
         style = matcher.PAYLOAD_STYLES[index % len(matcher.PAYLOAD_STYLES)]
         payload = matcher.make_payload(rng, tables.signatures, rng.randrange(longest), style)
-        assert_agree(tables, scanner, payload)
+        found += len(assert_agree(tables, scanner, payload))
+    return found
 
 
-def pair_entry(tables, first, second):
-    chunk_w = tables.geometry.chunk_w
-    key = tables.chunk_ids[first] | tables.chunk_ids[second] << chunk_w
-    address = tables.detectors[config.PAIR].address[key]
-    return tables.items[config.PAIR][address]
+def planted(tables, scanner, seed, count=4, per_packet=12):
+    """Packets that hold whole signatures at random alignments, each found."""
+    rng = random.Random(seed)
+    for _ in range(count):
+        chosen = rng.sample(tables.signatures, min(per_packet, len(tables.signatures)))
+        payload = b"".join(bytes(rng.randrange(256) for _ in range(rng.randrange(4)))
+                           + s.pattern for s in chosen)
+        events = assert_agree(tables, scanner, payload)
+        assert {s.sig_id for s in chosen} <= {e[2] for e in events}
+
+
+def pair_item(tables, first, second):
+    key = tables.chunk_ids[first] | tables.chunk_ids[second] << tables.geometry.chunk_w
+    return tables.items[config.PAIR][tables.detectors[config.PAIR].address[key]]
 
 
 # TriBiCa structure
 
-@pytest.mark.parametrize("addr_w,count", [(9, 512), (11, 2048), (11, 700), (12, 3000)])
+@pytest.mark.parametrize("addr_w,count", [(9, 512), (11, 2048), (11, 700), (12, 3000), (13, 8192)])
 def test_tribica_members_and_strangers(addr_w, count):
     rng = random.Random(addr_w * count)
     keys = rng.sample(range(1 << 32), count)
@@ -90,60 +108,185 @@ def test_reseed_is_deterministic():
     assert first.seeds == second.seeds and first.address == second.address
 
 
-# Directed sets
+# Chain states and the step
 
-def test_dr02_pair_needs_one_exception():
-    signatures, _ = load("dr02")
+def test_states_numbered_in_failure_tree_order():
+    signatures, _ = load("nested")
+    tables, _, _ = build(signatures)
+    states = tables.states
+    assert sorted(states.values()) == list(range(len(states)))
+    for chunks, number in states.items():
+        subtree = [n for c, n in states.items() if c[-len(chunks):] == chunks]
+        assert subtree == list(range(number, number + len(subtree))), chunks
+
+
+def test_continuation_row_holds_a_child():
+    signatures, _ = load("prefixes")
+    tables, _, _ = build(signatures)
+    for chunks, number in tables.states.items():
+        row = tables.continuation.get(number)
+        children = [c for c in tables.states if len(c) == len(chunks) + 1 and c[:-1] == chunks]
+        if not children:
+            assert row is None
+            continue
+        chunk, child = row
+        assert tables.state_chunks[child] in children
+        assert tables.state_chunks[child][-1] == chunk.to_bytes(4, "little")
+
+
+def test_nested_ranges_innermost_first():
+    """AB and XAB both branch, YXAB ends in XAB and ZAB in AB, so (B, C) keeps two
+    nested ranges."""
+    a, b, c, d, e, x, y, z = (piece * 4 for piece in (b"A", b"B", b"C", b"D", b"E", b"X", b"Y", b"Z"))
+    patterns = [a + b + c, a + b + d, x + a + b + c, x + a + b + e, y + x + a + b, z + a + b]
+    signatures = [Signature(i, p) for i, p in enumerate(patterns)]
     tables, scanner, _ = build(signatures)
-    default, slots = pair_entry(tables, b"brav", b"char")[1:]
-    exceptions = [s for s in slots if s[0] == "exception"]
-    assert len(exceptions) == 1 and default == tables.geometry.root
-    assert exceptions[0][3] == tables.states[tuple(tables.chunk_ids[c] for c in (b"alfa", b"brav", b"char"))]
-    # XiA -> XiAB for every i is one relative range
-    _, slots = pair_entry(tables, b"alfa", b"brav")[1:]
-    assert len([s for s in slots if s[0] == "exception"]) == 1
-    assert len([s for s in slots if s[0] == "output"]) == 4
-    sweep(tables, scanner, 2)
+    _, _, _, base, count = pair_item(tables, b, c)
+    inner, outer = tables.ranges[base:base + count]
+    assert outer[0] <= inner[0] <= inner[1] <= outer[1] and inner != outer
+    assert tables.state_chunks[inner[2]] == (x, a, b, c)
+    for lead in range(4):
+        events = assert_agree(tables, scanner, b"." * lead + y + x + a + b + c + z + a + b + c)
+        assert {0, 2, 4, 5} <= {event[2] for event in events}
 
 
-def test_dr02_full_size():
-    signatures, _ = load("dr02")
-    tables, scanner, _ = build(signatures, geometry=config.FULL)
-    sweep(tables, scanner, 3, count=12)
+def test_dr18_common_endings_need_no_range():
+    for name in ("php_endings", "shared_endings_9", "shared_endings_1000"):
+        signatures, _ = load(name)
+        tables, scanner, _ = build(signatures)
+        assert tables.stats["ranges"] == 0, name
+        assert tables.stats["pair_keys"] == len(signatures), name
+        planted(tables, scanner, zlib.crc32(name.encode()))
+        sweep(tables, scanner, 1, count=12, longest=600)
 
 
-def test_run_of_one_byte_is_two_exceptions():
-    tables, scanner, _ = build([Signature(0, b"B" * 128)])
-    _, slots = pair_entry(tables, b"BBBB", b"BBBB")[1:]
-    kinds = sorted(s[0] for s in slots)
-    assert kinds == ["exception", "exception", "output"]
-    assert any(s[0] == "exception" and s[4] == 1 for s in slots)
-    for length in (127, 128, 129, 200, 300):
-        assert_agree(tables, scanner, b"B" * length)
-
-
-@pytest.mark.xfail(reason="pair slots: seven whole-chunk sled lengths and two exceptions need 9 "
-                   "slots in the pair entry of two sled chunks, the image has 8")
-def test_periodic_family_fits_pair_slots():
-    """Sleds of several lengths, as listed for the compiler tests."""
-    signatures, _ = load("periodic")
+def test_php_endings_share_one_suffix_byte():
+    signatures, _ = load("php_endings")
     tables, scanner, _ = build(signatures)
-    sweep(tables, scanner, 4)
+    assert tables.stats["suffix1"] == 5 and tables.stats["largest_suffix_list"] == 1
+    events = assert_agree(tables, scanner, b"".join(s.pattern for s in signatures))
+    assert [e[2] for e in events] == [0, 1, 2, 3, 4]
 
 
-def test_periodic_subset():
-    signatures, _ = load("periodic_fit")
+def test_dr23_seventeen_php_parents_balance_two_keys():
+    signatures, _ = load("php_parents_17")
     tables, scanner, _ = build(signatures)
-    sweep(tables, scanner, 5)
-    for length in range(120, 140):
+    counts = sorted(pair_item(tables, b".php", tail)[4] for tail in (b"?id=", b"?op="))
+    assert counts == [8, 9]
+    planted(tables, scanner, 17, count=6, per_packet=20)
+    sweep(tables, scanner, 17, count=16)
+
+
+def test_dr23_thirty_three_php_parents_rejected_by_key():
+    signatures, _ = load("php_parents_33")
+    with pytest.raises(CapacityError, match=r"^ranges per key: key \(2e706870, 3f(6964|6f70)3d\) "
+                       r"needs 17 ranges, 16 fit"):
+        compiler.compile_tables(signatures, (), config.PNR)
+    compiler.compile_tables(signatures[:64], (), config.PNR)
+
+
+def test_dr23_nop_runs_rejected_by_state():
+    signatures, _ = load("nop_runs_36")
+    with pytest.raises(CapacityError, match=r"^state list: state \d+ \(90909090( 90909090){8}\) "
+                       r"ends 9 signatures, 8 fit"):
+        compiler.compile_tables(signatures, (), config.PNR)
+    signatures, _ = load("nop_runs_32")
+    tables, scanner, _ = build(signatures)
+    for length in range(0, 80):
         assert_agree(tables, scanner, b"\x90" * length)
 
 
-@pytest.mark.parametrize("name", ["nested", "overlap", "short", "prefixes", "slice_a", "slice_b"])
+def test_suffix_list_rejected_by_state_and_suffix():
+    signatures = [Signature(m, b"\x90" * (4 * m) + b"Z") for m in range(1, 6)]
+    with pytest.raises(CapacityError, match=r"^suffix list: state \d+ \(90909090( 90909090){4}\) "
+                       r"and suffix 5a end 5 signatures, 4 fit"):
+        compiler.compile_tables(signatures, (), config.PNR)
+    tables, scanner, _ = build(signatures[:4])
+    for length in range(0, 40):
+        assert_agree(tables, scanner, b"\x90" * length + b"Z\x90Z")
+
+
+def test_dr23_evil_nested_past_16384_entries():
+    signatures, _ = load("evil_nested")
+    tables, scanner, _ = build(signatures, geometry=config.FULL)
+    assert tables.stats["state_list_entries"] > 16384
+    assert tables.stats["output_keys"] == len(signatures)
+    planted(tables, scanner, 23, count=3, per_packet=40)
+
+
+def test_evil_nested_pnr():
+    signatures, _ = load("evil_nested_pnr")
+    tables, scanner, _ = build(signatures)
+    planted(tables, scanner, 24, count=4, per_packet=40)
+    sweep(tables, scanner, 24, count=12, longest=800)
+
+
+def test_dr24_six_byte_signatures():
+    signatures, _ = load("six_byte_8192")
+    tables, scanner, _ = build(signatures, geometry=config.FULL)
+    assert tables.stats["short2"] == 8192 and tables.stats["suffix2"] == 8192
+    planted(tables, scanner, 8192, count=2, per_packet=60)
+    signatures, _ = load("six_byte_1024")
+    tables, scanner, _ = build(signatures)
+    planted(tables, scanner, 1024, count=4, per_packet=60)
+
+
+# Sets of the requirement's size
+
+@pytest.mark.parametrize("length", [20, 128])
+def test_dr17_distinct_chunks_full_size(length):
+    patterns = gen_signatures.distinct_chunks(random.Random(length), 8192, length)
+    signatures = [Signature(i, p) for i, p in enumerate(patterns)]
+    tables, scanner, _ = build(signatures, geometry=config.FULL)
+    assert tables.stats["states"] == 8192 * (length // 4)
+    assert tables.stats["chunks"] == 16384 and tables.stats["pair_keys"] == 8192
+    assert tables.stats["ranges"] == 0
+    planted(tables, scanner, length, count=2, per_packet=8)
+
+
+@pytest.mark.parametrize("name", ["distinct_20_pnr", "distinct_128_pnr"])
+def test_dr17_distinct_chunks_pnr(name):
+    signatures, _ = load(name)
+    tables, scanner, _ = build(signatures)
+    assert tables.stats["states"] == 1024 * (len(signatures[0].pattern) // 4)
+    planted(tables, scanner, zlib.crc32(name.encode()), count=4)
+
+
+def test_dr17_set_8192_full_size():
+    signatures, _ = load("set_8192")
+    assert len(signatures) == 8192
+    exceeded, stats = compiler.census(signatures, config.FULL)
+    assert not exceeded, f"limits exceeded: {exceeded}; counts {stats}"
+    tables, scanner, _ = build(signatures, geometry=config.FULL)
+    assert tables.stats == dict(stats, reseeds=tables.stats["reseeds"])
+    found = sweep(tables, scanner, 11, count=8, longest=1500)
+    assert found > 50
+    planted(tables, scanner, 12, count=3, per_packet=30)
+
+
+def test_census_of_set_8192_at_pnr_names_every_limit():
+    signatures, _ = load("set_8192")
+    exceeded, _ = compiler.census(signatures, config.PNR)
+    names = {name for name, _ in exceeded}
+    assert {"signature count", "chunk detector size", "short2 detector size"} <= names
+
+
+# Directed and random sets
+
+@pytest.mark.parametrize("name", ["nested", "overlap", "short", "prefixes", "dr02", "periodic",
+                                  "periodic_fit", "slice_a", "slice_b"])
 def test_directed_sets(name):
     signatures, port_ranges = load(name)
     tables, scanner, _ = build(signatures, port_ranges)
-    sweep(tables, scanner, zlib.crc32(name.encode()))
+    assert sweep(tables, scanner, zlib.crc32(name.encode())) > 0
+
+
+def test_periodic_runs_every_length():
+    signatures, _ = load("periodic")
+    tables, scanner, _ = build(signatures)
+    for unit in (b"\x90", b"B", b"AB", b"abc", b"\x00\x01\x02\x03\x04"):
+        for length in range(0, 140, 3):
+            assert_agree(tables, scanner, (unit * 140)[:length])
 
 
 def test_short_signatures_at_both_ends():
@@ -154,9 +297,17 @@ def test_short_signatures_at_both_ends():
         for room in range(0, 9):
             body = bytes(rng.choice(b"qwerty") for _ in range(room))
             for payload in (signature.pattern + body, body + signature.pattern):
-                assert_agree(tables, scanner, payload)
-                events = brute(tables, payload)
+                events = assert_agree(tables, scanner, payload)
                 assert any(e[2] == signature.sig_id for e in events)
+
+
+def test_whole_chunk_match_on_last_byte():
+    signatures = [Signature(0, b"TAIL"), Signature(1, b"LONGTAIL"), Signature(2, b"LONGTAILS")]
+    tables, scanner, _ = build(signatures)
+    for lead in range(8):
+        payload = b"." * lead + b"LONGTAIL"
+        events = assert_agree(tables, scanner, payload)
+        assert [(e[2], e[3]) for e in events] == [(0, lead + 8), (1, lead + 8)]
 
 
 def test_nested_short_signatures_in_one_step():
@@ -165,90 +316,60 @@ def test_nested_short_signatures_in_one_step():
     events, _ = scanner.scan(b"abcd")
     assert [e[2] for e in events] == [0, 1, 2, 3, 4]
     assert [e[0] for e in events] == [0, 0, 0, 0, 1]
+    assert [e[1] for e in events] == [0, 1, 2, 6, 2]
 
 
 def test_random_dense_sets():
-    """Small alphabets give dense nesting and overlap. Sets that hit a capacity must name it."""
+    """Small alphabets give dense nesting and overlap. Sets that hit a limit must name it."""
     compiled = 0
-    for seed in range(30):
+    for seed in range(40):
         rng = random.Random(seed)
         alphabet = b"ab" if seed % 3 == 0 else b"abc"
-        patterns = {bytes(rng.choice(alphabet) for _ in range(rng.randint(1, 24))) for _ in range(30)}
+        patterns = {bytes(rng.choice(alphabet) for _ in range(rng.randint(1, 40)))
+                    for _ in range(rng.choice((30, 80)))}
         signatures = [Signature(i, p) for i, p in enumerate(sorted(patterns))]
         try:
             tables, scanner, _ = build(signatures, seed=seed)
         except CapacityError as error:
-            assert error.capacity in ("pair slots", "suffix slots"), error
+            assert error.capacity in ("state list", "suffix list", "ranges per key"), error
             continue
         compiled += 1
         for _ in range(6):
             payload = bytes(rng.choice(alphabet) for _ in range(rng.randrange(300)))
             assert_agree(tables, scanner, payload)
-    assert compiled >= 15
+    assert compiled >= 20
 
 
-def test_exception_ranges_reproduce_points():
-    rng = random.Random(9)
-    for _ in range(300):
-        states = sorted(rng.sample(range(2048, 2300), rng.randint(1, 30)))
-        default = rng.choice((4095, 7))
-        points = []
-        for state in states:
-            roll = rng.random()
-            successor = default if roll < 0.3 else state + 5 if roll < 0.6 else rng.choice((2100, 2200))
-            points.append((state, successor))
-        ranges = compiler.exception_ranges(points, default, 4096, [])
-        for state, successor in points:
-            assert compiler.first_match(ranges, state, default, 4096) == successor
-
-
-# The 8,192-signature set
-
-@pytest.mark.xfail(reason="the generated 8,192 set needs 28,157 chunks, 25,860 multi-chunk states "
-                   "and 24,431 pairs, over the 16,384, 16,383 and 16,384 of the full-size image")
-def test_set_8192_fits_full_size():
-    """The requirement's signature count with heavy prefix sharing (capacities in the census)."""
-    signatures, _ = load("set_8192")
-    assert len(signatures) == 8192
-    exceeded, stats = compiler.census(signatures, config.FULL)
-    assert not exceeded, f"capacities exceeded: {exceeded}; counts {stats}"
-    build(signatures, geometry=config.FULL)
-
-
-def test_set_8192_first_4608_full_size():
-    signatures, _ = load("set_8192")
-    tables, scanner, _ = build(signatures[:4608], geometry=config.FULL)
-    sweep(tables, scanner, 11, count=8, longest=1500)
+def test_random_chunk_alphabet_sets():
+    """Patterns spelled in a few whole chunks, so states branch and nest at chunk level
+    and pair keys carry nested ranges."""
+    compiled = nested = 0
+    for seed in range(40):
+        rng = random.Random(100 + seed)
+        pieces = [bytes([65 + i]) * 4 for i in range(rng.choice((2, 3, 4)))]
+        patterns = set()
+        while len(patterns) < 40:
+            text = b"".join(rng.choice(pieces) for _ in range(rng.randint(1, 9)))
+            patterns.add(text + pieces[0][:rng.randrange(4)])
+        signatures = [Signature(i, p) for i, p in enumerate(sorted(patterns))]
+        try:
+            tables, scanner, _ = build(signatures, seed=seed)
+        except CapacityError as error:
+            assert error.capacity in ("state list", "suffix list", "ranges per key"), error
+            continue
+        compiled += 1
+        nested += tables.stats["largest_ranges"] >= 2
+        for _ in range(6):
+            length = rng.randrange(120)
+            payload = b"".join(rng.choice(pieces) for _ in range(length // 4 + 1))[rng.randrange(4):]
+            assert_agree(tables, scanner, payload[:length])
+    assert compiled >= 10 and nested >= 5, (compiled, nested)
 
 
 # Rejected sets
 
-def test_reject_too_many_chunks():
-    signatures, _ = load("reject_chunks_pnr")
-    with pytest.raises(CapacityError, match="^chunk detector size"):
-        compiler.compile_tables(signatures, (), config.PNR)
-
-
-def test_reject_pair_slots():
-    signatures, _ = load("reject_pair_slots")
-    with pytest.raises(CapacityError, match="^pair slots"):
-        compiler.compile_tables(signatures, (), config.PNR)
-    compiler.compile_tables(signatures[:7], (), config.PNR)
-
-
-def test_reject_suffix_slots():
-    signatures, _ = load("reject_suffix_slots")
-    with pytest.raises(CapacityError, match="^suffix slots"):
-        compiler.compile_tables(signatures, (), config.PNR)
-    compiler.compile_tables(signatures[:4], (), config.PNR)
-
-
-def test_reject_multi_chunk_states():
-    rng = random.Random(12)
-    pieces = [bytes(rng.randrange(256) for _ in range(4)) for _ in range(40)]
-    signatures = [Signature(i, b"".join(rng.choice(pieces) for _ in range(32))) for i in range(70)]
-    with pytest.raises(CapacityError, match="^multi-chunk states"):
-        compiler.compile_tables(signatures, (), config.PNR)
+def small(**changes):
+    return dataclasses.replace(config.PNR, **changes)
 
 
 def test_reject_bad_input():
@@ -256,12 +377,40 @@ def test_reject_bad_input():
         compiler.compile_tables([Signature(0, b"abc"), Signature(1, b"abc")], (), config.PNR)
     with pytest.raises(CapacityError, match="^signature count"):
         compiler.compile_tables([Signature(i, b"%d" % i) for i in range(1025)], (), config.PNR)
+    with pytest.raises(CapacityError, match="^signature ID"):
+        compiler.compile_tables([Signature(1024, b"x")], (), config.PNR)
     with pytest.raises(CapacityError, match="^signature length"):
         compiler.compile_tables([Signature(0, b"x" * 129)], (), config.PNR)
     with pytest.raises(CapacityError, match="^port ranges"):
         compiler.compile_tables([Signature(0, b"x")], [compiler.PortRange(0, 1, 2)] * 33, config.PNR)
     with pytest.raises(CapacityError, match="^window"):
         compiler.compile_tables([Signature(0, b"x", Rule(offset=16000, depth=1000))], (), config.PNR)
+
+
+def test_reject_each_table_size():
+    """Shrunk geometries, so that each size limit is reached with a few signatures."""
+    rng = random.Random(5)
+    long = [Signature(i, rng.randbytes(40)) for i in range(8)]
+    evil = [Signature(0, b"EVIL")] + [Signature(i, rng.randbytes(4) + b"EVIL") for i in range(1, 9)]
+    suffixes = [Signature(i, rng.randbytes(5)) for i in range(9)]
+    php = [Signature(i, p) for i, p in enumerate(gen_signatures.php_parents(4))]
+    cases = [
+        (long, small(state_w=6), r"^chain states: 80 > 64"),
+        (long, small(chunk_w=3), r"^chunk detector size: 16 keys, 8 fit"),
+        (long, small(pair_keys=7), r"^pair detector size: 8 keys, 7 fit"),
+        (evil, small(output_w=3), r"^output detector size: 9 states with outputs, 8 fit"),
+        (evil, small(state_list_w=4), r"^state list memory: 17 entries, 16 fit"),
+        (suffixes, small(suffix_ws=(3, 10, 10)), r"^suffix1 detector size: 9 keys, 8 fit"),
+        (suffixes, small(suffix_list_ws=(3, 10, 10)), r"^suffix1 list memory: 9 entries, 8 fit"),
+        (php, small(range_w=1), r"^range memory: 4 ranges, 2 fit"),
+        ([Signature(i, b"%02d" % i) for i in range(9)], small(short2_w=3),
+         r"^short2 detector size: 9 keys, 8 fit"),
+    ]
+    for signatures, geometry, pattern in cases:
+        with pytest.raises(CapacityError, match=pattern):
+            compiler.compile_tables(signatures, (), geometry)
+        names = [name for name, _ in compiler.census(signatures, geometry)[0]]
+        assert re.match(pattern[1:].split(":")[0], names[0]), names
 
 
 # Image layout
@@ -274,51 +423,69 @@ def test_image_layout(geometry):
     assert len(data) == geometry.image_bytes
     word = [int.from_bytes(data[16 * i:16 * i + 16], "little") for i in range(4)]
     assert word[0] & 0xFFFFFFFF == 0x4D474449
-    assert (word[0] >> 32) & 0xFF == 1 and (word[0] >> 40) & 0xFF == geometry.config_id
+    assert (word[0] >> 32) & 0xFF == 2 and (word[0] >> 40) & 0xFF == geometry.config_id
     assert (word[0] >> 64) & 0xFFFFFFFF == len(data)
     assert word[0] >> 96 == len(signatures)
-    assert (word[1] & ((1 << 64) - 1)).to_bytes(8, "little") == geometry.geometry_bytes
+    assert word[1].to_bytes(16, "little") == geometry.geometry_bytes
+    assert geometry.geometry_bytes[15] == 0x84
     assert word[2] == 0x1234 and word[3] == 0
     assert int.from_bytes(data[-16:], "little") == zlib.crc32(data[:-16])
     parsed = image.read_image(data, geometry)
     assert parsed.signatures == len(signatures) and parsed.serial == 0x1234
-    for kind in range(7):
+    for kind in config.HASHED:
         levels = config.tribica_levels(geometry.addr_w(kind))
         assert parsed.seeds[kind][:levels + 1] == tables.detectors[kind].seeds
         assert parsed.seeds[kind][levels + 1:] == [0] * (config.SEED_SLOTS - levels - 1)
     for index, port_range in enumerate(port_ranges):
         assert parsed.port_ranges[index] == (1, port_range.lo, port_range.hi, port_range.group)
     assert parsed.port_ranges[len(port_ranges):] == [(0, 0, 0, 0)] * (32 - len(port_ranges))
-    for kind in range(7):
-        for address, item in tables.items[kind].items():
-            unpacked = parsed.items[kind][address]
-            if kind == config.PAIR:
-                assert unpacked[:2] == item[:2]
-                assert [s for s in unpacked[2] if s] == item[2]
-            elif kind >= config.SUFFIX1:
-                assert unpacked[0] == item[0] and [s for s in unpacked[1] if s] == item[1]
-            else:
-                assert unpacked == item
+    for kind in config.HASHED:
+        assert parsed.items[kind] == tables.items[kind], config.TABLE_NAMES[kind]
+    assert parsed.short1 == tables.short1
+    assert parsed.continuation == tables.continuation
+    assert parsed.ranges[:len(tables.ranges)] == tables.ranges
+    for table, entries in tables.lists.items():
+        assert parsed.lists[table][:len(entries)] == entries
 
 
-def test_image_entry_and_slot_positions():
-    tables = compiler.compile_tables([Signature(0, b"abcdefgh")], (), config.PNR, 1)
-    data = image.write_image(tables)
+def test_image_words_at_their_places():
     geometry = config.PNR
+    tables = compiler.compile_tables([Signature(0, b"abcdefgh"), Signature(1, b"abcdxyzQ")], (),
+                                     geometry, 1)
+    data = image.write_image(tables)
+
+    def word_at(index):
+        return int.from_bytes(data[16 * index:16 * index + 16], "little")
+
     base = config.HEADER_WORDS + config.SEED_WORDS + config.PORT_RANGE_WORDS
     detector = tables.detectors[config.CHUNK]
+    level_words = (1 << (geometry.chunk_w + 1)) // 32
     for level in range(detector.levels):
         for index, entry in enumerate(detector.level_entries[level]):
             if entry:
-                word = base + level * geometry.level_words(config.CHUNK) + index // 32
-                value = int.from_bytes(data[16 * word:16 * word + 16], "little")
+                value = word_at(base + level * level_words + index // 32)
                 assert (value >> (4 * (index % 32))) & 0xF == entry
-    low_base = base + detector.levels * geometry.level_words(config.CHUNK)
+    low_base = base + detector.levels * level_words
     for address in detector.address.values():
-        word = low_base + address // 4
-        value = int.from_bytes(data[16 * word:16 * word + 16], "little")
+        value = word_at(low_base + address // 4)
         assert (value >> (32 * (address % 4))) & 0xFFFFFFFF == detector.low_slots[address]
         assert detector.low_slots[address] >> 16 == 1
+
+    # Plain tables follow the hashed detectors in ID order
+    position = base + sum(geometry.table_words(t) for t in config.HASHED)
+    starts = {}
+    for table in config.PLAIN:
+        starts[table] = position
+        position += geometry.table_words(table)
+    state = tables.states[(b"abcd",)]
+    row = word_at(starts[config.CONTINUATION] + state)
+    assert row & 1 and (row >> 1) & 0xFFFFFFFF in (int.from_bytes(b"efgh", "little"),
+                                                    int.from_bytes(b"xyzQ", "little"))
+    child = row >> 33
+    assert tables.state_chunks[child][0] == b"abcd"
+    entry = word_at(starts[config.STATE_LIST])
+    assert entry & ((1 << geometry.sig_w) - 1) in (0, 1)
+    assert entry >> geometry.sig_w == compiler.rule_bits(tables.signature(entry & 1023))
 
 
 @pytest.mark.parametrize("fault,result", [("crc", image.RESULT_CRC), ("length", image.RESULT_LENGTH),
@@ -347,19 +514,26 @@ def test_table_writes_cover_every_section():
     body = config.PNR.image_words - config.HEADER_WORDS - config.SEED_WORDS - config.PORT_RANGE_WORDS - 1
     assert len(writes) == body
     sections = {(w[0], w[1]) for w in writes}
-    assert (config.SHORT1_TABLE, config.SECTION_ITEMS) in sections
-    for kind in range(7):
-        assert {(kind, s) for s, _ in config.PNR.detector_sections(kind)} <= sections
+    for table in config.HASHED + config.PLAIN:
+        assert {(table, s) for s, _ in config.PNR.table_sections(table)} <= sections
+    assert max(w[2] for w in writes) < 1 << 20
+
+
+def test_sram_bits_from_packed_widths():
+    assert config.FULL.lane_sram_bits == 42_814_208
+    assert config.PNR.lane_sram_bits == 4_796_416
+    assert config.FULL.block_sram_bits == 80 * 42_814_208
+    assert config.PNR.block_sram_bits == 16 * 4_796_416
+    assert config.FULL.image_bytes == 11_260_752 and config.PNR.image_bytes == 1_377_104
 
 
 def test_compile_tool(tmp_path):
-    import subprocess
-    tool = Path(__file__).resolve().parents[1] / "mgd_compile.py"
+    tool = ROOT / "dv" / "ref" / "mgd_compile.py"
     out = tmp_path / "dr02.img"
     done = subprocess.run([sys.executable, str(tool), str(CASES / "dr02.sigs"), "-o", str(out),
                            "--config", "pnr"], capture_output=True, text=True)
     assert done.returncode == 0, done.stderr
     assert image.check_image(out.read_bytes(), config.PNR) == image.RESULT_GOOD
-    done = subprocess.run([sys.executable, str(tool), str(CASES / "reject_suffix_slots.sigs"), "-o",
+    done = subprocess.run([sys.executable, str(tool), str(CASES / "nop_runs_36.sigs"), "-o",
                            str(out)], capture_output=True, text=True)
-    assert done.returncode == 2 and "suffix slots" in done.stderr
+    assert done.returncode == 2 and "state list" in done.stderr

@@ -21,9 +21,8 @@ def build(signatures, geometry=config.PNR):
 
 def table_packet(tables, scanner, result, seq, carry_in):
     """The same packet through the table-driven scan, lanes loaded from the carry."""
-    root = tables.geometry.root
     start = (seq - result.carried) & 0xFFFFFFFF
-    lanes = [carry_in.lanes[(start + a) % 4] if result.accepted else (root, None) for a in range(4)]
+    lanes = [carry_in.lanes[(start + a) % 4] if result.accepted else (None, None) for a in range(4)]
     events, lanes_out = scanner.scan(result.stream, result.carried, lanes)
     return events, lanes_out, start
 
@@ -47,9 +46,9 @@ def test_scan_order():
     events = matcher.find_events(signatures, b"abcdabcde")
     order = [(e.step, e.kind, e.sig) for e in events]
     assert order == sorted(order)
-    assert [e.sig for e in events] == [5, 5, 0, 4, 2, 1, 3]
+    assert [e.sig for e in events] == [5, 0, 5, 4, 2, 1, 3]
     assert [e.step for e in events] == [0, 4, 4, 5, 7, 8, 8]
-    assert [e.kind for e in events] == [6, 6, 7, 6, 1, 0, 3]
+    assert [e.kind for e in events] == [6, 6, 6, 6, 1, 0, 3]
 
 
 def test_split_signature_every_cut_and_alignment():
@@ -130,9 +129,93 @@ def test_carry_mismatch():
 def test_lane_that_completes_no_chunk_keeps_its_state():
     tables, _ = build([Signature(0, b"abcdefgh"), Signature(1, b"abcd")])
     one = matcher.scan_packet(tables, b"..abcd", 0, None, 1)
-    state = tables.states[(tables.chunk_ids[b"abcd"],)]
+    state = tables.states[(b"abcd",)]
     assert one.carry_out.lanes[2] == (state, tables.chunk_ids[b"abcd"])
     two = matcher.scan_packet(tables, b"e", 6, one.carry_out, 1)
     assert two.carry_out.lanes[2] == one.carry_out.lanes[2]
     three = matcher.scan_packet(tables, b"fgh", 7, two.carry_out, 1)
     assert [(e.sig, e.end_offset) for e in three.events] == [(0, 3)]
+
+
+def check_flow(tables, scanner, payloads, seq=5000, generation=1):
+    """Scan payloads as one in-order flow through the model and the tables, and
+    check that together they report exactly the occurrences of the whole stream."""
+    carry, got, position = None, [], 0
+    for payload in payloads:
+        result = matcher.scan_packet(tables, payload, seq, carry, generation)
+        events, lanes, start = table_packet(tables, scanner, result, seq, carry)
+        assert [e[:4] for e in events] == [(e.step, e.kind, e.sig, e.end_offset) for e in result.events]
+        for lane in range(4):
+            assert result.carry_out.lanes[(start + lane) % 4] == lanes[lane]
+        got += [(e.sig, position + e.end_offset) for e in result.events]
+        seq = (seq + len(payload)) & 0xFFFFFFFF
+        carry = result.carry_out
+        position += len(payload)
+    whole = [(e.sig, e.end_offset) for e in matcher.find_events(tables.signatures, b"".join(payloads))]
+    assert sorted(got) == sorted(whole)
+    return got, carry
+
+
+def test_dr26_syn_then_last_byte_of_signature():
+    tables, scanner = build([Signature(0, b"\x00\x00\x00\x01"), Signature(1, b"\x00\x01"),
+                             Signature(2, b"\x01")])
+    syn = matcher.scan_packet(tables, b"", 100, None, 1)
+    assert syn.carry_out.byte_count == 0 and syn.carry_out.lanes == [(None, None)] * 4
+    got, _ = check_flow(tables, scanner, [b"", b"\x01\x02\x03"], seq=100)
+    assert got == [(2, 1)]
+
+
+def test_dr26_short_first_segments():
+    tables, scanner = build([Signature(0, b"\x00\x00\x00\x01"), Signature(1, b"abcdef"),
+                             Signature(2, b"xab")])
+    for sizes in ((1, 5), (2, 4), (3, 3), (1, 1, 4), (1, 1, 1, 3), (0, 1, 0, 5)):
+        stream = b"abcdef"
+        payloads, position = [], 0
+        for size in sizes:
+            payloads.append(stream[position:position + size])
+            position += size
+        got, carry = check_flow(tables, scanner, payloads)
+        assert got == [(1, 6)]
+        assert carry.byte_count == 3 and carry.data == b"def"
+    counts = []
+    carry, seq = None, 7
+    for payload in (b"", b"a", b"b", b"c", b"d"):
+        result = matcher.scan_packet(tables, payload, seq, carry, 1)
+        carry, seq = result.carry_out, seq + len(payload)
+        counts.append(carry.byte_count)
+    assert counts == [0, 1, 2, 3, 3]
+
+
+def test_dr22_whole_chunk_on_last_byte_reported_once():
+    signatures = [Signature(0, b"ENDS"), Signature(1, b"THEN"), Signature(2, b"ENDSTHEN"),
+                  Signature(3, b"ENDSTHENMORE")]
+    tables, scanner = build(signatures)
+    for lead in range(4):
+        first = b"." * lead + b"ENDS"
+        got, _ = check_flow(tables, scanner, [first, b"THENMORE", b"x"])
+        assert got.count((0, lead + 4)) == 1 and (3, lead + 12) in got
+        one = matcher.scan_packet(tables, first, 0, None, 1)
+        assert [(e.sig, e.end_offset) for e in one.events] == [(0, lead + 4)]
+
+
+def test_split_inside_a_chunk_every_alignment():
+    signatures, _ = compiler.read_signature_file(CASES / "nested.sigs")
+    tables, scanner = build(signatures)
+    text = b"abcdefghijklmnopqrstuvwx"
+    for lead in range(4):
+        for cut in range(1, len(text)):
+            check_flow(tables, scanner, [b"-" * lead + text[:cut], text[cut:] + b"+"], seq=lead * 7)
+
+
+def test_periodic_flow_in_small_segments():
+    signatures, _ = compiler.read_signature_file(CASES / "periodic.sigs")
+    tables, scanner = build(signatures)
+    rng = random.Random(9)
+    for unit in (b"\x90", b"AB", b"abc"):
+        stream = unit * 200
+        payloads, position = [], 0
+        while position < len(stream):
+            size = rng.choice((0, 1, 2, 3, 4, 5, 7, 13))
+            payloads.append(stream[position:position + size])
+            position += size
+        check_flow(tables, scanner, payloads)

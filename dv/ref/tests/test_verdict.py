@@ -85,3 +85,13 @@ def test_record_keeps_first_sixteen():
     assert result.qualifying == 1001 and result.recorded == 16 and result.unrecorded == 985
     assert result.events == [(0, end) for end in range(1, 17)]
     assert (result.action, result.deciding_sig, result.stat_group) == (2, 1, 7)
+
+
+def test_scan_order_decides_a_tie_between_kinds():
+    """At one step a suffix signature comes before a whole-chunk one, 4-byte signatures included."""
+    rule = Rule(prio=5, action=2)
+    signatures = [Signature(1, b"WXYZ", rule), Signature(7, b"STUVW", rule), Signature(3, b"W", rule)]
+    events = find_events(signatures, b"STUVWXYZ")
+    assert [(e.step, e.kind, e.sig) for e in events] == [(4, 0, 3), (4, 3, 7), (4, 6, 1)]
+    result = verdict.decide(events, TCP, 0)
+    assert result.deciding_sig == 3 and [sig for sig, _ in result.events] == [3, 7, 1]

@@ -17,7 +17,7 @@ TEXT = (string.ascii_letters + string.digits + " /.-_=:?&%").encode()
 
 
 def write(name, note, signatures, port_ranges=()):
-    lines = [f"# {note}", f"# written by {SCRIPT}"]
+    lines = [f"# written by {SCRIPT}", f"# {note}"]
     lines += [f"port {p.group} {p.lo} {p.hi}" for p in port_ranges]
     lines += [format_signature(s) for s in signatures]
     (CASES / f"{name}.sigs").write_text("\n".join(lines) + "\n", encoding="ascii")
@@ -42,7 +42,7 @@ def periodic():
 
 
 def periodic_fit():
-    """Sleds with at most four whole-chunk lengths, so one pair entry holds them."""
+    """Sleds with at most four whole-chunk lengths."""
     sleds = [b"\x90" * n for n in (1, 2, 3, 4, 5, 7, 8, 16, 17, 31, 33, 64, 127, 128)]
     return sleds + [b"B" * 128, b"AB" * 64, b"abc" * 42, b"\x00\x01\x02\x03\x04" * 25]
 
@@ -70,17 +70,52 @@ def prefixes():
     return stems
 
 
-def reject_pair_slots():
-    shared = b"#shared#"
-    return [b"%04d" % i + shared for i in range(9)]
+def shared_endings(count):
+    """Unrelated 4-byte prefixes in front of one 8-byte ending."""
+    return [b"%04d" % i + b"#shared#" for i in range(count)]
 
 
-def reject_suffix_slots():
+def php_endings():
     return [b"user.php?", b"auth.php?", b"shop.php?", b"view.php?", b"edit.php?"]
 
 
-def reject_chunks(rng, count=1024):
-    return [bytes(rng.randrange(256) for _ in range(12)) for _ in range(count)]
+def php_parents(count):
+    """Parents X.php that each branch to ?id= and ?op=, all on two pair keys."""
+    parents = [b"p%03d" % i + b".php" for i in range(count)]
+    return [parent + tail for parent in parents for tail in (b"?id=", b"?op=")]
+
+
+def nop_runs(longest):
+    """Whole-chunk runs of 0x90 from 4 bytes up, all nested in the longest."""
+    return [b"\x90" * length for length in range(4, longest + 1, 4)]
+
+
+def distinct_chunks(rng, count, length):
+    """Signatures whose chunks are all different, so nothing is shared."""
+    seen, patterns = set(), []
+    while len(patterns) < count:
+        pattern = _binary(rng, length)
+        pieces = {pattern[i:i + 4] for i in range(0, length - 3, 4)}
+        if len(pieces) == length // 4 and not pieces & seen:
+            seen |= pieces
+            patterns.append(pattern)
+    return patterns
+
+
+def evil_nested(count):
+    """EVIL, then pairs B EVIL and A B EVIL, so each list nests two or three entries."""
+    patterns = [b"EVIL"]
+    for index in range((count - 1) // 2):
+        second = b"B" + index.to_bytes(3, "big")
+        first = b"A" + index.to_bytes(3, "big")
+        patterns += [second + b"EVIL", first + second + b"EVIL"]
+    return patterns
+
+
+def six_byte(rng, count):
+    """A chunk and two bytes, every two-byte ending different."""
+    endings = rng.sample(range(1 << 16), count)
+    return [_binary(rng, 4) + ending.to_bytes(2, "big") for ending in endings]
 
 
 # The 8,192-signature set
@@ -197,12 +232,29 @@ def main():
     write("overlap", "self-overlapping signatures", numbered(overlap()))
     write("short", "one- to three-byte signatures", numbered(short()))
     write("prefixes", "prefix sharing", numbered(prefixes()))
-    write("reject_pair_slots", "nine 12-byte signatures sharing their last 8 bytes",
-          numbered(reject_pair_slots()))
-    write("reject_suffix_slots", "five 9-byte signatures ending in one chunk and one byte",
-          numbered(reject_suffix_slots()))
-    write("reject_chunks_pnr", "1,024 signatures of 12 random bytes, over the make-pnr chunk count",
-          numbered(reject_chunks(random.Random(3))))
+    write("shared_endings_9", "nine 12-byte signatures sharing their last 8 bytes",
+          numbered(shared_endings(9)))
+    write("shared_endings_1000", "1,000 12-byte signatures sharing their last 8 bytes",
+          numbered(shared_endings(1000)))
+    write("php_endings", "five 9-byte signatures ending in one chunk and one byte",
+          numbered(php_endings()))
+    write("php_parents_17", "17 parents ending in .php, each followed by ?id= and ?op=",
+          numbered(php_parents(17)))
+    write("php_parents_33", "33 parents ending in .php, each followed by ?id= and ?op=",
+          numbered(php_parents(33)))
+    write("nop_runs_36", "whole-chunk runs of 0x90 of 4 to 36 bytes", numbered(nop_runs(36)))
+    write("nop_runs_32", "whole-chunk runs of 0x90 of 4 to 32 bytes", numbered(nop_runs(32)))
+    write("distinct_20_pnr", "1,024 signatures of 20 bytes with no shared chunk",
+          numbered(distinct_chunks(random.Random(20), 1024, 20)))
+    write("distinct_128_pnr", "1,024 signatures of 128 bytes with no shared chunk",
+          numbered(distinct_chunks(random.Random(128), 1024, 128)))
+    write("evil_nested", "EVIL nested in 8,190 signatures, 20,476 state list entries",
+          numbered(evil_nested(8191)))
+    write("evil_nested_pnr", "EVIL nested in 1,022 signatures", numbered(evil_nested(1023)))
+    write("six_byte_8192", "8,192 signatures of a chunk and two distinct bytes",
+          numbered(six_byte(random.Random(24), 8192)))
+    write("six_byte_1024", "1,024 signatures of a chunk and two distinct bytes",
+          numbered(six_byte(random.Random(25), 1024)))
     write("set_8192", "8,192 signatures of 1 to 128 bytes with heavy prefix sharing",
           set_8192(random.Random(8192)))
     write("slice_a", "engine slice image A (make pnr)", slice_set(rng, "a"), SLICE_PORTS)
