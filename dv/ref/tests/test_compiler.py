@@ -73,7 +73,8 @@ def pair_item(tables, first, second):
 
 # TriBiCa structure
 
-@pytest.mark.parametrize("addr_w,count", [(9, 512), (11, 2048), (11, 700), (12, 3000), (13, 8192)])
+@pytest.mark.parametrize("addr_w,count", [(3, 8), (9, 512), (11, 2048), (11, 700), (12, 3000),
+                                           (13, 8192), (15, 32768), (16, 40960), (16, 65536)])
 def test_tribica_members_and_strangers(addr_w, count):
     rng = random.Random(addr_w * count)
     keys = rng.sample(range(1 << 32), count)
