@@ -235,9 +235,9 @@ same table image (the carry-in rules are in the flow-tracking specification).
 A carry holds up to three bytes and a count of how many are valid, so the
 stream starts with 0 to 3 carried bytes. Stream positions count from 0. ``c``
 is the number of valid carried bytes and ``L`` the stream length, so the
-payload is positions ``c`` to ``L-1``. The engine keeps three carry byte
-slots in front of the payload and masks every window that starts on a slot
-that is not valid, so no fill byte is ever part of a match.
+payload is positions ``c`` to ``L-1``. When fewer than three carried bytes
+are valid, every window that would start before the first valid byte is
+masked, so no fill byte is ever part of a match.
 
 Occurrences are found in the flow's in-order byte stream since its carry
 chain began (the last packet that was scanned without an accepted carry-in),
@@ -702,11 +702,14 @@ After the step ``prev`` becomes ``hit.id``, or none on a miss. The
 continuation row of a state holds one of its children, which is always the
 deepest successor. The ranges of a pair key ``(p, c)`` cover every state
 that ends in a state ``Q`` of two or more chunks that has a child through
-``c``, with that child as the target, innermost first. The compiler leaves
-out the range of ``Q`` when ``Q`` has no other state in its subtree and its
-continuation row holds the child. Where a state has several children, it
-puts in the continuation row the child whose key would otherwise carry the
-most ranges, so that ``(p, c)`` keys stay balanced. A pair key exists only
+``c``, with that child as the target, innermost first. The range of ``Q``
+decides the states of ``Q``'s subtree that lie outside the subtrees of
+deeper such states, and the compiler leaves it out when every one of them,
+``Q`` included, holds ``c`` in its own continuation row. So a run of one
+chunk (``0x90`` repeated) needs one range, for the state of the longest run.
+Where a state has several children, the compiler puts in the continuation
+row a child whose range this saves, and among those the one whose key
+carries the most ranges, so that keys stay balanced. A pair key exists only
 when it has ranges or a two-chunk state, so signatures that share their
 endings after unrelated prefixes (``user.php?`` and ``auth.php?``) use
 neither ranges nor extra keys.
@@ -748,8 +751,8 @@ Limits
 ~~~~~~
 
 The compiler rejects a rule set that does not fit, and names the first
-limit it exceeds with the key or state at fault. It never writes an image
-that drops an occurrence.
+limit it exceeds with the key or state at fault. No image is written for a
+set that does not fit.
 
 .. list-table::
    :header-rows: 1
@@ -837,8 +840,12 @@ state, 16 ranges per key and the list sizes are fixed. For example, 33
 unrelated parents that end in the same chunk and each branch to the same
 two next chunks need at least 17 ranges on one key, and the runs of ``0x90``
 of 4 to 36 bytes put 9 signatures in the list of the 36-byte state. Both
-are rejected. A window with depth 0 and a non-zero offset is kept and never
-qualifies.
+are rejected. The output and suffix detectors count flattened keys, so a
+signature that ends inside many states costs a key in each. For example,
+``EVIL`` together with 8,191 signatures of 128 bytes that hold ``EVIL`` in
+every second chunk needs 131,057 output keys and is rejected, and so is the
+same set with ``EVILx`` for the suffix 1 detector. A window with depth 0 and
+a non-zero offset is kept and never qualifies.
 
 Table memory
 ~~~~~~~~~~~~
