@@ -538,3 +538,12 @@ def test_compile_tool(tmp_path):
     done = subprocess.run([sys.executable, str(tool), str(CASES / "nop_runs_36.sigs"), "-o",
                            str(out)], capture_output=True, text=True)
     assert done.returncode == 2 and "state list" in done.stderr
+
+
+def test_image_is_the_same_for_the_same_seed():
+    signatures, port_ranges = load("slice_a")
+    first = image.write_image(compiler.compile_tables(signatures, port_ranges, config.PNR, 9))
+    second = image.write_image(compiler.compile_tables(list(reversed(signatures)), port_ranges,
+                                                       config.PNR, 9))
+    assert first == second
+    assert image.write_image(compiler.compile_tables(signatures, port_ranges, config.PNR, 10)) != first

@@ -219,3 +219,18 @@ def test_periodic_flow_in_small_segments():
             payloads.append(stream[position:position + size])
             position += size
         check_flow(tables, scanner, payloads)
+
+
+def test_set_8192_flow_full_size():
+    signatures, _ = compiler.read_signature_file(CASES / "set_8192.sigs")
+    tables, scanner = build(signatures, config.FULL)
+    rng = random.Random(8192)
+    for style in ("signatures", "text"):
+        stream = matcher.make_payload(rng, signatures, 2500, style)
+        payloads, position = [], 0
+        while position < len(stream):
+            size = rng.choice((0, 1, 2, 3, 6, 41, 300, 700))
+            payloads.append(stream[position:position + size])
+            position += size
+        got, _ = check_flow(tables, scanner, payloads)
+        assert got
