@@ -326,7 +326,8 @@ if [ $status -ne 0 ]; then
 fi
 
 # Summary: name|configuration|cells|registers|slack_ps|startpoint|endpoint|
-# seconds|macro shapes|ideal-clock slack_ps|ideal-clock slack_ps into -T|memory
+# seconds|macro shapes|ideal-clock slack_ps|ideal-clock slack_ps into -T|memory|
+# RAM bits in macros
 flow=$(grep -m1 '\[FLOW-040\]' "$out/synth.log" || true)
 latest=$(grep -m1 '\[FLOW-046\]' "$out/synth.log" || true)
 cells=$(sed -n 's/.*FLOW-040\] \([0-9,]*\) cells.*/\1/p' <<<"$flow")
@@ -342,7 +343,11 @@ if [ -n "$focus" ]; then
   focus_slack=$(sed -n '1s/^Endpoint .*, slack \([-0-9.]*\).*/\1/p' "$out/focus.txt")
   focus_slack=${focus_slack:-?}
 fi
-echo "$name|${params[*]:-default}|${cells:-?}|${registers:-?}|${slack:-?}|${path_start:-?}|${path_end:-?}|$seconds|$boxes|${ideal:-?}|$focus_slack|${memory:-?}" \
+# RAM bits: every macro instance of the flat netlist, depth times width
+ram_bits=$(awk '$3 ~ /^mgd_macro_[a-z0-9_]*_[0-9]+x[0-9]+$/ {
+  n = split($3, part, "_"); split(part[n], shape, "x"); bits += $1 * shape[1] * shape[2]
+} END { printf "%d", bits }' "$out/cells.txt")
+echo "$name|${params[*]:-default}|${cells:-?}|${registers:-?}|${slack:-?}|${path_start:-?}|${path_end:-?}|$seconds|$boxes|${ideal:-?}|$focus_slack|${memory:-?}|${ram_bits:-?}" \
   >"$out/summary.txt"
 if [ -z "$cells" ] || [ -z "$slack" ]; then
   echo "synth: $name: could not read the result line, see $out/synth.log" >&2

@@ -18,8 +18,8 @@ sim-poppy:
 # Synthesis of each unit and of the top against the ASAP7 slow corner, at the
 # clock of syn/mgd.sdc. Each run is name,top,file lists[,-G,PARAM=VALUE]
 # [,-T,REGISTERS]; the paths into the chain state registers, the one loop of
-# the scan, are reported on their own. The table of results goes to
-# build/synth/summary.txt.
+# the scan, are reported on their own. The table of results, with the bits
+# held in RAM macros, goes to build/synth/summary.txt.
 SYNTH_RUNS ?= \
   regs,mgd_regs,rtl/regs/regs.f \
   parser,mgd_parser,rtl/parser/parser.f \
@@ -32,12 +32,13 @@ SYNTH_RUNS ?= \
   tribica_lookup_14,mgd_tribica_lookup,rtl/engine/engine.f,-G,ADDR_W=14 \
   tribica_lookup_11,mgd_tribica_lookup,rtl/engine/engine.f,-G,ADDR_W=11 \
   chain_step,mgd_chain_step,rtl/engine/engine.f,-T,state_q* \
-  chain_lane,mgd_chain_lane,rtl/engine/engine.f,-T,state_q* \
-  chain_resolver,mgd_chain_resolver,rtl/engine/engine.f,-T,*u_lane.state_q* \
+  chain_lane,mgd_chain_lane,rtl/engine/engine.f,-T,*u_step.state_q* \
+  scan_lane,mgd_scan_lane,rtl/engine/engine.f \
+  chain_resolver,mgd_chain_resolver,rtl/engine/engine.f,-T,*u_step.state_q* \
   scan_engine,mgd_scan_engine,rtl/engine/engine.f \
-  engine_slice,mgd_engine_slice,rtl/verdict/verdict.f,rtl/engine/engine.f,-T,*u_lane.state_q* \
-  top_pnr,mgd_top,rtl/mgd_top_pnr.f,-T,*u_lane.state_q* \
-  top,mgd_top,rtl/mgd_top.f,-T,*u_lane.state_q*
+  engine_slice,mgd_engine_slice,rtl/verdict/verdict.f,rtl/engine/engine.f,-T,*u_step.state_q* \
+  top_pnr,mgd_top,rtl/mgd_top_pnr.f,-T,*u_step.state_q* \
+  top,mgd_top,rtl/mgd_top.f,-T,*u_step.state_q*
 
 synth:
 	@set -f; status=0; rm -f build/synth/summary.txt; mkdir -p build/synth; \
@@ -48,7 +49,7 @@ synth:
 	  cat "build/synth/$${words[0]}/summary.txt" >>build/synth/summary.txt 2>/dev/null \
 	    || echo "$${words[0]}|no result" >>build/synth/summary.txt; \
 	done; \
-	echo "name|configuration|cells|registers|slack_ps|startpoint|endpoint|seconds|macro_shapes|ideal_slack_ps|chain_state_slack_ps|peak_memory"; \
+	echo "name|configuration|cells|registers|slack_ps|startpoint|endpoint|seconds|macro_shapes|ideal_slack_ps|chain_state_slack_ps|peak_memory|ram_bits"; \
 	cat build/synth/summary.txt; \
 	if awk -F'|' '$$5 !~ /^-?[0-9]+$$/ || $$5 < 0 { missed = 1 } END { exit !missed }' build/synth/summary.txt; then \
 	  echo "synth: a run failed or missed the clock"; status=1; \
