@@ -68,6 +68,11 @@ def brute_force(signatures, history, payload):
     return events
 
 
+def lane_words(state, chunk):
+    """Fields of lane_carry_t in the order the testbench reads them; None is the root or no chunk."""
+    return (int(state is not None), state or 0, int(chunk is not None), chunk or 0)
+
+
 def payload_for(rng, signatures, length):
     style = rng.choice(matcher.PAYLOAD_STYLES + ("signatures",))
     if style == "candidate":
@@ -175,11 +180,11 @@ def main():
         lanes_in = []
         if offered is not None:
             for state, chunk in offered.lanes:
-                lanes_in.append((state, 0 if chunk is None else 1, chunk or 0))
+                lanes_in.append(lane_words(state, chunk))
             carry_word = (1, offered.image_gen, offered.next_seq, len(offered.data),
                           int.from_bytes(offered.data, "little"))
         else:
-            lanes_in = [(geometry.root, 0, 0)] * 4
+            lanes_in = [lane_words(None, None)] * 4
             carry_word = (0, 0, 0, 0, 0)
         job = [chain[0], len(jobs) & 0xFF, offset, length, rng.randrange(1, 4),
                rng.randrange(1 << 16), rng.randrange(1 << 16), seq, carry_out_en]
@@ -191,7 +196,7 @@ def main():
 
         expect_events.append(events)
         out = result.carry_out
-        lanes_out = [(s, 0 if c is None else 1, c or 0) for s, c in out.lanes]
+        lanes_out = [lane_words(s, c) for s, c in out.lanes]
         expect_carry.append((carry_out_en, result.mismatch, out.next_seq, len(out.data),
                              int.from_bytes(out.data, "little"), lanes_out, out.image_gen))
 
@@ -212,7 +217,7 @@ def main():
             enable, mismatch, next_seq, count, data, lanes, gen = carry
             handle.write(f"{len(events):x} {enable:x} {int(mismatch):x} {next_seq:x} {count:x} "
                          f"{data:x} {gen:x} "
-                         + " ".join(f"{s:x} {v:x} {c:x}" for s, v, c in lanes) + "\n")
+                         + " ".join(" ".join(f"{w:x}" for w in lane) for lane in lanes) + "\n")
             for _, _, sig, end, _ in events:
                 handle.write(f"{sig:x} {end:x}\n")
 

@@ -153,6 +153,7 @@ module tb_engine;
       .detect         (detect),
       .table_write    (table_write),
       .pair_seeds     (seeds[int'(TABLE_PAIR)]),
+      .output_seeds   (seeds[int'(TABLE_OUTPUT)]),
       .suffix_seeds   (suffix_seeds),
       .scan_valid     (scan_valid),
       .scan_first     (scan_first),
@@ -245,10 +246,10 @@ module tb_engine;
       scan_job_t v;
       int unsigned f[9];
       int unsigned carry_f[5];
-      int unsigned lane_f[12];
+      int unsigned lane_f[16];
       for (int i = 0; i < 9; i++) n = $fscanf(fd, "%h", f[i]);
       for (int i = 0; i < 5; i++) n = $fscanf(fd, "%h", carry_f[i]);
-      for (int i = 0; i < 12; i++) n = $fscanf(fd, "%h", lane_f[i]);
+      for (int i = 0; i < 16; i++) n = $fscanf(fd, "%h", lane_f[i]);
       n = $fscanf(fd, "%h", a);
       job_epoch[j] = a[0];
       v = '0;
@@ -267,9 +268,10 @@ module tb_engine;
       v.carry_in.byte_count = 2'(carry_f[3]);
       v.carry_in.bytes = 24'(carry_f[4]);
       for (int k = 0; k < LANES; k++) begin
-        v.carry_in.lanes[k].state = STATE_W'(lane_f[3*k]);
-        v.carry_in.lanes[k].last_chunk_valid = lane_f[3*k+1][0];
-        v.carry_in.lanes[k].last_chunk = CHUNK_ADDR_W'(lane_f[3*k+2]);
+        v.carry_in.lanes[k].state_valid = lane_f[4*k][0];
+        v.carry_in.lanes[k].state = STATE_W'(lane_f[4*k+1]);
+        v.carry_in.lanes[k].last_chunk_valid = lane_f[4*k+2][0];
+        v.carry_in.lanes[k].last_chunk = CHUNK_ADDR_W'(lane_f[4*k+3]);
       end
       jobs[j] = v;
     end
@@ -294,10 +296,10 @@ module tb_engine;
     event_index = 0;
     for (int j = 0; j < int'(job_count); j++) begin
       int unsigned f[7];
-      int unsigned lane_f[12];
+      int unsigned lane_f[16];
       carry_t v;
       for (int i = 0; i < 7; i++) n = $fscanf(fd, "%h", f[i]);
-      for (int i = 0; i < 12; i++) n = $fscanf(fd, "%h", lane_f[i]);
+      for (int i = 0; i < 16; i++) n = $fscanf(fd, "%h", lane_f[i]);
       expect_count[j] = f[0];
       expect_carry_en[j] = f[1][0];
       expect_mismatch[j] = f[2][0];
@@ -308,9 +310,10 @@ module tb_engine;
       v.byte_count = 2'(f[4]);
       v.bytes = 24'(f[5]);
       for (int k = 0; k < LANES; k++) begin
-        v.lanes[k].state = STATE_W'(lane_f[3*k]);
-        v.lanes[k].last_chunk_valid = lane_f[3*k+1][0];
-        v.lanes[k].last_chunk = CHUNK_ADDR_W'(lane_f[3*k+2]);
+        v.lanes[k].state_valid = lane_f[4*k][0];
+        v.lanes[k].state = STATE_W'(lane_f[4*k+1]);
+        v.lanes[k].last_chunk_valid = lane_f[4*k+2][0];
+        v.lanes[k].last_chunk = CHUNK_ADDR_W'(lane_f[4*k+3]);
       end
       expect_carry[j] = v;
       expect_first[j] = event_index;
@@ -336,19 +339,24 @@ module tb_engine;
       1: return SHORT2_ADDR_W;
       2: return SHORT3_ADDR_W;
       3: return PAIR_ADDR_W;
-      default: return SUFFIX_ADDR_W;
+      4: return SUFFIX1_ADDR_W;
+      5: return SUFFIX2_ADDR_W;
+      6: return SUFFIX3_ADDR_W;
+      default: return OUTPUT_ADDR_W;
     endcase
   endfunction
 
-  function automatic int unsigned item_words(input int unsigned table_index);
-    int unsigned bits;
-    case (table_index)
-      0: bits = CHUNK_ITEM_W;
-      1, 2: bits = SHORT_ITEM_W;
-      3: bits = PAIR_ITEM_W;
-      default: bits = SUFFIX_ITEM_W;
+  // Words of the tables after the hashed detectors, from short 1 on
+  function automatic int unsigned plain_words(input int unsigned index);
+    case (index)
+      0: return 256;
+      1: return STATES;
+      2: return RANGES;
+      3: return STATE_LIST_ENTRIES;
+      4: return SUFFIX1_LIST_ENTRIES;
+      5: return SUFFIX2_LIST_ENTRIES;
+      default: return SUFFIX3_LIST_ENTRIES;
     endcase
-    return (bits + TABLE_WORD_W - 1) / TABLE_WORD_W;
   endfunction
 
   task automatic write_word(input int unsigned epoch, input int unsigned table_index,
@@ -373,11 +381,13 @@ module tb_engine;
           for (int w = 0; w < (1 << (a + 1)) / 32; w++) write_word(e, d, l, w);
         end
         for (int w = 0; w < (1 << a) / 4; w++) write_word(e, d, int'(TABLE_SECTION_LOW), w);
-        for (int w = 0; w < (1 << a) * int'(item_words(d)); w++) begin
-          write_word(e, d, int'(TABLE_SECTION_ITEMS), w);
+        for (int w = 0; w < (1 << a); w++) write_word(e, d, int'(TABLE_SECTION_ITEMS), w);
+      end
+      for (int t = 0; t < 7; t++) begin
+        for (int w = 0; w < int'(plain_words(t)); w++) begin
+          write_word(e, int'(TABLE_SHORT1) + t, int'(TABLE_SECTION_ITEMS), w);
         end
       end
-      for (int w = 0; w < 256; w++) write_word(e, int'(TABLE_SHORT1), int'(TABLE_SECTION_ITEMS), w);
     end
     table_write <= '0;
     @(posedge clk);

@@ -57,19 +57,25 @@ def carry_fields(carry, masked=False):
     else:
         fields.append((int.from_bytes(data, "little"), 24))
         fields.append((len(data), 2))
+    # A lane at the root or without a chunk carries zeros, so every lane bit is compared
     for state, chunk in carry.lanes:
         if masked:
-            fields += [(ones(state_w), state_w), (1, 1), (ones(chunk_w) if chunk is not None else 0, chunk_w)]
+            fields += [(1, 1), (ones(state_w), state_w), (1, 1), (ones(chunk_w), chunk_w)]
         else:
-            fields += [(state, state_w), (int(chunk is not None), 1), (chunk or 0, chunk_w)]
+            fields += [(int(state is not None), 1), (state or 0, state_w),
+                       (int(chunk is not None), 1), (chunk or 0, chunk_w)]
     fields += [(ones(32) if masked else carry.next_seq, 32), (ones(16) if masked else carry.image_gen, 16)]
     return fields
+
+
+def carry_width():
+    return 1 + 24 + 2 + 4 * (2 + GEOMETRY.state_w + GEOMETRY.chunk_w) + 32 + 16
 
 
 def hardware_carry(carry):
     """carry_t fields of a model carry, or an invalid carry."""
     if carry is None or not carry.valid:
-        return [(0, 171)]
+        return [(0, carry_width())]
     return carry_fields(carry)
 
 
@@ -113,8 +119,19 @@ def hex_line(value, width):
 # Images
 
 class Image:
-    def __init__(self, name, serial):
-        signatures, port_ranges = compiler.read_signature_file(SIGNATURES / f"{name}.sigs")
+    def __init__(self, names, serial):
+        if isinstance(names, str):
+            signatures, port_ranges = compiler.read_signature_file(SIGNATURES / f"{names}.sigs")
+        else:
+            # Several sets in one image: IDs renumbered, repeated patterns kept once
+            signatures, port_ranges, seen = [], (), set()
+            for name in names:
+                sigs, ports = compiler.read_signature_file(SIGNATURES / f"{name}.sigs")
+                port_ranges = port_ranges or ports
+                for sig in sigs:
+                    if sig.pattern not in seen:
+                        seen.add(sig.pattern)
+                        signatures.append(compiler.Signature(len(signatures), sig.pattern, sig.rule))
         self.tables = compiler.compile_tables(signatures, port_ranges, GEOMETRY, seed=serial)
         self.data = image.write_image(self.tables, serial)
         self.parsed = image.read_image(self.data, GEOMETRY)
@@ -219,6 +236,13 @@ class Case:
 
     def switch(self):
         self.epoch ^= 1
+
+    def syn(self, flow):
+        """A new flow whose carry holds no valid byte, as after a SYN."""
+        seq = self.rng.randrange(1 << 32)
+        generation = GENERATION_A if self.epoch == 0 else GENERATION_B
+        carry = Carry(data=b"", lanes=[(None, None)] * 4, next_seq=seq, image_gen=generation)
+        self.flows[flow] = {"seq": seq, "carry": carry}
 
     def write(self):
         folder = OUT / self.name
@@ -362,17 +386,122 @@ def random_mix(case):
                  flow=flow, gap=rng.choice((0, 0, 0, 1, 5, 40)))
 
 
+REVIEW_SETS = ("php_endings", "shared_endings_9", "php_parents_17", "periodic", "overlap", "short",
+               "nested", "prefixes", "dr02")
+
+
+def review_endings(case):
+    """Each signature of the review's sets alone, at the payload ends and back to back, then
+    EVIL nested under the other epoch."""
+    rng = case.rng
+    signatures = case.images[0].tables.signatures
+    for sig in signatures:
+        text = matcher.make_payload(rng, [], rng.randrange(1, 9), "text")
+        case.add(sig.pattern, gap=rng.choice((0, 0, 3)))
+        case.add(sig.pattern + text, UDP)
+        case.add(text + sig.pattern, flow=1, gap=0)
+        case.add(text, flow=2, gap=0)
+    for _ in range(20):
+        case.add(matcher.make_payload(rng, signatures, rng.randrange(1, 1500), "signatures"),
+                 rng.choice((TCP, UDP)), flow=rng.randrange(3), gap=rng.choice((0, 0, 2)))
+    for length in (4, 36, 100, 1460):
+        case.add(matcher.make_payload(rng, signatures, length, "candidate"))
+    case.add(b"x", ctrl=CTRL_LOAD)
+    for _ in range(10):
+        case.add(matcher.make_payload(rng, signatures, rng.randrange(1, 400), "signatures"))
+    case.add(b"y", ctrl=CTRL_DRAIN)
+    case.switch()
+    evil = case.images[1].tables.signatures
+    case.add(b"EVIL", ctrl=CTRL_SWITCH)
+    for _ in range(40):
+        case.add(matcher.make_payload(rng, evil, rng.randrange(1, 1500), "signatures"),
+                 flow=rng.randrange(3), gap=rng.choice((0, 0, 2)))
+    for length in (64, 1460):
+        case.add(matcher.make_payload(rng, evil, length, "candidate"))
+
+
+def review_distinct(case):
+    """1,024 signatures of 20 bytes with no shared chunks, then 1,024 of 128 bytes."""
+    rng = case.rng
+    for epoch in (0, 1):
+        signatures = case.images[epoch].tables.signatures
+        if epoch:
+            case.add(b"y", ctrl=CTRL_DRAIN)
+            case.switch()
+            case.add(b"z", ctrl=CTRL_SWITCH)
+        for index in range(60):
+            length = rng.choice((20, 64, 128, 130, 600, 1460))
+            case.add(matcher.make_payload(rng, signatures, length, "signatures"),
+                     flow=rng.randrange(4) if index % 3 else None, gap=rng.choice((0, 0, 1)))
+        for sig in rng.sample(signatures, 20):
+            case.add(sig.pattern, flow=5, gap=0)
+            case.add(sig.pattern[:rng.randrange(1, len(sig.pattern))], flow=6)
+            case.add(sig.pattern, flow=6)
+        if not epoch:
+            case.add(b"x", ctrl=CTRL_LOAD)
+
+
+def review_carry(case):
+    """SYN then a first segment that starts with a signature's last byte, 1-byte first
+    segments, splits inside a chunk, and whole-chunk matches on the last byte followed at
+    once by the same flow and by others."""
+    rng = case.rng
+    signatures = case.images[0].tables.signatures
+    long_ones = [s.pattern for s in signatures if len(s.pattern) >= 6]
+    flow = 200
+    for pattern in [s.pattern for s in signatures]:
+        flow += 1
+        case.syn(flow)
+        case.add(pattern[-1:] + b"...", flow=flow)
+        case.add(pattern, flow=flow, gap=0)
+        flow += 1
+        case.syn(flow)
+        case.add(pattern[:1], flow=flow)
+        case.add(pattern[1:], flow=flow, gap=rng.choice((0, 4)))
+    for pattern in long_ones[:24]:
+        for cut in range(1, min(len(pattern), 9)):
+            flow += 1
+            case.add(b"-" * rng.randrange(4) + pattern[:cut], flow=flow)
+            case.add(pattern[cut:] + b"+" * rng.randrange(3), flow=flow, gap=0)
+        flow += 1
+        third = len(pattern) // 3
+        case.add(pattern[:third], flow=flow)
+        case.add(pattern[third:2 * third], flow=flow, gap=0)
+        case.add(pattern[2 * third:], flow=flow, gap=0)
+    whole = [s.pattern for s in signatures if len(s.pattern) % 4 == 0]
+    for pattern in whole:
+        flow += 1
+        case.add(b"." * rng.randrange(4) + pattern, flow=flow, gap=0)
+        case.add(b"next" + pattern[:2], flow=flow, gap=0)
+        case.add(pattern, gap=0)
+        case.add(b"other flow", flow=flow + 10000, gap=0)
+
+
 CASE_BUILDERS = {"directed": directed, "dr01": dr01, "carry": carries, "epoch": epoch_switch,
-                 "random": random_mix}
+                 "random": random_mix, "review_endings": review_endings,
+                 "review_distinct": review_distinct, "review_carry": review_carry}
+
+CASE_IMAGES = {"review_endings": (REVIEW_SETS, "evil_nested_pnr"),
+               "review_distinct": ("distinct_20_pnr", "distinct_128_pnr"),
+               "review_carry": (REVIEW_SETS, REVIEW_SETS)}
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("cases", nargs="*", default=sorted(CASE_BUILDERS))
     args = parser.parse_args()
-    images = (Image("slice_a", 1), Image("slice_b", 2))
+    images = {}
+
+    def image_of(names, serial):
+        key = (names, serial)
+        if key not in images:
+            images[key] = Image(names, serial)
+        return images[key]
+
     for name in args.cases:
-        case = Case(name, sorted(CASE_BUILDERS).index(name) + 1000, images)
+        first, second = CASE_IMAGES.get(name, ("slice_a", "slice_b"))
+        case_images = (image_of(first, 1), image_of(second, 2))
+        case = Case(name, sorted(CASE_BUILDERS).index(name) + 1000, case_images)
         CASE_BUILDERS[name](case)
         count = case.write()
         print(f"{name}: {count} jobs in {OUT / name}")

@@ -9,8 +9,8 @@ module tb_engine_slice;
   import mgd_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
-  localparam int unsigned MAX_WRITES = 32768;
-  localparam int unsigned MAX_JOBS = 1024;
+  localparam int unsigned MAX_WRITES = 1 << 17;
+  localparam int unsigned MAX_JOBS = 2048;
   localparam int unsigned META_WORDS = 13;
   localparam int unsigned WRITE_W = TABLE_WORD_W + TABLE_WORD_ADDR_W + 8;
   localparam int unsigned JOB_W = $bits(scan_job_t);

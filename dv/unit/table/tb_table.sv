@@ -91,19 +91,24 @@ module tb_table;
       1: return SHORT2_ADDR_W;
       2: return SHORT3_ADDR_W;
       3: return PAIR_ADDR_W;
-      default: return SUFFIX_ADDR_W;
+      4: return SUFFIX1_ADDR_W;
+      5: return SUFFIX2_ADDR_W;
+      6: return SUFFIX3_ADDR_W;
+      default: return OUTPUT_ADDR_W;
     endcase
   endfunction
 
-  function automatic int unsigned item_words_of(int d);
-    int unsigned bits;
-    case (d)
-      0: bits = $bits(chunk_item_t);
-      1, 2: bits = $bits(short_item_t);
-      3: bits = $bits(pair_item_t);
-      default: bits = $bits(suffix_item_t);
+  // Tables after the hashed detectors: short 1, continuation, ranges and lists
+  function automatic int unsigned plain_words_of(int t);
+    case (t)
+      0: return 256;
+      1: return 1 << STATE_W;
+      2: return 1 << RANGE_ADDR_W;
+      3: return 1 << STATE_LIST_ADDR_W;
+      4: return 1 << SUFFIX1_LIST_ADDR_W;
+      5: return 1 << SUFFIX2_LIST_ADDR_W;
+      default: return 1 << SUFFIX3_LIST_ADDR_W;
     endcase
-    return (bits + 127) / 128;
   endfunction
 
   // CRC-32 as zlib computes it, byte by byte
@@ -140,14 +145,21 @@ module tb_table;
     routes.delete();
     image.push_back('0);
     image.push_back({
-                    64'($urandom()),
-                    8'(SUFFIX_SLOTS),
-                    8'(PAIR_SLOTS),
-                    8'(SUFFIX_ADDR_W),
+                    8'h84,
+                    8'(SUFFIX3_LIST_ADDR_W),
+                    8'(SUFFIX2_LIST_ADDR_W),
+                    8'(SUFFIX1_LIST_ADDR_W),
+                    8'(STATE_LIST_ADDR_W),
+                    8'(SUFFIX3_ADDR_W),
+                    8'(SUFFIX2_ADDR_W),
+                    8'(SUFFIX1_ADDR_W),
+                    8'(OUTPUT_ADDR_W),
+                    8'(RANGE_ADDR_W),
                     8'(PAIR_ADDR_W),
                     8'(SHORT3_ADDR_W),
                     8'(SHORT2_ADDR_W),
                     8'(CHUNK_ADDR_W),
+                    8'(STATE_W),
                     8'(SIG_ID_W)
                     });
     image.push_back(128'($urandom()));
@@ -169,18 +181,21 @@ module tb_table;
         routes.push_back('{image.size(), table_id_e'(d), TABLE_SECTION_LOW, i});
         image.push_back({4{$urandom()}});
       end
-      for (int i = 0; i < (1 << a) * item_words_of(d); i++) begin
+      for (int i = 0; i < (1 << a); i++) begin
         routes.push_back('{image.size(), table_id_e'(d), TABLE_SECTION_ITEMS, i});
         image.push_back({4{$urandom()}});
       end
     end
-    for (int i = 0; i < 256; i++) begin
-      routes.push_back('{image.size(), TABLE_SHORT1, TABLE_SECTION_ITEMS, i});
-      image.push_back({4{$urandom()}});
+    for (int t = 0; t < 7; t++) begin
+      for (int i = 0; i < plain_words_of(t); i++) begin
+        routes.push_back('{image.size(), table_id_e'(int'(TABLE_SHORT1) + t), TABLE_SECTION_ITEMS, i
+                         });
+        image.push_back({4{$urandom()}});
+      end
     end
     trailer_word = image.size();
     image.push_back('0);
-    image[0] = {32'(SIGNATURES), 32'(16 * image.size()), 16'h0, CONFIG_ID, 8'd1, MAGIC};
+    image[0] = {32'(SIGNATURES), 32'(16 * image.size()), 16'h0, CONFIG_ID, 8'd2, MAGIC};
     seal_image();
   endtask
 
