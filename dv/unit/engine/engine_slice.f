@@ -5,6 +5,7 @@ rtl/mgd_pkg.sv
 -f rtl/verdict/verdict.f
 -f rtl/engine/engine.f
 dv/checkers/mgd_ram_sp_chk.sv
+dv/checkers/mgd_chain_step_chk.sv
 dv/checkers/mgd_ram_1r1w_chk.sv
 dv/checkers/mgd_fifo_chk.sv
 dv/checkers/mgd_tribica_epoch_ram_chk.sv

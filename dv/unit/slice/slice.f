@@ -9,6 +9,7 @@ rtl/verdict/mgd_verdict_tree.sv
 rtl/verdict/mgd_verdict_unit.sv
 -f rtl/engine/engine.f
 dv/checkers/mgd_ram_sp_chk.sv
+dv/checkers/mgd_chain_step_chk.sv
 dv/checkers/mgd_ram_1r1w_chk.sv
 dv/checkers/mgd_fifo_chk.sv
 dv/checkers/mgd_skid_chk.sv

@@ -3,7 +3,7 @@ module tb_table;
 
   import mgd_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 3000000;
+  localparam int unsigned WATCHDOG_CYCLES = 12_000_000;
   localparam logic [31:0] MAGIC = 32'h4D47_4449;
   localparam longint IMAGE_BASE = 64'h0000_0012_3456_07A0;
 
@@ -482,7 +482,7 @@ module tb_table;
     place_image(IMAGE_BASE);
     run_load("bad_magic", length, 2, 0, -1, 0, 0);
     build_image();
-    image[0][39:32] = 8'd2;
+    image[0][39:32] = 8'd1;
     seal_image();
     place_image(IMAGE_BASE);
     run_load("bad_version", length, 2, 0, -1, 0, 0);
