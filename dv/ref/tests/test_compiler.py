@@ -547,3 +547,97 @@ def test_image_is_the_same_for_the_same_seed():
                                                        config.PNR, 9))
     assert first == second
     assert image.write_image(compiler.compile_tables(signatures, port_ranges, config.PNR, 10)) != first
+
+
+# Item words read back through the package structs
+
+LAYOUT_BENCH = """
+module layout_bench;
+  import mgd_pkg::*;
+  logic [127:0] words[9];
+  chunk_item_t chunk;
+  short_item_t short;
+  pair_item_t pair;
+  range_t range;
+  continuation_t row;
+  output_item_t out;
+  suffix_item_t suffix;
+  list_entry_t entry;
+  short1_item_t short1;
+  initial begin
+    $readmemh("words.hex", words);
+    chunk = chunk_item_t'(words[0][$bits(chunk_item_t)-1:0]);
+    $display("chunk %0d %0d %0d", chunk.key, chunk.start, chunk.state);
+    short = short_item_t'(words[1][$bits(short_item_t)-1:0]);
+    $display("short %0d %0d %0d %0d", short.key, short.out.valid, short.out.sig, short.out.rule);
+    pair = pair_item_t'(words[2][$bits(pair_item_t)-1:0]);
+    $display("pair %0d %0d %0d %0d %0d", pair.key, pair.two_valid, pair.two_state, pair.range_base,
+             pair.range_count);
+    range = range_t'(words[3][$bits(range_t)-1:0]);
+    $display("range %0d %0d %0d", range.lo, range.hi, range.target);
+    row = continuation_t'(words[4][$bits(continuation_t)-1:0]);
+    $display("continuation %0d %0d %0d", row.valid, row.chunk, row.child);
+    out = output_item_t'(words[5][$bits(output_item_t)-1:0]);
+    $display("output %0d %0d %0d", out.key, out.list_base, out.list_count);
+    suffix = suffix_item_t'(words[6][$bits(suffix_item_t)-1:0]);
+    $display("suffix %0d %0d %0d", suffix.key, suffix.list_base, suffix.list_count);
+    entry = list_entry_t'(words[7][$bits(list_entry_t)-1:0]);
+    $display("entry %0d %0d", entry.sig, entry.rule);
+    short1 = short1_item_t'(words[8][$bits(short1_item_t)-1:0]);
+    $display("short1 %0d %0d %0d", short1.out.valid, short1.out.sig, short1.out.rule);
+    $display("widths %0d %0d %0d %0d %0d %0d %0d %0d %0d", $bits(chunk_item_t), $bits(short_item_t),
+             $bits(pair_item_t), $bits(range_t), $bits(continuation_t), $bits(output_item_t),
+             $bits(suffix_item_t), $bits(list_entry_t), $bits(short1_item_t));
+    $finish;
+  end
+endmodule
+"""
+
+
+@pytest.mark.parametrize("geometry", [config.FULL, config.PNR], ids=["full", "pnr"])
+def test_item_words_match_package_structs(geometry, tmp_path):
+    """Items with every field at its largest value, packed here and read by the package."""
+    def top(width):
+        return (1 << width) - 1
+
+    state, rule = top(geometry.state_w), top(config.RULE_W)
+    sig = top(geometry.sig_w)
+    items = [
+        (config.CHUNK, (0x89ABCDEF, 1, state - 5)),
+        (config.SHORT2, (0xC0FFEE, (sig - 3, rule - 9))),
+        (config.PAIR, (top(2 * geometry.chunk_w) - 1, 1, state - 2, top(geometry.range_w) - 4,
+                       config.RANGES_PER_KEY)),
+        (config.RANGE, (state - 7, state - 1, 3)),
+        (config.CONTINUATION, (0xFEDCBA98, state - 11)),
+        (config.OUTPUT, (state - 1, top(geometry.state_list_w) - 6, config.STATE_LIST_MAX)),
+        (config.SUFFIX1, (top(geometry.suffix_key_w) - 2, top(geometry.suffix_base_w) - 1,
+                          config.SUFFIX_LIST_MAX)),
+        (config.STATE_LIST, (sig - 1, rule - 2)),
+        (config.SHORT1_TABLE, (sig, 5)),
+    ]
+    words = [image.pack_item(table, item, geometry) for table, item in items]
+    assert all(word >> 128 == 0 for word in words)
+    (tmp_path / "words.hex").write_text("".join(f"{word:032x}\n" for word in words))
+    (tmp_path / "layout_bench.sv").write_text(LAYOUT_BENCH)
+    defines = ["-DMGD_CFG_PNR"] if geometry is config.PNR else []
+    build_run = subprocess.run(
+        ["verilator", "--binary", "-Wno-fatal", "--quiet", "-O0", "-CFLAGS", "-O0", *defines,
+         str(ROOT / "rtl" / "mgd_pkg.sv"), "layout_bench.sv", "--top-module", "layout_bench",
+         "-Mdir", "obj"],
+        cwd=tmp_path, capture_output=True, text=True)
+    assert build_run.returncode == 0, build_run.stderr
+    run = subprocess.run([str(tmp_path / "obj" / "Vlayout_bench")], cwd=tmp_path, capture_output=True,
+                         text=True)
+    assert run.returncode == 0, run.stderr
+    lines = {line.split()[0]: [int(v) for v in line.split()[1:]]
+             for line in run.stdout.splitlines() if line and not line.startswith("-")}
+    flat = {"chunk": list(items[0][1]), "short": [0xC0FFEE, 1, sig - 3, rule - 9],
+            "pair": list(items[2][1]), "range": list(items[3][1]),
+            "continuation": [1] + list(items[4][1]), "output": list(items[5][1]),
+            "suffix": list(items[6][1]), "entry": list(items[7][1]), "short1": [1, sig, 5]}
+    for name, values in flat.items():
+        assert lines[name] == values, name
+    widths = [geometry.item_w(t) for t in (config.CHUNK, config.SHORT2, config.PAIR, config.RANGE,
+                                           config.CONTINUATION, config.OUTPUT, config.SUFFIX1,
+                                           config.STATE_LIST, config.SHORT1_TABLE)]
+    assert lines["widths"] == widths
