@@ -9,4 +9,5 @@ rtl/mgd_pkg.sv
 -f rtl/verdict/verdict.f
 -f rtl/engine/engine.f
 -f rtl/release/release.f
+-f rtl/alert/alert.f
 rtl/top/mgd_top.sv

@@ -23,3 +23,6 @@ dv/checkers/mgd_chain_step_chk.sv
 dv/checkers/mgd_chain_resolver_chk.sv
 dv/checkers/mgd_engine_slice_chk.sv
 dv/checkers/mgd_table_manager_chk.sv
+dv/checkers/mgd_alert_queue_chk.sv
+dv/checkers/mgd_alert_dma_chk.sv
+dv/checkers/mgd_alert_writer_chk.sv

@@ -270,6 +270,15 @@ module mgd_top
   logic [PORT_W-1:0] count_sent_port;
   egress_user_t egress_user;
 
+  // Alert DMA
+  logic [RING_INDEX_W-1:0] alert_ring_producer;
+  logic alert_count_written;
+  logic alert_count_ring_drop;
+  logic alert_count_queue_drop;
+  logic alert_count_write_error;
+  logic alert_irq_written;
+  logic alert_irq_dropped;
+
   mgd_regs u_regs (
       .clk                     (clk),
       .rst_n                   (core_rst_n),
@@ -312,8 +321,8 @@ module mgd_top
       .status_load_busy        (table_load_busy),
       .status_table_result     (table_load_result),
       .status_image_gen        (table_image_gen),
-      .status_ring_producer    (16'd0),
-      .irq_event               ({2'b00, table_load_error, table_load_done}),
+      .status_ring_producer    (alert_ring_producer),
+      .irq_event               ({alert_irq_dropped, alert_irq_written, table_load_error, table_load_done}),
       .irq                     (irq),
       .counter_increment       (counter_increment),
       .carry_mismatch_amount   (carry_mismatch_amount),
@@ -628,6 +637,10 @@ module mgd_top
     counter_increment[CNT_NO_TABLE_DROP] = count_no_table_drop;
     counter_increment[CNT_CLASS_DROP] = count_class_drop;
     counter_increment[CNT_DROP_FLOW] = count_flow_drop_valid;
+    counter_increment[CNT_ALERT_WRITTEN] = alert_count_written;
+    counter_increment[CNT_ALERT_DROPPED] = alert_count_ring_drop;
+    counter_increment[CNT_ALERT_QUEUE_DROP] = alert_count_queue_drop;
+    counter_increment[CNT_ALERT_WRITE_ERROR] = alert_count_write_error;
     if (count_group_valid) begin
       counter_increment[CNT_STAT_GROUP+int'(count_group)] = 1'b1;
     end
@@ -679,28 +692,54 @@ module mgd_top
   assign dram_arburst = '0;
   assign dram_arvalid = 1'b0;
   assign dram_rready = 1'b0;
-  assign host_awid = '0;
-  assign host_awaddr = '0;
-  assign host_awlen = '0;
-  assign host_awsize = '0;
-  assign host_awburst = '0;
-  assign host_awvalid = 1'b0;
-  assign host_wdata = '0;
-  assign host_wstrb = '0;
-  assign host_wlast = 1'b0;
-  assign host_wvalid = 1'b0;
-  assign host_bready = 1'b0;
+  // The release scheduler takes one slice verdict a cycle, so at most one
+  // verdict reaches the alert DMA in any cycle
+  mgd_alert_dma u_alert_dma (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .time_ns          (time_ns),
+      .desc_valid       (parser_desc_valid && parser_desc_ready),
+      .desc             (parser_desc),
+      .verdict_valid    (release_verdict_valid & release_verdict_ready),
+      .verdict          (slice_verdict),
+      .ring_base        (regs_ring_base),
+      .ring_size        (regs_ring_size),
+      .ring_consumer    (regs_ring_consumer),
+      .ring_producer    (alert_ring_producer),
+      .coalesce_count   (regs_coalesce_count),
+      .coalesce_time    (regs_coalesce_time),
+      .host_awid        (host_awid),
+      .host_awaddr      (host_awaddr),
+      .host_awlen       (host_awlen),
+      .host_awsize      (host_awsize),
+      .host_awburst     (host_awburst),
+      .host_awvalid     (host_awvalid),
+      .host_awready     (host_awready),
+      .host_wdata       (host_wdata),
+      .host_wstrb       (host_wstrb),
+      .host_wlast       (host_wlast),
+      .host_wvalid      (host_wvalid),
+      .host_wready      (host_wready),
+      .host_bid         (host_bid),
+      .host_bresp       (host_bresp),
+      .host_bvalid      (host_bvalid),
+      .host_bready      (host_bready),
+      .count_written    (alert_count_written),
+      .count_ring_drop  (alert_count_ring_drop),
+      .count_queue_drop (alert_count_queue_drop),
+      .count_write_error(alert_count_write_error),
+      .irq_written      (alert_irq_written),
+      .irq_dropped      (alert_irq_dropped)
+  );
 
-  // Inputs and outputs of units not built yet, gathered for lint
-  /* verilator lint_off UNUSEDSIGNAL */  // flow tracker and alert DMA not built yet
+  // Inputs and outputs of the flow tracker's ports, gathered for lint
+  /* verilator lint_off UNUSEDSIGNAL */  // flow tracker not wired in yet
   logic unused_idle;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_idle = ^{
       dram_awready, dram_wready, dram_bid, dram_bresp, dram_bvalid, dram_arready, dram_rid,
-      dram_rdata, dram_rresp, dram_rlast, dram_rvalid, host_awready, host_wready, host_bid,
-      host_bresp, host_bvalid, regs_flow_seed[0], regs_flow_seed[1], regs_flow_seed[2],
-      regs_flow_timeout, regs_ring_base, regs_ring_size, regs_ring_consumer, regs_coalesce_count,
-      regs_coalesce_time, regs_flow_table_base, regs_flow_sweep_interval, table_epoch_image_valid, slice_carry_valid, release_drop_id.gen,
+      dram_rdata, dram_rresp, dram_rlast, dram_rvalid, regs_flow_seed[0], regs_flow_seed[1], regs_flow_seed[2],
+      regs_flow_timeout, regs_flow_table_base, regs_flow_sweep_interval, table_epoch_image_valid, slice_carry_valid, release_drop_id.gen,
       release_drop_len, release_drop_reason, release_notice_valid, release_notice_id,
       ingress_user.mac_error
   };

@@ -66,7 +66,7 @@ CELL_BYTES = 64
 BANKS = 8
 BANK_CELLS = 1024
 CELL_W = 13
-PKT_GEN_W = 8
+PKT_GEN_W = 16
 
 
 def tribica_levels(addr_w):
