@@ -672,6 +672,8 @@ that nothing is valid or ready in reset.
        payloads, untracked classes, MAC errors, drops and drop-flow,
        unscanned packets, backpressure), reset asserted for 3 to 10 cycles
        in mid-traffic, from random initial state
+   * - ``flow_random_ten_slices``
+     - the random test with ten slices sending carry writes
 
 .. list-table:: Measured results
    :header-rows: 1
