@@ -407,6 +407,7 @@ module mgd_flow_cache
 
   assign writeback_ok = !c0_victim_dirty ||
       (writeback_free && !side_carry_read && !side_range_read);
+  // Only a key compare can send an op back to the index
   assign room_ok = out_room && rematch_room;
   assign displace_busy = busy_result || (c0_hit && (pending_q[c0_hit_entry] ||
       in_flight_q[c0_hit_entry] != 0 || c1_holds(
@@ -418,7 +419,7 @@ module mgd_flow_cache
     set_full = 1'b0;
     if (in_valid) begin
       if (!in_op.tracked || (!in_result.found && in_result.place == PLACE_NONE)) begin
-        decision = room_ok ? ACT_PASS : ACT_WAIT;
+        decision = out_room ? ACT_PASS : ACT_WAIT;
       end else if (in_result.found) begin
         if (c0_hit && !pending_q[c0_hit_entry]) begin
           decision = room_ok ? ACT_HIT : ACT_WAIT;
@@ -432,14 +433,14 @@ module mgd_flow_cache
         if (!displace_valid || displace_busy) begin
           decision = ACT_ROTATE;
         end else if (c0_hit) begin
-          decision = room_ok ? ACT_TAKEOVER : ACT_WAIT;
+          decision = out_room ? ACT_TAKEOVER : ACT_WAIT;
         end else begin
           set_full = !c0_victim_any;
-          decision = (c0_victim_any && room_ok && writeback_ok) ? ACT_INSTALL : ACT_WAIT;
+          decision = (c0_victim_any && out_room && writeback_ok) ? ACT_INSTALL : ACT_WAIT;
         end
       end else begin
         set_full = !c0_victim_any;
-        decision = (c0_victim_any && room_ok && writeback_ok) ? ACT_INSTALL : ACT_WAIT;
+        decision = (c0_victim_any && out_room && writeback_ok) ? ACT_INSTALL : ACT_WAIT;
       end
     end
   end
