@@ -583,8 +583,8 @@ gets two events in one cycle.
    * - ``FLOW_STALE_GEN`` (53)
      - completions with a stale generation (zero in a correct design)
 
-Not built
----------
+Not built and known limits
+--------------------------
 
 These parts of the plan are not in the RTL yet:
 
@@ -602,6 +602,19 @@ These parts of the plan are not in the RTL yet:
   after the last beat, so the lookup starts there.
 * DRAM error responses are ignored.
 
+These limits of the built design are known:
+
+* A lookup that waits in I2 holds every lookup behind it, of any flow, until
+  its way, miss entry, parking slot or write-back slot frees.
+* False matches go back to the index through a four-entry queue, and a hit
+  or replay is taken only while that queue has room. If false-matching
+  replays fill the queue while the index stage is full and a hit waits at
+  its head, the queue can only drain through the index stage, which waits
+  for the queue, and lookups stop. It needs three queued false matches at
+  once (about one lookup in 500 has one) and has not been seen in the tests.
+* A packet can reject at most three candidates. A fourth false match is
+  asserted never to happen.
+* The entry state is held in flops, about 245,000 of them at full size.
 Tests
 -----
 
