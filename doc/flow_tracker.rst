@@ -611,7 +611,8 @@ These limits of the built design are known:
   replays fill the queue while the index stage is full and a hit waits at
   its head, the queue can only drain through the index stage, which waits
   for the queue, and lookups stop. It needs three queued false matches at
-  once (about one lookup in 500 has one) and has not been seen in the tests.
+  once (about one lookup in a thousand has one at a half-full index) and has
+  not been seen in the tests.
 * A packet can reject at most three candidates. A fourth false match is
   asserted never to happen.
 * The entry state is held in flops, about 245,000 of them at full size.
