@@ -337,12 +337,30 @@ module mgd_flow_cache
   logic [3:0] displace_pointer_q;
   logic displace_valid;
   logic [FLOW_RECORD_W-1:0] displace_record;
+  logic displace_ready_q;
+  logic displace_valid_q;
+  logic [FLOW_RECORD_W-1:0] displace_record_q;
 
-  assign displace_valid = displace_pointer_q[3] ?
-      in_result.right[displace_pointer_q[2:0]].valid : in_result.left[displace_pointer_q[2:0]].valid;
-  assign displace_record = displace_pointer_q[3] ?
-      in_result.right[displace_pointer_q[2:0]].record :
-      in_result.left[displace_pointer_q[2:0]].record;
+  // The victim entry of a displacement is picked from the rows a cycle
+  // ahead and registered, and it is ready only while the op and the pointer
+  // stay as they were
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      displace_ready_q <= 1'b0;
+    end else begin
+      displace_ready_q <= in_valid && !in_take && decision != ACT_ROTATE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    displace_valid_q <= displace_pointer_q[3] ? in_result.right[displace_pointer_q[2:0]].valid :
+        in_result.left[displace_pointer_q[2:0]].valid;
+    displace_record_q <= displace_pointer_q[3] ? in_result.right[displace_pointer_q[2:0]].record :
+        in_result.left[displace_pointer_q[2:0]].record;
+  end
+
+  assign displace_valid = displace_valid_q;
+  assign displace_record = displace_record_q;
   assign c0_record = (!in_result.found && in_result.place == PLACE_DISPLACE) ?
       displace_record : in_result.record;
   assign c0_set = c0_record[FLOW_SET_W-1:0];
@@ -430,7 +448,9 @@ module mgd_flow_cache
           decision = (c0_victim_any && miss_free && park_free && writeback_ok) ? ACT_MISS : ACT_WAIT;
         end
       end else if (in_result.place == PLACE_DISPLACE) begin
-        if (!displace_valid || displace_busy) begin
+        if (!displace_ready_q) begin
+          decision = ACT_WAIT;
+        end else if (!displace_valid || displace_busy) begin
           decision = ACT_ROTATE;
         end else if (c0_hit) begin
           decision = out_room ? ACT_TAKEOVER : ACT_WAIT;
@@ -696,8 +716,25 @@ module mgd_flow_cache
   assign c1_lookup = c1_valid_q && (c1_kind_q == KIND_HIT || c1_kind_q == KIND_INSTALL);
   assign c1_mismatch = c1_valid_q && c1_kind_q == KIND_HIT && !key_match;
   assign c1_update = c1_lookup && !c1_mismatch;
-  assign timed_out = c1_kind_q == KIND_HIT && flow_timeout[TIME_W-1:0] != 0 &&
-      (now - c1_tcp.last_seen) > flow_timeout[TIME_W-1:0] && in_flight_q[c1_entry_q] == 0;
+  // The expiry time is registered, so C1 needs one subtract. Idle times past
+  // 2^23 units (about 2.4 hours) wrap and read as recent.
+  logic [TIME_W-1:0] expiry_q;
+  logic timeout_on_q;
+  logic [TIME_W-1:0] idle_past_expiry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expiry_q <= '0;
+      timeout_on_q <= 1'b0;
+    end else begin
+      expiry_q <= now - flow_timeout[TIME_W-1:0];
+      timeout_on_q <= flow_timeout[TIME_W-1:0] != 0;
+    end
+  end
+
+  assign idle_past_expiry = expiry_q - c1_tcp.last_seen;
+  assign timed_out = c1_kind_q == KIND_HIT && timeout_on_q && idle_past_expiry != 0 &&
+      !idle_past_expiry[TIME_W-1] && in_flight_q[c1_entry_q] == 0;
   assign fresh = c1_kind_q == KIND_INSTALL || timed_out;
   assign is_tcp = c1_op_q.desc.pkt_class == CLASS_TCP;
   assign syn = c1_op_q.desc.tcp_flags[1];

@@ -127,14 +127,12 @@ module mgd_flow_dram
   logic [WRITE_QUEUE_W-1:0] reserve_tail_q;
   logic [WRITE_QUEUE_W-1:0] data_tail_q;
   logic [WRITE_QUEUE_W-1:0] head_q;
-  logic aw_done_q;
+  logic [WRITE_QUEUE_W:0] aw_issued_q;
   logic w_beat_q;
   logic write_pop;
-  logic [MISS_W-1:0] head_slot;
   flow_record_t head_data;
 
   assign writeback_free = slot_any_free && (reserve_count_q < (WRITE_QUEUE_W + 1)'(WRITE_QUEUE));
-  assign head_slot = reserve_order_q[head_q];
   assign head_data = write_data_q[head_q];
   assign write_pop = dram_wvalid && dram_wready && dram_wlast;
 
@@ -145,7 +143,7 @@ module mgd_flow_dram
       reserve_tail_q <= '0;
       data_tail_q <= '0;
       head_q <= '0;
-      aw_done_q <= 1'b0;
+      aw_issued_q <= '0;
       w_beat_q <= 1'b0;
     end else begin
       reserve_count_q <= reserve_count_q + (WRITE_QUEUE_W + 1)'(writeback_reserve)
@@ -158,15 +156,13 @@ module mgd_flow_dram
       if (writeback_data_valid) begin
         data_tail_q <= data_tail_q + 1'b1;
       end
-      if (dram_awvalid && dram_awready) begin
-        aw_done_q <= 1'b1;
-      end
+      aw_issued_q <= aw_issued_q + (WRITE_QUEUE_W + 1)'(dram_awvalid && dram_awready)
+          - (WRITE_QUEUE_W + 1)'(write_pop);
       if (dram_wvalid && dram_wready) begin
         w_beat_q <= !w_beat_q;
       end
       if (write_pop) begin
         head_q <= head_q + 1'b1;
-        aw_done_q <= 1'b0;
       end
     end
   end
@@ -199,16 +195,44 @@ module mgd_flow_dram
     end
   end
 
-  assign dram_awid = DRAM_ID_W'(head_slot);
-  assign dram_awaddr = record_address(table_base, slot_record_q[head_slot]);
+  // Write address register. It runs ahead of the data beats through the
+  // queue, so the next address is out while the current record is written.
+  logic aw_valid_q;
+  logic [DRAM_ID_W-1:0] aw_id_q;
+  logic [DRAM_ADDR_W-1:0] aw_address_q;
+  logic [WRITE_QUEUE_W-1:0] aw_pointer;
+  logic [MISS_W-1:0] aw_slot;
+
+  assign aw_pointer = head_q + aw_issued_q[WRITE_QUEUE_W-1:0];
+  assign aw_slot = reserve_order_q[aw_pointer];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_valid_q <= 1'b0;
+    end else if (dram_awvalid && dram_awready) begin
+      aw_valid_q <= 1'b0;
+    end else if (data_count_q > aw_issued_q) begin
+      aw_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!aw_valid_q) begin
+      aw_id_q <= DRAM_ID_W'(aw_slot);
+      aw_address_q <= record_address(table_base, slot_record_q[aw_slot]);
+    end
+  end
+
+  assign dram_awid = aw_id_q;
+  assign dram_awaddr = aw_address_q;
   assign dram_awlen = 8'd1;
   assign dram_awsize = 3'd5;
   assign dram_awburst = 2'b01;
-  assign dram_awvalid = (data_count_q != 0) && !aw_done_q;
+  assign dram_awvalid = aw_valid_q;
   assign dram_wdata = w_beat_q ? head_data[511:256] : head_data[255:0];
   assign dram_wstrb = '1;
   assign dram_wlast = w_beat_q;
-  assign dram_wvalid = (data_count_q != 0) && aw_done_q;
+  assign dram_wvalid = (data_count_q != 0) && (aw_issued_q != 0);
   assign dram_bready = 1'b1;
 
   // Miss table
@@ -269,7 +293,7 @@ module mgd_flow_dram
       if (miss_alloc) begin
         miss_state_q[miss_free_index] <= (|slot_match_alloc) ? MISS_WAIT : MISS_READY;
       end
-      if (dram_arvalid && dram_arready) begin
+      if (ar_load) begin
         miss_state_q[read_index] <= MISS_READING;
       end
       if (dram_rvalid) begin
@@ -296,12 +320,37 @@ module mgd_flow_dram
     end
   end
 
-  assign dram_arid = DRAM_ID_W'(read_index);
-  assign dram_araddr = record_address(table_base, miss_record_q[read_index]);
+  // Read address register: a miss is marked as read when it is loaded here
+  logic ar_valid_q;
+  logic [DRAM_ID_W-1:0] ar_id_q;
+  logic [DRAM_ADDR_W-1:0] ar_address_q;
+  logic ar_load;
+
+  assign ar_load = read_any && (!ar_valid_q || dram_arready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+    end else if (ar_load) begin
+      ar_valid_q <= 1'b1;
+    end else if (dram_arready) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      ar_id_q <= DRAM_ID_W'(read_index);
+      ar_address_q <= record_address(table_base, miss_record_q[read_index]);
+    end
+  end
+
+  assign dram_arid = ar_id_q;
+  assign dram_araddr = ar_address_q;
   assign dram_arlen = 8'd1;
   assign dram_arsize = 3'd5;
   assign dram_arburst = 2'b01;
-  assign dram_arvalid = read_any;
+  assign dram_arvalid = ar_valid_q;
   assign dram_rready = 1'b1;
 
   // Fill data, one RAM per beat
