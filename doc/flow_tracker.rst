@@ -134,8 +134,8 @@ asserted.
    * - ``count_pulse``
      - out
      - ``COUNTERS`` bits
-     - one bit per counter index, set for one cycle per event. Only the bits
-       of `Counters`_ are driven
+     - one bit per counter index, set for one cycle per event, one cycle
+       after it. Only the bits of `Counters`_ are driven
 
 .. list-table:: Flow descriptor (``flow_desc_t``)
    :header-rows: 1
@@ -376,7 +376,9 @@ array, raises the in-flight count, takes the last packet as the packet's
 predecessor, stores the packet as the new last packet and writes the packet
 table. A matching record whose last-seen time is older than ``FLOW_TIMEOUT``
 and that has nothing in flight restarts in place as a new flow, counted in
-``FLOW_TIMEOUTS`` (a timeout of 0 turns this off).
+``FLOW_TIMEOUTS`` (a timeout of 0 turns this off). Last-seen times are 24
+bits, so an idle time of more than 2^23 units (about 2.4 hours) wraps and
+reads as recent.
 
 A lookup array read in C0 takes the write that C1 makes in the same cycle
 (same-index forwarding), so the second of two back-to-back packets of a flow
@@ -697,11 +699,11 @@ that nothing is valid or ready in reset.
      - Target
      - Measured by
    * - 4,096 new flows back to back, empty index
-     - 2.53 cycles per packet, no DRAM read
+     - 1.96 cycles per packet, no DRAM read
      - 2.69 (148.8 Mpps)
      - ``make test`` (``flow_new_flows``)
    * - 4,096 new flows, pool empty after 100
-     - 2.29 cycles per packet, 3,996 displacements
+     - 2.57 cycles per packet, 3,996 displacements
      - 2.69 (148.8 Mpps)
      - ``make test`` (``flow_new_flows_full``)
 
