@@ -690,6 +690,8 @@ that nothing is valid or ready in reset.
        in mid-traffic, from random initial state
    * - ``flow_random_ten_slices``
      - the random test with ten slices sending carry writes
+   * - ``flow_random_tiny``
+     - the random test over 40 flows in the tiny build
 
 .. list-table:: Measured results
    :header-rows: 1
