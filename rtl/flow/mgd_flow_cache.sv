@@ -322,6 +322,20 @@ module mgd_flow_cache
     end
   end
 
+  // C0: decision for the index lane
+  typedef enum logic [2:0] {
+    ACT_WAIT,
+    ACT_PASS,
+    ACT_HIT,
+    ACT_JOIN,
+    ACT_MISS,
+    ACT_INSTALL,
+    ACT_TAKEOVER,
+    ACT_ROTATE
+  } decision_e;
+
+  decision_e decision;
+
   // C0: victim way of a set
   function automatic logic c1_holds(input logic [ENTRY_W-1:0] entry, input logic c1_valid,
                                     input kind_e kind, input logic [ENTRY_W-1:0] c1_entry);
@@ -408,19 +422,6 @@ module mgd_flow_cache
   assign c0_victim_entry = {c0_set, c0_victim_way};
   assign c0_victim_dirty = valid_q[c0_victim_entry] && dirty_q[c0_victim_entry];
 
-  // C0: decision for the index lane
-  typedef enum logic [2:0] {
-    ACT_WAIT,
-    ACT_PASS,
-    ACT_HIT,
-    ACT_JOIN,
-    ACT_MISS,
-    ACT_INSTALL,
-    ACT_TAKEOVER,
-    ACT_ROTATE
-  } decision_e;
-
-  decision_e decision;
   logic writeback_ok;
   logic room_ok;
   logic set_full;

@@ -244,6 +244,7 @@ module mgd_flow_dram
   logic [MISS_W-1:0] read_index;
   logic read_any;
   logic fill_push;
+  logic ar_load;
 
   always_comb begin
     miss_free = 1'b0;
@@ -324,7 +325,6 @@ module mgd_flow_dram
   logic ar_valid_q;
   logic [DRAM_ID_W-1:0] ar_id_q;
   logic [DRAM_ADDR_W-1:0] ar_address_q;
-  logic ar_load;
 
   assign ar_load = read_any && (!ar_valid_q || dram_arready);
 
