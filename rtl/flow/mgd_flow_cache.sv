@@ -140,11 +140,8 @@ module mgd_flow_cache
   flow_key_t c1_fill_key_q;
   flow_tcp_t c1_fill_tcp_q;
   logic c1_writeback_q;
-  logic [FLOW_WAYS-1:0][FLOW_GEN_W-1:0] c1_set_generation_q;
-  logic [FLOW_WAYS-1:0][3:0] c1_set_flags_q;
-  logic [1:0] c1_victim_way_q;
-  logic [FLOW_GEN_W-1:0] c1_writeback_generation;
-  logic [3:0] c1_writeback_flags;
+  logic [FLOW_GEN_W-1:0] c1_writeback_generation_q;
+  logic [3:0] c1_writeback_flags_q;
 
   // Context arrays
   logic l_read;
@@ -643,22 +640,16 @@ module mgd_flow_cache
       c1_record_q <= c0_record;
       c1_entry_q <= (decision == ACT_HIT || decision == ACT_TAKEOVER) ? c0_hit_entry : c0_victim_entry;
     end
-    // Every way of the set is captured, so the capture waits for the set
-    // alone and C1 picks the victim's way
-    for (int way = 0; way < FLOW_WAYS; way++) begin
-      c1_set_generation_q[way] <= generation_q[{c0_set, 2'(way)}];
-      c1_set_flags_q[way] <= {
-        carry_ok_q[{c0_set, 2'(way)}],
-        range_valid_q[{c0_set, 2'(way)}],
-        drop_flow_q[{c0_set, 2'(way)}],
+    if (eviction) begin
+      c1_writeback_generation_q <= generation_q[c0_victim_entry];
+      c1_writeback_flags_q <= {
+        carry_ok_q[c0_victim_entry],
+        range_valid_q[c0_victim_entry],
+        drop_flow_q[c0_victim_entry],
         1'b0
       };
     end
-    c1_victim_way_q <= c0_victim_way;
   end
-
-  assign c1_writeback_generation = c1_set_generation_q[c1_victim_way_q];
-  assign c1_writeback_flags = c1_set_flags_q[c1_victim_way_q];
 
   // C1: lookup array data with forwarding of the previous write
   logic l_last_valid_q;
@@ -695,9 +686,9 @@ module mgd_flow_cache
     writeback_data = '0;
     writeback_data.key = c1_key;
     writeback_data.tcp = c1_tcp;
-    writeback_data.generation = c1_writeback_generation;
+    writeback_data.generation = c1_writeback_generation_q;
     {writeback_data.carry_ok, writeback_data.range_valid, writeback_data.drop_flow,
-     writeback_data.spare} = c1_writeback_flags;
+     writeback_data.spare} = c1_writeback_flags_q;
     writeback_data.range = range_read_data;
     writeback_data.carry = carry_read_data;
   end
