@@ -618,6 +618,37 @@ These limits of the built design are known:
 * A packet can reject at most three candidates. A fourth false match is
   asserted never to happen.
 * The entry state is held in flops, about 245,000 of them at full size.
+Synthesis
+---------
+
+The tracker is synthesized alone at full size by ``make synth`` (run
+``flow_tracker``), against the ASAP7 slow corner at 2,500 ps. A run misses the
+clock when its estimated slack is negative.
+
+.. list-table:: Synthesis of ``mgd_flow_tracker``, full size (``make synth``)
+   :header-rows: 1
+
+   * - Cells
+     - Registers
+     - Slack, estimate (ps)
+     - Slack, ideal clocks (ps)
+     - Latest path
+     - Run time (s)
+   * - 1,593,354
+     - 281,549
+     - 76
+     - -661
+     - ``u_index.i2_result_q[0]`` to ``u_cache.c1_writeback_generation_q``
+     - 440
+
+The latest path runs from the op in I2 through the victim choice of C0 to the
+capture of the evicted entry's generation. The paths that missed in earlier
+runs were fixed in the RTL: the index write no longer reaches I1 in the same
+cycle, I2 has two slots, the counter pulses, the carry read request and the
+DRAM address channels leave from registers, the displacement victim is
+picked a cycle ahead and the idle time is compared with a registered expiry.
+No timing exception is used. The entry state makes up most of the registers.
+
 Tests
 -----
 
