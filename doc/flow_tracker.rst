@@ -134,8 +134,8 @@ asserted.
    * - ``count_pulse``
      - out
      - ``COUNTERS`` bits
-     - one bit per counter index, set for one cycle per event. Only the bits
-       of `Counters`_ are driven
+     - one bit per counter index, set for one cycle per event, one cycle
+       after it. Only the bits of `Counters`_ are driven
 
 .. list-table:: Flow descriptor (``flow_desc_t``)
    :header-rows: 1
@@ -376,7 +376,9 @@ array, raises the in-flight count, takes the last packet as the packet's
 predecessor, stores the packet as the new last packet and writes the packet
 table. A matching record whose last-seen time is older than ``FLOW_TIMEOUT``
 and that has nothing in flight restarts in place as a new flow, counted in
-``FLOW_TIMEOUTS`` (a timeout of 0 turns this off).
+``FLOW_TIMEOUTS`` (a timeout of 0 turns this off). Last-seen times are 24
+bits, so an idle time of more than 2^23 units (about 2.4 hours) wraps and
+reads as recent.
 
 A lookup array read in C0 takes the write that C1 makes in the same cycle
 (same-index forwarding), so the second of two back-to-back packets of a flow
@@ -583,8 +585,8 @@ gets two events in one cycle.
    * - ``FLOW_STALE_GEN`` (53)
      - completions with a stale generation (zero in a correct design)
 
-Not built
----------
+Not built and known limits
+--------------------------
 
 These parts of the plan are not in the RTL yet:
 
@@ -601,6 +603,51 @@ These parts of the plan are not in the RTL yet:
 * A prefetch of the record after the headers. The parser's descriptor comes
   after the last beat, so the lookup starts there.
 * DRAM error responses are ignored.
+
+These limits of the built design are known:
+
+* A lookup that waits in I2 holds every lookup behind it, of any flow, until
+  its way, miss entry, parking slot or write-back slot frees.
+* False matches go back to the index through a four-entry queue, and a hit
+  or replay is taken only while that queue has room. If false-matching
+  replays fill the queue while the index stage is full and a hit waits at
+  its head, the queue can only drain through the index stage, which waits
+  for the queue, and lookups stop. It needs three queued false matches at
+  once (about one lookup in a thousand has one at a half-full index) and has
+  not been seen in the tests.
+* A packet can reject at most three candidates. A fourth false match is
+  asserted never to happen.
+* The entry state is held in flops, about 245,000 of them at full size.
+Synthesis
+---------
+
+The tracker is synthesized alone at full size by ``make synth`` (run
+``flow_tracker``), against the ASAP7 slow corner at 2,500 ps. A run misses the
+clock when its estimated slack is negative.
+
+.. list-table:: Synthesis of ``mgd_flow_tracker``, full size (``make synth``)
+   :header-rows: 1
+
+   * - Cells
+     - Registers
+     - Slack, estimate (ps)
+     - Slack, ideal clocks (ps)
+     - Latest path
+     - Run time (s)
+   * - 1,593,354
+     - 281,549
+     - 76
+     - -661
+     - ``u_index.i2_result_q[0]`` to ``u_cache.c1_writeback_generation_q``
+     - 440
+
+The latest path runs from the op in I2 through the victim choice of C0 to the
+capture of the evicted entry's generation. The paths that missed in earlier
+runs were fixed in the RTL: the index write no longer reaches I1 in the same
+cycle, I2 has two slots, the counter pulses, the carry read request and the
+DRAM address channels leave from registers, the displacement victim is
+picked a cycle ahead and the idle time is compared with a registered expiry.
+No timing exception is used. The entry state makes up most of the registers.
 
 Tests
 -----
@@ -672,6 +719,10 @@ that nothing is valid or ready in reset.
        payloads, untracked classes, MAC errors, drops and drop-flow,
        unscanned packets, backpressure), reset asserted for 3 to 10 cycles
        in mid-traffic, from random initial state
+   * - ``flow_random_ten_slices``
+     - the random test with ten slices sending carry writes
+   * - ``flow_random_tiny``
+     - the random test over 40 flows in the tiny build
 
 .. list-table:: Measured results
    :header-rows: 1
@@ -681,11 +732,11 @@ that nothing is valid or ready in reset.
      - Target
      - Measured by
    * - 4,096 new flows back to back, empty index
-     - 2.53 cycles per packet, no DRAM read
+     - 1.96 cycles per packet, no DRAM read
      - 2.69 (148.8 Mpps)
      - ``make test`` (``flow_new_flows``)
    * - 4,096 new flows, pool empty after 100
-     - 2.29 cycles per packet, 3,996 displacements
+     - 2.57 cycles per packet, 3,996 displacements
      - 2.69 (148.8 Mpps)
      - ``make test`` (``flow_new_flows_full``)
 
