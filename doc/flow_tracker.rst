@@ -263,31 +263,31 @@ the packed ``flow_record_t`` of the flow package, lowest field first.
      - IPv6
    * - [17:2], [33:18]
      - destination port, source port
-   * - [193:34]
+   * - [161:34]
      - addresses. IPv4: source in [65:34], destination in [97:66], the rest
-       zero. IPv6: a 160-bit keyed digest of both addresses
-   * - [217:194]
+       zero. IPv6: a 128-bit keyed digest of both addresses
+   * - [185:162]
      - last-seen time, ``time[43:20]`` (units of 2^20 ns)
-   * - [249:218]
+   * - [217:186]
      - TCP expected sequence
-   * - [251:250]
+   * - [219:218]
      - TCP state (0 none, 1 expected sequence valid)
-   * - [253], [254], [255]
+   * - [221], [222], [223]
      - drop-flow, dropped range valid, carry written
-   * - [263:256]
+   * - [231:224]
      - flow generation
-   * - [277:264], [309:278]
+   * - [245:232], [277:246]
      - dropped range length, dropped range start sequence
-   * - [504:310]
-     - carry (``carry_t``, 195 bits at full size, 171 in ``make pnr``)
+   * - [492:278]
+     - carry (``carry_t``, 215 bits at full size, 191 in ``make pnr``)
    * - above
      - zero
 
 The full IPv6 5-tuple (290 bits) does not fit beside the carry and the flow
-state, so IPv6 addresses are compared through the digest. The digest is five
+state, so IPv6 addresses are compared through the digest. The digest is four
 further hashes of the eight address words with the bases ``FLOW_SEED2 + 1``
-to ``FLOW_SEED2 + 5``, 32 bits each. A false match then needs the same rows,
-fingerprint, ports and 160-bit keyed digest.
+to ``FLOW_SEED2 + 4``, 32 bits each. A false match then needs the same rows,
+fingerprint, ports and 128-bit keyed digest.
 
 Context cache
 -------------
@@ -822,7 +822,7 @@ What we had to decide
 ~~~~~~~~~~~~~~~~~~~~~
 
 * The record cannot hold the full IPv6 5-tuple, so IPv6 addresses are kept as
-  a 160-bit keyed digest (a deviation from a full key compare for IPv6 flows
+  a 128-bit keyed digest (a deviation from a full key compare for IPv6 flows
   only).
 * Timed-out records are freed by a background table sweep, since the index
   has no time field (not built yet).

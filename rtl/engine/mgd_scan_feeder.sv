@@ -126,7 +126,11 @@ module mgd_scan_feeder
   logic take_has_cells;
 
   always_comb begin
+    // continue_flow is not read: carry forwarding inside the slice is not
+    // built, and the dispatcher sets the flag only for tracked flows
+    /* verilator lint_off UNUSEDSIGNAL */
     scan_job_t j;
+    /* verilator lint_on UNUSEDSIGNAL */
     j = queue_out.job;
 
     take_accept = queue_out.carry_accept;

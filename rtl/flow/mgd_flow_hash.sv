@@ -146,9 +146,9 @@ module mgd_flow_hash
     out_op.scan = stage_scan_q[3];
     out_op.tracked = tracked;
     if (last_desc.tuple.ipv6) begin
-      out_op.key.addresses = {folded_q[7], folded_q[6], folded_q[5], folded_q[4], folded_q[3]};
+      out_op.key.addresses = {folded_q[6], folded_q[5], folded_q[4], folded_q[3]};
     end else begin
-      out_op.key.addresses = {96'd0, last_desc.tuple.dst_ip[31:0], last_desc.tuple.src_ip[31:0]};
+      out_op.key.addresses = {64'd0, last_desc.tuple.dst_ip[31:0], last_desc.tuple.src_ip[31:0]};
     end
     out_op.key.src_port = last_desc.tuple.src_port;
     out_op.key.dst_port = last_desc.tuple.dst_port;

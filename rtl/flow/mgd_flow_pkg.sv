@@ -14,13 +14,13 @@ package mgd_flow_pkg;
   localparam int unsigned REJECTS = 3;
   localparam int unsigned IN_FLIGHT_W = CELL_W + 1;
   localparam int unsigned KEY_WORDS = 10;
-  localparam int unsigned DIGEST_WORDS = 5;
+  localparam int unsigned DIGEST_WORDS = 4;
   localparam int unsigned TIME_W = 24;
   localparam int unsigned TIME_SHIFT = 20;
   localparam int unsigned CARRY_W = $bits(carry_t);
 
   typedef struct packed {
-    logic [159:0] addresses;
+    logic [127:0] addresses;
     logic [15:0] src_port;
     logic [15:0] dst_port;
     logic ipv6;
