@@ -1,3 +1,5 @@
+// Modules inlined: the whole top then compiles and runs faster than kept apart
+-finline
 +define+MGD_CFG_PNR
 +define+MGD_SLICES=10
 -f rtl/mgd_top.f
