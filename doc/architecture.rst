@@ -15,14 +15,19 @@ Block diagram
     ---+--> packet buffer (512 KB, 8 banks) ---------> egress --------------->
        |          ^ engine reads          ^ cells         ^ release jobs
        v          |                       |               |
-     parser --> dispatcher --> engine slice x N --> release scheduler
-                   |   ^         (scan engine,        ^
-                   |   |          chain resolver,     | direct verdicts
-                   |   |          verdict unit)       |
-                   |   +------- flow tracker (not built yet, DRAM 256b)
-                   +--------------------------------------+
+     parser --> scan policy --> dispatcher --> engine slice x N
+       |                            |           (scan engine, chain
+       |                            |            resolver, verdict unit)
+       |                            |                  | verdicts
+       |                            +--> completion <--+
+       |                                     |
+       |                                     v
+       |                              release scheduler
+       +--> alert DMA <-- verdicts ----------+
+             |
     host AXI4 128b <--> table manager (image DMA, CRC-32, epochs) --> slices
     AXI4-Lite 32b  <--> registers and counters --> irq
+    DRAM AXI4 256b <--> flow tracker (unit built, not yet in the top level)
 
 A frame is written cell by cell into the packet buffer as it arrives, and the
 parser watches the same beats. Once the last beat is in, the parser issues a
@@ -50,10 +55,17 @@ Units
      - ``mgd_packet_buffer``
      - 8 banks of 1,024 cells, per-bank free lists, cell links, read
        arbitration between the engines and egress
+   * - Scan policy
+     - ``mgd_dispatch_policy``
+     - class, no-image and overload policy ahead of the flow tracker
    * - Dispatcher
      - ``mgd_dispatcher``
-     - class and overload policy, ready list, late binding of packets to
-       slices
+     - per-flow order, flow holds until the carry write is acknowledged,
+       late binding of packets to slices
+   * - Completion
+     - ``mgd_completion``
+     - passes slice and direct verdicts through the flow tracker's
+       completion to the release scheduler
    * - Engine slice
      - ``mgd_engine_slice``
      - window feeder, detectors, chain resolver and verdict unit of one
@@ -78,14 +90,16 @@ Units
        epoch switch
    * - Registers
      - ``mgd_regs``
-     - AXI4-Lite registers, 96 counters of 64 bits, scan profile, interrupt
+     - AXI4-Lite registers, 64-bit counters, scan profile, interrupt
    * - Flow tracker
-     - not built yet
-     - see the flow-tracking specification
+     - ``mgd_flow_tracker``
+     - flow index with stash, context cache over the DRAM records, TCP
+       sequence check, carry, drop-flow and dropped range (see the
+       flow-tracking specification). Not yet instantiated in ``mgd_top``
    * - Alert DMA
-     - not built yet
-     - two 64-byte ring entries per alert, see the interface specification,
-       section Alerts
+     - ``mgd_alert_dma``
+     - descriptor RAM by head cell, 64-record queue, ring writer and
+       interrupt coalescing (interface specification, section Alerts)
 
 Matching
 --------
@@ -93,76 +107,64 @@ Matching
 An engine scans four stream positions per cycle. Lane ``a`` takes position
 ``4t + a``, so it always moves by whole chunks along one byte alignment. At
 its position each lane looks up the 4-byte chunk, the 3- and 2-byte short
-strings, and the byte. The chunk and short detectors are TriBiCa lookups
-(see the paper "A 10-Gbps High-Speed Single-Chip Network Intrusion Detection
-and Prevention System", sections IV and V). Their results feed, one step
-later, the pair detector keyed by the lane's previous and current chunk IDs
-and the three suffix detectors keyed by the previous chunk ID and the short
-string at the lane's position.
+strings and the byte. The chunk, short, pair, suffix and output detectors
+are TriBiCa lookups (see the paper "A 10-Gbps High-Speed Single-Chip Network
+Intrusion Detection and Prevention System", sections IV and V), all built
+from one parameterized module.
 
-The chain state register of a lane is the only loop in the scan. Each cycle
-it compares the state against the pair entry's exception ranges, all in
-parallel, and takes the first hit or the default. Everything else is fed
-forward, so the detectors can be as deep as timing wants.
+The chain state register of a lane is the only loop in the scan, and it
+lives in ``mgd_chain_step``. A chain state is a prefix of whole chunks of
+some signature, so 8,192 signatures of 128 bytes give up to 262,144 states
+and states are 18 bits. Each cycle the step picks the first of three
+candidates. The continuation table, read with the state as its address,
+holds one child of the state and the chunk that leads to it, and an exact
+4-byte compare with the current chunk takes it. Otherwise the pair entry of
+the lane's previous and current chunk IDs brings up to 16 ranges, compared
+in parallel with the state register, and the first range that holds the
+state gives the target. Otherwise the pair entry's two-chunk state, the
+chunk's one-chunk state or the root is taken. The pair entry and its ranges
+are fed forward, so only the continuation RAM read, the compare and the
+select sit between the state register and the RAM address. The RAM's own
+address register holds the next state.
 
-We number multi-chunk states in preorder of the failure tree, so "every state
-that ends with prefix Q" is one range of numbers. That is what lets a pair
-entry describe every transition and every whole-chunk output with a handful
-of ranges. For example, with signatures ``ABCD`` and ``XABC`` (each letter a
-chunk), the pair ``(B, C)`` has default successor ``ABC``, and one exception
-whose range is every state that ends in ``XAB`` and whose target is
-``XABC``. The output of ``XABC`` sits in the pair entry ``(B, C)`` with the
-range of states that end in ``XABC``.
+We number states in preorder of the failure tree, so "every state that ends
+with prefix Q" is one range of numbers. Ranges are only needed where the
+continuation row cannot help. For example, with signatures ``ABCD`` and
+``XABE`` (each letter a chunk), state ``XAB`` continues through its own row
+to ``XABE``, while state ``XAB`` reading ``C`` must fall back to ``ABC``.
+That fall-back is the one range of the key ``(B, C)``: every state that ends
+in ``AB`` goes to ``ABC``. Signatures that share their endings after
+unrelated prefixes (``user.php?``, ``auth.php?``) need no range at all.
+
+Outputs are looked up outside the loop from states the step has already
+produced. The output detector is keyed by the new state after each step and
+the suffix detectors by the state before the step and the short ID of the
+bytes at the lane's position. Their entries point to flattened lists that
+hold every signature ending there, nested ones included, each with its rule
+inline. A lane can produce 23 events a cycle (a state list of 8, three
+suffix lists of 4 and three short outputs), and the verdict unit qualifies
+every one of them in that cycle.
 
 A TriBiCa lookup has ``U = (A - 3) / 2`` level reads for an address width
-``A`` and a fixed latency of ``U + 8`` cycles: an input register, three hash
-stages of one add-shift round each, the level reads, the low-node read, the
-tag select, the item read and the key compare. The hash is add-shift only,
-because a multiplier per level per detector in 40 lanes would cost more area
-than the bitmaps.
+``A``. The hash is add-shift only, because a multiplier per level per
+detector in 40 lanes would cost more area than the bitmaps. The last level
+is split so that no low node holds one tag twice, which the largest
+detectors need to partition.
 
 Memories
 --------
 
 Every table exists twice, once per epoch, in separate RAMs, so a load never
 takes a read slot. Each lane has its own copy, because each does one lookup
-per detector per cycle on single-port RAMs. The table below gives the bits
-of one lane and one epoch, from the item widths in the package.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 35 35
-
-   * - Table
-     - Full size (Mbit)
-     - ``make pnr`` (Mbit)
-   * - Chunk
-     - 2.54
-     - 0.30
-   * - Short 2, short 3, short 1
-     - 0.57, 1.20, 0.02
-     - 0.07, 0.13, 0.02
-   * - Pair
-     - 15.37
-     - 1.74
-   * - Suffix 1, 2 and 3
-     - 6.00
-     - 0.68
-   * - One lane and epoch
-     - 25.7
-     - 2.94
-   * - All copies (lanes x slices x 2 epochs)
-     - 2,055 (257 MB)
-     - 47 (5.9 MB)
-
-The pair entries dominate, because each of their eight slots can hold a
-signature output with its rule inline. This is far above the architecture's
-estimate of about 4 Mbit per lane, and the full-size figure cannot be built
-as it stands. Since every signature has exactly one output entry, the
-outputs of a lane fit in 8,192 entries. Keeping them in an 8-bank output
-memory, with a pointer and a count in the pair and suffix entries, would cut
-the pair table to about a third. This is listed as a known issue together
-with the table capacities (design review DR-17).
+per detector per cycle on single-port RAMs. The interface specification
+(section Table memory) gives the bits of every table from the packed widths.
+One lane and epoch holds 42.8 Mbit at full size and 4.8 Mbit in the
+``make pnr`` build, so the full-size block needs about 428 MB of table SRAM
+in 80 lane-epoch copies. The continuation table is the largest part (13.4
+Mbit a lane), followed by the pair and output detectors, whose TriBiCa
+levels and low slots cost more than their items. Arrays below 4,096 bits
+(the smaller TriBiCa levels) are packed into wider RAM words, so the
+``make pnr`` top is no longer millions of flops.
 
 The packet buffer is 8 banks of 1,024 cells of 64 bytes (512 KB) plus the
 cell links. A packet is named by its head cell and that cell's allocation
@@ -177,39 +179,13 @@ flow-tracking specification.
 Capacities
 ----------
 
-The compiler checks these and rejects an image that exceeds one, naming it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Capacity
-     - Full size
-     - ``make pnr``
-   * - Signatures
-     - 8,192
-     - 1,024
-   * - Chunks
-     - 16,384
-     - 2,048
-   * - Short 2 and short 3 strings
-     - 4,096 and 8,192
-     - 512 and 1,024
-   * - Pair entries
-     - 16,384
-     - 2,048
-   * - Multi-chunk chain states
-     - 16,383
-     - 2,047
-   * - Suffix keys (each length)
-     - 4,096
-     - 512
-   * - Slots in a pair entry, in a suffix entry
-     - 8, 4
-     - 8, 4
-   * - Port ranges
-     - 32
-     - 32
+Every capacity is a package parameter, with a full-size and a ``make pnr``
+value. The interface specification (section Limits) lists every one of them
+with the name the compiler gives when it rejects an image. The fixed widths
+of the step (one continuation row per state, 16 ranges per pair key, state
+lists of 8 and suffix lists of 4) reject some legal rule sets, for example
+33 unrelated parents that end in one chunk and branch to the same two next
+chunks.
 
 Budgets
 -------

@@ -7,10 +7,13 @@ concrete case, what the plan does about it, and the test or run that covers
 it. DR-01 to DR-11 came from the first review. DR-12 was found while the plan
 was being fixed, and DR-13 to DR-15 are hazards the plan already handled that
 still need a test. DR-16 to DR-21 came from a second review of the plan and
-the requirements.
+the requirements. The matching tables, outputs, carry and flow placement were
+then revised, and a review of that revision gave DR-22 to DR-26.
 
-A test named here exists in the repository. "Not built yet" means the unit
-or the test does not exist on main, and the README's known issues list it.
+A test named here exists in the repository. A top-level test marked "known
+failure" is registered and listed in ``dv/known_failures.txt``, because the
+flow tracker is built and unit-tested but not yet instantiated in the top
+level. The README's known issues list it.
 
 .. list-table::
    :header-rows: 1
@@ -37,9 +40,9 @@ or the test does not exist on main, and the README's known issues list it.
        ABC, XiAB (i = 1 to 4) and YjB (j = 1 to 5), the pair (B, C) needed
        five exceptions, so a 10-signature image was rejected.
      - high
-     - Exceptions are (lo, hi, target, relative), nested innermost first,
-       8 slots in a pair entry and 4 in a suffix entry.
-     - ``test_compiler.py`` (the DR-02 set, nested and periodic families), ``slice_directed``
+     - Ranges are (lo, hi, target), nested innermost first, up to 16 for a
+       pair key in a separate range memory (see DR-17 for the revision).
+     - ``test_compiler.py`` (``test_directed_sets`` with the DR-02 set, nested and periodic families), ``slice_directed``, ``slice_review_endings``
    * - DR-03
      - Head cells are reused as packet IDs. A stale link from flow F's next
        packet pointed at flow G's new packet, which then had two successors.
@@ -55,42 +58,42 @@ or the test does not exist on main, and the README's known issues list it.
      - Only packets with carry-out write the carry, tagged with the next
        sequence number and a 16-bit image generation, and every carry-in
        checks both.
-     - ``slice_carry`` and ``engine_smoke`` (sequence and image-generation tag mismatches). The retransmission and MAC-error cases need the flow tracker: not built yet
+     - ``slice_carry`` and ``engine_smoke`` (sequence and image-generation tag mismatches), ``flow_tcp_cases`` and ``flow_mac_error`` (unit), ``top_flow_retransmit`` and ``top_flow_mac_error`` (known failures)
    * - DR-05
      - A lookup read the expected sequence before the previous packet's
        update, so a split signature was missed, and the in-flight count lost
        an update.
      - high
      - One read-modify-write stage per field with same-index forwarding.
-     - ``make model`` (pipeline model). RTL not built yet
+     - ``make model`` (pipeline model), ``flow_basic`` and ``flow_joined_miss`` (same-flow packets back to back on a hit and on a joined miss), ``top_flow_back_to_back`` (known failure)
    * - DR-06
      - Single-port context arrays needed about 595 M accesses a second
        against 400 M, capping the tracker near 100 Mpps.
      - high
      - 1R1W arrays with at most two reads and two writes per packet,
        ownership fields in a register file.
-     - not built yet (flow tracker)
+     - ``flow_new_flows`` (4,096 new flows at 1.96 cycles a packet), ``top_flow_eight_flows`` (known failure)
    * - DR-07
      - Early binding with flow affinity left two jumbo flows on one engine
        at 129% load while others idled, and a full engine queue blocked the
        dispatcher.
      - high
      - Late binding from per-flow ready lists, two-deep engine queues.
-     - ``dispatch_random`` (oldest-first late binding, least-loaded choice). Twelve jumbo flows: not built yet (needs flows)
+     - ``dispatch_random`` (oldest-first late binding, least-loaded choice, flow holds). Twelve jumbo flows at the top level: not tested yet
    * - DR-08
      - A drop-flow verdict written after the next packet's lookup let that
        packet pass.
      - high
      - Every completion reads the flag, completions of a flow run in order,
        and the flag is handed down links at release.
-     - ``make model`` (message model, drop-flow). RTL not built yet
+     - ``make model`` (message model), ``flow_drop_flow`` (next packet looked up in the write window), ``top_flow_drop_flow`` (known failure)
    * - DR-09
      - A jumbo's cells could all land in one bank, and egress-first reads
        then starved an engine for 112 cycles.
      - high
      - Consecutive cells never share a bank, an engine at its last cell of
        look-ahead beats egress, and the bounded wait is asserted.
-     - ``buffer_contend`` (11-cycle urgent bound), ``egress_jumbo``, ``engine_slow_buffer``, bound assertion in ``mgd_packet_buffer_chk``
+     - ``buffer_contend`` (11-cycle urgent bound), ``egress_jumbo``, ``engine_slow_buffer``, bound assertion in ``mgd_packet_buffer_chk``. ``buffer_two_banks`` and ``buffer_three_banks`` show the bound missed when free cells sit in two or three banks (known failures)
    * - DR-10
      - Two live flows on one direct-mapped record displace each other, and a
        replacement with packets in flight handed drop-flow and carry to the
@@ -98,7 +101,7 @@ or the test does not exist on main, and the README's known issues list it.
      - high
      - Flow generation bumped on replacement, stale completions only release
        ownership. The record addressing itself is replaced, see DR-19.
-     - ``make model`` (message model). RTL not built yet
+     - ``make model`` (message model), ``flow_displace_busy`` and ``flow_new_flows_full`` (displacement counted, flows with packets in flight never displaced)
    * - DR-11
      - One packet per flow in scan caps a flow at 12.8 Gb/s, so eight IMIX
        flows give an estimated 99.9th-percentile wait near 2,000 cycles.
@@ -106,19 +109,19 @@ or the test does not exist on main, and the README's known issues list it.
      - None, the requirement fixes one packet per flow in scan. The target
        is measured over 1,024 flows and the eight-flow figure is reported
        beside it.
-     - ``top_imix_1024_latency`` and ``top_imix_8_latency``, without flows yet (README, known issues)
+     - ``top_imix_1024_latency`` and ``top_imix_8_latency``, without the flow tracker in the top level (README, known issues)
    * - DR-12
      - Carry reads queued behind a lookup that was blocked on a set with
        every way in flight, so the cache deadlocked.
      - high
      - Completions, carry writes and carry reads never wait behind lookups.
-     - ``make model`` (message model, deadlock check). RTL not built yet
+     - ``make model`` (message model, deadlock check), ``flow_set_full`` (four ways in flight and a fifth flow), ``top_flow_set_in_flight`` (known failure)
    * - DR-13
      - A miss on a record whose write-back was not yet acknowledged could
        read stale DRAM data.
      - high
      - The miss waits for the write response.
-     - ``make model`` (both models). RTL not built yet
+     - ``make model`` (both models), ``flow_evict_remiss`` (delayed write responses), ``top_flow_evict_remiss`` (known failure)
    * - DR-14
      - An epoch switch while a jumbo is mid-scan and its flow's next packet
        waits.
@@ -126,12 +129,12 @@ or the test does not exist on main, and the README's known issues list it.
      - The engine stamps the epoch at take, the carry's image generation
        starts the next packet at the root, and a load waits until its epoch
        is unused.
-     - ``slice_epoch`` (switch while a jumbo is mid-scan), ``engine_smoke`` (two switches in flight), ``table_manager_pnr``. Formal epoch proof not built yet
+     - ``slice_epoch`` (switch while a jumbo is mid-scan), ``engine_smoke`` (two switches in flight), ``table_manager_pnr``, ``top_flow_epoch_switch`` (known failure). Formal epoch proof not built yet
    * - DR-15
      - Alert records could become visible after the producer index.
      - medium
      - The producer index moves only after the write responses.
-     - not built yet (alert DMA)
+     - ``alert_random``, ``alert_random_slow_drain`` and ``alert_ring_switch`` (records checked when the producer index moves, delayed write responses), ``top_alert_late_responses``
    * - DR-16
      - Signature EVILCODE (drop) split across two segments. The second
        segment is dropped, but its lookup already moved the expected
@@ -141,36 +144,39 @@ or the test does not exist on main, and the README's known issues list it.
      - The completion of a dropped TCP segment records its sequence range
        in the flow context, and every later completion that overlaps it is
        dropped and counted.
-     - ``make model`` (dropped range). RTL not built yet
+     - ``make model`` (dropped range), ``flow_dropped_range`` (unit), ``top_flow_dropped_range`` (known failure)
    * - DR-17
      - The tables hold about two chunks per signature. 8,192 signatures of
        20 bytes that share no chunks need 40,960 chunks, and 128-byte
        signatures need up to 262,144. The range slots alone exceed the
        4 Mbit lane budget.
      - high
-     - Not fixed. The capacities stay as the specification states and the
-       compiler rejects an image that exceeds one, naming it. Sizing the
-       tables for 32 chunks a signature changes the slice structure and its
-       80 lane-epoch copies, and is listed as a known issue.
-     - ``test_compiler.py`` (8,192-signature set, expected failure, and the chunk-capacity rejection)
+     - States are 18 bits and every table is sized for 8,192 signatures of
+       128 bytes. A state-indexed continuation table holds the transitions
+       that unrelated prefixes need, and outputs sit in flattened lists
+       behind an output detector. One lane and epoch needs 42.8 Mbit, about
+       428 MB for the whole full-size block.
+     - ``test_compiler.py`` (8,192 x 20 and 8,192 x 128 bytes with no shared chunks at full size, their 1,024-signature analogues, the generated 8,192 set), ``slice_review_distinct``, RAM bits per run in ``make synth``
    * - DR-18
      - Five signatures user.php?, auth.php?, shop.php?, view.php? and
        edit.php? share one suffix key and need five slots of four. Nine
        12-byte signatures sharing their last eight bytes need nine pair
        slots of eight.
      - high
-     - Not fixed. The compiler rejects such an image by name. Moving
-       outputs out of the slot lists is listed as a known issue.
-     - ``test_compiler.py`` (the ``.php?`` set and nine 12-byte signatures rejected by name, sled lengths as an expected failure)
+     - Outputs are looked up by state, and by state and suffix, and a state's
+       own child comes from its continuation row, so common endings after
+       unrelated prefixes need no range and no extra key.
+     - ``test_compiler.py`` (``.php?`` endings, nine and 1,000 shared endings), ``slice_review_endings``
    * - DR-19
      - One million live flows in 1,048,576 direct-mapped records: about 61%
        share a record, so split signatures are missed and drop-flow is lost
        when flows displace each other.
      - high
-     - Records are kept in buckets of four with two candidate buckets and an
-       on-chip fingerprint index, so a miss still reads one record (flow
-       tracking specification).
-     - not built yet (flow tracker), displaced share computed in the flow-tracking specification
+     - The on-chip index holds 2,097,152 entries of fingerprint and record
+       number in two banks of 131,072 rows of eight, records come from a
+       free pool, and a 64-entry stash takes the rare flow whose two rows
+       are full (flow-tracking specification).
+     - ``test_placement.py`` (1,000,000 flows over five seeds: no stash use, no displacement), ``flow_stash``, ``flow_new_flows_full`` (displacement counter)
    * - DR-20
      - A frame with a corrupted sequence number and a bad FCS moved the
        expected sequence by 2^30 before its MAC error was known, and every
@@ -178,7 +184,7 @@ or the test does not exist on main, and the README's known issues list it.
      - high
      - The descriptor is issued after the last beat with the MAC error.
        Only packets that are scanned update the sequence and carry.
-     - ``parser_pcaps`` (MAC-error frames), ``dispatch_random``. Flow update rule not built yet
+     - ``parser_pcaps`` (MAC-error frames), ``flow_mac_error`` (unit), ``top_flow_mac_error`` (known failure)
    * - DR-21
      - After a reset the image generation restarts, so a DRAM record written
        before the reset matched the new image's generation and fed a stale
@@ -186,4 +192,47 @@ or the test does not exist on main, and the README's known issues list it.
      - high
      - The on-chip flow index is cleared after reset before ingress opens,
        and a record is only read through a valid index entry.
-     - not built yet (flow tracker)
+     - ``flow_reset_dram`` (unit), ``top_flow_reset_resume`` (known failure)
+   * - DR-22
+     - A state's outputs came from the continuation row read in the next
+       cycle, so a whole-chunk match ending on a packet's last byte was lost
+       when the next packet started at once.
+     - high
+     - The output detector is keyed by the new state after each step, outside
+       the loop, so the last step of a packet reports its outputs like any
+       other.
+     - ``test_matcher.py`` (``test_dr22_whole_chunk_on_last_byte_reported_once``), ``slice_review_carry`` (back-to-back packets of the same and of other flows)
+   * - DR-23
+     - Fixed widths still reject legal sets: 17 parents of ``.php`` each
+       branching to ``?id=`` and ``?op=``, nested runs of 0x90 of 4 to 36
+       bytes (9 in one list), and ``EVIL`` nested in 32,764 states against
+       16,384 list entries.
+     - high
+     - Limit. 16 ranges per key with balanced continuation rows, so the first
+       set compiles. 65,536 list entries and 32,768 suffix keys, so the third
+       compiles. State lists stay at 8 and suffix lists at 4, and the second
+       set is rejected naming the state (interface specification, section
+       Limits).
+     - ``test_compiler.py`` (``test_dr23_*``), ``slice_review_endings`` (17 parents and ``EVIL`` nested at the ``make pnr`` size)
+   * - DR-24
+     - A 2-byte short detector of 4,096 strings could not hold 8,192
+       six-byte signatures of one chunk and two distinct bytes.
+     - high
+     - Short 2 and short 3 detectors hold 8,192 strings each (1,024 in the
+       ``make pnr`` build).
+     - ``test_compiler.py`` (``test_dr24_six_byte_signatures``)
+   * - DR-25
+     - Cuckoo relocation needs each moved flow's key from DRAM, and 4,096
+       new flows at 95% load put about 2,700 flows into a 64-entry stash.
+     - high
+     - No relocation. The index has twice as many entries as records, and
+       pending installs are forwarded to lookups of the same rows.
+     - ``test_placement.py``, ``flow_new_pair`` (two back-to-back packets of one new flow), ``flow_new_flows_full``, ``top_flow_new_4096`` and ``top_flow_back_to_back`` (known failures)
+   * - DR-26
+     - A SYN or a short first segment left invented carry bytes, so a next
+       segment starting ``01`` matched ``00 00 00 01``.
+     - high
+     - The carry holds a count of valid bytes (0 to 3), set to 0 by a SYN and
+       a new flow, and windows that start before the first valid byte are
+       masked.
+     - ``test_matcher.py`` (``test_dr26_*``), ``slice_review_carry``, ``top_flow_syn_carry`` (known failure)

@@ -116,8 +116,9 @@ source is expected to hold a frame while ``tready`` is low. Egress follows
 from the one they arrived in. Frames of one flow always leave in arrival
 order.
 
-Until the flow tracker is built, each packet is its own flow, so no order is
-kept between any two packets (see the README's known issues).
+Until the flow tracker is part of the top level, each packet is its own
+flow, so no order is kept between any two packets (see the README's known
+issues).
 
 Packet classes
 --------------
@@ -251,8 +252,10 @@ whether or not it overlaps, nests in or shares a prefix with another one.
 
 Only TCP and UDP classes are scanned. Scan time is
 ``max(1, ceil(L / 4)) + SCAN_FIXED_CYCLES`` cycles for every payload,
-whatever its contents. ``SCAN_FIXED_CYCLES`` is 28 in the full-size build and
-26 in the ``make pnr`` build. The scan reads the payload from the buffer, so
+whatever its contents. ``SCAN_FIXED_CYCLES`` is a constant of the build,
+43 in the ``make pnr`` build. The full-size build has deeper detectors, so
+its constant is larger. It can be read from ``SCAN_PROFILE`` and has not
+been measured in simulation. The scan reads the payload from the buffer, so
 a scanned packet's payload offset is at least 3 (every parsed TCP or UDP
 payload starts at byte 42 or later).
 
