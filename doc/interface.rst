@@ -109,8 +109,11 @@ preamble and minimum gap).
      - status: 0 scanned and clean, 1 scanned and alerted, 2 not scanned
 
 Ingress ``tready`` is low during reset, during the flow index sweep after
-reset, and while the packet buffer has less than 9,216 bytes free. The MAC
-source is expected to hold a frame while ``tready`` is low. Egress follows
+reset, and while the packet buffer has less than 9,216 bytes free. It is
+also low in the cycle after the first beat of every frame, because the
+parser starts frames at most every two cycles, and while the parser's
+descriptor queue is full. The MAC source is expected to hold a frame while
+``tready`` is low. Egress follows
 ``tready`` on every beat, and a frame's beats are sent back to back whenever
 ``tready`` allows. Frames of different flows can leave in a different order
 from the one they arrived in. Frames of one flow always leave in arrival

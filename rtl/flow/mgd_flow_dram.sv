@@ -71,6 +71,23 @@ module mgd_flow_dram
     output logic                             dram_rready
 );
 
+  // Response channels open the cycle after reset ends, so that nothing is
+  // accepted while the miss table is in reset
+  logic response_ready_q;
+  logic read_data_take;
+  logic write_response_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_ready_q <= 1'b0;
+    end else begin
+      response_ready_q <= 1'b1;
+    end
+  end
+
+  assign read_data_take = dram_rvalid && response_ready_q;
+  assign write_response_take = dram_bvalid && response_ready_q;
+
   localparam int unsigned SLOTS = FLOW_MISSES;
   localparam int unsigned WRITE_QUEUE = 4;
   localparam int unsigned WRITE_QUEUE_W = $clog2(WRITE_QUEUE);
@@ -112,7 +129,7 @@ module mgd_flow_dram
     busy_result = 1'b0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       slot_match_alloc[slot] = slot_used_q[slot] && slot_record_q[slot] == miss_alloc_record &&
-          !(dram_bvalid && MISS_W'(dram_bid) == MISS_W'(slot));
+          !(write_response_take && MISS_W'(dram_bid) == MISS_W'(slot));
       if (slot_used_q[slot] && slot_record_q[slot] == busy_query) begin
         busy_result = 1'b1;
       end
@@ -183,7 +200,7 @@ module mgd_flow_dram
       if (writeback_reserve) begin
         slot_used_q[slot_free_index] <= 1'b1;
       end
-      if (dram_bvalid) begin
+      if (write_response_take) begin
         slot_used_q[dram_bid] <= 1'b0;
       end
     end
@@ -233,7 +250,7 @@ module mgd_flow_dram
   assign dram_wstrb = '1;
   assign dram_wlast = w_beat_q;
   assign dram_wvalid = (data_count_q != 0) && (aw_issued_q != 0);
-  assign dram_bready = 1'b1;
+  assign dram_bready = response_ready_q;
 
   // Miss table
   miss_state_e miss_state_q[SLOTS];
@@ -276,7 +293,7 @@ module mgd_flow_dram
     end
   end
 
-  assign fill_push = dram_rvalid && dram_rlast;
+  assign fill_push = read_data_take && dram_rlast;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -286,7 +303,7 @@ module mgd_flow_dram
       miss_second_beat_q <= '0;
     end else begin
       for (int miss = 0; miss < SLOTS; miss++) begin
-        if (miss_state_q[miss] == MISS_WAIT && dram_bvalid &&
+        if (miss_state_q[miss] == MISS_WAIT && write_response_take &&
             MISS_W'(dram_bid) == miss_wait_slot_q[miss]) begin
           miss_state_q[miss] <= MISS_READY;
         end
@@ -297,7 +314,7 @@ module mgd_flow_dram
       if (ar_load) begin
         miss_state_q[read_index] <= MISS_READING;
       end
-      if (dram_rvalid) begin
+      if (read_data_take) begin
         miss_second_beat_q[dram_rid] <= !miss_second_beat_q[dram_rid];
         if (dram_rlast) begin
           miss_state_q[dram_rid] <= MISS_FILLED;
@@ -351,7 +368,7 @@ module mgd_flow_dram
   assign dram_arsize = 3'd5;
   assign dram_arburst = 2'b01;
   assign dram_arvalid = ar_valid_q;
-  assign dram_rready = 1'b1;
+  assign dram_rready = response_ready_q;
 
   // Fill data, one RAM per beat
   logic [DRAM_DATA_W-1:0] beat_data[2];
@@ -374,7 +391,7 @@ module mgd_flow_dram
         .read_en   (fill_read),
         .read_addr (fill_queue_q[fill_head_q]),
         .read_data (beat_data[beat]),
-        .write_en  (dram_rvalid && (miss_second_beat_q[dram_rid] == 1'(beat))),
+        .write_en  (read_data_take && (miss_second_beat_q[dram_rid] == 1'(beat))),
         .write_addr(MISS_W'(dram_rid)),
         .write_data(dram_rdata)
     );
