@@ -81,7 +81,8 @@ def hardware_carry(carry):
 
 def job_bits(job):
     fields = hardware_carry(job["carry_in"])
-    fields += [(job["carry_out_en"], 1), (job["seq"], 32), (job["dst_port"], 16),
+    # continue_flow stays clear: the slice is given its carry with every job
+    fields += [(0, 1), (job["carry_out_en"], 1), (job["seq"], 32), (job["dst_port"], 16),
                (job["src_port"], 16), (job["protocols"], 2), (len(job["payload"]), 14),
                (job["offset"], 14), (job["head"], config.CELL_W), (job["gen"], config.PKT_GEN_W)]
     return pack(fields)
