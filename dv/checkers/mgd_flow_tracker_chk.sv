@@ -29,7 +29,9 @@ module mgd_flow_tracker_chk
     input logic       [            7:0] dram_arlen,
     input logic                         dram_arvalid,
     input logic                         dram_arready,
+    input logic                         dram_bready,
     input logic                         dram_rvalid,
+    input logic                         dram_rready,
     input logic                         dram_rlast
 );
 
@@ -37,7 +39,8 @@ module mgd_flow_tracker_chk
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !desc_ready && !flow_desc_valid &&
       !carry_resp_valid && !carry_ack_valid && !result_valid && !completion_ready &&
-      !carry_read_ready && !dram_arvalid && !dram_awvalid && !dram_wvalid);
+      !carry_read_ready && !dram_arvalid && !dram_awvalid && !dram_wvalid && !dram_rready &&
+      !dram_bready);
   a_closed_until_clear :
   assert property (@(posedge clk) disable iff (!rst_n) desc_ready |-> index_ready);
 
@@ -76,7 +79,7 @@ module mgd_flow_tracker_chk
     if (!rst_n) begin
       reads_open <= 0;
     end else begin
-      reads_open <= reads_open + int'(dram_arvalid && dram_arready) - int'(dram_rvalid && dram_rlast);
+      reads_open <= reads_open + int'(dram_arvalid && dram_arready) - int'(dram_rvalid && dram_rready && dram_rlast);
     end
   end
 
@@ -113,6 +116,8 @@ bind mgd_flow_tracker mgd_flow_tracker_chk u_flow_tracker_chk (
     .dram_arlen(dram_arlen),
     .dram_arvalid(dram_arvalid),
     .dram_arready(dram_arready),
+    .dram_bready(dram_bready),
     .dram_rvalid(dram_rvalid),
+    .dram_rready(dram_rready),
     .dram_rlast(dram_rlast)
 );
