@@ -4,40 +4,47 @@
 // from a bank free list, so a beat is written the cycle it arrives and the
 // stored next-cell pointer is the cell taken in that same cycle. Each new cell
 // comes from a different bank than the previous one, chosen round-robin from
-// the bank after it. The choice is made one cycle ahead from the
-// lists' state as it will be after this cycle, so the take itself only muxes
-// registered values. A frame is admitted at its first beat only when every
-// beat of a maximum-size frame can be given a cell.
+// the bank after it, and banks that an urgent engine read waits on are passed
+// over while another bank has a cell. The choice is made one cycle ahead from
+// the lists' state as it will be after this cycle, so the take itself only
+// muxes registered values. A frame is admitted at its first beat only when
+// every beat of a maximum-size frame can be given a cell and at least three
+// banks hold cells, so that the writer can always pass over one bank.
 module mgd_buffer_writer
   import mgd_pkg::*;
 #(
-    localparam int unsigned CELL_COUNT_W = $clog2(MAX_PKT_CELLS + 1)
+    localparam int unsigned CELL_COUNT_W   = $clog2(MAX_PKT_CELLS + 1),
+    localparam int unsigned URGENT_COUNT_W = $clog2(SLICES + 1)
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       ingress_tvalid,
-    output logic                       ingress_tready,
-    input  logic                       ingress_tlast,
-    input  logic                       admit_enable,
-    input  logic    [       BANKS-1:0] list_writer_kept,
-    input  logic    [       BANKS-1:0] list_writer_spare,
-    input  logic    [ BANK_CELL_W-1:0] list_writer_index       [BANKS],
-    input  logic    [   PKT_GEN_W-1:0] list_writer_gen         [BANKS],
-    output logic    [       BANKS-1:0] writer_list_take,
-    input  logic                       walker_writer_freed,
-    output logic                       writer_bank_write_en,
-    output logic    [      CELL_W-1:0] writer_bank_write_cell,
-    output logic    [      CELL_W-1:0] writer_bank_write_next,
-    output logic                       writer_count_write_en,
-    output logic    [      CELL_W-1:0] writer_count_write_head,
-    output logic    [CELL_COUNT_W-1:0] writer_count_write_cells,
-    output logic                       ingress_beat_valid,
-    output pkt_id_t                    ingress_id,
-    output logic    [        CELL_W:0] cells_used
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         ingress_tvalid,
+    output logic                         ingress_tready,
+    input  logic                         ingress_tlast,
+    input  logic                         admit_enable,
+    input  logic    [         BANKS-1:0] list_writer_kept,
+    input  logic    [         BANKS-1:0] list_writer_spare,
+    input  logic    [   BANK_CELL_W-1:0] list_writer_index       [BANKS],
+    input  logic    [     PKT_GEN_W-1:0] list_writer_gen         [BANKS],
+    input  logic    [         BANKS-1:0] list_writer_free,
+    output logic    [         BANKS-1:0] writer_list_take,
+    input  logic                         walker_writer_freed,
+    input  logic    [URGENT_COUNT_W-1:0] reader_writer_urgent    [BANKS],
+    output logic                         writer_bank_write_en,
+    output logic    [        CELL_W-1:0] writer_bank_write_cell,
+    output logic    [        CELL_W-1:0] writer_bank_write_next,
+    output logic                         writer_count_write_en,
+    output logic    [        CELL_W-1:0] writer_count_write_head,
+    output logic    [  CELL_COUNT_W-1:0] writer_count_write_cells,
+    output logic                         ingress_beat_valid,
+    output pkt_id_t                      ingress_id,
+    output logic    [          CELL_W:0] cells_used
 );
 
   localparam logic [CELL_W:0] ADMIT_LIMIT = (CELL_W + 1)'(CELLS - MAX_PKT_CELLS);
   localparam logic [CELL_COUNT_W-1:0] FRAME_CELLS_MAX = CELL_COUNT_W'(MAX_PKT_CELLS);
+  localparam int unsigned QUIET_LEVELS = 5;
+  localparam int unsigned ADMIT_BANKS = 3;
 
   logic [CELL_W-1:0] write_cell_q;
   logic [PKT_GEN_W-1:0] write_gen_q;
@@ -45,10 +52,12 @@ module mgd_buffer_writer
   logic [BANKS-1:0] last_bank_q;
   logic choice_found_q;
   logic [BANKS-1:0] choice_bank_q;
+  logic choice_wait_q;
   logic in_frame_q;
   logic [CELL_COUNT_W-1:0] frame_cells_q;
   pkt_id_t head_id_q;
   logic [CELL_W:0] cells_used_q;
+  logic banks_spread_q;
 
   logic beat_accept;
   logic beat_store;
@@ -65,19 +74,30 @@ module mgd_buffer_writer
   logic [BANKS-1:0] taken_choice;
   logic [BANKS-1:0] held_choice;
   logic [BANKS-1:0] next_choice;
+  logic [BANKS-1:0] next_last;
+  logic next_wait;
+  logic frame_needs_cell;
+  logic [BANKS-1:0] banks_held_next;
+  logic [BANK_W:0] banks_held_count;
   pkt_id_t write_id;
+  logic [BANKS-1:0] quiet[QUIET_LEVELS];
 
   // Beat acceptance
   assign ingress_tready = in_frame_q
-      || (admit_enable && write_valid_q && (cells_used_q <= ADMIT_LIMIT));
+      || (admit_enable && write_valid_q && banks_spread_q && (cells_used_q <= ADMIT_LIMIT));
   assign beat_accept = ingress_tvalid && ingress_tready;
   // Beats past a maximum-size frame are taken from the stream but not
   // stored, so the admission reserve always covers the frame.
   assign beat_store = beat_accept && (frame_cells_q != FRAME_CELLS_MAX);
 
   // Take from the bank chosen last cycle
+  // A choice that repeats the last bank while another bank has cells still
+  // in its fetch pipeline is not taken for a head cell, and the frame start
+  // waits a few cycles for that bank instead. Inside a frame the next cell is
+  // needed now, so the repeat is taken.
   assign alloc_needed = beat_store || !write_valid_q;
-  assign alloc_take = alloc_needed && choice_found_q;
+  assign frame_needs_cell = beat_store && !ingress_tlast;
+  assign alloc_take = alloc_needed && choice_found_q && (!choice_wait_q || frame_needs_cell);
   assign writer_list_take = alloc_take ? choice_bank_q : '0;
 
   always_comb begin
@@ -95,29 +115,49 @@ module mgd_buffer_writer
 
   assign alloc_cell = {alloc_bank, alloc_index};
 
+  // Banks by urgent reads waiting, quiet[level] holding at most level of them
+  always_comb begin
+    for (int unsigned level = 0; level < QUIET_LEVELS; level++) begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        quiet[level][bank] = (32'(reader_writer_urgent[bank]) <= level);
+      end
+    end
+  end
+
   // Next choice, worked out for every possible last bank
-  // The round-robin start is the bank after the last one, and the last bank
-  // itself is taken only when no other list holds a cell. Which lists hold a
-  // cell next cycle is known now: list_writer_kept for a list not taken
-  // from, list_writer_spare for the one taken from.
+  // The choice goes to the banks with the fewest urgent reads, and among
+  // them round-robin from the bank after the last one. Every urgent read on
+  // the written bank waits one more cycle, so the write goes where the fewest
+  // engines are delayed. The last bank itself is taken only when no other
+  // list holds a cell. Which lists hold a cell next cycle is known now:
+  // list_writer_kept for a list not taken from, list_writer_spare for the
+  // one taken from.
   for (genvar last = 0; last < BANKS; last++) begin : g_last
     logic [BANKS-1:0] others;
-    logic [BANKS-1:0] first_other;
+    logic [BANKS-1:0] preferred;
+    logic [BANKS-1:0] first_preferred;
 
     assign others = list_writer_kept & ~(BANKS'(1) << last);
 
     always_comb begin
-      first_other = '0;
+      preferred = others;
+      for (int level = QUIET_LEVELS - 1; level >= 0; level--) begin
+        if ((others & quiet[level]) != '0) preferred = others & quiet[level];
+      end
+    end
+
+    always_comb begin
+      first_preferred = '0;
       for (int unsigned step = 1; step < BANKS; step++) begin
-        if (first_other == '0 && others[(last+step)%BANKS]) begin
-          first_other[(last+step)%BANKS] = 1'b1;
+        if (first_preferred == '0 && preferred[(last+step)%BANKS]) begin
+          first_preferred[(last+step)%BANKS] = 1'b1;
         end
       end
     end
 
-    assign after_take[last] = (others != '0) ? first_other
+    assign after_take[last] = (others != '0) ? first_preferred
         : (BANKS'(list_writer_spare[last]) << last);
-    assign after_hold[last] = (others != '0) ? first_other
+    assign after_hold[last] = (others != '0) ? first_preferred
         : (BANKS'(list_writer_kept[last]) << last);
   end
 
@@ -131,6 +171,17 @@ module mgd_buffer_writer
   end
 
   assign next_choice = alloc_take ? taken_choice : held_choice;
+  assign next_last   = alloc_take ? choice_bank_q : last_bank_q;
+  assign next_wait   = (next_choice == next_last) && ((list_writer_free & ~next_last) != '0);
+
+  // Banks holding cells next cycle, counting the chosen bank as taken from
+  always_comb begin
+    banks_held_next  = (list_writer_kept & ~choice_bank_q) | (list_writer_spare & choice_bank_q);
+    banks_held_count = '0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      banks_held_count += (BANK_W + 1)'(banks_held_next[bank]);
+    end
+  end
 
   // Cell count for both outcomes of the take, which comes late in the cycle
   assign used_after_take = walker_writer_freed ? cells_used_q : cells_used_q + 1'b1;
@@ -143,9 +194,11 @@ module mgd_buffer_writer
       last_bank_q <= BANKS'(1);
       choice_found_q <= 1'b0;
       choice_bank_q <= '0;
+      choice_wait_q <= 1'b0;
       in_frame_q <= 1'b0;
       frame_cells_q <= '0;
       cells_used_q <= '0;
+      banks_spread_q <= 1'b0;
     end else begin
       if (alloc_take) begin
         write_valid_q <= 1'b1;
@@ -155,6 +208,7 @@ module mgd_buffer_writer
       end
       choice_found_q <= (next_choice != '0);
       choice_bank_q  <= next_choice;
+      choice_wait_q  <= next_wait;
       if (beat_accept) begin
         in_frame_q <= !ingress_tlast;
       end
@@ -165,7 +219,8 @@ module mgd_buffer_writer
           frame_cells_q <= frame_cells_q + 1'b1;
         end
       end
-      cells_used_q <= alloc_take ? used_after_take : used_after_hold;
+      cells_used_q   <= alloc_take ? used_after_take : used_after_hold;
+      banks_spread_q <= (32'(banks_held_count) >= ADMIT_BANKS);
     end
   end
 

@@ -59,6 +59,7 @@ module mgd_packet_buffer
   localparam int unsigned EGRESS_READER = SLICES;
   localparam int unsigned CELL_COUNT_W = $clog2(MAX_PKT_CELLS + 1);
   localparam int unsigned WORD_W = DATA_W + CELL_W;
+  localparam int unsigned URGENT_COUNT_W = $clog2(SLICES + 1);
 
   typedef struct packed {
     logic [CELL_W-1:0] next;
@@ -70,9 +71,8 @@ module mgd_packet_buffer
   logic [BANKS-1:0] list_writer_spare;
   logic [BANK_CELL_W-1:0] list_writer_index[BANKS];
   logic [PKT_GEN_W-1:0] list_writer_gen[BANKS];
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
   logic [BANK_CELL_W:0] list_free_count[BANKS];
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [BANKS-1:0] list_writer_free;
   logic [BANKS-1:0] writer_list_take;
   logic walker_list_push;
   logic [CELL_W-1:0] walker_list_cell;
@@ -85,6 +85,7 @@ module mgd_packet_buffer
   logic [CELL_W-1:0] writer_count_write_head;
   logic [CELL_COUNT_W-1:0] writer_count_write_cells;
   logic [BANKS-1:0] writer_arbiter_hold;
+  logic [URGENT_COUNT_W-1:0] reader_writer_urgent[BANKS];
 
   // Readers
   logic [READERS-1:0] reader_arbiter_valid;
@@ -124,6 +125,25 @@ module mgd_packet_buffer
     );
   end
 
+  // Banks with free cells anywhere in their list, counting this cycle's free
+  always_comb begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      list_writer_free[bank] = (list_free_count[bank] != '0) || (walker_list_push
+          && (walker_list_cell[CELL_W-1-:BANK_W] == BANK_W'(bank)));
+    end
+  end
+
+  // Urgent engine reads per bank
+  always_comb begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      reader_writer_urgent[bank] = '0;
+      for (int unsigned slice = 0; slice < SLICES; slice++) begin
+        reader_writer_urgent[bank] += URGENT_COUNT_W'(read_valid[slice] && read_urgent[slice]
+            && (read_cell[slice][CELL_W-1-:BANK_W] == BANK_W'(bank)));
+      end
+    end
+  end
+
   // Writer
   mgd_buffer_writer u_writer (
       .clk(clk),
@@ -136,8 +156,10 @@ module mgd_packet_buffer
       .list_writer_spare(list_writer_spare),
       .list_writer_index(list_writer_index),
       .list_writer_gen(list_writer_gen),
+      .list_writer_free(list_writer_free),
       .writer_list_take(writer_list_take),
       .walker_writer_freed(walker_list_push),
+      .reader_writer_urgent(reader_writer_urgent),
       .writer_bank_write_en(writer_bank_write_en),
       .writer_bank_write_cell(writer_bank_write_cell),
       .writer_bank_write_next(writer_bank_write_next),

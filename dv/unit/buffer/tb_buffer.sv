@@ -10,6 +10,7 @@ module tb_buffer;
 
   localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam int unsigned READ_LATENCY_EDGES = BUFFER_READ_LATENCY;
+  localparam int unsigned ADMIT_BANKS = 3;
 
   `include "mgd_tb_harness.svh"
 
@@ -524,8 +525,51 @@ module tb_buffer;
     end while (!empty);
   endtask
 
+  // Frame starts wait while fewer than ADMIT_BANKS banks have free cells,
+  // even with room for a maximum-size frame. The test waits for such a hold,
+  // then checks that no frame goes in for hold_cycles.
+  function automatic int unsigned banks_with_free();
+    int unsigned count;
+    count = 0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) if (bank_free(bank) != 0) count++;
+    return count;
+  endfunction
+
+  task automatic check_bank_hold(int unsigned hold_cycles);
+    int unsigned first;
+    int unsigned spread_held;
+    spread_held = 0;
+    while (in_waiting <= 100 || cells_used > (CELL_W + 1)'(CELLS - MAX_PKT_CELLS)
+           || banks_with_free() >= ADMIT_BANKS) begin
+      @(posedge clk);
+      if (in_number + 10 >= packets) $fatal(1, "out of packet records before the bank hold");
+      // Room and three banks with free cells for 20 cycles of a held start
+      if (in_waiting > 100 && cells_used <= (CELL_W + 1)'(CELLS - MAX_PKT_CELLS)
+          && banks_with_free() >= ADMIT_BANKS) begin
+        spread_held++;
+      end else begin
+        spread_held = 0;
+      end
+      if (spread_held > 20) begin
+        $fatal(1, "frame held at %0d cells used with free cells in %0d banks", cells_used,
+               banks_with_free());
+      end
+    end
+    $display("bank hold: frame start held from cycle %0d, %0d cells used, free cells in %0d banks",
+             cycle - in_waiting, cells_used, banks_with_free());
+    first = in_number;
+    repeat (hold_cycles) begin
+      @(posedge clk);
+      if (in_number != first) begin
+        $fatal(1, "frame admitted with free cells in only %0d banks", banks_with_free());
+      end
+    end
+  endtask
+
   // Only banks below low_banks keep free cells while ten urgent engines and
-  // egress read every jumbo frame and ingress writes at full rate.
+  // egress read every jumbo frame and ingress writes at full rate. Below
+  // ADMIT_BANKS such banks the frame starts are held first, and the contended
+  // phase then runs with the third bank freed as well.
   task automatic low_bank_phases();
     int unsigned first;
     free_policy = FREE_NONE;
@@ -534,6 +578,12 @@ module tb_buffer;
     set_free_policy(FREE_LOW_BANKS);
     wait_banks_empty(low_banks, BANKS - 1);
     $display("bank test: only banks below %0d have free cells from cycle %0d", low_banks, cycle);
+    if (low_banks < ADMIT_BANKS) begin
+      check_bank_hold(recycle_cycles);
+      low_banks = ADMIT_BANKS;
+      set_free_policy(FREE_LOW_BANKS);
+      $display("bank test: banks below %0d free again from cycle %0d", low_banks, cycle);
+    end
     len_min = MAX_PKT_BYTES;
     len_max = MAX_PKT_BYTES;
     contend_phase = 1'b1;
@@ -548,15 +598,14 @@ module tb_buffer;
     set_free_policy(FREE_ALL);
   endtask
 
-  // Only bank 0 keeps free cells, so its cells go round its free queue. Then
-  // the other banks get their cells back while bank 0 drains.
+  // Only bank 0 keeps free cells, so the frame starts are held once the
+  // other banks run dry. Then the other banks get their cells back through
+  // their fetch pipelines while bank 0 drains.
   task automatic one_bank_phases();
     free_policy = FREE_NONE;
     wait_until_held();
     set_free_policy(FREE_BANK_ZERO);
-    wait_banks_empty(1, BANKS - 1);
-    $display("one bank: only bank 0 has free cells from cycle %0d", cycle);
-    repeat (recycle_cycles) @(posedge clk);
+    check_bank_hold(recycle_cycles);
     set_free_policy(FREE_OTHER_BANKS);
     wait_banks_empty(0, 0);
     $display("one bank: bank 0 empty at cycle %0d", cycle);
