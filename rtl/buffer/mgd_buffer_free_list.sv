@@ -34,6 +34,7 @@ module mgd_buffer_free_list
   logic [BANK_CELL_W-1:0] queue_read_ptr_q;
   logic [BANK_CELL_W:0] queue_count_q;
   logic [BANK_CELL_W:0] free_count_q;
+  logic take_q;
   logic [BANK_CELL_W-1:0] queue_read_data_s1;
   logic [PKT_GEN_W-1:0] gen_read_data_s2;
 
@@ -68,6 +69,7 @@ module mgd_buffer_free_list
       queue_read_ptr_q <= '0;
       queue_count_q <= '0;
       free_count_q <= ALL_CELLS;
+      take_q <= 1'b0;
       fetch_valid_s1 <= 1'b0;
       fetch_valid_s2 <= 1'b0;
     end else begin
@@ -83,9 +85,12 @@ module mgd_buffer_free_list
       if (walker_list_push != (fetch_valid_s0 && !fetch_virgin_s0)) begin
         queue_count_q <= walker_list_push ? queue_count_q + 1'b1 : queue_count_q - 1'b1;
       end
-      if (walker_list_push != writer_list_take) begin
+      // The take comes late in the cycle, so it is counted a cycle later
+      // and subtracted at the output until then.
+      if (walker_list_push != take_q) begin
         free_count_q <= walker_list_push ? free_count_q + 1'b1 : free_count_q - 1'b1;
       end
+      take_q <= writer_list_take;
       fetch_valid_s1 <= fetch_valid_s0;
       fetch_valid_s2 <= fetch_valid_s1;
     end
@@ -162,6 +167,6 @@ module mgd_buffer_free_list
 
   assign list_writer_index = prefetch_out.index;
   assign list_writer_gen = prefetch_out.gen;
-  assign list_free_count = free_count_q;
+  assign list_free_count = take_q ? free_count_q - 1'b1 : free_count_q;
 
 endmodule

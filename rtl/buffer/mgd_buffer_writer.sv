@@ -3,13 +3,13 @@
 // The writer always holds the cell for the next ingress beat, taken ahead
 // from a bank free list, so a beat is written the cycle it arrives and the
 // stored next-cell pointer is the cell taken in that same cycle. Each new cell
-// comes from a different bank than the previous one, chosen round-robin from
-// the bank after it, and banks that an urgent engine read waits on are passed
-// over while another bank has a cell. The choice is made one cycle ahead from
-// the lists' state as it will be after this cycle, so the take itself only
-// muxes registered values. A frame is admitted at its first beat only when
-// every beat of a maximum-size frame can be given a cell and at least three
-// banks hold cells, so that the writer can always pass over one bank.
+// comes from a different bank than the previous one, preferring the banks
+// with the fewest urgent engine reads and going round-robin among them from
+// the bank after it. The choice is made one cycle ahead from the lists' state
+// as it will be after this cycle, so the take itself only muxes registered
+// values. A frame is admitted at its first beat only when every beat of a
+// maximum-size frame can be given a cell and at least three banks hold
+// cells, so that the writer can always pass over one bank.
 module mgd_buffer_writer
   import mgd_pkg::*;
 #(
@@ -52,7 +52,7 @@ module mgd_buffer_writer
   logic [BANKS-1:0] last_bank_q;
   logic choice_found_q;
   logic [BANKS-1:0] choice_bank_q;
-  logic choice_wait_q;
+  logic choice_ready_q;
   logic in_frame_q;
   logic [CELL_COUNT_W-1:0] frame_cells_q;
   pkt_id_t head_id_q;
@@ -75,6 +75,8 @@ module mgd_buffer_writer
   logic [BANKS-1:0] held_choice;
   logic [BANKS-1:0] next_choice;
   logic [BANKS-1:0] next_last;
+  logic next_repeat;
+  logic next_found;
   logic next_wait;
   logic frame_needs_cell;
   logic [BANKS-1:0] banks_held_next;
@@ -97,7 +99,7 @@ module mgd_buffer_writer
   // needed now, so the repeat is taken.
   assign alloc_needed = beat_store || !write_valid_q;
   assign frame_needs_cell = beat_store && !ingress_tlast;
-  assign alloc_take = alloc_needed && choice_found_q && (!choice_wait_q || frame_needs_cell);
+  assign alloc_take = alloc_needed && (choice_ready_q || (choice_found_q && frame_needs_cell));
   assign writer_list_take = alloc_take ? choice_bank_q : '0;
 
   always_comb begin
@@ -115,7 +117,7 @@ module mgd_buffer_writer
 
   assign alloc_cell = {alloc_bank, alloc_index};
 
-  // Banks by urgent reads waiting, quiet[level] holding at most level of them
+  // Banks by urgent reads, quiet[level] holding at most level of them
   always_comb begin
     for (int unsigned level = 0; level < QUIET_LEVELS; level++) begin
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
@@ -171,8 +173,14 @@ module mgd_buffer_writer
   end
 
   assign next_choice = alloc_take ? taken_choice : held_choice;
-  assign next_last   = alloc_take ? choice_bank_q : last_bank_q;
-  assign next_wait   = (next_choice == next_last) && ((list_writer_free & ~next_last) != '0);
+  assign next_last = alloc_take ? choice_bank_q : last_bank_q;
+
+  // Whether a choice exists and whether it repeats the last bank, worked out
+  // apart from next_choice so that the urgent reads only reach the bank bits
+  assign next_repeat = (list_writer_kept & ~next_last) == '0;
+  assign next_found = !next_repeat || (alloc_take ? ((list_writer_spare & choice_bank_q) != '0)
+      : ((list_writer_kept & last_bank_q) != '0));
+  assign next_wait = next_repeat && ((list_writer_free & ~next_last) != '0);
 
   // Banks holding cells next cycle, counting the chosen bank as taken from
   always_comb begin
@@ -194,7 +202,7 @@ module mgd_buffer_writer
       last_bank_q <= BANKS'(1);
       choice_found_q <= 1'b0;
       choice_bank_q <= '0;
-      choice_wait_q <= 1'b0;
+      choice_ready_q <= 1'b0;
       in_frame_q <= 1'b0;
       frame_cells_q <= '0;
       cells_used_q <= '0;
@@ -206,9 +214,9 @@ module mgd_buffer_writer
       end else if (beat_store) begin
         write_valid_q <= 1'b0;
       end
-      choice_found_q <= (next_choice != '0);
+      choice_found_q <= next_found;
       choice_bank_q  <= next_choice;
-      choice_wait_q  <= next_wait;
+      choice_ready_q <= next_found && !next_wait;
       if (beat_accept) begin
         in_frame_q <= !ingress_tlast;
       end

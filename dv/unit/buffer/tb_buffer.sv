@@ -124,6 +124,7 @@ module tb_buffer;
   int unsigned packet_reads_left[];
   bit packet_len_chosen[];
   bit packet_contend[];
+  bit packet_free_forced[];
 
   int unsigned walk_queue[$];
   int unsigned scan_queue[$];
@@ -441,6 +442,7 @@ module tb_buffer;
   endtask
 
   function automatic bit free_allowed(int unsigned number);
+    if (packet_free_forced[number]) return 1'b1;
     foreach (packet_cells[number][k]) begin
       int unsigned bank;
       bank = packet_cells[number][k] / BANK_CELLS;
@@ -598,6 +600,43 @@ module tb_buffer;
     set_free_policy(FREE_ALL);
   endtask
 
+  // As in the two-bank test, but bank 2 gets back one cell whenever it has
+  // none, so every jumbo frame is admitted with three banks and writes all
+  // but at most one of its cells into banks 0 and 1.
+  task automatic thin_bank_phases();
+    int unsigned first;
+    free_policy = FREE_NONE;
+    wait_until_held();
+    set_free_policy(FREE_LOW_BANKS);
+    wait_banks_empty(low_banks, BANKS - 1);
+    $display("thin bank: only banks below %0d have free cells from cycle %0d", low_banks, cycle);
+    check_bank_hold(100);
+    len_min = MAX_PKT_BYTES;
+    len_max = MAX_PKT_BYTES;
+    contend_phase = 1'b1;
+    first = in_number;
+    while (in_number < first + contended_frames) begin
+      @(posedge clk);
+      if (bank_free(2) == 0) begin
+        foreach (parked[k]) begin
+          if (!packet_free_forced[parked[k]] && packet_cells[parked[k]].size() == 1
+              && packet_cells[parked[k]][0] / BANK_CELLS == 2) begin
+            packet_free_forced[parked[k]] = 1'b1;
+            free_queue.push_back(parked[k]);
+            parked.delete(k);
+            break;
+          end
+        end
+        while (bank_free(2) == 0 && in_number < first + contended_frames) @(posedge clk);
+      end
+      for (int unsigned bank = 3; bank < BANKS; bank++) begin
+        if (bank_free(bank) != 0) $fatal(1, "bank %0d got free cells in the thin phase", bank);
+      end
+    end
+    offered_limit = in_number + 1;
+    set_free_policy(FREE_ALL);
+  endtask
+
   // Only bank 0 keeps free cells, so the frame starts are held once the
   // other banks run dry. Then the other banks get their cells back through
   // their fetch pipelines while bank 0 drains.
@@ -680,7 +719,7 @@ module tb_buffer;
         gap_pct   = 0;
         fill_test = 1'b1;
       end
-      "two_banks", "three_banks", "one_bank", "recycle": begin
+      "two_banks", "three_banks", "one_bank", "recycle", "thin_bank": begin
         packets = 24_000;
         len_min = BEAT_BYTES;
         len_max = BEAT_BYTES;
@@ -689,7 +728,7 @@ module tb_buffer;
         engine_pct = 100;
         urgent_pct = 100;
         bank_test = 1'b1;
-        low_banks = (mode == "two_banks") ? 2 : 3;
+        low_banks = (mode == "two_banks" || mode == "thin_bank") ? 2 : 3;
       end
       default:  $fatal(1, "unknown mode %s", mode);
     endcase
@@ -704,6 +743,7 @@ module tb_buffer;
     packet_reads_left = new[packets];
     packet_len_chosen = new[packets];
     packet_contend = new[packets];
+    packet_free_forced = new[packets];
     if (!bank_test) begin
       foreach (packet_len[n]) packet_len[n] = $urandom_range(len_max, len_min);
       foreach (packet_len_chosen[n]) packet_len_chosen[n] = 1'b1;
@@ -738,6 +778,7 @@ module tb_buffer;
 
     if (mode == "recycle") recycle_phases();
     else if (mode == "one_bank") one_bank_phases();
+    else if (mode == "thin_bank") thin_bank_phases();
     else if (bank_test) low_bank_phases();
 
     while (freed < offered_limit) begin
