@@ -176,6 +176,49 @@ freed, that takes far longer than a link request waits between the flow
 tracker and the release scheduler. The flow tables are described in the
 flow-tracking specification.
 
+Every cycle the writer takes one bank and the readers (the ten engines and
+egress) share the other seven, one read per bank and cycle. The writer
+chooses the bank of the next cell a cycle ahead. It never chooses the bank
+of the previous cell, it prefers the banks with the fewest urgent engine
+reads (an engine is urgent when it is down to its last cell of look-ahead),
+and among equal banks it goes round-robin from the bank after the last one.
+An urgent read wins its bank over egress, and urgent reads of one bank are
+served round-robin. The bank of a cell is chosen two cycles before the cell
+is written, so a new urgent read can still meet one write to its bank (two
+writes in a row never share a bank). After that the writer goes elsewhere as
+long as some other bank has fewer urgent reads, and at most nine other
+engines are served ahead of the read. The buffer checker asserts the
+11-cycle bound of the architecture on every urgent read. The bound is not
+proven for every spread of urgent reads over the banks, because when every
+writable bank has as many urgent reads the writer still has to pick one of
+them. The largest wait that ``make test`` sees is 10 cycles
+(``buffer_contend``, ``buffer_two_banks`` and ``buffer_three_banks``).
+
+A frame start is taken only when the buffer has room for a 9,216-byte frame
+(145 cells) and at least three banks hold free cells. The write never waits
+inside a frame, so we hold the frame start instead. With free cells in only
+two banks the writer has to alternate between them, each of them serves
+reads only every other cycle, and the last of ten urgent engines that start
+on the same cell is served only after about 19 cycles. With one bank, consecutive cells of a frame would
+share it. In normal traffic every packet is spread over the banks, so the
+free cells stay spread too, and the rule only acts when the packets still
+held leave all free cells in one or two banks. ``buffer_two_banks`` builds
+that case by freeing only the packets that lie wholly in banks 0 and 1.
+
+The bank count is looked at only at the frame start. A frame can still use
+up a bank that had few free cells, and its remaining cells then alternate
+between two banks, or stay in one, where the 11-cycle bound and the bank
+rotation can be missed. ``buffer_thin_bank`` builds this case by returning
+one cell at a time to bank 2 while banks 0 and 1 hold the other free cells,
+and ten urgent engines then wait past the bound. It is a listed known
+failure.
+
+When a head cell could only come from the bank of the previous cell while
+another bank has freed cells still in its fetch pipeline, the writer waits
+the few cycles for that bank rather than repeat the bank. Inside a frame it
+cannot wait, so it repeats the bank. With the three-bank rule this wait is
+rare, and no test reaches it.
+
 Capacities
 ----------
 

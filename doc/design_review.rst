@@ -91,9 +91,11 @@ level. The README's known issues list it.
      - A jumbo's cells could all land in one bank, and egress-first reads
        then starved an engine for 112 cycles.
      - high
-     - Consecutive cells never share a bank, an engine at its last cell of
-       look-ahead beats egress, and the bounded wait is asserted.
-     - ``buffer_contend`` (11-cycle urgent bound), ``egress_jumbo``, ``engine_slow_buffer``, bound assertion in ``mgd_packet_buffer_chk``. ``buffer_two_banks`` and ``buffer_three_banks`` show the bound missed when free cells sit in two or three banks (known failures)
+     - Consecutive cells never share a bank, the write goes to the bank with
+       the fewest urgent reads, an engine at its last cell of look-ahead
+       beats egress, and the bounded wait is asserted. A frame start waits
+       while fewer than three banks have free cells.
+     - ``buffer_contend`` (11-cycle urgent bound), ``buffer_three_banks`` (bound with free cells in three banks), ``buffer_two_banks`` (frame starts held with free cells in two banks, then the bound with three), ``buffer_one_bank`` (frame starts held with free cells in one or two banks, bank rotation as the other banks refill), ``egress_jumbo``, ``engine_slow_buffer``, bound assertion in ``mgd_packet_buffer_chk``. ``buffer_thin_bank`` shows the bound missed when a frame is admitted with a third bank that then runs dry (known failure)
    * - DR-10
      - Two live flows on one direct-mapped record displace each other, and a
        replacement with packets in flight handed drop-flow and carry to the

@@ -109,7 +109,9 @@ preamble and minimum gap).
      - status: 0 scanned and clean, 1 scanned and alerted, 2 not scanned
 
 Ingress ``tready`` is low during reset, during the flow index sweep after
-reset, and while the packet buffer has less than 9,216 bytes free. It is
+reset, while the packet buffer has less than 9,216 bytes free, and while
+fewer than three of its eight banks have free cells. The last two are looked
+at only before the first beat of a frame. It is
 also low in the cycle after the first beat of every frame, because the
 parser starts frames at most every two cycles, and while the parser's
 descriptor queue is full. The MAC source is expected to hold a frame while
