@@ -5,4 +5,5 @@ rtl/release/mgd_release.sv
 dv/checkers/mgd_ram_1r1w_chk.sv
 dv/checkers/mgd_fifo_chk.sv
 dv/checkers/mgd_release_chk.sv
++incdir+dv/unit/common
 dv/unit/release/tb_release.sv

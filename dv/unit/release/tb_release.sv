@@ -20,9 +20,7 @@ module tb_release;
   localparam int unsigned FLOWS = 16;
   localparam int NONE = -1;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = !clk;
+  `include "mgd_tb_harness.svh"
 
   // DUT ports
   logic sweep_done;
@@ -138,7 +136,6 @@ module tb_release;
   int flow_last_released[FLOWS];
   int unsigned linked_count;
   int unsigned consumed_count;
-  int unsigned cycle;
 
   // Expected counter pulses
   int unsigned expect_action[4];
@@ -480,13 +477,6 @@ module tb_release;
     end
   end
 
-  always @(posedge clk) cycle <= cycle + 1;
-
-  // Cycle watchdog
-  always @(posedge clk) begin
-    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog at cycle %0d", cycle);
-  end
-
   // Directed steps
   task automatic wait_cycles(int unsigned n);
     repeat (n) @(posedge clk);
@@ -647,10 +637,8 @@ module tb_release;
     foreach (slice_verdict[s]) slice_verdict[s] = '0;
     egress_job_ready = 1'b0;
     drop_ready = 1'b0;
-    cycle = 0;
 
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
+    harness_release_reset(5);
     @(posedge clk);
 
     // A link offered during the sweep waits for its end
