@@ -4,6 +4,9 @@ module mgd_packet_buffer_chk
 (
     input logic                 clk,
     input logic                 rst_n,
+    input logic                 ingress_tvalid,
+    input logic                 ingress_tready,
+    input logic                 ingress_tlast,
     input logic [   SLICES-1:0] read_valid,
     input logic [   SLICES-1:0] read_urgent,
     input logic [   CELL_W-1:0] read_cell             [SLICES],
@@ -189,6 +192,31 @@ module mgd_packet_buffer_chk
       take && walker_list_push |-> take_cell != walker_list_cell);
   a_cells_used :
   assert property (@(posedge clk) disable iff (!rst_n) cells_used == allocated_count_q);
+  // A frame starts only with free cells in at least three banks
+  localparam int unsigned ADMIT_BANKS = 3;
+
+  logic frame_open_q;
+  logic [BANK_W:0] banks_with_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_open_q <= 1'b0;
+    end else if (ingress_tvalid && ingress_tready) begin
+      frame_open_q <= !ingress_tlast;
+    end
+  end
+
+  always_comb begin
+    banks_with_free = '0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      banks_with_free += (BANK_W + 1)'(list_free_count[bank] != '0);
+    end
+  end
+
+  a_frame_start_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_tvalid && ingress_tready && !frame_open_q |-> 32'(banks_with_free) >= ADMIT_BANKS);
+
   a_bank_rotates :
   assert property (@(posedge clk) disable iff (!rst_n)
       take && last_take_valid_q |-> take_bank != last_take_bank_q || others_empty);
@@ -198,6 +226,9 @@ endmodule
 bind mgd_packet_buffer mgd_packet_buffer_chk u_packet_buffer_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .ingress_tvalid(ingress_tvalid),
+    .ingress_tready(ingress_tready),
+    .ingress_tlast(ingress_tlast),
     .read_valid(read_valid),
     .read_urgent(read_urgent),
     .read_cell(read_cell),
