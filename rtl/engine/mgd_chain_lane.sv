@@ -29,6 +29,9 @@ module mgd_chain_lane
     // Result stage
     input scan_meta_t meta_result,
     output lane_carry_t carry_out,
+    // Saved carry for a continued flow, the chunk from the detect stage and
+    // the state from the step
+    output lane_carry_t saved_carry,
     // List and event stages, events one cycle after the event stage
     input scan_meta_t meta_list,
     input scan_meta_t meta_event,
@@ -112,6 +115,19 @@ module mgd_chain_lane
       prev_id_q <= prev_id_next;
     end
   end
+
+  logic saved_chunk_valid_q;
+  logic [CHUNK_ADDR_W-1:0] saved_chunk_q;
+
+  always_ff @(posedge clk) begin
+    if (meta_detect.valid && meta_detect.last && meta_detect.keep) begin
+      saved_chunk_valid_q <= prev_valid_next;
+      saved_chunk_q <= prev_id_next;
+    end
+  end
+
+  assign saved_carry.last_chunk_valid = saved_chunk_valid_q;
+  assign saved_carry.last_chunk = saved_chunk_q;
 
   // ---------------------------------------------------------------------------
   // Pair lookup and ranges
@@ -276,6 +292,8 @@ module mgd_chain_lane
       .rst_n             (rst_n),
       .step_valid        (meta_issue.valid),
       .step_take         (fits(meta_issue.valid, meta_issue.remaining, 4)),
+      .step_last         (meta_issue.last),
+      .step_keep         (meta_issue.keep),
       .step_epoch        (meta_issue.epoch),
       .step_chunk        (chunk_bytes_q),
       .step_range_valid  (range_valid),
@@ -294,6 +312,8 @@ module mgd_chain_lane
       .result_new_valid  (result_new_valid),
       .result_new        (result_new),
       .result_continued  (result_continued),
+      .saved_valid       (saved_carry.state_valid),
+      .saved_state       (saved_carry.state),
       .write_valid       (continuation_write_valid_q),
       .write_epoch       (continuation_write_epoch_q),
       .write_addr        (continuation_write_addr_q),

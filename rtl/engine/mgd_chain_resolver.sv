@@ -7,7 +7,9 @@
 // carried states to the issue stage, and the packet fields and carry tags to
 // the event stage. The lanes' states and chunks after a packet's last step
 // wait in a queue until its last events leave, and are then rotated from
-// lane order back to stream alignment for the carry-out.
+// lane order back to stream alignment for the carry-out. A packet that
+// continues its flow from the slice's saved carry takes the lanes' saved
+// chunks and states instead, rotated to its own start alignment.
 module mgd_chain_resolver
   import mgd_pkg::*;
   import mgd_engine_pkg::*;
@@ -43,9 +45,15 @@ module mgd_chain_resolver
 
   localparam int unsigned COUNT_W = $clog2(CONTEXT_QUEUE_DEPTH + 1);
 
-  typedef struct packed {lane_carry_t [LANES-1:0] lanes;} lanes_entry_t;
+  typedef struct packed {
+    logic forward;
+    logic [1:0] rotate;
+    lane_carry_t [LANES-1:0] lanes;
+  } lanes_entry_t;
 
   typedef struct packed {
+    logic forward;
+    logic [1:0] rotate;
     logic [LANES-1:0] valid;
     logic [LANES-1:0][STATE_W-1:0] states;
   } states_entry_t;
@@ -204,6 +212,8 @@ module mgd_chain_resolver
   lanes_entry_t lanes_in;
   lanes_entry_t lanes_head;
 
+  assign lanes_in.forward = window_context.forward;
+  assign lanes_in.rotate = window_context.rotate;
   assign lanes_in.lanes = window_context.lanes;
 
   mgd_fifo #(
@@ -225,6 +235,8 @@ module mgd_chain_resolver
   states_entry_t states_head;
 
   always_comb begin
+    states_in.forward = lanes_head.forward;
+    states_in.rotate  = lanes_head.rotate;
     for (int a = 0; a < LANES; a++) begin
       states_in.valid[a]  = lanes_head.lanes[a].state_valid;
       states_in.states[a] = lanes_head.lanes[a].state;
@@ -293,7 +305,30 @@ module mgd_chain_resolver
 
   lane_carry_t [LANES-1:0] carry_lanes;
   lane_carry_t [LANES-1:0] carry_lanes_head;
+  lane_carry_t [LANES-1:0] saved_lanes;
+  logic [LANES-1:0] start_chunk_valid;
+  logic [LANES-1:0][CHUNK_ADDR_W-1:0] start_chunk;
+  logic [LANES-1:0] start_state_valid;
+  logic [LANES-1:0][STATE_W-1:0] start_state;
   lane_event_t [LANES-1:0][EVENTS_PER_LANE-1:0] lane_events;
+
+  // Start carry of each lane, from the job or from the saved lane of the
+  // same stream alignment
+  always_comb begin
+    for (int a = 0; a < LANES; a++) begin
+      logic [LANE_W-1:0] chunk_source;
+      logic [LANE_W-1:0] state_source;
+      chunk_source = LANE_W'(a) + LANE_W'(lanes_head.rotate);
+      state_source = LANE_W'(a) + LANE_W'(states_head.rotate);
+      start_chunk_valid[a] = lanes_head.forward ? saved_lanes[chunk_source].last_chunk_valid :
+          lanes_head.lanes[a].last_chunk_valid;
+      start_chunk[a] = lanes_head.forward ? saved_lanes[chunk_source].last_chunk :
+          lanes_head.lanes[a].last_chunk;
+      start_state_valid[a] = states_head.forward ? saved_lanes[state_source].state_valid :
+          states_head.valid[a];
+      start_state[a] = states_head.forward ? saved_lanes[state_source].state : states_head.states[a];
+    end
+  end
 
   for (genvar a = 0; a < LANES; a++) begin : g_lane
     mgd_chain_lane #(
@@ -304,13 +339,14 @@ module mgd_chain_resolver
         .rst_n                   (rst_n),
         .meta_detect             (meta_detect),
         .detect                  (detect[a]),
-        .carry_chunk_valid_detect(lanes_head.lanes[a].last_chunk_valid),
-        .carry_chunk_detect      (lanes_head.lanes[a].last_chunk),
+        .carry_chunk_valid_detect(start_chunk_valid[a]),
+        .carry_chunk_detect      (start_chunk[a]),
         .meta_issue              (meta_issue),
-        .carry_state_valid_issue (states_head.valid[a]),
-        .carry_state_issue       (states_head.states[a]),
+        .carry_state_valid_issue (start_state_valid[a]),
+        .carry_state_issue       (start_state[a]),
         .meta_result             (meta_result),
         .carry_out               (carry_lanes[a]),
+        .saved_carry             (saved_lanes[a]),
         .meta_list               (meta_list),
         .meta_event              (meta_event),
         .events                  (lane_events[a]),

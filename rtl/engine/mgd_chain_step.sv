@@ -7,7 +7,10 @@
 // chunk with the lane's chunk, compare the state with up to 16 ranges of the
 // pair entry, and pick the child, the first range hit or the default. The
 // ranges and the default arrive one cycle ahead and are registered here, so
-// the only loop is RAM data, compare, select and RAM address.
+// the only loop is RAM data, compare, select and RAM address. The state after
+// the last step of a packet with keep set is saved for a later packet of the
+// flow; in the cycle of that step it is passed straight through, so the next
+// packet can preload it with no bubble.
 module mgd_chain_step #(
     parameter  int unsigned STATES  = mgd_pkg::STATES,
     parameter  int unsigned STATE_W = mgd_pkg::STATE_W,
@@ -24,6 +27,8 @@ module mgd_chain_step #(
     // Step inputs, one cycle ahead of the step
     input logic step_valid,
     input logic step_take,
+    input logic step_last,
+    input logic step_keep,
     input logic [EPOCH_W-1:0] step_epoch,
     input logic [CHUNK_W-1:0] step_chunk,
     input logic [RANGES-1:0] step_range_valid,
@@ -47,6 +52,10 @@ module mgd_chain_step #(
     output logic [STATE_W-1:0] result_new,
     output logic result_continued,
 
+    // Saved state for a continued flow
+    output logic saved_valid,
+    output logic [STATE_W-1:0] saved_state,
+
     // Continuation table writes into an idle epoch
     input logic write_valid,
     input logic [EPOCH_W-1:0] write_epoch,
@@ -69,6 +78,7 @@ module mgd_chain_step #(
   // Step stage registers
   logic valid_q;
   logic take_q;
+  logic save_q;
   logic [EPOCH_W-1:0] epoch_q;
   logic [CHUNK_W-1:0] chunk_q;
   logic [RANGES-1:0] range_valid_q;
@@ -81,9 +91,11 @@ module mgd_chain_step #(
     if (!rst_n) begin
       valid_q <= 1'b0;
       take_q  <= 1'b0;
+      save_q  <= 1'b0;
     end else begin
       valid_q <= step_valid;
       take_q  <= step_valid && step_take;
+      save_q  <= step_valid && step_last && step_keep;
     end
   end
 
@@ -173,6 +185,22 @@ module mgd_chain_step #(
     end
   end
 
+  // Saved state, bypassed in the cycle of the last step
+  state_t state_final;
+  state_t saved_q;
+  state_t saved;
+
+  assign state_final = take_q ? state_step : state_q;
+  assign saved = save_q ? state_final : saved_q;
+  assign saved_valid = saved.valid;
+  assign saved_state = saved.number;
+
+  always_ff @(posedge clk) begin
+    if (save_q) begin
+      saved_q <= state_final;
+    end
+  end
+
   // Results
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -187,7 +215,7 @@ module mgd_chain_step #(
   always_ff @(posedge clk) begin
     if (valid_q) begin
       {result_old_valid, result_old} <= state_q;
-      {result_new_valid, result_new} <= take_q ? state_step : state_q;
+      {result_new_valid, result_new} <= state_final;
       result_continued <= take_q && continued;
     end
   end

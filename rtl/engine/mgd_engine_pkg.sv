@@ -67,21 +67,27 @@ package mgd_engine_pkg;
   localparam int unsigned INFLIGHT_W = $clog2(VERDICT_QUEUE_DEPTH + 1);
   localparam int unsigned CONTEXT_QUEUE_DEPTH = VERDICT_QUEUE_DEPTH;
 
-  // One scan cycle of the window stage and every stage after it
+  // One scan cycle of the window stage and every stage after it. The carry
+  // of a packet with keep set replaces the slice's saved carry.
   typedef struct packed {
     logic valid;
     logic first;
     logic last;
+    logic keep;
     logic epoch;
     logic [PKT_LEN_W-1:0] position;
     logic [1:0] carry_count;
     logic [3:0] remaining;
   } scan_meta_t;
 
-  // Packet context, sent with the first window of a packet
+  // Packet context, sent with the first window of a packet. A forwarded
+  // packet takes its lanes from the slice's saved carry, lane a from the
+  // saved lane a + rotate, in place of the lanes field.
   typedef struct packed {
     scan_packet_t packet;
     lane_carry_t [LANES-1:0] lanes;
+    logic forward;
+    logic [1:0] rotate;
     logic [1:0] start_align;
     logic carry_out_en;
     logic [31:0] next_seq;

@@ -6,7 +6,11 @@
 // first three cells (or all of them) are queued, so from then on the window
 // moves four stream positions a cycle until the packet ends, and the next
 // packet can follow in the very next cycle. Carried bytes are put in front of
-// the payload by overwriting the header bytes just before it.
+// the payload by overwriting the header bytes just before it. A job that
+// continues the flow takes its carry from the slice's own saved carry (the
+// last packet scanned with carry-out enabled) instead of its carry-in: the
+// tags and byte count are kept here at the job input, the tail bytes at the
+// window, and the lanes in the resolver.
 module mgd_scan_feeder
   import mgd_pkg::*;
   import mgd_engine_pkg::*;
@@ -56,6 +60,9 @@ module mgd_scan_feeder
   typedef struct packed {
     logic epoch;
     logic carry_accept;
+    logic carry_forward;
+    logic carry_mismatch;
+    logic [1:0] carry_count;
     logic [IMAGE_GEN_W-1:0] image_gen;
     scan_job_t job;
   } queued_job_t;
@@ -64,6 +71,8 @@ module mgd_scan_feeder
   typedef struct packed {
     scan_packet_t packet;
     lane_carry_t [LANES-1:0] lanes;
+    logic forward;
+    logic [1:0] rotate;
     logic [1:0] start_align;
     logic carry_out_en;
     logic [31:0] next_seq;
@@ -86,13 +95,61 @@ module mgd_scan_feeder
   logic [1:0] desc_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The carry-in tags are checked as the job is taken, which keeps the compare
+  // Saved carry tags, from the last job taken with carry-out enabled
+  logic saved_valid_q;
+  logic [31:0] saved_next_seq_q;
+  logic [IMAGE_GEN_W-1:0] saved_image_gen_q;
+  logic [1:0] saved_count_q;
+
+  // The carry tags are checked as the job is taken, which keeps the compare
   // out of the descriptor arithmetic behind the queue.
-  assign queue_in.epoch = active_epoch;
-  assign queue_in.image_gen = epoch_image_gen[active_epoch];
-  assign queue_in.carry_accept = job.carry_in.valid && (job.carry_in.next_seq == job.tcp_seq) &&
-      (job.carry_in.image_gen == epoch_image_gen[active_epoch]);
-  assign queue_in.job = job;
+  logic offer_valid;
+  logic [31:0] offer_next_seq;
+  logic [IMAGE_GEN_W-1:0] offer_image_gen;
+  logic [1:0] offer_count;
+  logic [PKT_LEN_W:0] offer_stream_len;
+
+  always_comb begin
+    if (job.continue_flow) begin
+      offer_valid = saved_valid_q;
+      offer_next_seq = saved_next_seq_q;
+      offer_image_gen = saved_image_gen_q;
+      offer_count = saved_count_q;
+    end else begin
+      offer_valid = job.carry_in.valid;
+      offer_next_seq = job.carry_in.next_seq;
+      offer_image_gen = job.carry_in.image_gen;
+      offer_count = job.carry_in.byte_count;
+    end
+
+    queue_in.epoch = active_epoch;
+    queue_in.image_gen = epoch_image_gen[active_epoch];
+    queue_in.carry_accept = offer_valid && (offer_next_seq == job.tcp_seq) &&
+        (offer_image_gen == epoch_image_gen[active_epoch]);
+    queue_in.carry_forward = job.continue_flow && queue_in.carry_accept;
+    queue_in.carry_mismatch = offer_valid && !queue_in.carry_accept;
+    queue_in.carry_count = queue_in.carry_accept ? offer_count : 2'd0;
+    queue_in.job = job;
+
+    offer_stream_len = (PKT_LEN_W + 1)'(job.payload_len) + (PKT_LEN_W + 1)'(queue_in.carry_count);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      saved_valid_q <= 1'b0;
+    end else if (job_take && job.carry_out_en) begin
+      saved_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_take && job.carry_out_en) begin
+      saved_next_seq_q <= job.tcp_seq + 32'(job.payload_len);
+      saved_image_gen_q <= epoch_image_gen[active_epoch];
+      saved_count_q <= (offer_stream_len >= (PKT_LEN_W + 1)'(CARRY_BYTES)) ? 2'(CARRY_BYTES) :
+          offer_stream_len[1:0];
+    end
+  end
 
   mgd_fifo #(
       .DEPTH(2),
@@ -125,16 +182,16 @@ module mgd_scan_feeder
   logic [CELL_INDEX_W-1:0] take_last_cell;
   logic take_has_cells;
 
+  logic [1:0] saved_start_q;
+
   always_comb begin
-    // continue_flow is not read: carry forwarding inside the slice is not
-    // built, and the dispatcher sets the flag only for tracked flows
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // the tags were checked at the job input
     scan_job_t j;
     /* verilator lint_on UNUSEDSIGNAL */
     j = queue_out.job;
 
-    take_accept = queue_out.carry_accept;
-    take_carry_count = take_accept ? j.carry_in.byte_count : 2'd0;
+    take_accept = queue_out.carry_accept && !queue_out.carry_forward;
+    take_carry_count = queue_out.carry_count;
     take_start_align = j.tcp_seq[1:0] - take_carry_count;
 
     // Stream bytes in the packet, the payload and the header bytes the carry overwrites
@@ -150,8 +207,10 @@ module mgd_scan_feeder
     take_desc.packet.dst_port = j.dst_port;
     take_desc.packet.epoch = queue_out.epoch;
     take_desc.packet.image_gen = queue_out.image_gen;
-    take_desc.packet.carry_mismatch = j.carry_in.valid && !take_accept;
+    take_desc.packet.carry_mismatch = queue_out.carry_mismatch;
     take_desc.packet.payload_len = j.payload_len;
+    take_desc.forward = queue_out.carry_forward;
+    take_desc.rotate = take_start_align - saved_start_q;
     take_desc.start_align = take_start_align;
     take_desc.carry_out_en = j.carry_out_en;
     take_desc.next_seq = j.tcp_seq + 32'(j.payload_len);
@@ -162,7 +221,8 @@ module mgd_scan_feeder
     take_desc.stream_cells = take_has_cells ?
         (CELL_INDEX_W + 1)'(take_last_cell - take_first_cell) + 1'b1 : '0;
 
-    // Carried lanes, rotated so lane a gets alignment (start + a) mod 4
+    // Carried lanes, rotated so lane a gets alignment (start + a) mod 4. The
+    // resolver rotates forwarded lanes itself.
     for (int a = 0; a < LANES; a++) begin
       if (take_accept) begin
         take_desc.lanes[a] = j.carry_in.lanes[LANE_W'(take_start_align+LANE_W'(a))];
@@ -201,6 +261,13 @@ module mgd_scan_feeder
 
   assign queue_pop = queue_valid && (walk_state_q == WALK_IDLE) && desc_in_ready;
   assign desc_push = queue_pop;
+
+  // Start alignment of the saved carry's packet, for the lane rotation
+  always_ff @(posedge clk) begin
+    if (queue_pop && queue_out.job.carry_out_en) begin
+      saved_start_q <= take_start_align;
+    end
+  end
   assign carry_mismatch_pulse = queue_pop && take_desc.packet.carry_mismatch;
 
   assign walk_is_stream = (walk_index_q >= walk_first_q);
@@ -433,11 +500,16 @@ module mgd_scan_feeder
   assign window_shifted   = window_cells >> {scan_offset_q, 3'b000};
   assign window_remaining = (scan_remaining_q > STREAM_W'(8)) ? 4'd8 : 4'(scan_remaining_q);
 
+  logic [CARRY_BYTES*8-1:0] saved_tail_q;
+  logic [CARRY_BYTES*8-1:0] carry_bytes;
+
+  assign carry_bytes = scan_desc_q.forward ? saved_tail_q : scan_desc_q.carry_bytes;
+
   // Carried bytes first, nothing past the stream end
   always_comb begin
     for (int i = 0; i < WINDOW_BYTES; i++) begin
       if ((scan_position_q == '0) && (i < int'(scan_desc_q.carry_count))) begin
-        window_next[i*8+:8] = scan_desc_q.carry_bytes[i*8+:8];
+        window_next[i*8+:8] = carry_bytes[i*8+:8];
       end else if (i >= int'(window_remaining)) begin
         window_next[i*8+:8] = 8'h00;
       end else begin
@@ -450,6 +522,7 @@ module mgd_scan_feeder
     meta_next.valid = scan_active_q;
     meta_next.first = (scan_position_q == '0);
     meta_next.last = scan_last;
+    meta_next.keep = scan_desc_q.carry_out_en;
     meta_next.epoch = scan_desc_q.packet.epoch;
     meta_next.position = scan_position_q;
     meta_next.carry_count = scan_desc_q.carry_count;
@@ -480,6 +553,9 @@ module mgd_scan_feeder
     if (scan_active_q) begin
       scan_previous_q <= window_next[LANES*8-1:0];
     end
+    if (scan_last && scan_desc_q.carry_out_en) begin
+      saved_tail_q <= tail_next.bytes;
+    end
   end
 
   // Window stage registers
@@ -499,6 +575,8 @@ module mgd_scan_feeder
     if (scan_active_q && meta_next.first) begin
       window_context.packet <= scan_desc_q.packet;
       window_context.lanes <= scan_desc_q.lanes;
+      window_context.forward <= scan_desc_q.forward;
+      window_context.rotate <= scan_desc_q.rotate;
       window_context.start_align <= scan_desc_q.start_align;
       window_context.carry_out_en <= scan_desc_q.carry_out_en;
       window_context.next_seq <= scan_desc_q.next_seq;
