@@ -81,8 +81,7 @@ def hardware_carry(carry):
 
 def job_bits(job):
     fields = hardware_carry(job["carry_in"])
-    # continue_flow stays clear: the slice is given its carry with every job
-    fields += [(0, 1), (job["carry_out_en"], 1), (job["seq"], 32), (job["dst_port"], 16),
+    fields += [(job["continue_flow"], 1), (job["carry_out_en"], 1), (job["seq"], 32), (job["dst_port"], 16),
                (job["src_port"], 16), (job["protocols"], 2), (len(job["payload"]), 14),
                (job["offset"], 14), (job["head"], config.CELL_W), (job["gen"], config.PKT_GEN_W)]
     return pack(fields)
@@ -169,6 +168,9 @@ class Case:
         self.epoch = 0
         self.grant_percent = 100
         self.verdict_ready_percent = 100
+        # The slice's saved carry: the carry-out of the last job with carry-out enabled
+        self.saved = None
+        self.saved_flow = None
 
     def junk(self, length):
         """Header and padding bytes full of signature pieces, to catch a scan outside the payload."""
@@ -189,9 +191,11 @@ class Case:
         return cells[0]
 
     def add(self, payload, protocols=TCP, flow=None, ports=None, carry="flow", ctrl=0, gap=0,
-            carry_out=None):
+            carry_out=None, continue_flow=False, seq_skip=0):
         """Queue one job. carry: "flow" (the flow's last carry-out), None, "bad_seq",
-        "bad_gen" or "invalid"."""
+        "bad_gen" or "invalid". A continued job is scanned from the slice's saved carry, and
+        its carry-in is made wrong on purpose. seq_skip moves the packet past the flow's
+        expected sequence number."""
         rng = self.rng
         image_now = self.images[self.epoch]
         offset = rng.choice((54, 66, 74, 78)) if protocols == TCP else rng.choice((42, 62))
@@ -200,7 +204,7 @@ class Case:
         head = self.store(frame)
         fresh = {"seq": rng.randrange(1 << 32), "carry": None}
         state = fresh if flow is None else self.flows.setdefault(flow, fresh)
-        seq = state["seq"]
+        seq = (state["seq"] + seq_skip) & 0xFFFFFFFF
         carry_in = state["carry"] if carry == "flow" else None
         if carry == "bad_seq" and state["carry"] is not None:
             carry_in = Carry(**{**state["carry"].__dict__, "next_seq": (seq + 1) & 0xFFFFFFFF})
@@ -209,6 +213,10 @@ class Case:
         elif carry == "invalid":
             carry_in = Carry(valid=0)
         generation = GENERATION_A if self.epoch == 0 else GENERATION_B
+        if continue_flow:
+            # Only the flow of the last carry-out may continue from the saved carry
+            assert flow is not None and self.saved_flow == flow and self.saved is not None
+            carry_in = self.saved
         tables = image_now.tables
         result = matcher.scan_packet(tables, payload, seq, carry_in, generation)
 
@@ -223,9 +231,14 @@ class Case:
         mask = verdict.port_group_mask(image_now.parsed.port_ranges, src_port, dst_port)
         decided = verdict.decide(result.events, protocols, mask)
         carry_out_en = int(protocols == TCP) if carry_out is None else carry_out
+        if continue_flow:
+            # Tags that pass, three bytes and root lanes, so a slice that reads it fails
+            carry_in = Carry(data=b"\xfd\xfe\xff", lanes=[(None, None)] * 4, next_seq=seq,
+                             image_gen=generation)
         job = {"payload": payload, "protocols": protocols, "offset": offset, "head": head,
                "gen": rng.randrange(256), "seq": seq, "src_port": src_port, "dst_port": dst_port,
-               "carry_in": carry_in, "carry_out_en": carry_out_en, "ctrl": ctrl, "gap": gap,
+               "carry_in": carry_in, "continue_flow": int(continue_flow),
+               "carry_out_en": carry_out_en, "ctrl": ctrl, "gap": gap,
                "epoch": self.epoch, "image_gen": generation, "mismatch": result.mismatch,
                "verdict": decided, "carry_out": result.carry_out}
         self.jobs.append(job)
@@ -233,6 +246,8 @@ class Case:
             state["seq"] = (seq + len(payload)) & 0xFFFFFFFF
             if carry_out_en:
                 state["carry"] = result.carry_out
+        if carry_out_en:
+            self.saved, self.saved_flow = result.carry_out, flow
         return job
 
     def switch(self):
@@ -478,9 +493,116 @@ def review_carry(case):
         case.add(b"other flow", flow=flow + 10000, gap=0)
 
 
+def continue_split(case):
+    """Signatures split at every cut across two packets of one flow, scanned back to back
+    from the slice's saved carry."""
+    rng = case.rng
+    split = [b"alfabravchar", b"ABCDABCDABCDABCD", b"abcdefghijklmnopqrstuvwx", b"%&@", b"~#",
+             b"xra2alfabrav", b"GET /index.php", b"DROPME!"]
+    flow = 300
+    for text in split:
+        for cut in range(1, len(text)):
+            for lead in (0, 1, 2, 3):
+                flow += 1
+                case.add(b"." * (20 + lead) + text[:cut], flow=flow, gap=0)
+                case.add(text[cut:] + b"-" * rng.randrange(9), flow=flow, gap=0,
+                         continue_flow=True)
+    # Over three packets, with tiny and empty middle segments
+    for cut in range(5):
+        flow += 1
+        case.add(b"zzabcdefgh", flow=flow, gap=0)
+        case.add(b"ijkl"[:cut], flow=flow, gap=0, continue_flow=True)
+        case.add(b"ijklmnopqrstuvwx"[cut:], flow=flow, gap=0, continue_flow=True)
+    # A long packet, so the next one waits behind it
+    flow += 1
+    case.add(b"x" * 3001 + b"alfab", flow=flow, gap=0)
+    case.add(b"ravchar", flow=flow, gap=0, continue_flow=True)
+
+
+def continue_between(case):
+    """A continued flow with packets of other flows in between that keep no carry: UDP
+    and TCP with carry-out disabled, also split inside a chunk."""
+    rng = case.rng
+    flow = 400
+    for text in (b"alfabravchar", b"abcdefghijklmnopqrstuvwx", b"xra2alfabrav", b"%&@"):
+        for cut in range(1, len(text)):
+            flow += 1
+            case.add(b"#" * rng.randrange(8) + text[:cut], flow=flow, gap=0)
+            for _ in range(rng.randrange(1, 4)):
+                other = rng.choice(("udp", "tcp"))
+                filler = text[cut:] + text[:cut] + b"?" * rng.randrange(70)
+                if other == "udp":
+                    case.add(filler, UDP, gap=rng.choice((0, 0, 3)))
+                else:
+                    case.add(filler, flow=flow + 10000, carry_out=0, gap=0)
+            case.add(text[cut:] + b"=" * rng.randrange(5), flow=flow, gap=0, continue_flow=True)
+
+
+def continue_epoch(case):
+    """An epoch switch between two packets of a continued flow: the second starts at the
+    root, and the mismatch is counted."""
+    rng = case.rng
+    case.add(b"x", ctrl=CTRL_LOAD)
+    case.add(b"...alfabr", flow=500, gap=0)
+    case.add(b"av" + b"." * 60, flow=500, gap=0, continue_flow=True)
+    case.add(b"..EPO", flow=501, ctrl=CTRL_DRAIN)
+    case.switch()
+    case.add(b"CHB" + b"DROPME!", flow=501, ctrl=CTRL_SWITCH, continue_flow=True)
+    case.add(b"alfa", flow=501, gap=0, continue_flow=True)
+    case.add(b"brav", flow=501, gap=0, continue_flow=True)
+    for _ in range(10):
+        case.add(matcher.make_payload(rng, case.images[1].tables.signatures, rng.randrange(1, 300),
+                                      "signatures"), flow=502, gap=0,
+                 continue_flow=case.saved_flow == 502)
+
+
+def continue_seq(case):
+    """A continued packet whose sequence number does not follow the saved carry starts at
+    the root and counts, and the flow then continues from that packet."""
+    flow = 600
+    for skip in (1, 2, 3, 4, 1000, 0xFFFFFFFF):
+        flow += 1
+        case.add(b"....alfabr", flow=flow, gap=0)
+        case.add(b"avchar....", flow=flow, gap=0, continue_flow=True, seq_skip=skip)
+        case.add(b"alfab", flow=flow, gap=0, continue_flow=True)
+        case.add(b"ravchar", flow=flow, gap=0, continue_flow=True)
+
+
+def continue_random(case):
+    """Random flows, continued wherever the dispatcher would continue them: the slice's
+    last job was of the same flow and left a carry, and the packet is TCP in order."""
+    rng = case.rng
+    signatures = case.images[0].tables.signatures
+    case.grant_percent = 45
+    case.verdict_ready_percent = 60
+    last_flow = None
+    for _ in range(200):
+        style = rng.choice(matcher.PAYLOAD_STYLES)
+        length = rng.choice((0, 1, 2, 3, 4, 5, 7, 60, 200, 600, 1460))
+        if last_flow is not None and rng.random() < 0.6:
+            flow = last_flow
+        else:
+            flow = rng.randrange(6) if rng.random() < 0.8 else None
+        protocols = rng.choice((TCP, TCP, TCP, UDP))
+        continued = (protocols == TCP and flow is not None and flow == last_flow
+                     and case.saved_flow == flow)
+        case.add(matcher.make_payload(rng, signatures, length, style), protocols, flow=flow,
+                 gap=rng.choice((0, 0, 0, 1, 5, 40)), continue_flow=continued)
+        last_flow = flow
+
+
 CASE_BUILDERS = {"directed": directed, "dr01": dr01, "carry": carries, "epoch": epoch_switch,
                  "random": random_mix, "review_endings": review_endings,
-                 "review_distinct": review_distinct, "review_carry": review_carry}
+                 "review_distinct": review_distinct, "review_carry": review_carry,
+                 "continue_split": continue_split, "continue_between": continue_between,
+                 "continue_epoch": continue_epoch, "continue_seq": continue_seq,
+                 "continue_random": continue_random}
+
+# Fixed seeds, so that a new case leaves the others alone
+CASE_SEEDS = {"carry": 1000, "directed": 1001, "dr01": 1002, "epoch": 1003, "random": 1004,
+              "review_carry": 1005, "review_distinct": 1006, "review_endings": 1007,
+              "continue_between": 1100, "continue_epoch": 1101, "continue_random": 1102,
+              "continue_seq": 1103, "continue_split": 1104}
 
 CASE_IMAGES = {"review_endings": (REVIEW_SETS, "evil_nested_pnr"),
                "review_distinct": ("distinct_20_pnr", "distinct_128_pnr"),
@@ -502,10 +624,11 @@ def main():
     for name in args.cases:
         first, second = CASE_IMAGES.get(name, ("slice_a", "slice_b"))
         case_images = (image_of(first, 1), image_of(second, 2))
-        case = Case(name, sorted(CASE_BUILDERS).index(name) + 1000, case_images)
+        case = Case(name, CASE_SEEDS[name], case_images)
         CASE_BUILDERS[name](case)
         count = case.write()
-        print(f"{name}: {count} jobs in {OUT / name}")
+        continued = sum(job["continue_flow"] for job in case.jobs)
+        print(f"{name}: {count} jobs, {continued} continued, in {OUT / name}")
 
 
 if __name__ == "__main__":
