@@ -213,8 +213,8 @@ module mgd_chain_resolver
   lanes_entry_t lanes_head;
 
   assign lanes_in.forward = window_context.forward;
-  assign lanes_in.rotate = window_context.rotate;
-  assign lanes_in.lanes = window_context.lanes;
+  assign lanes_in.rotate  = window_context.rotate;
+  assign lanes_in.lanes   = window_context.lanes;
 
   mgd_fifo #(
       .DEPTH(CONTEXT_QUEUE_DEPTH),
