@@ -66,11 +66,6 @@ module mgd_chain_lane
     logic [SHORT3_ADDR_W-1:0] short3_id;
   } result_side_t;
 
-  typedef struct packed {
-    logic [SUFFIX_KEY_W-1:0] key;
-    logic epoch;
-  } suffix_issue_t;
-
   function automatic logic fits(input logic valid, input logic [3:0] remaining,
                                 input int unsigned bytes);
     return lane_fits(valid, remaining, LANE, bytes);
@@ -356,8 +351,6 @@ module mgd_chain_lane
   assign carry_out.last_chunk = result_side.last_chunk;
 
   // Output detector, keyed by the new state
-  logic output_issue_valid;
-  logic [STATE_W:0] output_issue_data;
   logic output_result_valid;
   logic output_result_hit;
   /* verilator lint_off UNUSEDSIGNAL */  // the entry holds all we need
@@ -365,29 +358,18 @@ module mgd_chain_lane
   output_item_t output_result_item;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  mgd_engine_delay #(
-      .DEPTH(LOOKUP_STAGES - OUTPUT_LATENCY),
-      .WIDTH(STATE_W + 1)
-  ) u_output_issue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (result_valid && result_take && result_new_valid),
-      .in_data  ({meta_result.epoch, result_new}),
-      .out_valid(output_issue_valid),
-      .out_data (output_issue_data)
-  );
-
-  mgd_tribica_lookup #(
-      .ADDR_W  (OUTPUT_ADDR_W),
-      .KEY_BITS(STATE_W),
-      .ITEM_W  (OUTPUT_ITEM_W),
-      .TABLE_ID(TABLE_OUTPUT)
+  mgd_engine_lookup #(
+      .ADDR_W     (OUTPUT_ADDR_W),
+      .KEY_BITS   (STATE_W),
+      .ITEM_W     (OUTPUT_ITEM_W),
+      .TABLE_ID   (TABLE_OUTPUT),
+      .ISSUE_DELAY(LOOKUP_STAGES - OUTPUT_LATENCY)
   ) u_output (
       .clk         (clk),
       .rst_n       (rst_n),
-      .lookup_valid(output_issue_valid),
-      .lookup_epoch(output_issue_data[STATE_W]),
-      .lookup_key  (output_issue_data[STATE_W-1:0]),
+      .issue_valid (result_valid && result_take && result_new_valid),
+      .issue_epoch (meta_result.epoch),
+      .issue_key   (result_new),
       .result_valid(output_result_valid),
       .result_hit  (output_result_hit),
       .result_addr (output_result_addr),
@@ -398,7 +380,7 @@ module mgd_chain_lane
 
   // Suffix detectors, keyed by the state before the step and the suffix bytes
   logic suffix_valid_result[SUFFIXES];
-  suffix_issue_t suffix_issue_result[SUFFIXES];
+  logic [SUFFIX_KEY_W-1:0] suffix_key_result[SUFFIXES];
   logic suffix_result_valid[SUFFIXES];
   logic suffix_result_hit[SUFFIXES];
   suffix_item_t suffix_result_item[SUFFIXES];
@@ -415,8 +397,7 @@ module mgd_chain_lane
     suffix_valid_result[2] = result_valid && result_old_valid &&
         fits(meta_result.valid, meta_result.remaining, 3) && result_side.short3_hit;
     for (int j = 0; j < SUFFIXES; j++) begin
-      suffix_issue_result[j].key   = {short_id[j], result_old};
-      suffix_issue_result[j].epoch = meta_result.epoch;
+      suffix_key_result[j] = {short_id[j], result_old};
     end
   end
 
@@ -424,37 +405,23 @@ module mgd_chain_lane
     localparam table_id_e SUFFIX_TABLE = table_id_e'(4'(TABLE_SUFFIX1) + 4'(j));
     localparam int unsigned ADDR_W = (j == 0) ? SUFFIX1_ADDR_W :
         (j == 1) ? SUFFIX2_ADDR_W : SUFFIX3_ADDR_W;
-    localparam int unsigned LATENCY = tribica_latency(ADDR_W);
 
-    logic issue_valid;
-    suffix_issue_t issue;
     /* verilator lint_off UNUSEDSIGNAL */  // the entry holds all we need
     logic [ADDR_W-1:0] result_addr;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    mgd_engine_delay #(
-        .DEPTH(LOOKUP_STAGES - LATENCY),
-        .WIDTH($bits(suffix_issue_t))
-    ) u_issue (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (suffix_valid_result[j]),
-        .in_data  (suffix_issue_result[j]),
-        .out_valid(issue_valid),
-        .out_data (issue)
-    );
-
-    mgd_tribica_lookup #(
-        .ADDR_W  (ADDR_W),
-        .KEY_BITS(SUFFIX_KEY_W),
-        .ITEM_W  (SUFFIX_ITEM_W),
-        .TABLE_ID(SUFFIX_TABLE)
+    mgd_engine_lookup #(
+        .ADDR_W     (ADDR_W),
+        .KEY_BITS   (SUFFIX_KEY_W),
+        .ITEM_W     (SUFFIX_ITEM_W),
+        .TABLE_ID   (SUFFIX_TABLE),
+        .ISSUE_DELAY(LOOKUP_STAGES - tribica_latency(ADDR_W))
     ) u_lookup (
         .clk         (clk),
         .rst_n       (rst_n),
-        .lookup_valid(issue_valid),
-        .lookup_epoch(issue.epoch),
-        .lookup_key  (issue.key),
+        .issue_valid (suffix_valid_result[j]),
+        .issue_epoch (meta_result.epoch),
+        .issue_key   (suffix_key_result[j]),
         .result_valid(suffix_result_valid[j]),
         .result_hit  (suffix_result_hit[j]),
         .result_addr (result_addr),

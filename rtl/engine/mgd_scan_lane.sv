@@ -36,8 +36,6 @@ module mgd_scan_lane
   // ---------------------------------------------------------------------------
   // Chunk
 
-  logic chunk_issue_valid;
-  logic [CHUNK_KEY_W:0] chunk_issue_data;
   logic chunk_result_valid;
   logic chunk_result_hit;
   logic [CHUNK_ADDR_W-1:0] chunk_result_addr;
@@ -45,29 +43,18 @@ module mgd_scan_lane
   chunk_item_t chunk_result_item;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  mgd_engine_delay #(
-      .DEPTH(DETECT_STAGES - CHUNK_LATENCY),
-      .WIDTH(CHUNK_KEY_W + 1)
-  ) u_chunk_issue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (fits_4),
-      .in_data  ({window_meta.epoch, lane_bytes}),
-      .out_valid(chunk_issue_valid),
-      .out_data (chunk_issue_data)
-  );
-
-  mgd_tribica_lookup #(
-      .ADDR_W  (CHUNK_ADDR_W),
-      .KEY_BITS(CHUNK_KEY_W),
-      .ITEM_W  (CHUNK_ITEM_W),
-      .TABLE_ID(TABLE_CHUNK)
+  mgd_engine_lookup #(
+      .ADDR_W     (CHUNK_ADDR_W),
+      .KEY_BITS   (CHUNK_KEY_W),
+      .ITEM_W     (CHUNK_ITEM_W),
+      .TABLE_ID   (TABLE_CHUNK),
+      .ISSUE_DELAY(DETECT_STAGES - CHUNK_LATENCY)
   ) u_chunk (
       .clk         (clk),
       .rst_n       (rst_n),
-      .lookup_valid(chunk_issue_valid),
-      .lookup_epoch(chunk_issue_data[CHUNK_KEY_W]),
-      .lookup_key  (chunk_issue_data[CHUNK_KEY_W-1:0]),
+      .issue_valid (fits_4),
+      .issue_epoch (window_meta.epoch),
+      .issue_key   (lane_bytes),
       .result_valid(chunk_result_valid),
       .result_hit  (chunk_result_hit),
       .result_addr (chunk_result_addr),
@@ -79,8 +66,6 @@ module mgd_scan_lane
   // ---------------------------------------------------------------------------
   // Short 2 and short 3
 
-  logic short2_issue_valid;
-  logic [SHORT_KEY_W:0] short2_issue_data;
   logic short2_result_valid;
   logic short2_result_hit;
   logic [SHORT2_ADDR_W-1:0] short2_result_addr;
@@ -88,29 +73,18 @@ module mgd_scan_lane
   short_item_t short2_result_item;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  mgd_engine_delay #(
-      .DEPTH(DETECT_STAGES - SHORT2_LATENCY),
-      .WIDTH(SHORT_KEY_W + 1)
-  ) u_short2_issue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (fits_2),
-      .in_data  ({window_meta.epoch, 8'h00, lane_bytes[15:0]}),
-      .out_valid(short2_issue_valid),
-      .out_data (short2_issue_data)
-  );
-
-  mgd_tribica_lookup #(
-      .ADDR_W  (SHORT2_ADDR_W),
-      .KEY_BITS(SHORT_KEY_W),
-      .ITEM_W  (SHORT_ITEM_W),
-      .TABLE_ID(TABLE_SHORT2)
+  mgd_engine_lookup #(
+      .ADDR_W     (SHORT2_ADDR_W),
+      .KEY_BITS   (SHORT_KEY_W),
+      .ITEM_W     (SHORT_ITEM_W),
+      .TABLE_ID   (TABLE_SHORT2),
+      .ISSUE_DELAY(DETECT_STAGES - SHORT2_LATENCY)
   ) u_short2 (
       .clk         (clk),
       .rst_n       (rst_n),
-      .lookup_valid(short2_issue_valid),
-      .lookup_epoch(short2_issue_data[SHORT_KEY_W]),
-      .lookup_key  (short2_issue_data[SHORT_KEY_W-1:0]),
+      .issue_valid (fits_2),
+      .issue_epoch (window_meta.epoch),
+      .issue_key   ({8'h00, lane_bytes[15:0]}),
       .result_valid(short2_result_valid),
       .result_hit  (short2_result_hit),
       .result_addr (short2_result_addr),
@@ -119,8 +93,6 @@ module mgd_scan_lane
       .seeds       (short2_seeds)
   );
 
-  logic short3_issue_valid;
-  logic [SHORT_KEY_W:0] short3_issue_data;
   logic short3_result_valid;
   logic short3_result_hit;
   logic [SHORT3_ADDR_W-1:0] short3_result_addr;
@@ -128,29 +100,18 @@ module mgd_scan_lane
   short_item_t short3_result_item;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  mgd_engine_delay #(
-      .DEPTH(DETECT_STAGES - SHORT3_LATENCY),
-      .WIDTH(SHORT_KEY_W + 1)
-  ) u_short3_issue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (fits_3),
-      .in_data  ({window_meta.epoch, lane_bytes[23:0]}),
-      .out_valid(short3_issue_valid),
-      .out_data (short3_issue_data)
-  );
-
-  mgd_tribica_lookup #(
-      .ADDR_W  (SHORT3_ADDR_W),
-      .KEY_BITS(SHORT_KEY_W),
-      .ITEM_W  (SHORT_ITEM_W),
-      .TABLE_ID(TABLE_SHORT3)
+  mgd_engine_lookup #(
+      .ADDR_W     (SHORT3_ADDR_W),
+      .KEY_BITS   (SHORT_KEY_W),
+      .ITEM_W     (SHORT_ITEM_W),
+      .TABLE_ID   (TABLE_SHORT3),
+      .ISSUE_DELAY(DETECT_STAGES - SHORT3_LATENCY)
   ) u_short3 (
       .clk         (clk),
       .rst_n       (rst_n),
-      .lookup_valid(short3_issue_valid),
-      .lookup_epoch(short3_issue_data[SHORT_KEY_W]),
-      .lookup_key  (short3_issue_data[SHORT_KEY_W-1:0]),
+      .issue_valid (fits_3),
+      .issue_epoch (window_meta.epoch),
+      .issue_key   (lane_bytes[23:0]),
       .result_valid(short3_result_valid),
       .result_hit  (short3_result_hit),
       .result_addr (short3_result_addr),
