@@ -63,8 +63,7 @@ module mgd_chain_resolver
     logic [1:0] start_align;
     logic carry_out_en;
     logic [31:0] next_seq;
-    logic [PKT_LEN_W-1:0] len_cycles;
-    logic [15:0] start_cycle;
+    logic [15:0] due_cycle;
   } packet_entry_t;
 
   // ---------------------------------------------------------------------------
@@ -163,18 +162,6 @@ module mgd_chain_resolver
   // ---------------------------------------------------------------------------
   // Packet queues
 
-  // The count starts at the slice index so that the counters of different
-  // slices are not merged into one register (only differences are used).
-  logic [15:0] cycle_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cycle_q <= 16'(SLICE_INDEX);
-    end else begin
-      cycle_q <= cycle_q + 1'b1;
-    end
-  end
-
   logic window_first;
   logic window_last;
   logic detect_first;
@@ -261,12 +248,25 @@ module mgd_chain_resolver
   packet_entry_t packet_in;
   packet_entry_t packet_head;
 
+  // Scan cycles are timed by a count that only advances while a packet is
+  // between its first window and its last event stage. That is exact for the
+  // packet's own span, and it follows the slice's own traffic, so synthesis
+  // cannot merge the counts of different slices as it did a free-running one.
+  logic [15:0] busy_cycle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_cycle_q <= '0;
+    end else if (window_first || (packet_count != '0)) begin
+      busy_cycle_q <= busy_cycle_q + 1'b1;
+    end
+  end
+
   assign packet_in.packet = window_context.packet;
   assign packet_in.start_align = window_context.start_align;
   assign packet_in.carry_out_en = window_context.carry_out_en;
   assign packet_in.next_seq = window_context.next_seq;
-  assign packet_in.len_cycles = window_context.len_cycles;
-  assign packet_in.start_cycle = cycle_q;
+  assign packet_in.due_cycle = busy_cycle_q + 16'(window_context.len_cycles) - 16'd2;
 
   mgd_fifo #(
       .DEPTH(CONTEXT_QUEUE_DEPTH),
@@ -406,7 +406,8 @@ module mgd_chain_resolver
   end
 
   // Carry-out lanes go back to stream alignment. Scan cycles run from the
-  // first window to the last event stage.
+  // first window to the last event stage, and the overhead is what they take
+  // beyond the packet's window cycles.
   always_ff @(posedge clk) begin
     if (event_last) begin
       carry_id_q <= packet_head.packet.id;
@@ -418,7 +419,7 @@ module mgd_chain_resolver
       end
       carry_q.byte_count <= tail_head.byte_count;
       carry_q.bytes <= tail_head.bytes;
-      overhead_q <= cycle_q + 16'd2 - packet_head.start_cycle - 16'(packet_head.len_cycles);
+      overhead_q <= busy_cycle_q - packet_head.due_cycle;
     end
   end
 
