@@ -21,7 +21,12 @@ module mgd_scan_feeder_chk
     input logic [          2:0] slot_count_q,
     input logic                 cell_push,
     input logic [          1:0] cell_pop_count,
-    input logic [          8:0] lookahead_q
+    input logic [          8:0] lookahead_q,
+    input logic                 scan_first,
+    input logic                 scan_keep,
+    input logic                 scan_forward,
+    input logic [          1:0] scan_carry_count,
+    input logic [          1:0] tail_count
 );
 
   localparam int unsigned CELL_SLOTS = 6;
@@ -78,6 +83,28 @@ module mgd_scan_feeder_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       queue_pop && (queue_payload_len != '0) |-> queue_payload_offset >= PKT_LEN_W'(CARRY_BYTES));
 
+  // A forwarded packet carries as many bytes as the last kept tail holds. The
+  // count was worked out at the job input, the tail is taken at the window.
+  logic kept_valid_q;
+  logic [1:0] kept_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_valid_q <= 1'b0;
+      kept_count_q <= '0;
+    end else if (scan_last && scan_keep) begin
+      kept_valid_q <= 1'b1;
+      kept_count_q <= tail_count;
+    end
+  end
+
+  a_forward_after_keep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_active_q && scan_first && scan_forward |-> kept_valid_q);
+  a_forward_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_active_q && scan_first && scan_forward |-> scan_carry_count == kept_count_q);
+
   a_job_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(job_valid));
   a_job_ready_in_reset :
@@ -105,5 +132,10 @@ bind mgd_scan_feeder mgd_scan_feeder_chk u_mgd_scan_feeder_chk (
     .slot_count_q        (slot_count_q),
     .cell_push           (cell_push),
     .cell_pop_count      (cell_pop_count),
-    .lookahead_q         (lookahead_q)
+    .lookahead_q         (lookahead_q),
+    .scan_first          (scan_position_q == '0),
+    .scan_keep           (scan_desc_q.carry_out_en),
+    .scan_forward        (scan_desc_q.forward),
+    .scan_carry_count    (scan_desc_q.carry_count),
+    .tail_count          (tail_next.byte_count)
 );

@@ -16,4 +16,5 @@ dv/checkers/mgd_skid_chk.sv
 dv/checkers/mgd_tribica_epoch_ram_chk.sv
 dv/checkers/mgd_tribica_lookup_chk.sv
 dv/checkers/mgd_verdict_unit_chk.sv
+dv/checkers/mgd_scan_feeder_chk.sv
 dv/unit/slice/tb_engine_slice.sv
