@@ -517,6 +517,15 @@ def continue_split(case):
     flow += 1
     case.add(b"x" * 3001 + b"alfab", flow=flow, gap=0)
     case.add(b"ravchar", flow=flow, gap=0, continue_flow=True)
+    # Short first segments, new and after a SYN, so the saved tail holds one or two bytes
+    for pattern in (b"alfabravchar", b"%&@", b"~#", b"DROPME!"):
+        for cut in (1, 2):
+            for after_syn in (False, True):
+                flow += 1
+                if after_syn:
+                    case.syn(flow)
+                case.add(pattern[:cut], flow=flow, gap=0)
+                case.add(pattern[cut:], flow=flow, gap=0, continue_flow=True)
 
 
 def continue_between(case):
