@@ -7,7 +7,9 @@
 // carried states to the issue stage, and the packet fields and carry tags to
 // the event stage. The lanes' states and chunks after a packet's last step
 // wait in a queue until its last events leave, and are then rotated from
-// lane order back to stream alignment for the carry-out.
+// lane order back to stream alignment for the carry-out. A packet that
+// continues its flow from the slice's saved carry takes the lanes' saved
+// chunks and states instead, rotated to its own start alignment.
 module mgd_chain_resolver
   import mgd_pkg::*;
   import mgd_engine_pkg::*;
@@ -43,9 +45,15 @@ module mgd_chain_resolver
 
   localparam int unsigned COUNT_W = $clog2(CONTEXT_QUEUE_DEPTH + 1);
 
-  typedef struct packed {lane_carry_t [LANES-1:0] lanes;} lanes_entry_t;
+  typedef struct packed {
+    logic forward;
+    logic [1:0] rotate;
+    lane_carry_t [LANES-1:0] lanes;
+  } lanes_entry_t;
 
   typedef struct packed {
+    logic forward;
+    logic [1:0] rotate;
     logic [LANES-1:0] valid;
     logic [LANES-1:0][STATE_W-1:0] states;
   } states_entry_t;
@@ -55,8 +63,7 @@ module mgd_chain_resolver
     logic [1:0] start_align;
     logic carry_out_en;
     logic [31:0] next_seq;
-    logic [PKT_LEN_W-1:0] len_cycles;
-    logic [15:0] start_cycle;
+    logic [15:0] due_cycle;
   } packet_entry_t;
 
   // ---------------------------------------------------------------------------
@@ -155,18 +162,6 @@ module mgd_chain_resolver
   // ---------------------------------------------------------------------------
   // Packet queues
 
-  // The count starts at the slice index so that the counters of different
-  // slices are not merged into one register (only differences are used).
-  logic [15:0] cycle_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cycle_q <= 16'(SLICE_INDEX);
-    end else begin
-      cycle_q <= cycle_q + 1'b1;
-    end
-  end
-
   logic window_first;
   logic window_last;
   logic detect_first;
@@ -204,7 +199,9 @@ module mgd_chain_resolver
   lanes_entry_t lanes_in;
   lanes_entry_t lanes_head;
 
-  assign lanes_in.lanes = window_context.lanes;
+  assign lanes_in.forward = window_context.forward;
+  assign lanes_in.rotate  = window_context.rotate;
+  assign lanes_in.lanes   = window_context.lanes;
 
   mgd_fifo #(
       .DEPTH(CONTEXT_QUEUE_DEPTH),
@@ -225,6 +222,8 @@ module mgd_chain_resolver
   states_entry_t states_head;
 
   always_comb begin
+    states_in.forward = lanes_head.forward;
+    states_in.rotate  = lanes_head.rotate;
     for (int a = 0; a < LANES; a++) begin
       states_in.valid[a]  = lanes_head.lanes[a].state_valid;
       states_in.states[a] = lanes_head.lanes[a].state;
@@ -249,12 +248,25 @@ module mgd_chain_resolver
   packet_entry_t packet_in;
   packet_entry_t packet_head;
 
+  // Scan cycles are timed by a count that only advances while a packet is
+  // between its first window and its last event stage. That is exact for the
+  // packet's own span, and it follows the slice's own traffic, so synthesis
+  // cannot merge the counts of different slices as it did a free-running one.
+  logic [15:0] busy_cycle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_cycle_q <= '0;
+    end else if (window_first || (packet_count != '0)) begin
+      busy_cycle_q <= busy_cycle_q + 1'b1;
+    end
+  end
+
   assign packet_in.packet = window_context.packet;
   assign packet_in.start_align = window_context.start_align;
   assign packet_in.carry_out_en = window_context.carry_out_en;
   assign packet_in.next_seq = window_context.next_seq;
-  assign packet_in.len_cycles = window_context.len_cycles;
-  assign packet_in.start_cycle = cycle_q;
+  assign packet_in.due_cycle = busy_cycle_q + 16'(window_context.len_cycles) - 16'd2;
 
   mgd_fifo #(
       .DEPTH(CONTEXT_QUEUE_DEPTH),
@@ -293,7 +305,30 @@ module mgd_chain_resolver
 
   lane_carry_t [LANES-1:0] carry_lanes;
   lane_carry_t [LANES-1:0] carry_lanes_head;
+  lane_carry_t [LANES-1:0] saved_lanes;
+  logic [LANES-1:0] start_chunk_valid;
+  logic [LANES-1:0][CHUNK_ADDR_W-1:0] start_chunk;
+  logic [LANES-1:0] start_state_valid;
+  logic [LANES-1:0][STATE_W-1:0] start_state;
   lane_event_t [LANES-1:0][EVENTS_PER_LANE-1:0] lane_events;
+
+  // Start carry of each lane, from the job or from the saved lane of the
+  // same stream alignment
+  always_comb begin
+    for (int a = 0; a < LANES; a++) begin
+      logic [LANE_W-1:0] chunk_source;
+      logic [LANE_W-1:0] state_source;
+      chunk_source = LANE_W'(a) + LANE_W'(lanes_head.rotate);
+      state_source = LANE_W'(a) + LANE_W'(states_head.rotate);
+      start_chunk_valid[a] = lanes_head.forward ? saved_lanes[chunk_source].last_chunk_valid :
+          lanes_head.lanes[a].last_chunk_valid;
+      start_chunk[a] = lanes_head.forward ? saved_lanes[chunk_source].last_chunk :
+          lanes_head.lanes[a].last_chunk;
+      start_state_valid[a] = states_head.forward ? saved_lanes[state_source].state_valid :
+          states_head.valid[a];
+      start_state[a] = states_head.forward ? saved_lanes[state_source].state : states_head.states[a];
+    end
+  end
 
   for (genvar a = 0; a < LANES; a++) begin : g_lane
     mgd_chain_lane #(
@@ -304,13 +339,14 @@ module mgd_chain_resolver
         .rst_n                   (rst_n),
         .meta_detect             (meta_detect),
         .detect                  (detect[a]),
-        .carry_chunk_valid_detect(lanes_head.lanes[a].last_chunk_valid),
-        .carry_chunk_detect      (lanes_head.lanes[a].last_chunk),
+        .carry_chunk_valid_detect(start_chunk_valid[a]),
+        .carry_chunk_detect      (start_chunk[a]),
         .meta_issue              (meta_issue),
-        .carry_state_valid_issue (states_head.valid[a]),
-        .carry_state_issue       (states_head.states[a]),
+        .carry_state_valid_issue (start_state_valid[a]),
+        .carry_state_issue       (start_state[a]),
         .meta_result             (meta_result),
         .carry_out               (carry_lanes[a]),
+        .saved_carry             (saved_lanes[a]),
         .meta_list               (meta_list),
         .meta_event              (meta_event),
         .events                  (lane_events[a]),
@@ -370,7 +406,8 @@ module mgd_chain_resolver
   end
 
   // Carry-out lanes go back to stream alignment. Scan cycles run from the
-  // first window to the last event stage.
+  // first window to the last event stage, and the overhead is what they take
+  // beyond the packet's window cycles.
   always_ff @(posedge clk) begin
     if (event_last) begin
       carry_id_q <= packet_head.packet.id;
@@ -382,7 +419,7 @@ module mgd_chain_resolver
       end
       carry_q.byte_count <= tail_head.byte_count;
       carry_q.bytes <= tail_head.bytes;
-      overhead_q <= cycle_q + 16'd2 - packet_head.start_cycle - 16'(packet_head.len_cycles);
+      overhead_q <= busy_cycle_q - packet_head.due_cycle;
     end
   end
 
