@@ -1048,15 +1048,15 @@ same map.
    * - 0x020
      - ``FLOW_SEED0``
      - RW
-     - flow hash seeds, see the flow-tracking specification
+     - seed of the left-row flow hash, reset ``0x9E3779B9``
    * - 0x024
      - ``FLOW_SEED1``
      - RW
-     -
+     - seed of the right-row flow hash, reset ``0x85EBCA6B``
    * - 0x028
      - ``FLOW_SEED2``
      - RW
-     -
+     - seed of the fingerprint hash, reset ``0xC2B2AE35``
    * - 0x02C
      - ``FLOW_TIMEOUT``
      - RW
@@ -1144,6 +1144,12 @@ same map.
 
 Reading a counter's low word latches its high word, so a low read followed
 by a high read gives one consistent value. Counters wrap at 2^64.
+
+The flow seeds reset to three different values, so the two rows of a flow
+differ and the index spreads flows before software writes its own seeds.
+Software should write random seeds before it opens ingress, so that outside
+senders cannot aim flows at one row. A seed must not change while flows are
+live, because the index would no longer find them.
 
 Every way a packet can be dropped has a counter: a MAC error (8 to 11), a
 class action (29), the overload policy (26), no valid image (28), a drop or

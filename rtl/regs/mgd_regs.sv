@@ -158,9 +158,11 @@ module mgd_regs
       regs_fail_closed <= 1'b0;
       regs_class_drop <= CLASSES'(CLASS_ACTION_RESET) | (CLASSES'(1) << CLASS_MAC_ERROR);
       regs_overload_threshold <= (CELL_W + 1)'(OVERLOAD_THRESHOLD_RESET);
-      regs_flow_seed[0] <= '0;
-      regs_flow_seed[1] <= '0;
-      regs_flow_seed[2] <= '0;
+      // Distinct seeds, so the two rows of a flow differ before software
+      // writes its own
+      regs_flow_seed[0] <= 32'h9E37_79B9;
+      regs_flow_seed[1] <= 32'h85EB_CA6B;
+      regs_flow_seed[2] <= 32'hC2B2_AE35;
       regs_flow_timeout <= '0;
       regs_table_addr <= '0;
       regs_table_len <= '0;
