@@ -229,9 +229,14 @@ module tb_regs;
     expect_reg(REG_STATUS, 32'hF);
     expect_reg(REG_TABLE_STATUS, 32'hBEEF_0105);
 
+    // Flow seeds reset to different values
+    expect_reg(REG_FLOW_SEED0, 32'h9E37_79B9);
+    expect_reg(REG_FLOW_SEED1, 32'h85EB_CA6B);
+    expect_reg(REG_FLOW_SEED2, 32'hC2B2_AE35);
+
     // Partial writes are ignored
     csr_write(REG_FLOW_SEED0, 32'h1234_5678, 4'h3);
-    expect_reg(REG_FLOW_SEED0, 32'h0);
+    expect_reg(REG_FLOW_SEED0, 32'h9E37_79B9);
 
     // Class action keeps MAC error fixed and classes 0 and 1 scanned
     csr_write(REG_CLASS_ACTION, 32'hFFFF_FFFF);
