@@ -51,6 +51,7 @@ module mgd_release
   localparam int unsigned DIRECT_SOURCE = SLICES;
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned EGRESS_COUNT_W = $clog2(CELLS + 1);
 
   typedef enum logic [1:0] {
     OP_LINK = 2'd0,
@@ -200,7 +201,7 @@ module mgd_release
   /* verilator lint_off UNUSEDSIGNAL */  // queue room is counted at entry, checked by the checker
   logic egress_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [QUEUE_COUNT_W-1:0] egress_count;
+  logic [EGRESS_COUNT_W-1:0] egress_count;
   drop_job_t drop_in;
   drop_job_t drop_out;
   /* verilator lint_off UNUSEDSIGNAL */  // queue room is counted at entry, checked by the checker
@@ -251,10 +252,11 @@ module mgd_release
   // that a verdict goes first in the cycle after a link so that a steady link
   // stream cannot starve verdicts. Verdicts are taken round-robin. An operation
   // enters only when the queues it may fill have room for it and for the one
-  // ahead of it, so the pipeline never stalls.
+  // ahead of it, so the pipeline never stalls. The egress queue has an entry
+  // per buffer cell, so its term never holds back an operation.
   assign credit_ok = sweep_done_q
-      && ((QUEUE_COUNT_W + 1)'(egress_count) + (QUEUE_COUNT_W + 1)'(op_valid_s1)
-          < (QUEUE_COUNT_W + 1)'(QUEUE_DEPTH))
+      && ((EGRESS_COUNT_W + 1)'(egress_count) + (EGRESS_COUNT_W + 1)'(op_valid_s1)
+          < (EGRESS_COUNT_W + 1)'(CELLS))
       && ((QUEUE_COUNT_W + 1)'(drop_count) + (QUEUE_COUNT_W + 1)'(op_valid_s1)
           < (QUEUE_COUNT_W + 1)'(QUEUE_DEPTH));
   assign external_ok = credit_ok && !gone_out_valid
@@ -559,8 +561,10 @@ module mgd_release
   assign egress_in.user.status = release_decision.status;
   assign egress_in.user.port = release_port;
 
-  mgd_fifo #(
-      .DEPTH(QUEUE_DEPTH),
+  // Released packets wait here while egress is held off, so a held egress
+  // never stops links and verdicts.
+  mgd_egress_queue #(
+      .DEPTH(CELLS),
       .WIDTH($bits(egress_job_t))
   ) u_egress_queue (
       .clk(clk),
