@@ -4,36 +4,43 @@
 // sent to the flow tracker as completions. The tracker answers in completion
 // order, so each answer meets its verdict at the head of a queue and goes on
 // to release. A packet that the flow drops (drop-flow flag or dropped range)
-// reaches release as a direct drop whatever its verdict said.
+// reaches release as a direct drop whatever its verdict said. Scan verdicts
+// are counted here, so a packet that its flow drops still counts its own
+// verdict.
 module mgd_completion
   import mgd_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
+    input  logic                                clk,
+    input  logic                                rst_n,
     // verdicts in
-    input  logic             [SLICES-1:0] slice_verdict_valid,
-    output logic             [SLICES-1:0] slice_verdict_ready,
+    input  logic             [      SLICES-1:0] slice_verdict_valid,
+    output logic             [      SLICES-1:0] slice_verdict_ready,
     /* verilator lint_off UNUSEDSIGNAL */  // the event record is for the alert path
-    input  verdict_t                      slice_verdict       [SLICES],
+    input  verdict_t                            slice_verdict       [SLICES],
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                          direct_valid,
-    output logic                          direct_ready,
-    input  release_verdict_t              direct,
+    input  logic                                direct_valid,
+    output logic                                direct_ready,
+    input  release_verdict_t                    direct,
     // flow tracker
-    output logic                          completion_valid,
-    input  logic                          completion_ready,
-    output flow_completion_t              completion,
-    input  logic                          result_valid,
+    output logic                                completion_valid,
+    input  logic                                completion_ready,
+    output flow_completion_t                    completion,
+    input  logic                                result_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // ID and tag are matched by the checker
-    input  flow_result_t                  result,
+    input  flow_result_t                        result,
     /* verilator lint_on UNUSEDSIGNAL */
     // verdicts out to release
-    output logic             [SLICES-1:0] release_slice_valid,
-    input  logic             [SLICES-1:0] release_slice_ready,
-    output verdict_t                      release_slice       [SLICES],
-    output logic                          release_direct_valid,
-    input  logic                          release_direct_ready,
-    output release_verdict_t              release_direct
+    output logic             [      SLICES-1:0] release_slice_valid,
+    input  logic             [      SLICES-1:0] release_slice_ready,
+    output verdict_t                            release_slice       [SLICES],
+    output logic                                release_direct_valid,
+    input  logic                                release_direct_ready,
+    output release_verdict_t                    release_direct,
+    // counter pulses of scan verdicts
+    output logic                                count_verdict_valid,
+    output action_e                             count_verdict_action,
+    output logic                                count_group_valid,
+    output logic             [STAT_GROUP_W-1:0] count_group
 );
 
   localparam int unsigned SOURCES = SLICES + 1;
@@ -164,6 +171,24 @@ module mgd_completion
   always_ff @(posedge clk) begin
     if (completion_valid) begin
       locked_source_q <= source;
+    end
+  end
+
+  // Scan verdict counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_verdict_valid <= 1'b0;
+      count_group_valid   <= 1'b0;
+    end else begin
+      count_verdict_valid <= take && (32'(source) != DIRECT_SOURCE);
+      count_group_valid   <= take && (32'(source) != DIRECT_SOURCE) && picked.matched;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      count_verdict_action <= picked.action;
+      count_group <= picked.stat_group;
     end
   end
 

@@ -5,7 +5,8 @@
 // delay with random drop-flow and dropped-range flags, and release takes the
 // results with backpressure. Every verdict must leave once, on its own slice
 // port when the flow keeps it, and otherwise as a direct drop with the reason
-// that the rules give.
+// that the rules give. Every slice verdict is counted once under its own
+// action and group, whatever its flow made of it.
 module tb_completion;
   import mgd_pkg::*;
 
@@ -34,6 +35,10 @@ module tb_completion;
   logic release_direct_valid;
   logic release_direct_ready;
   release_verdict_t release_direct;
+  logic count_verdict_valid;
+  action_e count_verdict_action;
+  logic count_group_valid;
+  logic [STAT_GROUP_W-1:0] count_group;
 
   mgd_completion dut (
       .clk(clk),
@@ -54,7 +59,11 @@ module tb_completion;
       .release_slice(release_slice),
       .release_direct_valid(release_direct_valid),
       .release_direct_ready(release_direct_ready),
-      .release_direct(release_direct)
+      .release_direct(release_direct),
+      .count_verdict_valid(count_verdict_valid),
+      .count_verdict_action(count_verdict_action),
+      .count_group_valid(count_group_valid),
+      .count_group(count_group)
   );
 
   typedef struct {
@@ -79,6 +88,10 @@ module tb_completion;
   int answer_queue[$];
   int answer_due[$];
   flow_completion_t answer_completion[$];
+  int unsigned action_counted[4];
+  int unsigned action_expected[4];
+  int unsigned group_counted[1<<STAT_GROUP_W];
+  int unsigned group_expected[1<<STAT_GROUP_W];
 
   // Packet IDs are the packet numbers
   function automatic pkt_id_t id_of(int n);
@@ -112,6 +125,8 @@ module tb_completion;
           : (pick < 40) ? ACTION_ALERT : ACTION_PASS;
       pkt[n].verdict.matched = (pkt[n].verdict.action != ACTION_PASS) || 1'($urandom_range(1));
       pkt[n].verdict.stat_group = STAT_GROUP_W'($urandom);
+      action_expected[int'(pkt[n].verdict.action)]++;
+      if (pkt[n].verdict.matched) group_expected[int'(pkt[n].verdict.stat_group)]++;
     end
     pkt[n].drop_flow  = $urandom_range(99) < 10;
     pkt[n].drop_range = $urandom_range(99) < 10;
@@ -169,6 +184,10 @@ module tb_completion;
         if (taken) void'(source_queue[s].pop_front());
         source_taken[s] = taken;
       end
+
+      // Counter pulses
+      if (count_verdict_valid) action_counted[int'(count_verdict_action)]++;
+      if (count_group_valid) group_counted[int'(count_group)]++;
 
       // Completions carry the verdict's action, and dropped for a direct drop
       if (completion_valid && completion_ready) begin
@@ -258,6 +277,9 @@ module tb_completion;
     rst_n <= 1'b1;
     while (outs < PACKETS) @(posedge clk);
     repeat (20) @(posedge clk);
+    if (action_counted != action_expected || group_counted != group_expected) begin
+      $fatal(1, "verdict counts %p, expected %p", action_counted, action_expected);
+    end
     if (flow_drops == 0 || range_drops == 0 || own_drops == 0) begin
       $fatal(1, "drops by flag %0d, by range %0d, own %0d", flow_drops, range_drops, own_drops);
     end
