@@ -107,8 +107,7 @@ module mgd_flow_cache
 
   localparam int unsigned PARKED_W = $bits(parked_t);
 
-  // Entry state. The wide fields are flops, like the single-bit ones, and are
-  // declared as packed vectors so synthesis builds them from flip-flops.
+  // Entry state held in flops, read in parallel by C0 and the side path
   logic [ENTRIES-1:0][TAG_W-1:0] tag_q;
   logic [ENTRIES-1:0] valid_q;
   logic [ENTRIES-1:0] dirty_q;
@@ -118,7 +117,6 @@ module mgd_flow_cache
   logic [ENTRIES-1:0] range_valid_q;
   logic [ENTRIES-1:0] carry_ok_q;
   logic [ENTRIES-1:0][FLOW_GEN_W-1:0] generation_q;
-  logic [ENTRIES-1:0][$bits(pkt_id_t)-1:0] last_q;
   logic [ENTRIES-1:0] last_valid_q;
   logic [FLOW_GEN_W-1:0] next_generation_q;
 
@@ -140,8 +138,28 @@ module mgd_flow_cache
   flow_key_t c1_fill_key_q;
   flow_tcp_t c1_fill_tcp_q;
   logic c1_writeback_q;
-  logic [FLOW_GEN_W-1:0] c1_writeback_generation_q;
-  logic [3:0] c1_writeback_flags_q;
+  logic [FLOW_WAYS-1:0][FLOW_GEN_W-1:0] c1_set_generation_q;
+  logic [FLOW_WAYS-1:0][3:0] c1_set_flags_q;
+
+  // Release notice stage of the last-packet check
+  logic notice_last_q;
+  logic [ENTRY_W-1:0] notice_last_entry_q;
+  pkt_id_t notice_last_id_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      notice_last_q <= 1'b0;
+    end else begin
+      notice_last_q <= notice_dec;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (notice_dec) begin
+      notice_last_entry_q <= notice_entry;
+      notice_last_id_q <= notice_id;
+    end
+  end
 
   // Context arrays
   logic l_read;
@@ -613,12 +631,19 @@ module mgd_flow_cache
   assign miss_release_index = drain_miss;
 
   // C1 stage registers
+  logic c1_valid_next;
+  logic [ENTRY_W-1:0] c1_entry_next;
+
+  assign c1_valid_next = take_fill || take_replay ||
+      (in_take && decision != ACT_JOIN && decision != ACT_MISS);
+  assign c1_entry_next = take_fill ? fill_entry : take_replay ? replay_q.entry :
+      (decision == ACT_HIT || decision == ACT_TAKEOVER) ? c0_hit_entry : c0_victim_entry;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       c1_valid_q <= 1'b0;
     end else begin
-      c1_valid_q <= take_fill || take_replay ||
-          (in_take && decision != ACT_JOIN && decision != ACT_MISS);
+      c1_valid_q <= c1_valid_next;
     end
   end
 
@@ -626,26 +651,26 @@ module mgd_flow_cache
     c1_writeback_q <= eviction;
     if (take_fill) begin
       c1_kind_q <= KIND_FILL;
-      c1_entry_q <= fill_entry;
       c1_fill_key_q <= fill_record.key;
       c1_fill_tcp_q <= fill_record.tcp;
     end else if (take_replay) begin
       c1_kind_q <= KIND_HIT;
       c1_op_q <= replay_q.op;
       c1_record_q <= replay_q.record;
-      c1_entry_q <= replay_q.entry;
     end else begin
       c1_kind_q <= (decision == ACT_PASS) ? KIND_PASS : (decision == ACT_HIT) ? KIND_HIT : KIND_INSTALL;
       c1_op_q <= in_op;
       c1_record_q <= c0_record;
-      c1_entry_q <= (decision == ACT_HIT || decision == ACT_TAKEOVER) ? c0_hit_entry : c0_victim_entry;
     end
-    if (eviction) begin
-      c1_writeback_generation_q <= generation_q[c0_victim_entry];
-      c1_writeback_flags_q <= {
-        carry_ok_q[c0_victim_entry],
-        range_valid_q[c0_victim_entry],
-        drop_flow_q[c0_victim_entry],
+    c1_entry_q <= c1_entry_next;
+    // The four ways of the set are captured before the victim is known and
+    // the victim's way is picked in C1, to keep the victim choice off this path
+    for (int way = 0; way < FLOW_WAYS; way++) begin
+      c1_set_generation_q[way] <= generation_q[{c0_set, 2'(way)}];
+      c1_set_flags_q[way] <= {
+        carry_ok_q[{c0_set, 2'(way)}],
+        range_valid_q[{c0_set, 2'(way)}],
+        drop_flow_q[{c0_set, 2'(way)}],
         1'b0
       };
     end
@@ -686,9 +711,9 @@ module mgd_flow_cache
     writeback_data = '0;
     writeback_data.key = c1_key;
     writeback_data.tcp = c1_tcp;
-    writeback_data.generation = c1_writeback_generation_q;
+    writeback_data.generation = c1_set_generation_q[c1_entry_q[1:0]];
     {writeback_data.carry_ok, writeback_data.range_valid, writeback_data.drop_flow,
-     writeback_data.spare} = c1_writeback_flags_q;
+     writeback_data.spare} = c1_set_flags_q[c1_entry_q[1:0]];
     writeback_data.range = range_read_data;
     writeback_data.carry = carry_read_data;
   end
@@ -717,6 +742,75 @@ module mgd_flow_cache
   assign c1_lookup = c1_valid_q && (c1_kind_q == KIND_HIT || c1_kind_q == KIND_INSTALL);
   assign c1_mismatch = c1_valid_q && c1_kind_q == KIND_HIT && !key_match;
   assign c1_update = c1_lookup && !c1_mismatch;
+
+  // Last packet of each entry, two copies with the same writes: one read for
+  // C1 and one for release notices
+  logic last_write;
+  pkt_id_t last_write_id;
+  logic [$bits(pkt_id_t)-1:0] last_c1_raw;
+  logic [$bits(pkt_id_t)-1:0] last_notice_raw;
+  logic last_forward_q;
+  logic [ENTRY_W-1:0] last_forward_entry_q;
+  pkt_id_t last_forward_id_q;
+  pkt_id_t c1_last;
+
+  assign last_write = c1_update;
+  assign last_write_id = c1_op_q.desc.id;
+
+  mgd_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH($bits(pkt_id_t))
+  ) u_last_array (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read_en   (c1_valid_next),
+      .read_addr (c1_entry_next),
+      .read_data (last_c1_raw),
+      .write_en  (last_write),
+      .write_addr(c1_entry_q),
+      .write_data(last_write_id)
+  );
+
+  mgd_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH($bits(pkt_id_t))
+  ) u_last_notice_array (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read_en   (notice_dec),
+      .read_addr (notice_entry),
+      .read_data (last_notice_raw),
+      .write_en  (last_write),
+      .write_addr(c1_entry_q),
+      .write_data(last_write_id)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_forward_q <= 1'b0;
+    end else begin
+      last_forward_q <= last_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_forward_entry_q <= c1_entry_q;
+    last_forward_id_q <= last_write_id;
+  end
+
+  assign c1_last = (last_forward_q && last_forward_entry_q == c1_entry_q) ?
+      last_forward_id_q : pkt_id_t'(last_c1_raw);
+
+  logic notice_last;
+  pkt_id_t notice_last_id;
+
+  // A release notice clears the last-packet bit a cycle late, after its array
+  // read, so C1 checks both the new notice and the one in this stage
+  assign notice_last_id = (last_forward_q && last_forward_entry_q == notice_last_entry_q) ?
+      last_forward_id_q : pkt_id_t'(last_notice_raw);
+  assign notice_last = notice_last_q && last_valid_q[notice_last_entry_q] &&
+      notice_last_id == notice_last_id_q;
+
   // The expiry time is registered, so C1 needs one subtract. Idle times past
   // 2^23 units (about 2.4 hours) wrap and read as recent.
   logic [TIME_W-1:0] expiry_q;
@@ -771,7 +865,8 @@ module mgd_flow_cache
   end
 
   assign pred_valid = !fresh && last_valid_q[c1_entry_q] &&
-      !(notice_dec && notice_entry == c1_entry_q && notice_id == last_q[c1_entry_q]);
+      !(notice_dec && notice_entry == c1_entry_q && notice_id == c1_last) &&
+      !(notice_last && notice_last_entry_q == c1_entry_q);
 
   // Lookup array write
   always_comb begin
@@ -805,7 +900,7 @@ module mgd_flow_cache
       out_desc.tcp_case = tcp_case;
       out_desc.carry_in_use = tcp_case == TCP_CASE_IN_ORDER;
       out_desc.carry_out_en = tcp_case != TCP_CASE_NONE && tcp_case != TCP_CASE_RETRANSMIT;
-      out_desc.pred = pkt_id_t'(last_q[c1_entry_q]);
+      out_desc.pred = c1_last;
       out_desc.pred_valid = pred_valid;
     end
     rematch_op = c1_op_q;
@@ -826,10 +921,6 @@ module mgd_flow_cache
   end
 
   // Entry flops
-  logic notice_last;
-
-  assign notice_last = notice_dec && last_valid_q[notice_entry] && last_q[notice_entry] == notice_id;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
@@ -887,8 +978,8 @@ module mgd_flow_cache
       if (notice_dec && !(c1_update && notice_entry == c1_entry_q)) begin
         in_flight_q[notice_entry] <= in_flight_q[notice_entry] - 1'b1;
       end
-      if (notice_last && !(c1_update && notice_entry == c1_entry_q)) begin
-        last_valid_q[notice_entry] <= 1'b0;
+      if (notice_last && !(c1_update && notice_last_entry_q == c1_entry_q)) begin
+        last_valid_q[notice_last_entry_q] <= 1'b0;
       end
       if (set_drop_flow) begin
         drop_flow_q[set_entry] <= 1'b1;
@@ -915,11 +1006,8 @@ module mgd_flow_cache
     if (take_fill) begin
       generation_q[fill_entry] <= fill_record.generation;
     end
-    if (c1_update) begin
-      last_q[c1_entry_q] <= c1_op_q.desc.id;
-      if (timed_out) begin
-        generation_q[c1_entry_q] <= next_generation_q;
-      end
+    if (c1_update && timed_out) begin
+      generation_q[c1_entry_q] <= next_generation_q;
     end
   end
 
