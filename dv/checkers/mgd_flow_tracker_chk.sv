@@ -35,9 +35,10 @@ module mgd_flow_tracker_chk
     input logic                         dram_rlast
 );
 
-  // Quiet in reset
+  // Quiet in reset. Checked from the second edge in reset, because a reset
+  // that starts low has no negedge and the flops take it at the first edge.
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !desc_ready && !flow_desc_valid &&
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !desc_ready && !flow_desc_valid &&
       !carry_resp_valid && !carry_ack_valid && !result_valid && !completion_ready &&
       !carry_read_ready && !dram_arvalid && !dram_awvalid && !dram_wvalid && !dram_rready &&
       !dram_bready);
