@@ -5,6 +5,7 @@ rtl/mgd_pkg.sv
 -f rtl/table/table.f
 -f rtl/buffer/buffer.f
 -f rtl/parser/parser.f
+-f rtl/flow/flow.f
 -f rtl/dispatch/dispatch.f
 -f rtl/verdict/verdict.f
 -f rtl/engine/engine.f

@@ -17,6 +17,7 @@ dv/checkers/mgd_buffer_free_list_chk.sv
 dv/checkers/mgd_buffer_free_walker_chk.sv
 dv/checkers/mgd_packet_buffer_chk.sv
 dv/checkers/mgd_release_chk.sv
+dv/checkers/mgd_completion_chk.sv
 dv/checkers/mgd_egress_chk.sv
 dv/checkers/mgd_scan_feeder_chk.sv
 dv/checkers/mgd_chain_step_chk.sv
@@ -26,3 +27,5 @@ dv/checkers/mgd_table_manager_chk.sv
 dv/checkers/mgd_alert_queue_chk.sv
 dv/checkers/mgd_alert_dma_chk.sv
 dv/checkers/mgd_alert_writer_chk.sv
+dv/checkers/mgd_flow_cache_chk.sv
+dv/checkers/mgd_flow_tracker_chk.sv

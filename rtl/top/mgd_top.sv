@@ -1,11 +1,12 @@
 // Mangalia-DPI top level
 //
 // Frames are stored in the packet buffer while the parser classifies them.
-// The dispatcher hands scannable packets to the engine slices, and the
-// release scheduler sends each packet to egress or drops it once its verdict
-// is in. The table manager loads images over the host master into the idle
-// epoch of every slice. The flow tracker and the alert DMA are not built yet,
-// so the DRAM master and the host write channels stay idle.
+// The scan policy decides each packet, the flow tracker ties it to its flow,
+// and the dispatcher hands scanned packets to the engine slices one per flow
+// at a time. Verdicts go through the tracker's completion to the release
+// scheduler, which sends each packet to egress or drops it and tells the
+// tracker. The table manager loads images over the host master into the idle
+// epoch of every slice, and the alert DMA writes alerts to the host ring.
 module mgd_top
   import mgd_pkg::*;
 (
@@ -176,18 +177,32 @@ module mgd_top
   logic fate_valid;
   logic fate_ready;
   mgd_dispatch_pkg::fate_t fate;
-  flow_desc_t stand_in_desc;
-  logic [$bits(flow_desc_t)-1:0] flow_desc_data;
+  flow_desc_t flow_desc;
   logic flow_desc_valid;
   logic flow_desc_ready;
   logic dispatch_sweep_done;
   logic [SLICES-1:0] slice_finish_ok;
-  /* verilator lint_off UNUSEDSIGNAL */  // no carry is read until the flow tracker is built
+
+  // Flow tracker
+  logic flow_index_ready;
   logic carry_read_valid;
+  logic carry_read_ready;
   flow_handle_t carry_read_flow;
   pkt_id_t carry_read_id;
-  logic [1:0] stand_in_count;
+  logic carry_resp_valid;
+  pkt_id_t carry_resp_id;
+  carry_t carry_resp;
+  logic carry_ack_valid;
+  pkt_id_t carry_ack_id;
+  /* verilator lint_off UNUSEDSIGNAL */  // the dispatcher matches acknowledges by packet
+  flow_handle_t carry_ack_flow;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic completion_valid;
+  logic completion_ready;
+  flow_completion_t completion;
+  logic result_valid;
+  flow_result_t result;
+  logic [COUNTERS-1:0] flow_count_pulse;
 
   // Engine slices
   logic [SLICES-1:0] slice_job_valid;
@@ -203,14 +218,15 @@ module mgd_top
   logic [CELL_W-1:0] slice_data_next[SLICES];
   logic [SLICES-1:0] slice_verdict_valid;
   logic [SLICES-1:0] slice_verdict_ready;
+  logic [SLICES-1:0] finished_verdict_valid;
+  logic [SLICES-1:0] finished_verdict_ready;
   logic [SLICES-1:0] release_verdict_valid;
   logic [SLICES-1:0] release_verdict_ready;
   verdict_t slice_verdict[SLICES];
+  verdict_t release_verdict[SLICES];
   logic [SLICES-1:0] slice_carry_valid;
-  /* verilator lint_off UNUSEDSIGNAL */  // carry goes to the flow tracker, not built yet
   pkt_id_t slice_carry_id[SLICES];
   carry_t slice_carry[SLICES];
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [SLICES-1:0] slice_carry_mismatch;
   logic [SLICES-1:0] slice_scan_done;
   logic [15:0] slice_scan_overhead[SLICES];
@@ -224,6 +240,9 @@ module mgd_top
   logic dispatch_direct_valid;
   logic dispatch_direct_ready;
   release_verdict_t dispatch_direct;
+  logic release_direct_valid;
+  logic release_direct_ready;
+  release_verdict_t release_direct;
   logic count_class_valid;
   pkt_class_e count_class;
   logic count_mac_error_valid;
@@ -251,6 +270,12 @@ module mgd_top
   action_e count_verdict_action;
   logic count_group_valid;
   logic [STAT_GROUP_W-1:0] count_group;
+  /* verilator lint_off UNUSEDSIGNAL */  // scan verdicts are counted at completion
+  logic release_count_verdict_valid;
+  action_e release_count_verdict_action;
+  logic release_count_group_valid;
+  logic [STAT_GROUP_W-1:0] release_count_group;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic count_flow_drop_valid;
   logic egress_link_valid;
   logic [CELL_W-1:0] egress_link_cell;
@@ -280,56 +305,56 @@ module mgd_top
   logic alert_irq_dropped;
 
   mgd_regs u_regs (
-      .clk                     (clk),
-      .rst_n                   (core_rst_n),
-      .csr_awaddr              (csr_awaddr),
-      .csr_awvalid             (csr_awvalid),
-      .csr_awready             (csr_awready),
-      .csr_wdata               (csr_wdata),
-      .csr_wstrb               (csr_wstrb),
-      .csr_wvalid              (csr_wvalid),
-      .csr_wready              (csr_wready),
-      .csr_bresp               (csr_bresp),
-      .csr_bvalid              (csr_bvalid),
-      .csr_bready              (csr_bready),
-      .csr_araddr              (csr_araddr),
-      .csr_arvalid             (csr_arvalid),
-      .csr_arready             (csr_arready),
-      .csr_rdata               (csr_rdata),
-      .csr_rresp               (csr_rresp),
-      .csr_rvalid              (csr_rvalid),
-      .csr_rready              (csr_rready),
-      .regs_scan_enable        (regs_scan_enable),
-      .regs_fail_closed        (regs_fail_closed),
-      .regs_class_drop         (regs_class_drop),
-      .regs_overload_threshold (regs_overload_threshold),
-      .regs_flow_seed          (regs_flow_seed),
-      .regs_flow_timeout       (regs_flow_timeout),
-      .regs_table_addr         (regs_table_addr),
-      .regs_table_len          (regs_table_len),
-      .regs_table_start        (regs_table_start),
-      .regs_ring_base          (regs_ring_base),
-      .regs_ring_size          (regs_ring_size),
-      .regs_ring_consumer      (regs_ring_consumer),
-      .regs_coalesce_count     (regs_coalesce_count),
-      .regs_coalesce_time      (regs_coalesce_time),
-      .regs_flow_table_base    (regs_flow_table_base),
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .csr_awaddr(csr_awaddr),
+      .csr_awvalid(csr_awvalid),
+      .csr_awready(csr_awready),
+      .csr_wdata(csr_wdata),
+      .csr_wstrb(csr_wstrb),
+      .csr_wvalid(csr_wvalid),
+      .csr_wready(csr_wready),
+      .csr_bresp(csr_bresp),
+      .csr_bvalid(csr_bvalid),
+      .csr_bready(csr_bready),
+      .csr_araddr(csr_araddr),
+      .csr_arvalid(csr_arvalid),
+      .csr_arready(csr_arready),
+      .csr_rdata(csr_rdata),
+      .csr_rresp(csr_rresp),
+      .csr_rvalid(csr_rvalid),
+      .csr_rready(csr_rready),
+      .regs_scan_enable(regs_scan_enable),
+      .regs_fail_closed(regs_fail_closed),
+      .regs_class_drop(regs_class_drop),
+      .regs_overload_threshold(regs_overload_threshold),
+      .regs_flow_seed(regs_flow_seed),
+      .regs_flow_timeout(regs_flow_timeout),
+      .regs_table_addr(regs_table_addr),
+      .regs_table_len(regs_table_len),
+      .regs_table_start(regs_table_start),
+      .regs_ring_base(regs_ring_base),
+      .regs_ring_size(regs_ring_size),
+      .regs_ring_consumer(regs_ring_consumer),
+      .regs_coalesce_count(regs_coalesce_count),
+      .regs_coalesce_time(regs_coalesce_time),
+      .regs_flow_table_base(regs_flow_table_base),
       .regs_flow_sweep_interval(regs_flow_sweep_interval),
-      .status_ready            (release_sweep_done && dispatch_sweep_done),
-      .status_active_epoch     (table_active_epoch),
-      .status_image_valid      (table_image_valid),
-      .status_load_busy        (table_load_busy),
-      .status_table_result     (table_load_result),
-      .status_image_gen        (table_image_gen),
-      .status_ring_producer    (alert_ring_producer),
-      .irq_event               ({alert_irq_dropped, alert_irq_written, table_load_error, table_load_done}),
-      .irq                     (irq),
-      .counter_increment       (counter_increment),
-      .carry_mismatch_amount   (carry_mismatch_amount),
-      .unrecorded_valid        (unrecorded_valid),
-      .unrecorded_amount       (unrecorded_amount),
-      .profile_valid           (slice_scan_done),
-      .profile_value           (slice_scan_overhead)
+      .status_ready(release_sweep_done && dispatch_sweep_done && flow_index_ready),
+      .status_active_epoch(table_active_epoch),
+      .status_image_valid(table_image_valid),
+      .status_load_busy(table_load_busy),
+      .status_table_result(table_load_result),
+      .status_image_gen(table_image_gen),
+      .status_ring_producer(alert_ring_producer),
+      .irq_event({alert_irq_dropped, alert_irq_written, table_load_error, table_load_done}),
+      .irq(irq),
+      .counter_increment(counter_increment),
+      .carry_mismatch_amount(carry_mismatch_amount),
+      .unrecorded_valid(unrecorded_valid),
+      .unrecorded_amount(unrecorded_amount),
+      .profile_valid(slice_scan_done),
+      .profile_value(slice_scan_overhead)
   );
 
   mgd_table_manager u_table_manager (
@@ -366,43 +391,43 @@ module mgd_top
       .host_rready      (host_rready)
   );
 
-  // Ingress opens once the release and dispatcher table sweeps after reset
-  // are done
+  // Ingress opens once the release and dispatcher table sweeps and the flow
+  // index clear after reset are done
   mgd_packet_buffer u_packet_buffer (
-      .clk               (clk),
-      .rst_n             (core_rst_n),
-      .ingress_tvalid    (ingress_tvalid),
-      .ingress_tready    (ingress_tready),
-      .ingress_tdata     (ingress_tdata),
-      .ingress_tkeep     (ingress_tkeep),
-      .ingress_tlast     (ingress_tlast),
-      .ingress_tuser     (ingress_user_t'(ingress_tuser)),
-      .admit_enable      (parser_ready && release_sweep_done && dispatch_sweep_done),
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .ingress_tvalid(ingress_tvalid),
+      .ingress_tready(ingress_tready),
+      .ingress_tdata(ingress_tdata),
+      .ingress_tkeep(ingress_tkeep),
+      .ingress_tlast(ingress_tlast),
+      .ingress_tuser(ingress_user_t'(ingress_tuser)),
+      .admit_enable(parser_ready && release_sweep_done && dispatch_sweep_done && flow_index_ready),
       .ingress_beat_valid(buffer_beat_valid),
-      .ingress_id        (buffer_ingress_id),
-      .cells_used        (buffer_cells_used),
-      .read_valid        (slice_read_valid),
-      .read_urgent       (slice_read_urgent),
-      .read_cell         (slice_read_cell),
-      .read_ready        (slice_read_ready),
-      .read_data_valid   (slice_data_valid),
-      .read_data         (slice_data),
-      .read_data_next    (slice_data_next),
-      .egress_read_valid (egress_read_valid),
-      .egress_read_cell  (egress_read_cell),
-      .egress_read_ready (egress_read_ready),
-      .egress_data_valid (egress_data_valid),
-      .egress_data       (egress_data),
-      .egress_data_next  (egress_data_next),
-      .egress_link_valid (egress_link_valid),
-      .egress_link_cell  (egress_link_cell),
-      .egress_link_next  (egress_link_next),
-      .egress_free_valid (egress_free_valid),
-      .egress_free_ready (egress_free_ready),
-      .egress_free_head  (egress_free_head),
-      .drop_free_valid   (release_drop_valid),
-      .drop_free_ready   (release_drop_ready),
-      .drop_free_head    (release_drop_id.head)
+      .ingress_id(buffer_ingress_id),
+      .cells_used(buffer_cells_used),
+      .read_valid(slice_read_valid),
+      .read_urgent(slice_read_urgent),
+      .read_cell(slice_read_cell),
+      .read_ready(slice_read_ready),
+      .read_data_valid(slice_data_valid),
+      .read_data(slice_data),
+      .read_data_next(slice_data_next),
+      .egress_read_valid(egress_read_valid),
+      .egress_read_cell(egress_read_cell),
+      .egress_read_ready(egress_read_ready),
+      .egress_data_valid(egress_data_valid),
+      .egress_data(egress_data),
+      .egress_data_next(egress_data_next),
+      .egress_link_valid(egress_link_valid),
+      .egress_link_cell(egress_link_cell),
+      .egress_link_next(egress_link_next),
+      .egress_free_valid(egress_free_valid),
+      .egress_free_ready(egress_free_ready),
+      .egress_free_head(egress_free_head),
+      .drop_free_valid(release_drop_valid),
+      .drop_free_ready(release_drop_ready),
+      .drop_free_head(release_drop_id.head)
   );
 
   mgd_parser u_parser (
@@ -451,36 +476,85 @@ module mgd_top
       .count_class_drop      (count_class_drop)
   );
 
-  // Until the flow tracker is built, a two-entry queue stands in for it and
-  // every packet is its own flow, with no carry.
-  always_comb begin
-    stand_in_desc = '0;
-    stand_in_desc.desc = policy_desc;
-    stand_in_desc.scan = policy_desc_scan;
-  end
-
-  mgd_fifo #(
-      .DEPTH(2),
-      .WIDTH($bits(flow_desc_t))
-  ) u_flow_stand_in (
-      .clk      (clk),
-      .rst_n    (core_rst_n),
-      .in_valid (policy_desc_valid),
-      .in_ready (policy_desc_ready),
-      .in_data  (stand_in_desc),
-      .out_valid(flow_desc_valid),
-      .out_ready(flow_desc_ready),
-      .out_data (flow_desc_data),
-      .count    (stand_in_count)
+  mgd_flow_tracker u_flow_tracker (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .flow_seed(regs_flow_seed),
+      .flow_timeout(regs_flow_timeout),
+      .flow_table_base(regs_flow_table_base),
+      .flow_sweep_interval(regs_flow_sweep_interval),
+      .time_ns(time_ns),
+      .index_ready(flow_index_ready),
+      .desc_valid(policy_desc_valid),
+      .desc_ready(policy_desc_ready),
+      .desc(policy_desc),
+      .desc_scan(policy_desc_scan),
+      .flow_desc_valid(flow_desc_valid),
+      .flow_desc_ready(flow_desc_ready),
+      .flow_desc(flow_desc),
+      .carry_read_valid(carry_read_valid),
+      .carry_read_ready(carry_read_ready),
+      .carry_read_flow(carry_read_flow),
+      .carry_read_id(carry_read_id),
+      .carry_resp_valid(carry_resp_valid),
+      .carry_resp_id(carry_resp_id),
+      .carry_resp(carry_resp),
+      .carry_write_valid(slice_carry_valid),
+      .carry_write_id(slice_carry_id),
+      .carry_write(slice_carry),
+      .carry_ack_valid(carry_ack_valid),
+      .carry_ack_id(carry_ack_id),
+      .carry_ack_flow(carry_ack_flow),
+      .completion_valid(completion_valid),
+      .completion_ready(completion_ready),
+      .completion(completion),
+      .result_valid(result_valid),
+      .result(result),
+      .notice_valid(release_notice_valid),
+      .notice_id(release_notice_id),
+      .dram_awid(dram_awid),
+      .dram_awaddr(dram_awaddr),
+      .dram_awlen(dram_awlen),
+      .dram_awsize(dram_awsize),
+      .dram_awburst(dram_awburst),
+      .dram_awvalid(dram_awvalid),
+      .dram_awready(dram_awready),
+      .dram_wdata(dram_wdata),
+      .dram_wstrb(dram_wstrb),
+      .dram_wlast(dram_wlast),
+      .dram_wvalid(dram_wvalid),
+      .dram_wready(dram_wready),
+      .dram_bid(dram_bid),
+      .dram_bresp(dram_bresp),
+      .dram_bvalid(dram_bvalid),
+      .dram_bready(dram_bready),
+      .dram_arid(dram_arid),
+      .dram_araddr(dram_araddr),
+      .dram_arlen(dram_arlen),
+      .dram_arsize(dram_arsize),
+      .dram_arburst(dram_arburst),
+      .dram_arvalid(dram_arvalid),
+      .dram_arready(dram_arready),
+      .dram_rid(dram_rid),
+      .dram_rdata(dram_rdata),
+      .dram_rresp(dram_rresp),
+      .dram_rlast(dram_rlast),
+      .dram_rvalid(dram_rvalid),
+      .dram_rready(dram_rready),
+      .count_pulse(flow_count_pulse)
   );
 
-  mgd_dispatcher u_dispatcher (
+  // The engine slices do not forward a continued flow's carry yet, so the
+  // dispatcher reads it from the tracker after the write acknowledge.
+  mgd_dispatcher #(
+      .SLICE_CARRY_FORWARD(1'b0)
+  ) u_dispatcher (
       .clk             (clk),
       .rst_n           (core_rst_n),
       .sweep_done      (dispatch_sweep_done),
       .flow_desc_valid (flow_desc_valid),
       .flow_desc_ready (flow_desc_ready),
-      .flow_desc       (flow_desc_t'(flow_desc_data)),
+      .flow_desc       (flow_desc),
       .fate_valid      (fate_valid),
       .fate_ready      (fate_ready),
       .fate            (fate),
@@ -490,14 +564,14 @@ module mgd_top
       .slice_finish_ok (slice_finish_ok),
       .slice_done      (slice_done),
       .carry_read_valid(carry_read_valid),
-      .carry_read_ready(1'b0),
+      .carry_read_ready(carry_read_ready),
       .carry_read_flow (carry_read_flow),
       .carry_read_id   (carry_read_id),
-      .carry_resp_valid(1'b0),
-      .carry_resp_id   ('0),
-      .carry_resp      ('0),
-      .carry_ack_valid (1'b0),
-      .carry_ack_id    ('0),
+      .carry_resp_valid(carry_resp_valid),
+      .carry_resp_id   (carry_resp_id),
+      .carry_resp      (carry_resp),
+      .carry_ack_valid (carry_ack_valid),
+      .carry_ack_id    (carry_ack_id),
       .link_valid      (dispatch_link_valid),
       .link_ready      (dispatch_link_ready),
       .link            (dispatch_link),
@@ -542,10 +616,36 @@ module mgd_top
     );
 
     // A verdict is taken only once the dispatcher lets its flow go
-    assign release_verdict_valid[slice] = slice_verdict_valid[slice] && slice_finish_ok[slice];
-    assign slice_verdict_ready[slice] = release_verdict_ready[slice] && slice_finish_ok[slice];
+    assign finished_verdict_valid[slice] = slice_verdict_valid[slice] && slice_finish_ok[slice];
+    assign slice_verdict_ready[slice] = finished_verdict_ready[slice] && slice_finish_ok[slice];
     assign slice_done[slice] = slice_verdict_valid[slice] && slice_verdict_ready[slice];
   end
+
+  mgd_completion u_completion (
+      .clk                 (clk),
+      .rst_n               (core_rst_n),
+      .slice_verdict_valid (finished_verdict_valid),
+      .slice_verdict_ready (finished_verdict_ready),
+      .slice_verdict       (slice_verdict),
+      .direct_valid        (dispatch_direct_valid),
+      .direct_ready        (dispatch_direct_ready),
+      .direct              (dispatch_direct),
+      .completion_valid    (completion_valid),
+      .completion_ready    (completion_ready),
+      .completion          (completion),
+      .result_valid        (result_valid),
+      .result              (result),
+      .release_slice_valid (release_verdict_valid),
+      .release_slice_ready (release_verdict_ready),
+      .release_slice       (release_verdict),
+      .release_direct_valid(release_direct_valid),
+      .release_direct_ready(release_direct_ready),
+      .release_direct      (release_direct),
+      .count_verdict_valid (count_verdict_valid),
+      .count_verdict_action(count_verdict_action),
+      .count_group_valid   (count_group_valid),
+      .count_group         (count_group)
+  );
 
   mgd_release u_release (
       .clk                  (clk),
@@ -554,12 +654,12 @@ module mgd_top
       .link_valid           (dispatch_link_valid),
       .link_ready           (dispatch_link_ready),
       .link                 (dispatch_link),
-      .direct_valid         (dispatch_direct_valid),
-      .direct_ready         (dispatch_direct_ready),
-      .direct               (dispatch_direct),
+      .direct_valid         (release_direct_valid),
+      .direct_ready         (release_direct_ready),
+      .direct               (release_direct),
       .slice_verdict_valid  (release_verdict_valid),
       .slice_verdict_ready  (release_verdict_ready),
-      .slice_verdict        (slice_verdict),
+      .slice_verdict        (release_verdict),
       .egress_job_valid     (egress_job_valid),
       .egress_job_ready     (egress_job_ready),
       .egress_job_id        (egress_job_id),
@@ -572,10 +672,10 @@ module mgd_top
       .drop_reason          (release_drop_reason),
       .release_notice_valid (release_notice_valid),
       .release_notice_id    (release_notice_id),
-      .count_verdict_valid  (count_verdict_valid),
-      .count_verdict_action (count_verdict_action),
-      .count_group_valid    (count_group_valid),
-      .count_group          (count_group),
+      .count_verdict_valid  (release_count_verdict_valid),
+      .count_verdict_action (release_count_verdict_action),
+      .count_group_valid    (release_count_group_valid),
+      .count_group          (release_count_group),
       .count_flow_drop_valid(count_flow_drop_valid)
   );
 
@@ -644,6 +744,7 @@ module mgd_top
     if (count_group_valid) begin
       counter_increment[CNT_STAT_GROUP+int'(count_group)] = 1'b1;
     end
+    counter_increment = counter_increment | flow_count_pulse;
   end
 
   // Slices can report in the same cycle, so their amounts are summed
@@ -673,26 +774,7 @@ module mgd_top
     end
   end
 
-  // Flow tracker and alert DMA are not built, so their ports stay idle
-  assign dram_awid = '0;
-  assign dram_awaddr = '0;
-  assign dram_awlen = '0;
-  assign dram_awsize = '0;
-  assign dram_awburst = '0;
-  assign dram_awvalid = 1'b0;
-  assign dram_wdata = '0;
-  assign dram_wstrb = '0;
-  assign dram_wlast = 1'b0;
-  assign dram_wvalid = 1'b0;
-  assign dram_bready = 1'b0;
-  assign dram_arid = '0;
-  assign dram_araddr = '0;
-  assign dram_arlen = '0;
-  assign dram_arsize = '0;
-  assign dram_arburst = '0;
-  assign dram_arvalid = 1'b0;
-  assign dram_rready = 1'b0;
-  // The release scheduler takes one slice verdict a cycle, so at most one
+  // The completion path takes one slice verdict a cycle, so at most one
   // verdict reaches the alert DMA in any cycle
   mgd_alert_dma u_alert_dma (
       .clk              (clk),
@@ -700,7 +782,7 @@ module mgd_top
       .time_ns          (time_ns),
       .desc_valid       (parser_desc_valid && parser_desc_ready),
       .desc             (parser_desc),
-      .verdict_valid    (release_verdict_valid & release_verdict_ready),
+      .verdict_valid    (finished_verdict_valid & finished_verdict_ready),
       .verdict          (slice_verdict),
       .ring_base        (regs_ring_base),
       .ring_size        (regs_ring_size),
@@ -732,15 +814,12 @@ module mgd_top
       .irq_dropped      (alert_irq_dropped)
   );
 
-  // Inputs and outputs of the flow tracker's ports, gathered for lint
-  /* verilator lint_off UNUSEDSIGNAL */  // flow tracker not wired in yet
+  // Outputs left unused on purpose, gathered for lint
+  /* verilator lint_off UNUSEDSIGNAL */  // drop details are counted elsewhere
   logic unused_idle;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_idle = ^{
-      dram_awready, dram_wready, dram_bid, dram_bresp, dram_bvalid, dram_arready, dram_rid,
-      dram_rdata, dram_rresp, dram_rlast, dram_rvalid, regs_flow_seed[0], regs_flow_seed[1], regs_flow_seed[2],
-      regs_flow_timeout, regs_flow_table_base, regs_flow_sweep_interval, table_epoch_image_valid, slice_carry_valid, release_drop_id.gen,
-      release_drop_len, release_drop_reason, release_notice_valid, release_notice_id,
+      table_epoch_image_valid, release_drop_id.gen, release_drop_len, release_drop_reason,
       ingress_user.mac_error
   };
 
