@@ -3,6 +3,9 @@ package mgd_dispatch_pkg;
 
   import mgd_pkg::*;
 
+  // SYN bit of the TCP flags
+  localparam int unsigned TCP_FLAG_SYN = 1;
+
   // Jobs of one slice from job to verdict
   localparam int unsigned SLICE_JOBS = 8;
   localparam int unsigned LOAD_W = $clog2(SLICE_JOBS + 1);

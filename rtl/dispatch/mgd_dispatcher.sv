@@ -245,7 +245,11 @@ module mgd_dispatcher
     input_new.packet.protocols[PROTO_UDP_BIT] = flow_desc.desc.pkt_class == CLASS_UDP;
     input_new.packet.src_port = flow_desc.desc.tuple.src_port;
     input_new.packet.dst_port = flow_desc.desc.tuple.dst_port;
-    input_new.packet.tcp_seq = flow_desc.desc.tcp_seq;
+    // A SYN takes one sequence number ahead of its payload, so the payload
+    // and the carry it leaves are numbered from the next one, as the tracker
+    // numbers the flow's expected sequence.
+    input_new.packet.tcp_seq = flow_desc.desc.tcp_seq
+        + 32'(flow_desc.desc.pkt_class == CLASS_TCP && flow_desc.desc.tcp_flags[TCP_FLAG_SYN]);
     input_new.packet.flow = flow_desc.flow;
     input_new.packet.carry_in_use = flow_desc.scan && flow_desc.carry_in_use;
     input_new.packet.carry_out_en = flow_desc.scan && flow_desc.carry_out_en;

@@ -304,7 +304,9 @@ module tb_dispatcher;
     j.protocols[PROTO_UDP_BIT] = pkt[n].desc.pkt_class == CLASS_UDP;
     j.src_port = pkt[n].desc.tuple.src_port;
     j.dst_port = pkt[n].desc.tuple.dst_port;
-    j.tcp_seq = pkt[n].desc.tcp_seq;
+    // A SYN's payload is numbered from the next sequence number
+    j.tcp_seq = pkt[n].desc.tcp_seq
+        + 32'(pkt[n].desc.pkt_class == CLASS_TCP && pkt[n].desc.tcp_flags[1]);
     j.carry_out_en = pkt[n].carry_out_en;
     return j;
   endfunction
