@@ -29,3 +29,4 @@ dv/checkers/mgd_alert_dma_chk.sv
 dv/checkers/mgd_alert_writer_chk.sv
 dv/checkers/mgd_flow_cache_chk.sv
 dv/checkers/mgd_flow_tracker_chk.sv
+dv/checkers/mgd_carry_pacer_chk.sv

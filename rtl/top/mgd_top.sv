@@ -227,6 +227,9 @@ module mgd_top
   logic [SLICES-1:0] slice_carry_valid;
   pkt_id_t slice_carry_id[SLICES];
   carry_t slice_carry[SLICES];
+  logic [SLICES-1:0] paced_carry_valid;
+  pkt_id_t paced_carry_id[SLICES];
+  carry_t paced_carry[SLICES];
   logic [SLICES-1:0] slice_carry_mismatch;
   logic [SLICES-1:0] slice_scan_done;
   logic [15:0] slice_scan_overhead[SLICES];
@@ -499,9 +502,9 @@ module mgd_top
       .carry_resp_valid(carry_resp_valid),
       .carry_resp_id(carry_resp_id),
       .carry_resp(carry_resp),
-      .carry_write_valid(slice_carry_valid),
-      .carry_write_id(slice_carry_id),
-      .carry_write(slice_carry),
+      .carry_write_valid(paced_carry_valid),
+      .carry_write_id(paced_carry_id),
+      .carry_write(paced_carry),
       .carry_ack_valid(carry_ack_valid),
       .carry_ack_id(carry_ack_id),
       .carry_ack_flow(carry_ack_flow),
@@ -613,6 +616,17 @@ module mgd_top
         .scan_overhead           (slice_scan_overhead[slice]),
         .verdict_unrecorded_valid(slice_unrecorded_valid[slice]),
         .verdict_unrecorded      (slice_unrecorded[slice])
+    );
+
+    mgd_carry_pacer u_carry_pacer (
+        .clk      (clk),
+        .rst_n    (core_rst_n),
+        .in_valid (slice_carry_valid[slice]),
+        .in_id    (slice_carry_id[slice]),
+        .in_carry (slice_carry[slice]),
+        .out_valid(paced_carry_valid[slice]),
+        .out_id   (paced_carry_id[slice]),
+        .out_carry(paced_carry[slice])
     );
 
     // A verdict is taken only once the dispatcher lets its flow go
