@@ -31,6 +31,7 @@ module mgd_flow_cache
     output logic                                               miss_release,
     output logic          [       MISS_W-1:0]                  miss_release_index,
     input  logic                                               fill_valid,
+    input  logic                                               fill_error,
     input  logic          [       MISS_W-1:0]                  fill_miss,
     input  logic          [      ENTRY_W-1:0]                  fill_entry,
     /* verilator lint_off UNUSEDSIGNAL */  // padding bits
@@ -118,6 +119,7 @@ module mgd_flow_cache
   logic [ENTRIES-1:0] carry_ok_q;
   logic [ENTRIES-1:0][FLOW_GEN_W-1:0] generation_q;
   logic [ENTRIES-1:0] last_valid_q;
+  logic [ENTRIES-1:0] untrusted_q;
   logic [FLOW_GEN_W-1:0] next_generation_q;
 
   assign entry_valid = valid_q;
@@ -233,17 +235,20 @@ module mgd_flow_cache
   assign completion_drop_flow = drop_flow_q[completion_entry];
   assign completion_range_valid = range_valid_q[completion_entry];
   assign completion_generation = generation_q[completion_entry];
-  assign carry_read_ok = carry_ok_q[carry_read_entry];
 
+  // The carry-written bit is read for all four ways beside the tag compare,
+  // because the side path reads the array at the entry it finds
   always_comb begin
     carry_lookup_hit   = 1'b0;
     carry_lookup_entry = {carry_lookup_record[FLOW_SET_W-1:0], 2'd0};
+    carry_read_ok      = 1'b0;
     for (int way = 0; way < FLOW_WAYS; way++) begin
       logic [ENTRY_W-1:0] entry;
       entry = {carry_lookup_record[FLOW_SET_W-1:0], 2'(way)};
       if (valid_q[entry] && tag_q[entry] == carry_lookup_record[FLOW_RECORD_W-1:FLOW_SET_W]) begin
         carry_lookup_hit   = 1'b1;
         carry_lookup_entry = entry;
+        carry_read_ok      = carry_ok_q[entry];
       end
     end
   end
@@ -727,6 +732,8 @@ module mgd_flow_cache
   logic c1_mismatch;
   logic c1_update;
   logic timed_out;
+  logic untrusted;
+  logic restart;
   logic fresh;
   logic is_tcp;
   logic syn;
@@ -740,7 +747,10 @@ module mgd_flow_cache
   assign now = time_ns[TIME_SHIFT+:TIME_W];
   assign key_match = c1_key == c1_op_q.key;
   assign c1_lookup = c1_valid_q && (c1_kind_q == KIND_HIT || c1_kind_q == KIND_INSTALL);
-  assign c1_mismatch = c1_valid_q && c1_kind_q == KIND_HIT && !key_match;
+  // A record read with an error response is claimed by the first lookup
+  // replayed on it, without a key compare, and restarts as a new flow
+  assign untrusted = c1_kind_q == KIND_HIT && untrusted_q[c1_entry_q];
+  assign c1_mismatch = c1_valid_q && c1_kind_q == KIND_HIT && !key_match && !untrusted;
   assign c1_update = c1_lookup && !c1_mismatch;
 
   // Last packet of each entry, two copies with the same writes: one read for
@@ -830,12 +840,13 @@ module mgd_flow_cache
   assign idle_past_expiry = expiry_q - c1_tcp.last_seen;
   assign timed_out = c1_kind_q == KIND_HIT && timeout_on_q && idle_past_expiry != 0 &&
       !idle_past_expiry[TIME_W-1] && in_flight_q[c1_entry_q] == 0;
-  assign fresh = c1_kind_q == KIND_INSTALL || timed_out;
+  assign restart = timed_out || untrusted;
+  assign fresh = c1_kind_q == KIND_INSTALL || restart;
   assign is_tcp = c1_op_q.desc.pkt_class == CLASS_TCP;
   assign syn = c1_op_q.desc.tcp_flags[1];
   assign seq = c1_op_q.desc.tcp_seq;
   assign seq_end = seq + 32'(c1_op_q.desc.payload_len);
-  assign c1_generation = timed_out ? next_generation_q : generation_q[c1_entry_q];
+  assign c1_generation = restart ? next_generation_q : generation_q[c1_entry_q];
 
   always_comb begin
     tcp_next = c1_tcp;
@@ -930,6 +941,7 @@ module mgd_flow_cache
       range_valid_q <= '0;
       carry_ok_q <= '0;
       last_valid_q <= '0;
+      untrusted_q <= '0;
       next_generation_q <= '0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
         in_flight_q[entry] <= '0;
@@ -951,9 +963,10 @@ module mgd_flow_cache
         next_generation_q <= next_generation_q + 1'b1;
       end
       if (take_fill) begin
-        drop_flow_q[fill_entry] <= fill_record.drop_flow;
-        range_valid_q[fill_entry] <= fill_record.range_valid;
-        carry_ok_q[fill_entry] <= fill_record.carry_ok;
+        drop_flow_q[fill_entry] <= fill_record.drop_flow && !fill_error;
+        range_valid_q[fill_entry] <= fill_record.range_valid && !fill_error;
+        carry_ok_q[fill_entry] <= fill_record.carry_ok && !fill_error;
+        untrusted_q[fill_entry] <= fill_error;
         dirty_q[fill_entry] <= 1'b0;
       end
       if (drain_done) begin
@@ -964,7 +977,8 @@ module mgd_flow_cache
       if (c1_update) begin
         dirty_q[c1_entry_q] <= 1'b1;
         last_valid_q[c1_entry_q] <= 1'b1;
-        if (timed_out) begin
+        untrusted_q[c1_entry_q] <= 1'b0;
+        if (restart) begin
           drop_flow_q[c1_entry_q] <= 1'b0;
           range_valid_q[c1_entry_q] <= 1'b0;
           carry_ok_q[c1_entry_q] <= 1'b0;
@@ -1006,7 +1020,7 @@ module mgd_flow_cache
     if (take_fill) begin
       generation_q[fill_entry] <= fill_record.generation;
     end
-    if (c1_update && timed_out) begin
+    if (c1_update && restart) begin
       generation_q[c1_entry_q] <= next_generation_q;
     end
   end
@@ -1038,6 +1052,7 @@ module mgd_flow_cache
     count_pulse[CNT_FLOW_WRITEBACKS] = eviction;
     count_pulse[CNT_FLOW_FALSE_MATCHES] = c1_mismatch;
     count_pulse[CNT_FLOW_TIMEOUTS] = c1_update && timed_out;
+    count_pulse[CNT_FLOW_READ_ERRORS] = take_fill && fill_error;
     count_pulse[CNT_FLOW_LOOKUPS] = c1_finish && c1_op_q.tracked;
     count_pulse[CNT_FLOW_TCP_INIT] = c1_update && tcp_case == TCP_CASE_INIT;
     count_pulse[CNT_FLOW_TCP_IN_ORDER] = c1_update && tcp_case == TCP_CASE_IN_ORDER;

@@ -22,6 +22,7 @@ module mgd_flow_dram
     input  logic         [       MISS_W-1:0] miss_release_index,
     // Fills, one record at a time
     output logic                             fill_valid,
+    output logic                             fill_error,
     output logic         [       MISS_W-1:0] fill_miss,
     output logic         [      ENTRY_W-1:0] fill_entry,
     output flow_record_t                     fill_record,
@@ -48,10 +49,9 @@ module mgd_flow_dram
     output logic                             dram_wlast,
     output logic                             dram_wvalid,
     input  logic                             dram_wready,
+    output logic                             write_error,
     input  logic         [    DRAM_ID_W-1:0] dram_bid,
-    /* verilator lint_off UNUSEDSIGNAL */  // error responses are not reported by the tracker
     input  logic         [              1:0] dram_bresp,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                             dram_bvalid,
     output logic                             dram_bready,
     output logic         [    DRAM_ID_W-1:0] dram_arid,
@@ -63,9 +63,7 @@ module mgd_flow_dram
     input  logic                             dram_arready,
     input  logic         [    DRAM_ID_W-1:0] dram_rid,
     input  logic         [  DRAM_DATA_W-1:0] dram_rdata,
-    /* verilator lint_off UNUSEDSIGNAL */  // error responses are not reported by the tracker
     input  logic         [              1:0] dram_rresp,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                             dram_rlast,
     input  logic                             dram_rvalid,
     output logic                             dram_rready
@@ -87,6 +85,7 @@ module mgd_flow_dram
 
   assign read_data_take = dram_rvalid && response_ready_q;
   assign write_response_take = dram_bvalid && response_ready_q;
+  assign write_error = write_response_take && dram_bresp != 2'b00;
 
   localparam int unsigned SLOTS = FLOW_MISSES;
   localparam int unsigned WRITE_QUEUE = 4;
@@ -258,6 +257,7 @@ module mgd_flow_dram
   logic [ENTRY_W-1:0] miss_entry_q[SLOTS];
   logic [MISS_W-1:0] miss_wait_slot_q[SLOTS];
   logic [SLOTS-1:0] miss_second_beat_q;
+  logic [SLOTS-1:0] miss_error_q;
   logic [MISS_W-1:0] read_index;
   logic read_any;
   logic fill_push;
@@ -301,6 +301,7 @@ module mgd_flow_dram
         miss_state_q[miss] <= MISS_FREE;
       end
       miss_second_beat_q <= '0;
+      miss_error_q <= '0;
     end else begin
       for (int miss = 0; miss < SLOTS; miss++) begin
         if (miss_state_q[miss] == MISS_WAIT && write_response_take &&
@@ -316,6 +317,9 @@ module mgd_flow_dram
       end
       if (read_data_take) begin
         miss_second_beat_q[dram_rid] <= !miss_second_beat_q[dram_rid];
+        // An error on either beat marks the whole record
+        miss_error_q[dram_rid] <= (miss_second_beat_q[dram_rid] && miss_error_q[dram_rid]) ||
+            dram_rresp != 2'b00;
         if (dram_rlast) begin
           miss_state_q[dram_rid] <= MISS_FILLED;
         end
@@ -380,6 +384,7 @@ module mgd_flow_dram
   logic fill_loaded_q;
   logic fill_valid_q;
   logic [MISS_W-1:0] fill_miss_q;
+  logic fill_error_q;
 
   for (genvar beat = 0; beat < 2; beat++) begin : g_beat
     mgd_ram_1r1w #(
@@ -429,7 +434,8 @@ module mgd_flow_dram
       fill_queue_q[fill_tail_q] <= MISS_W'(dram_rid);
     end
     if (fill_read) begin
-      fill_miss_q <= fill_queue_q[fill_head_q];
+      fill_miss_q  <= fill_queue_q[fill_head_q];
+      fill_error_q <= miss_error_q[fill_queue_q[fill_head_q]];
     end
     if (fill_loaded_q) begin
       fill_record <= {beat_data[1], beat_data[0]};
@@ -437,6 +443,7 @@ module mgd_flow_dram
   end
 
   assign fill_valid = fill_valid_q;
+  assign fill_error = fill_error_q;
   assign fill_miss  = fill_miss_q;
   assign fill_entry = miss_entry_q[fill_miss_q];
 

@@ -126,17 +126,39 @@ module mgd_flow_index
   // Searched by every lookup, so flops, declared packed
   stash_entry_t [FLOW_STASH-1:0] stash_q;
 
+  // A stash write is registered here first, to keep the cache stage's
+  // decision off the stash flops. I1 treats its slot as used and holds an op
+  // of its rows until it lands.
+  logic stash_write_q;
+  logic [STASH_W-1:0] stash_write_slot_q;
+  stash_entry_t stash_write_data_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stash_valid_q <= '0;
-    end else if (write.stash_valid) begin
-      stash_valid_q[write.stash_slot] <= write.stash.valid;
+      stash_write_q <= 1'b0;
+    end else begin
+      stash_write_q <= write.stash_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (write.stash_valid) begin
-      stash_q[write.stash_slot] <= write.stash;
+      stash_write_slot_q <= write.stash_slot;
+      stash_write_data_q <= write.stash;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stash_valid_q <= '0;
+    end else if (stash_write_q) begin
+      stash_valid_q[stash_write_slot_q] <= stash_write_data_q.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stash_write_q) begin
+      stash_q[stash_write_slot_q] <= stash_write_data_q;
     end
   end
 
@@ -175,6 +197,9 @@ module mgd_flow_index
 
   always_comb begin
     view_stash_used = stash_valid_q;
+    if (stash_write_q) begin
+      view_stash_used[stash_write_slot_q] = 1'b1;
+    end
     for (int slot = 0; slot < 2; slot++) begin
       i2_installs[slot] = i2_valid_q[slot] && i2_op_q[slot].tracked && !i2_result_q[slot].found;
       i2_shares_row[slot] = i2_op_q[slot].left_row == i1_op_q.left_row ||
@@ -189,7 +214,9 @@ module mgd_flow_index
   // An op that shares a row with an install in I2 waits until that install
   // is written and has reached it through last_write, so the index write
   // never has a combinational path into I1
-  assign i1_hold = i1_valid_q && i1_op_q.tracked && |(i2_installs & i2_shares_row);
+  assign i1_hold = i1_valid_q && i1_op_q.tracked && (|(i2_installs & i2_shares_row) ||
+      (stash_write_q && (stash_write_data_q.left_row == i1_op_q.left_row ||
+      stash_write_data_q.right_row == i1_op_q.right_row)));
 
   // Candidate search
   function automatic logic rejected(input logic [1:0] count,

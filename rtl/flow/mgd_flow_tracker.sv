@@ -220,6 +220,8 @@ module mgd_flow_tracker
   logic miss_release;
   logic [MISS_W-1:0] miss_release_index;
   logic fill_valid;
+  logic fill_error;
+  logic write_error;
   logic [MISS_W-1:0] fill_miss;
   logic [ENTRY_W-1:0] fill_entry;
   flow_record_t fill_record;
@@ -249,6 +251,7 @@ module mgd_flow_tracker
       .miss_release        (miss_release),
       .miss_release_index  (miss_release_index),
       .fill_valid          (fill_valid),
+      .fill_error          (fill_error),
       .fill_miss           (fill_miss),
       .fill_entry          (fill_entry),
       .fill_record         (fill_record),
@@ -261,6 +264,7 @@ module mgd_flow_tracker
       .busy_query          (busy_query),
       .busy_result         (busy_result),
       .misses_open         (misses_open),
+      .write_error         (write_error),
       .dram_awid           (dram_awid),
       .dram_awaddr         (dram_awaddr),
       .dram_awlen          (dram_awlen),
@@ -375,6 +379,7 @@ module mgd_flow_tracker
       .miss_release          (miss_release),
       .miss_release_index    (miss_release_index),
       .fill_valid            (fill_valid),
+      .fill_error            (fill_error),
       .fill_miss             (fill_miss),
       .fill_entry            (fill_entry),
       .fill_record           (fill_record),
@@ -494,6 +499,7 @@ module mgd_flow_tracker
       count_pulse <= '0;
     end else begin
       count_pulse <= cache_count | side_count;
+      count_pulse[CNT_FLOW_WRITE_ERRORS] <= write_error;
     end
   end
 
