@@ -345,6 +345,412 @@ task automatic case_random(int flows_used, int count, bit with_reset);
   end
 endtask
 
+// Rows and fingerprint of a flow, computed as the tracker's hash stage does
+typedef struct {
+  int left;
+  int right;
+  int fingerprint;
+} flow_place_t;
+
+function automatic flow_place_t flow_place(int flow);
+  five_tuple_t tuple;
+  logic [9:0][31:0] words;
+  logic [2:0][31:0] folded;
+  flow_place_t place;
+  tuple = flow_tuple(flow);
+  for (int word = 0; word < 4; word++) begin
+    words[word] = tuple.src_ip[32*word+:32];
+    words[word+4] = tuple.dst_ip[32*word+:32];
+  end
+  words[8] = {tuple.src_port, tuple.dst_port};
+  words[9] = {23'd0, tuple.protocol, tuple.ipv6};
+  for (int hash = 0; hash < 3; hash++) begin
+    folded[hash] = '0;
+    for (int word = 0; word < 10; word++) begin
+      logic [31:0] x;
+      x = words[word] ^ (flow_seed[hash] ^ (32'h9E37_79B9 * 32'(word + 1)));
+      x = x + (x << 10);
+      x = x ^ (x >> 6);
+      x = x + (x << 3);
+      x = x ^ (x >> 11);
+      x = x + (x << 15);
+      x = x ^ (x >> 13);
+      folded[hash] = folded[hash] ^ x;
+    end
+  end
+  place.left = int'(folded[0][31-:FLOW_ROW_W]);
+  place.right = int'(folded[1][31-:FLOW_ROW_W]);
+  place.fingerprint = int'(folded[2][31-:FLOW_FINGERPRINT_W]);
+  return place;
+endfunction
+
+// Record of a flow as its last packet left the tracker
+function automatic int flow_record(int flow);
+  int last;
+  last = flow_of(flow).last_packet;
+  if (last < 0 || !packets.exists(last)) return -1;
+  return int'(packets[last].handle);
+endfunction
+
+function automatic bit record_cached(int record);
+  for (int way = 0; way < FLOW_WAYS; way++) begin
+    int entry;
+    entry = (record % FLOW_SETS) * FLOW_WAYS + way;
+    if (dut.u_cache.valid_q[entry] && int'(dut.u_cache.tag_q[entry]) == record / FLOW_SETS) begin
+      return 1;
+    end
+  end
+  return 0;
+endfunction
+
+// Races seen at the cache while a case watches for them
+bit watch_races;
+int notice_same_cycle;
+int notice_cycle_before;
+int fill_beside_lookup;
+
+always @(posedge clk) begin
+  if (watch_races) begin
+    if (dut.u_cache.notice_dec && dut.u_cache.c1_update &&
+        dut.u_cache.notice_entry == dut.u_cache.c1_entry_q) begin
+      notice_same_cycle++;
+    end
+    if (dut.u_cache.notice_last_q && dut.u_cache.c1_update &&
+        dut.u_cache.notice_last_entry_q == dut.u_cache.c1_entry_q) begin
+      notice_cycle_before++;
+    end
+    if (dut.u_cache.take_fill && dut.u_cache.in_valid && dut.u_cache.in_result.found &&
+        dut.u_cache.in_result.record[FLOW_SET_W-1:0] == dut.u_cache.fill_entry[FLOW_SET_W+1:2]) begin
+      fill_beside_lookup++;
+    end
+  end
+end
+
+task automatic check_in_flight_zero();
+  for (int entry = 0; entry < FLOW_SETS * FLOW_WAYS; entry++) begin
+    if (dut.u_cache.in_flight_q[entry] != 0) begin
+      fail($sformatf("entry %0d holds %0d packets in flight after every release", entry,
+                     dut.u_cache.in_flight_q[entry]));
+    end
+  end
+endtask
+
+// Every miss closed and no entry waiting for a fill
+task automatic check_misses_closed();
+  if (dut.u_cache.pending_q != '0) fail("an entry still waits for a fill after every packet left");
+  if (dut.misses_open != 0) fail($sformatf("%0d misses open after every packet left",
+                                           dut.misses_open));
+endtask
+
+task automatic case_drain_backlog();
+  int chosen[$];
+  int peak;
+  longint misses;
+  longint joins;
+  // Flows pushed out of the cache, two packets each with the output held, so every miss is
+  // filled with a joined lookup waiting and the drain queue fills up
+  for (int flow = 0; flow < 2048; flow++) void'(add_next(flow, 10));
+  wait_done();
+  for (int flow = 0; flow < 2048 && chosen.size() < FLOW_MISSES + 8; flow++) begin
+    if (flow_record(flow) >= 0 && !record_cached(flow_record(flow))) chosen.push_back(flow);
+  end
+  if (chosen.size() < FLOW_MISSES + 8) fail("too few flows left the cache");
+  misses = counts[CNT_FLOW_MISSES];
+  joins  = counts[CNT_FLOW_JOINS];
+  ready_percent = 0;
+  foreach (chosen[index]) begin
+    void'(add_next(chosen[index], 10));
+    void'(add_next(chosen[index], 10));
+  end
+  peak = 0;
+  repeat (3000) begin
+    @(posedge clk);
+    if (int'(dut.u_cache.drain_count_q) > peak) peak = int'(dut.u_cache.drain_count_q);
+  end
+  if (peak != FLOW_MISSES) fail($sformatf("%0d filled misses waited at most, expected %0d", peak,
+                                          FLOW_MISSES));
+  ready_percent = 100;
+  wait_done();
+  if (counts[CNT_FLOW_MISSES] - misses != chosen.size() ||
+      counts[CNT_FLOW_JOINS] - joins != chosen.size()) begin
+    fail($sformatf("%0d misses and %0d joins for %0d flows", counts[CNT_FLOW_MISSES] - misses,
+                   counts[CNT_FLOW_JOINS] - joins, chosen.size()));
+  end
+  check_misses_closed();
+  // The same flows again, now cached
+  foreach (chosen[index]) void'(add_next(chosen[index], 10));
+  wait_done();
+  check_misses_closed();
+endtask
+
+task automatic case_empty_rows();
+  int target;
+  int number;
+  int installed;
+  longint collisions;
+  flow_place_t place;
+  flow_place_t other;
+  // Pool emptied by flows that keep off both rows of one target flow, which then finds no
+  // free record and no entry to displace and passes untracked
+  target = 900000;
+  place = flow_place(target);
+  installed = 0;
+  for (int flow = 0; installed < FLOW_RECORDS; flow++) begin
+    other = flow_place(flow);
+    if (other.left == place.left || other.right == place.right) continue;
+    void'(add_next(flow, 18));
+    installed++;
+  end
+  wait_done(1_000_000);
+  if (counts[CNT_FLOW_NEW] != FLOW_RECORDS) fail("the pool was not emptied by new flows");
+  collisions = counts[CNT_FLOW_COLLISION];
+  number = add_packet(-1, 32'h100, 40, 0, 1, ACTION_PASS, 0, 0);
+  packets[number].pass_flow = target;
+  // The tracker counts a lookup for every TCP or UDP descriptor, passed or not
+  expected_counts[CNT_FLOW_LOOKUPS]++;
+  wait_done();
+  if (counts[CNT_FLOW_COLLISION] - collisions != 1) begin
+    fail($sformatf("%0d collisions counted for a flow with empty rows and an empty pool, expected 1",
+                   counts[CNT_FLOW_COLLISION] - collisions));
+  end
+endtask
+
+task automatic case_row_pair();
+  int pairs;
+  int first_of_row[int];
+  int pair_first[$];
+  int pair_second[$];
+  // Two new flows of one left row on consecutive lookups, then both again
+  for (int flow = 0; flow < 4000 && pair_first.size() < 12; flow++) begin
+    flow_place_t place;
+    place = flow_place(flow);
+    if (first_of_row.exists(place.left)) begin
+      pair_first.push_back(first_of_row[place.left]);
+      pair_second.push_back(flow);
+      first_of_row.delete(place.left);
+    end else begin
+      first_of_row[place.left] = flow;
+    end
+  end
+  foreach (pair_first[index]) begin
+    void'(add_next(pair_first[index], 30));
+    void'(add_next(pair_second[index], 30));
+  end
+  wait_done();
+  foreach (pair_first[index]) begin
+    void'(add_next(pair_first[index], 30));
+    void'(add_next(pair_second[index], 30));
+  end
+  wait_done();
+  pairs = pair_first.size();
+  if (pairs < 12) fail("too few flows share a left row");
+  if (counts[CNT_FLOW_NEW] != 2 * pairs) fail("a flow of a shared row was installed twice");
+  if (counts[CNT_FLOW_STASHED] != 0) fail("a flow went to the stash on an empty index");
+endtask
+
+// Pairs of flows with one left row and one fingerprint
+task automatic find_false_pairs(int wanted, ref int first[$], ref int second[$]);
+  int seen[int];
+  for (int flow = 0; flow < 400000 && first.size() < wanted; flow++) begin
+    flow_place_t place;
+    int key;
+    place = flow_place(flow);
+    key = place.left * (1 << FLOW_FINGERPRINT_W) + place.fingerprint;
+    if (seen.exists(key)) begin
+      first.push_back(seen[key]);
+      second.push_back(flow);
+      seen.delete(key);
+    end else begin
+      seen[key] = flow;
+    end
+  end
+endtask
+
+task automatic case_false_match();
+  int first[$];
+  int second[$];
+  // The second flow of each pair meets the first one's entry and record first
+  find_false_pairs(8, first, second);
+  if (first.size() < 8) fail("too few fingerprint pairs found");
+  foreach (first[index]) void'(add_next(first[index], 30));
+  wait_done();
+  foreach (second[index]) void'(add_next(second[index], 30));
+  wait_done();
+  if (counts[CNT_FLOW_FALSE_MATCHES] != first.size()) begin
+    fail($sformatf("%0d false matches for %0d pairs", counts[CNT_FLOW_FALSE_MATCHES],
+                   first.size()));
+  end
+  foreach (first[index]) begin
+    void'(add_next(first[index], 30));
+    void'(add_next(second[index], 30));
+  end
+  wait_done();
+  if (counts[CNT_FLOW_NEW] != 2 * first.size()) fail("a flow of a pair was installed twice");
+endtask
+
+// Groups of three flows with one left row and one fingerprint
+task automatic find_false_triples(int wanted, ref int groups[$]);
+  int first_seen[int];
+  int second_seen[int];
+  for (int flow = 0; flow < 2000000 && groups.size() < 3 * wanted; flow++) begin
+    flow_place_t place;
+    int key;
+    place = flow_place(flow);
+    key = place.left * (1 << FLOW_FINGERPRINT_W) + place.fingerprint;
+    if (!first_seen.exists(key)) begin
+      first_seen[key] = flow;
+    end else if (!second_seen.exists(key)) begin
+      second_seen[key] = flow;
+    end else if (second_seen[key] >= 0) begin
+      groups.push_back(first_seen[key]);
+      groups.push_back(second_seen[key]);
+      groups.push_back(flow);
+      second_seen[key] = -1;
+    end
+  end
+endtask
+
+task automatic case_rematch_fill();
+  int groups[$];
+  int triples;
+  int peak;
+  // The first flow of each group is installed, then the other two arrive back to back with
+  // the output throttled, so the third rejects one or two candidates
+  find_false_triples(16, groups);
+  triples = groups.size() / 3;
+  if (triples < 16) fail("too few flows share a row and a fingerprint");
+  for (int group = 0; group < triples; group++) void'(add_next(groups[3*group], 30));
+  wait_done();
+  ready_percent = 40;
+  peak = 0;
+  for (int group = 0; group < triples; group++) begin
+    void'(add_next(groups[3*group+1], 30));
+    void'(add_next(groups[3*group+2], 30));
+  end
+  while (send_queue.size() > 0 || finished < sent) begin
+    @(posedge clk);
+    if (int'(dut.rematch_count) > peak) peak = int'(dut.rematch_count);
+  end
+  wait_done();
+  ready_percent = 100;
+  foreach (groups[index]) void'(add_next(groups[index], 30));
+  wait_done();
+  $display("%0d groups, %0d false matches, rematch queue peak %0d", triples,
+           counts[CNT_FLOW_FALSE_MATCHES], peak);
+  if (counts[CNT_FLOW_FALSE_MATCHES] < 2 * triples) begin
+    fail("a flow of a shared row and fingerprint skipped a false match");
+  end
+  if (counts[CNT_FLOW_NEW] != 3 * triples) fail("a flow of a group was installed twice");
+endtask
+
+task automatic case_notice_race();
+  // Release notices of a flow's previous packet landing in every cycle around the next
+  // packet's lookup
+  notice_delay = 0;
+  scan_cycles = 0;
+  watch_races = 1;
+  for (int gap = 0; gap < 48; gap++) begin
+    for (int flow = 0; flow < 4; flow++) void'(add_next(flow, 20));
+    repeat (gap) @(posedge clk);
+    for (int flow = 0; flow < 4; flow++) void'(add_next(flow, 20));
+    wait_done();
+  end
+  watch_races = 0;
+  check_in_flight_zero();
+  $display("notice in the lookup's cycle %0d times, a cycle before it %0d times",
+           notice_same_cycle, notice_cycle_before);
+  if (notice_same_cycle == 0) fail("no release notice met a lookup of its entry");
+  if (notice_cycle_before == 0) fail("no release notice met a lookup of its entry a cycle later");
+endtask
+
+task automatic case_fill_race();
+  int chosen[$];
+  // A third packet of an evicted flow reaching the cache around the cycle its fill is taken,
+  // with a joined packet ahead of it
+  for (int flow = 0; flow < 2048; flow++) void'(add_next(flow, 10));
+  wait_done();
+  for (int flow = 0; flow < 2048 && chosen.size() < 80; flow++) begin
+    if (flow_record(flow) >= 0 && !record_cached(flow_record(flow))) chosen.push_back(flow);
+  end
+  if (chosen.size() < 80) fail("too few flows left the cache");
+  watch_races = 1;
+  foreach (chosen[index]) begin
+    void'(add_next(chosen[index], 10));
+    void'(add_next(chosen[index], 10));
+    repeat (40 + index) @(posedge clk);
+    void'(add_next(chosen[index], 10));
+    wait_done();
+  end
+  watch_races = 0;
+  check_in_flight_zero();
+  check_misses_closed();
+  $display("lookup of the filled set beside its fill %0d times", fill_beside_lookup);
+  if (fill_beside_lookup == 0) fail("no lookup reached the cache beside the fill of its set");
+endtask
+
+task automatic case_side_wait();
+  int held[4];
+  int refused;
+  int offered;
+  // As set_full, with completions of other flows offered while the fifth lookup retries
+  for (int flow = 0; flow <= 1024; flow++) begin
+    int number;
+    number = add_next(flow, 10, ACTION_PASS, (flow % FLOW_SETS) == 0 && flow < 1024);
+    if ((flow % FLOW_SETS) == 0 && flow < 1024) held[flow/FLOW_SETS] = number;
+  end
+  for (int flow = 2000; flow < 2100; flow++) void'(add_next(flow, 10));
+  refused = 0;
+  offered = 0;
+  repeat (6000) begin
+    @(posedge clk);
+    if (counts[CNT_FLOW_SET_FULL] != 0 && completion_valid) begin
+      offered++;
+      if (!completion_ready) refused++;
+    end
+  end
+  if (counts[CNT_FLOW_SET_FULL] == 0) fail("the fifth flow of a set did not wait");
+  if (offered == 0) fail("no completion offered while the fifth flow waited");
+  if (refused != 0) fail($sformatf("%0d of %0d completions refused while a lookup waited", refused,
+                                   offered));
+  foreach (held[index]) release_held(held[index]);
+  wait_done();
+endtask
+
+task automatic case_dram_errors();
+  int chosen[$];
+  longint writes;
+  // Read errors on the records of evicted flows: each restarts as a new flow, with a joined
+  // packet behind the miss
+  for (int flow = 0; flow < 2048; flow++) void'(add_next(flow, 10));
+  wait_done();
+  for (int flow = 0; flow < 2048 && chosen.size() < 6; flow++) begin
+    if (flow_record(flow) >= 0 && !record_cached(flow_record(flow))) chosen.push_back(flow);
+  end
+  if (chosen.size() < 6) fail("too few flows left the cache");
+  foreach (chosen[index]) begin
+    read_error_address = flow_table_base + DRAM_ADDR_W'(flow_record(chosen[index])) * 64;
+    read_error_armed = 1;
+    flow_of(chosen[index]).read_error = 1;
+    void'(add_next(chosen[index], 10));
+    void'(add_next(chosen[index], 10));
+    wait_done();
+    if (read_error_armed) fail("the record of an evicted flow was not read");
+    read_error_armed = 0;
+  end
+  // A write-back answered with an error is counted, and its flow goes on from the record
+  writes = dram_model.writes;
+  write_error_armed = 1;
+  for (int flow = 3000; flow < 3400; flow++) void'(add_next(flow, 10));
+  wait_done();
+  if (write_error_armed || dram_model.writes == writes) fail("no write-back after arming");
+  expected_counts[CNT_FLOW_WRITE_ERRORS]++;
+  for (int flow = 0; flow < 2048; flow++) void'(add_next(flow, 10));
+  wait_done();
+  check_misses_closed();
+  $display("%0d read errors and %0d write errors counted", counts[CNT_FLOW_READ_ERRORS],
+           counts[CNT_FLOW_WRITE_ERRORS]);
+endtask
+
 task automatic run_case(string name);
   desc_percent = 100;
   ready_percent = 100;
@@ -367,6 +773,15 @@ task automatic run_case(string name);
     "tcp_cases": case_tcp_cases();
     "stash": case_stash();
     "displace_busy": case_displace_busy();
+    "drain_backlog": case_drain_backlog();
+    "empty_rows": case_empty_rows();
+    "row_pair": case_row_pair();
+    "false_match": case_false_match();
+    "rematch_fill": case_rematch_fill();
+    "notice_race": case_notice_race();
+    "fill_race": case_fill_race();
+    "side_wait": case_side_wait();
+    "dram_errors": case_dram_errors();
     "random": begin
       desc_percent = 70;
       ready_percent = 80;

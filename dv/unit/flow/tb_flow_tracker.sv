@@ -55,6 +55,32 @@ module tb_flow_tracker;
       .clk(clk)
   );
 
+  // Error responses put on the reads and writes of chosen records
+  logic [1:0] rresp_seen;
+  logic [1:0] bresp_seen;
+  logic [DRAM_ADDR_W-1:0] read_error_address;
+  bit read_error_armed;
+  bit write_error_armed;
+  bit [(1<<DRAM_ID_W)-1:0] read_error_id;
+  bit [(1<<DRAM_ID_W)-1:0] write_error_id;
+
+  assign rresp_seen = read_error_id[dram.rid] ? 2'b10 : dram.rresp;
+  assign bresp_seen = write_error_id[dram.bid] ? 2'b10 : dram.bresp;
+
+  always @(posedge clk) begin
+    if (dram.arvalid && dram.arready && read_error_armed &&
+        dram.araddr == read_error_address) begin
+      read_error_id[dram.arid] <= 1'b1;
+      read_error_armed = 0;
+    end
+    if (dram.rvalid && dram.rready && dram.rlast) read_error_id[dram.rid] <= 1'b0;
+    if (dram.awvalid && dram.awready && write_error_armed) begin
+      write_error_id[dram.awid] <= 1'b1;
+      write_error_armed = 0;
+    end
+    if (dram.bvalid && dram.bready) write_error_id[dram.bid] <= 1'b0;
+  end
+
   mgd_flow_tracker dut (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -104,7 +130,7 @@ module tb_flow_tracker;
       .dram_wvalid        (dram.wvalid),
       .dram_wready        (dram.wready),
       .dram_bid           (dram.bid),
-      .dram_bresp         (dram.bresp),
+      .dram_bresp         (bresp_seen),
       .dram_bvalid        (dram.bvalid),
       .dram_bready        (dram.bready),
       .dram_arid          (dram.arid),
@@ -116,7 +142,7 @@ module tb_flow_tracker;
       .dram_arready       (dram.arready),
       .dram_rid           (dram.rid),
       .dram_rdata         (dram.rdata),
-      .dram_rresp         (dram.rresp),
+      .dram_rresp         (rresp_seen),
       .dram_rlast         (dram.rlast),
       .dram_rvalid        (dram.rvalid),
       .dram_rready        (dram.rready),
@@ -144,6 +170,7 @@ module tb_flow_tracker;
     pkt_id_t id;
     bit mac_error;
     int tuple_flow;
+    int pass_flow;
     bit scan;
     bit tcp;
     bit tracked;
@@ -180,6 +207,7 @@ module tb_flow_tracker;
     int queue[$];
     bit busy;
     bit expired;
+    bit read_error;
     bit seq_started;
     logic [31:0] next_seq;
   endclass
@@ -289,6 +317,7 @@ module tb_flow_tracker;
     packet.hold = hold;
     packet.step = STEP_OUT;
     packet.previous = -1;
+    packet.pass_flow = -1;
     packets[serial] = packet;
     send_queue.push_back(serial);
     serial++;
@@ -320,12 +349,14 @@ module tb_flow_tracker;
       model = flow_of(packet.flow);
       packet.fresh = !model.exists;
       packet.previous = model.last_packet;
-      if (!model.exists || model.expired) begin
-        if (model.expired) expected_counts[CNT_FLOW_TIMEOUTS]++;
+      if (!model.exists || model.expired || model.read_error) begin
+        if (model.read_error) expected_counts[CNT_FLOW_READ_ERRORS]++;
+        else if (model.expired) expected_counts[CNT_FLOW_TIMEOUTS]++;
         else expected_counts[CNT_FLOW_NEW]++;
         packet.fresh = 1;
         model.exists = 1;
         model.expired = 0;
+        model.read_error = 0;
         model.tcp_state = 0;
         model.drop_flow = 0;
         model.range_valid = 0;
@@ -416,6 +447,11 @@ module tb_flow_tracker;
     if (packet.mac_error) begin
       value.pkt_class = CLASS_MAC_ERROR;
       value.tuple = flow_tuple(packet.tuple_flow);
+    end
+    // A tracked class that the model expects to pass untracked
+    if (packet.pass_flow >= 0) begin
+      value.pkt_class = flow_is_tcp(packet.pass_flow) ? CLASS_TCP : CLASS_UDP;
+      value.tuple = flow_tuple(packet.pass_flow);
     end
     value.payload_len = PKT_LEN_W'(packet.len);
     value.pkt_len = PKT_LEN_W'(packet.len + 54);
@@ -871,6 +907,8 @@ module tb_flow_tracker;
     check_counter(CNT_TCP_RETRANSMIT, "FLOW_TCP_RETRANSMIT");
     check_counter(CNT_DROP_FLOW, "FLOW_DROP_FLOW");
     check_counter(CNT_TCP_DROPPED_RESEND, "FLOW_DROP_RETRANSMIT");
+    check_counter(CNT_FLOW_READ_ERRORS, "FLOW_READ_ERRORS");
+    check_counter(CNT_FLOW_WRITE_ERRORS, "FLOW_WRITE_ERRORS");
     if (counts[CNT_FLOW_STALE_GEN] != 0) fail("stale generation at completion");
     if (dram_model.errors != 0) fail($sformatf("DRAM model reports %0d errors", dram_model.errors));
   endtask
