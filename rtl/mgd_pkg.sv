@@ -557,6 +557,7 @@ package mgd_pkg;
   localparam int unsigned CNT_FLOW_STALE_GEN = 53;
   localparam int unsigned CNT_FLOW_READ_ERRORS = 56;
   localparam int unsigned CNT_FLOW_WRITE_ERRORS = 57;
+  localparam int unsigned CNT_FLOW_AGED = 58;
 
   // Register map byte offsets
   localparam logic [CSR_ADDR_W-1:0] REG_ID = 16'h0000;

@@ -17,7 +17,9 @@ module mgd_flow_cache_chk
     input logic                                c1_update,
     input logic [ENTRY_W-1:0]                  c1_entry,
     input logic                                rematch_push,
-    input logic [        1:0]                  reject_count
+    input logic [        1:0]                  reject_count,
+    input logic                                age_free,
+    input logic [ENTRY_W-1:0]                  age_entry
 );
 
   // An entry with packets in flight or an open miss is never given away
@@ -25,6 +27,9 @@ module mgd_flow_cache_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       evict && valid_q[victim_entry] |-> in_flight_q[victim_entry] == 0 &&
       !pending_q[victim_entry]);
+  a_age_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age_free |-> valid_q[age_entry] && in_flight_q[age_entry] == 0 && !pending_q[age_entry]);
   a_takeover_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       takeover |-> in_flight_q[hit_entry] == 0 && !pending_q[hit_entry]);
@@ -56,5 +61,7 @@ bind mgd_flow_cache mgd_flow_cache_chk u_flow_cache_chk (
     .c1_update(c1_update),
     .c1_entry(c1_entry_q),
     .rematch_push(rematch_push),
-    .reject_count(c1_op_q.reject_count)
+    .reject_count(c1_op_q.reject_count),
+    .age_free(age_free),
+    .age_entry(age_entry_q)
 );

@@ -231,10 +231,39 @@ module mgd_flow_cache
   assign carry_read_data = carry_t'(carry_array_raw);
   assign range_read_data = flow_range_t'(range_array_raw);
 
-  // Side reads of the flops
-  assign completion_drop_flow = drop_flow_q[completion_entry];
-  assign completion_range_valid = range_valid_q[completion_entry];
-  assign completion_generation = generation_q[completion_entry];
+  // Side reads of the flops. A completion's flags are read a stage early, at
+  // the entry of its range read, and a flag set by the completion ahead of it
+  // in that cycle is forwarded. Nothing else changes the flags or generation
+  // of an entry with packets in flight.
+  logic completion_drop_flow_q;
+  logic completion_range_valid_q;
+  logic [FLOW_GEN_W-1:0] completion_generation_q;
+  logic set_drop_flow_last_q;
+  logic set_range_last_q;
+  logic [ENTRY_W-1:0] set_entry_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_drop_flow_last_q <= 1'b0;
+      set_range_last_q <= 1'b0;
+    end else begin
+      set_drop_flow_last_q <= set_drop_flow;
+      set_range_last_q <= set_range;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    completion_drop_flow_q <= drop_flow_q[range_read_entry];
+    completion_range_valid_q <= range_valid_q[range_read_entry];
+    completion_generation_q <= generation_q[range_read_entry];
+    set_entry_last_q <= set_entry;
+  end
+
+  assign completion_drop_flow = completion_drop_flow_q ||
+      (set_drop_flow_last_q && set_entry_last_q == completion_entry);
+  assign completion_range_valid = completion_range_valid_q ||
+      (set_range_last_q && set_entry_last_q == completion_entry);
+  assign completion_generation = completion_generation_q;
 
   // The carry-written bit is read for all four ways beside the tag compare,
   // because the side path reads the array at the entry it finds
@@ -499,18 +528,55 @@ module mgd_flow_cache
   logic [ENTRY_W-1:0] lane_entry;
   logic eviction;
 
+  // Aging sweep: one entry every AGE_STEP_CYCLES, taken only in a cycle with
+  // no lookup, fill, replay or side read, so it uses spare array ports. An
+  // idle entry used since the last pass is only marked unused, and an idle
+  // unused one is written back if dirty and freed. The conditions come from
+  // registers, to keep the sweep off the lookup decision.
+  logic [ENTRY_W-1:0] age_entry_q;
+  logic [$clog2(AGE_STEP_CYCLES)-1:0] age_timer_q;
+  logic [ENTRIES-1:0] used_q;
+  logic age_slot;
+  logic age_idle;
+  logic age_step;
+  logic age_free;
+  logic age_writeback;
+
+  assign age_slot = age_timer_q == 0 && !in_valid && !fill_valid && !replay_valid_q &&
+      !replay_loading_q && !side_carry_read && !side_range_read;
+  assign age_idle = valid_q[age_entry_q] && !pending_q[age_entry_q] &&
+      in_flight_q[age_entry_q] == 0 && !(c1_valid_q && c1_entry_q == age_entry_q);
+  assign age_step = age_slot && !(age_idle && !used_q[age_entry_q] && dirty_q[age_entry_q] &&
+      !writeback_free);
+  assign age_free = age_step && age_idle && !used_q[age_entry_q];
+  assign age_writeback = age_free && dirty_q[age_entry_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_entry_q <= '0;
+      age_timer_q <= '1;
+    end else if (age_step) begin
+      age_entry_q <= age_entry_q + 1'b1;
+      age_timer_q <= '1;
+    end else if (age_timer_q != 0) begin
+      age_timer_q <= age_timer_q - 1'b1;
+    end
+  end
+
   assign lane_hit = take_replay || (in_take && decision == ACT_HIT);
   assign lane_entry = take_replay ? replay_q.entry :
       ((decision == ACT_HIT || decision == ACT_JOIN || decision == ACT_TAKEOVER) ? c0_hit_entry : c0_victim_entry);
   assign eviction = in_take && (decision == ACT_MISS || decision == ACT_INSTALL) && c0_victim_dirty;
 
   // Array ports: side first
-  assign l_read = lane_hit || eviction;
-  assign l_read_entry = lane_entry;
-  assign carry_array_read = carry_read || eviction;
-  assign carry_array_read_entry = side_carry_read ? carry_read_entry : c0_victim_entry;
-  assign range_array_read = range_read || eviction;
-  assign range_array_read_entry = side_range_read ? range_read_entry : c0_victim_entry;
+  assign l_read = lane_hit || eviction || age_writeback;
+  assign l_read_entry = age_writeback ? age_entry_q : lane_entry;
+  assign carry_array_read = carry_read || eviction || age_writeback;
+  assign carry_array_read_entry = side_carry_read ? carry_read_entry :
+      age_writeback ? age_entry_q : c0_victim_entry;
+  assign range_array_read = range_read || eviction || age_writeback;
+  assign range_array_read_entry = side_range_read ? range_read_entry :
+      age_writeback ? age_entry_q : c0_victim_entry;
   assign carry_array_write = carry_write || take_fill;
   assign carry_array_write_entry = side_carry_write ? carry_write_entry : fill_entry;
   assign carry_array_write_data = side_carry_write ? carry_write_data : fill_record.carry;
@@ -522,8 +588,12 @@ module mgd_flow_cache
   assign miss_alloc = in_take && decision == ACT_MISS;
   assign miss_alloc_record = c0_record;
   assign miss_alloc_entry = c0_victim_entry;
-  assign writeback_reserve = eviction;
-  assign writeback_record = record_of(c0_set, tag_q[c0_victim_entry]);
+  assign writeback_reserve = eviction || age_writeback;
+  assign writeback_record = age_writeback ? record_of(
+      age_entry_q[ENTRY_W-1:2], tag_q[age_entry_q]
+  ) : record_of(
+      c0_set, tag_q[c0_victim_entry]
+  );
   assign park_append = in_take && (decision == ACT_MISS || decision == ACT_JOIN);
   assign park_append_miss = (decision == ACT_MISS) ? miss_free_index : miss_of_record;
   assign park_write = park_append;
@@ -636,12 +706,17 @@ module mgd_flow_cache
   assign miss_release_index = drain_miss;
 
   // C1 stage registers
+  logic [FLOW_SET_W-1:0] capture_set;
   logic c1_valid_next;
+
+  assign capture_set = take_fill ? fill_entry[ENTRY_W-1:2] :
+      take_replay ? replay_q.entry[ENTRY_W-1:2] : in_valid ? c0_set : age_entry_q[ENTRY_W-1:2];
   logic [ENTRY_W-1:0] c1_entry_next;
 
   assign c1_valid_next = take_fill || take_replay ||
       (in_take && decision != ACT_JOIN && decision != ACT_MISS);
   assign c1_entry_next = take_fill ? fill_entry : take_replay ? replay_q.entry :
+      !in_valid ? age_entry_q :
       (decision == ACT_HIT || decision == ACT_TAKEOVER) ? c0_hit_entry : c0_victim_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -653,7 +728,7 @@ module mgd_flow_cache
   end
 
   always_ff @(posedge clk) begin
-    c1_writeback_q <= eviction;
+    c1_writeback_q <= eviction || age_writeback;
     if (take_fill) begin
       c1_kind_q <= KIND_FILL;
       c1_fill_key_q <= fill_record.key;
@@ -671,11 +746,11 @@ module mgd_flow_cache
     // The four ways of the set are captured before the victim is known and
     // the victim's way is picked in C1, to keep the victim choice off this path
     for (int way = 0; way < FLOW_WAYS; way++) begin
-      c1_set_generation_q[way] <= generation_q[{c0_set, 2'(way)}];
+      c1_set_generation_q[way] <= generation_q[{capture_set, 2'(way)}];
       c1_set_flags_q[way] <= {
-        carry_ok_q[{c0_set, 2'(way)}],
-        range_valid_q[{c0_set, 2'(way)}],
-        drop_flow_q[{c0_set, 2'(way)}],
+        carry_ok_q[{capture_set, 2'(way)}],
+        range_valid_q[{capture_set, 2'(way)}],
+        drop_flow_q[{capture_set, 2'(way)}],
         1'b0
       };
     end
@@ -846,7 +921,33 @@ module mgd_flow_cache
   assign syn = c1_op_q.desc.tcp_flags[1];
   assign seq = c1_op_q.desc.tcp_seq;
   assign seq_end = seq + 32'(c1_op_q.desc.payload_len);
-  assign c1_generation = restart ? next_generation_q : generation_q[c1_entry_q];
+  // The generation of the C1 entry comes from the ways captured in C0, so the
+  // packet table write needs no read of the whole array. An install takes
+  // the generation it was given in C0, and a restart in the cycle before on
+  // the same entry is forwarded.
+  logic [FLOW_GEN_W-1:0] c1_install_generation_q;
+  logic restart_last_q;
+  logic [ENTRY_W-1:0] restart_last_entry_q;
+  logic [FLOW_GEN_W-1:0] restart_last_generation_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_last_q <= 1'b0;
+    end else begin
+      restart_last_q <= c1_update && restart;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    c1_install_generation_q <= next_generation_q;
+    restart_last_entry_q <= c1_entry_q;
+    restart_last_generation_q <= next_generation_q;
+  end
+
+  assign c1_generation = restart ? next_generation_q :
+      c1_kind_q == KIND_INSTALL ? c1_install_generation_q :
+      (restart_last_q && restart_last_entry_q == c1_entry_q) ? restart_last_generation_q :
+      c1_set_generation_q[c1_entry_q[1:0]];
 
   always_comb begin
     tcp_next = c1_tcp;
@@ -942,6 +1043,7 @@ module mgd_flow_cache
       carry_ok_q <= '0;
       last_valid_q <= '0;
       untrusted_q <= '0;
+      used_q <= '0;
       next_generation_q <= '0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
         in_flight_q[entry] <= '0;
@@ -971,6 +1073,23 @@ module mgd_flow_cache
       end
       if (drain_done) begin
         pending_q[drain_entry_q[drain_head_q]] <= 1'b0;
+      end
+      if (age_free) begin
+        valid_q[age_entry_q] <= 1'b0;
+      end
+
+      // Use marks for the aging sweep
+      if (age_step && age_idle) begin
+        used_q[age_entry_q] <= 1'b0;
+      end
+      if (in_take && (decision == ACT_MISS || decision == ACT_INSTALL)) begin
+        used_q[c0_victim_entry] <= 1'b1;
+      end
+      if (in_take && decision == ACT_TAKEOVER) begin
+        used_q[c0_hit_entry] <= 1'b1;
+      end
+      if (c1_update) begin
+        used_q[c1_entry_q] <= 1'b1;
       end
 
       // C1 ownership
@@ -1049,7 +1168,8 @@ module mgd_flow_cache
     count_pulse[CNT_FLOW_COLLISION] = in_take && ((decision == ACT_INSTALL || decision == ACT_TAKEOVER) &&
         in_result.place == PLACE_DISPLACE || decision == ACT_PASS && in_op.tracked);
     count_pulse[CNT_FLOW_SET_FULL] = set_full && !set_full_counted_q && !take_fill && !take_replay;
-    count_pulse[CNT_FLOW_WRITEBACKS] = eviction;
+    count_pulse[CNT_FLOW_WRITEBACKS] = eviction || age_writeback;
+    count_pulse[CNT_FLOW_AGED] = age_free;
     count_pulse[CNT_FLOW_FALSE_MATCHES] = c1_mismatch;
     count_pulse[CNT_FLOW_TIMEOUTS] = c1_update && timed_out;
     count_pulse[CNT_FLOW_READ_ERRORS] = take_fill && fill_error;

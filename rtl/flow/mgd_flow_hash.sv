@@ -41,7 +41,18 @@ module mgd_flow_hash
 
   // Key words and per-hash seeds
   word_set_t words;
-  logic [HASHES-1:0][31:0] base_seed;
+  logic [HASHES-1:0][31:0] base_seed_q;
+
+  // The per-hash seeds are registered, because they reach every word of
+  // every hash. A new seed is in use from the cycle after it is set.
+  always_ff @(posedge clk) begin
+    base_seed_q[0] <= flow_seed[0];
+    base_seed_q[1] <= flow_seed[1];
+    base_seed_q[2] <= flow_seed[2];
+    for (int digest = 0; digest < DIGEST_WORDS; digest++) begin
+      base_seed_q[3+digest] <= flow_seed[2] + 32'(digest + 1);
+    end
+  end
 
   always_comb begin
     words[0] = in_desc.tuple.src_ip[31:0];
@@ -54,12 +65,6 @@ module mgd_flow_hash
     words[7] = in_desc.tuple.dst_ip[127:96];
     words[8] = {in_desc.tuple.src_port, in_desc.tuple.dst_port};
     words[9] = {23'd0, in_desc.tuple.protocol, in_desc.tuple.ipv6};
-    base_seed[0] = flow_seed[0];
-    base_seed[1] = flow_seed[1];
-    base_seed[2] = flow_seed[2];
-    for (int digest = 0; digest < DIGEST_WORDS; digest++) begin
-      base_seed[3+digest] = flow_seed[2] + 32'(digest + 1);
-    end
   end
 
   // Round 1: seed and first add
@@ -69,7 +74,7 @@ module mgd_flow_hash
     for (int hash = 0; hash < HASHES; hash++) begin
       for (int word = 0; word < KEY_WORDS; word++) begin
         logic [31:0] x;
-        x = words[word] ^ word_seed(base_seed[hash], word);
+        x = words[word] ^ word_seed(base_seed_q[hash], word);
         round1[hash][word] = x + (x << 10);
       end
     end

@@ -18,6 +18,7 @@ package mgd_flow_pkg;
   localparam int unsigned TIME_W = 24;
   localparam int unsigned TIME_SHIFT = 20;
   localparam int unsigned CARRY_W = $bits(carry_t);
+  localparam int unsigned AGE_STEP_CYCLES = 64;
 
   typedef struct packed {
     logic [127:0] addresses;
