@@ -186,7 +186,7 @@ task automatic case_reset_dram();
   if (dram_model.reads != reads) fail("a record was read from DRAM after reset without an install");
 endtask
 
-task automatic case_new_flows(int preload);
+task automatic case_new_flows(int preload, bit check_rate = 1);
   longint start;
   longint reads;
   real rate;
@@ -200,7 +200,7 @@ task automatic case_new_flows(int preload);
   $display("4,096 new flows after %0d: %0.2f cycles per packet, %0d collisions", preload, rate,
            counts[CNT_FLOW_COLLISION]);
   if (preload == 0 && dram_model.reads != reads) fail("new flows read DRAM");
-  if (rate > 2.69) fail($sformatf("%0.2f cycles per new flow, 148.8 Mpps needs 2.69", rate));
+  if (check_rate && rate > 2.69) fail($sformatf("%0.2f cycles per new flow, 148.8 Mpps needs 2.69", rate));
   if (preload > 0 && counts[CNT_FLOW_COLLISION] == 0) fail("a full pool displaced nothing");
   if (preload > 0 && counts[CNT_FLOW_FALSE_MATCHES] == 0) fail("no fingerprint false match seen");
   $display("%0d fingerprint false matches, %0d flows stashed", counts[CNT_FLOW_FALSE_MATCHES],
@@ -408,6 +408,7 @@ bit watch_races;
 int notice_same_cycle;
 int notice_cycle_before;
 int fill_beside_lookup;
+int displace_skipped_busy;
 
 always @(posedge clk) begin
   if (watch_races) begin
@@ -422,6 +423,12 @@ always @(posedge clk) begin
     if (dut.u_cache.take_fill && dut.u_cache.in_valid && dut.u_cache.in_result.found &&
         dut.u_cache.in_result.record[FLOW_SET_W-1:0] == dut.u_cache.fill_entry[FLOW_SET_W+1:2]) begin
       fill_beside_lookup++;
+    end
+    if (dut.u_cache.in_valid && !dut.u_cache.in_result.found &&
+        dut.u_cache.in_result.place == mgd_flow_pkg::PLACE_DISPLACE &&
+        dut.u_cache.displace_ready_q && dut.u_cache.displace_valid_q &&
+        dut.u_cache.busy_result && !dut.u_cache.in_take) begin
+      displace_skipped_busy++;
     end
   end
 end
@@ -751,6 +758,44 @@ task automatic case_dram_errors();
            counts[CNT_FLOW_WRITE_ERRORS]);
 endtask
 
+task automatic case_displace_writeback();
+  // As new_flows_full with write responses held back, so that displacements meet records
+  // whose write-back is unanswered and pass them by. The write-back slots then set the rate,
+  // so the 148.8 Mpps figure, which assumes the 60-cycle DRAM, is not checked here.
+  watch_races = 1;
+  case_new_flows(FLOW_RECORDS - 100, 0);
+  watch_races = 0;
+  $display("%0d displacement candidates passed by for an unanswered write-back",
+           displace_skipped_busy);
+  if (displace_skipped_busy == 0) fail("no displacement met a record with a write-back in flight");
+endtask
+
+task automatic case_aging();
+  longint writebacks;
+  longint writes;
+  int cached;
+  // Idle entries are written back and freed by the aging sweep within two passes, and the
+  // flows carry on from their records
+  for (int flow = 0; flow < 600; flow++) void'(add_next(flow, 20));
+  wait_done();
+  writebacks = counts[CNT_FLOW_WRITEBACKS];
+  writes = dram_model.writes;
+  stopped = 1;
+  repeat (3 * FLOW_SETS * FLOW_WAYS * mgd_flow_pkg::AGE_STEP_CYCLES) @(posedge clk);
+  stopped = 0;
+  last_progress = tb_cycle;
+  cached = 0;
+  for (int entry = 0; entry < FLOW_SETS * FLOW_WAYS; entry++) cached += int'(dut.u_cache.valid_q[entry]);
+  $display("aging: %0d entries left, %0d freed, %0d written back", cached, counts[CNT_FLOW_AGED],
+           counts[CNT_FLOW_WRITEBACKS] - writebacks);
+  if (cached != 0) fail($sformatf("%0d idle entries still cached after three passes", cached));
+  if (counts[CNT_FLOW_WRITEBACKS] - writebacks < 600) fail("idle dirty entries were not written back");
+  if (dram_model.writes - writes < 600) fail("aging write-backs did not reach DRAM");
+  for (int flow = 0; flow < 600; flow++) void'(add_next(flow, 20));
+  wait_done();
+  if (counts[CNT_FLOW_MISSES] < 600) fail("flows freed by aging did not miss");
+endtask
+
 task automatic run_case(string name);
   desc_percent = 100;
   ready_percent = 100;
@@ -782,6 +827,8 @@ task automatic run_case(string name);
     "fill_race": case_fill_race();
     "side_wait": case_side_wait();
     "dram_errors": case_dram_errors();
+    "displace_writeback": case_displace_writeback();
+    "aging": case_aging();
     "random": begin
       desc_percent = 70;
       ready_percent = 80;
