@@ -307,10 +307,15 @@ split across these arrays:
    * - Entry state
      - flops
      - tag, valid, dirty, miss open, in-flight count (14 bits), last packet
-       and its valid bit, drop-flow, dropped range valid, carry written,
+       valid, drop-flow, dropped range valid, carry written, read error,
        generation
      - C0, C1, side path
      - C0, C1, side path
+   * - Last packet
+     - two 1R1W RAMs, 21 bits
+     - packet ID of the flow's last packet
+     - C1 (read in C0), release notice
+     - C1
    * - Lookup array
      - 1R1W RAM, 252 bits
      - key, TCP state, expected sequence, last-seen time
@@ -327,8 +332,16 @@ split across these arrays:
      - completion, eviction
      - completion, fill
 
-The entry state is about 60 bits for each of the 4,096 entries, held in
-flops because every stage reads it in the cycle it decides.
+The entry state is about 40 bits for each of the 4,096 entries, held in
+flops because C0 and the side path read all four ways of a set in the cycle
+they decide. The last packet is read at one entry a cycle by C1 and at one by
+release notices, so it sits in two copies of a 1R1W RAM that take the same
+writes. C1's copy is read in C0 with the entry that goes into C1, and a write
+from the cycle before is forwarded. A release notice reads its copy when it
+arrives and compares the packet ID a cycle later, with the same forwarding, so
+the last packet bit is cleared one cycle after the notice. C1 therefore
+refuses a link to a packet whose notice arrives in its cycle or in the cycle
+before.
 
 Lookup pipeline
 ~~~~~~~~~~~~~~~
@@ -376,7 +389,8 @@ array, raises the in-flight count, takes the last packet as the packet's
 predecessor, stores the packet as the new last packet and writes the packet
 table. A matching record whose last-seen time is older than ``FLOW_TIMEOUT``
 and that has nothing in flight restarts in place as a new flow, counted in
-``FLOW_TIMEOUTS`` (a timeout of 0 turns this off). Last-seen times are 24
+``FLOW_TIMEOUTS`` (a timeout of 0 turns this off). A record read with an
+error response restarts the same way (see `DRAM errors`_). Last-seen times are 24
 bits, so an idle time of more than 2^23 units (about 2.4 hours) wraps and
 reads as recent.
 
@@ -403,6 +417,51 @@ write ID each.
 A lookup that waits in I2 holds the lookups behind it, but fills, replays and
 the whole side path go on, so a set whose ways are all in flight drains and
 the waiting lookup then proceeds.
+
+Aging
+~~~~~
+
+A background sweep frees entries that have gone idle, so dirty records reach
+DRAM without waiting for a lookup to need their way. Every 64 cycles
+(``AGE_STEP_CYCLES``) it looks at the next entry, in a cycle with no op in
+I2, no fill or replay and no side-path read, so it only uses array ports that
+lookups leave free. Each entry has a used bit, set when the entry is
+allocated or taken over and by every C1 update. An idle entry (valid, no open
+miss, nothing in flight and not in C1) that is marked used is only unmarked.
+An idle entry that is not marked is freed, and a dirty one is first read out
+of the three arrays and written back like an eviction (``FLOW_WRITEBACKS``),
+waiting for a free write-back slot. The conditions come from registers, so
+the sweep adds nothing to the lookup decision.
+
+A pass over the 4,096 entries takes 262,144 cycles (about 0.66 ms), so an
+entry that sees no packet for two passes is freed, and one with a packet
+every pass stays. Freed entries are counted in ``FLOW_AGED``. At 148.8 Mpps a
+packet takes at most two reads and two writes of each array, which leaves
+about a quarter of the cycles for the sweep, far more than its one step in
+64.
+
+DRAM errors
+~~~~~~~~~~~
+
+A read or write answered with anything but ``OKAY`` is never retried. The
+tracker keeps running and counts it, because the record it concerns is one
+flow's state and the flow can go on without it.
+
+A record read with an error on either beat is not trusted. Its fill still
+takes the way and closes the miss in the usual order, but it clears
+drop-flow, the dropped range and the carry-written bit and marks the entry.
+The first packet replayed on a marked entry claims it without a key compare
+and restarts the flow in place as a new flow, as a timeout does: TCP state
+none, no carry, a new generation and no link. The packets that joined the
+miss follow it as hits. The read is counted in ``FLOW_READ_ERRORS``. For
+example, a TCP flow that misses with three packets back to back, whose
+record comes back with ``SLVERR``, sees the first packet as a first packet
+(case init, no carry-in) and the next two in order behind it.
+
+A write-back answered with an error is counted in ``FLOW_WRITE_ERRORS``. Its
+entry has already been given to another record, so the tracker cannot keep
+the data. A later miss on that record reads what DRAM holds, which may be the
+state from before the write.
 
 Lookup results
 --------------
@@ -475,9 +534,9 @@ entry until its release notice.
   is forwarded.
 * Carry write: the per-slice holding register is written into the carry
   array, and ``carry_ack`` follows two cycles later.
-* Release notice: the in-flight count drops by one, and the last packet is
-  cleared if it names this packet. A lookup that reads the last packet in the
-  same cycle gets no link.
+* Release notice: the in-flight count drops by one at once, and a cycle
+  later the last packet is cleared if it names this packet. A lookup in C1
+  in either cycle gets no link to it.
 * Completion, in three stages, for a packet whose generation matches the
   entry's:
 
@@ -498,7 +557,11 @@ Drop-flow is also handed down the link chain by the release scheduler, so a
 packet that completed before the flag was set is still dropped if its
 predecessor carried the flag. ``FLOW_DROP_FLOW`` counts the packets that the
 flag turns into drops here, and ``FLOW_DROP_RETRANSMIT`` those that the
-dropped range turns into drops.
+dropped range turns into drops. A packet whose own scan verdict is already a drop
+(counted under its verdict) or that was dropped before the scan is counted in
+neither, so every dropped packet is counted once. For example, a resend that
+overlaps the dropped range and whose own scan also says drop counts in the
+drop verdicts and not in ``FLOW_DROP_RETRANSMIT``.
 
 Where requests meet
 -------------------
@@ -519,7 +582,8 @@ Where requests meet
      - the second waits in I1 for the first's install, then hits its record
    * - Two new flows on one row
      - the second waits in I1 for the first's install and takes another slot
-   * - Lookup and release notice on one entry in one cycle
+   * - Lookup and release notice on one entry in one cycle, or the notice a
+       cycle ahead of the lookup
      - both apply to the in-flight count, and the lookup gets no link to the
        released packet
    * - Completion and eviction of one entry
@@ -571,7 +635,7 @@ gets two events in one cycle.
    * - ``FLOW_SET_FULL`` (48)
      - lookups that waited because no way of their set was free
    * - ``FLOW_WRITEBACKS`` (49)
-     - dirty records written back
+     - dirty records written back, by evictions and by the aging sweep
    * - ``FLOW_SWEEP_FREED`` (50)
      - index entries freed by the table sweep (the sweep is not built, so
        this stays 0)
@@ -584,6 +648,12 @@ gets two events in one cycle.
      - completions turned into drops by the dropped range
    * - ``FLOW_STALE_GEN`` (53)
      - completions with a stale generation (zero in a correct design)
+   * - ``FLOW_READ_ERRORS`` (56)
+     - records read with an error response, each restarted as a new flow
+   * - ``FLOW_WRITE_ERRORS`` (57)
+     - record write-backs answered with an error response
+   * - ``FLOW_AGED`` (58)
+     - idle entries freed by the aging sweep
 
 Not built and known limits
 --------------------------
@@ -596,13 +666,11 @@ These parts of the plan are not in the RTL yet:
   1,048,576 new flows (8,192 in ``make pnr``), and from then on every new
   flow displaces an idle one. A timed-out record is still restarted in place
   when its own flow comes back.
-* The aging sweep of the context cache. Dirty entries stay until a lookup
-  needs their way.
 * Moving stash entries back into a row when a row entry frees. Entries leave
-  the stash only by reset.
+  the stash only by reset. Row entries free only through the table sweep, so
+  this waits for it.
 * A prefetch of the record after the headers. The parser's descriptor comes
   after the last beat, so the lookup starts there.
-* DRAM error responses are ignored.
 
 These limits of the built design are known:
 
@@ -617,7 +685,9 @@ These limits of the built design are known:
   not been seen in the tests.
 * A packet can reject at most three candidates. A fourth false match is
   asserted never to happen.
-* The entry state is held in flops, about 245,000 of them at full size.
+* The entry state is held in flops, about 160,000 of them at full size.
+* A write-back answered with an error leaves the record in DRAM as it was,
+  and a later miss trusts it.
 Synthesis
 ---------
 
@@ -723,6 +793,52 @@ that nothing is valid or ready in reset.
      - the random test with ten slices sending carry writes
    * - ``flow_random_tiny``
      - the random test over 40 flows in the tiny build
+   * - ``flow_fill_race``
+     - 80 evicted flows, each with a miss, a joined packet and a third packet
+       sent 40 to 119 cycles later, so that third packets reach C0 in and
+       around the cycle their fill is taken. Fails unless one did (FT-03)
+   * - ``flow_notice_race``
+     - pairs of packets of four flows sent 0 to 47 cycles apart with no
+       release delay, so release notices meet the next lookup of their entry
+       in its cycle and in the cycle before. Fails unless both happened, and
+       every in-flight count is 0 at the end (FT-04, FT-24)
+   * - ``flow_side_wait``
+     - as ``flow_set_full``, failing if a completion offered while the
+       fifth lookup waits is refused (FT-07)
+   * - ``flow_false_match``
+     - eight pairs of flows with one left row and one fingerprint, found
+       with the testbench's copy of the hashes: the second of each pair
+       false-matches once, and both are found later (FT-18)
+   * - ``flow_rematch_fill``
+     - 16 groups of three such flows, the last two of each back to back with
+       the output ready 40% of the time, so lookups reject one or two
+       candidates and replays queue for the index (FT-18)
+   * - ``flow_row_pair``
+     - twelve pairs of new flows of one left row on consecutive lookups,
+       then both again (FT-19)
+   * - ``flow_drain_backlog``
+     - 40 evicted flows with two packets each while the output is held, so
+       all 32 misses are filled and wait in the drain queue. Checks the
+       misses and joins, that no miss or pending entry is left, and the
+       flows again
+   * - ``flow_empty_rows``
+     - 8,192 new flows that keep off both rows of one further flow empty
+       the pool, then that flow finds no record and nothing to displace and
+       passes untracked, counted once in ``FLOW_COLLISIONS``
+   * - ``flow_displace_writeback``
+     - as ``flow_new_flows_full`` with write responses delayed by 400
+       cycles. Fails unless displacements passed by records whose
+       write-back was unanswered (the counterpart of FT-20). The rate is
+       printed but not checked, because the write-back slots set it here
+   * - ``flow_aging``
+     - 600 flows, then three sweep passes without traffic: every entry is
+       freed and every dirty one written back, then the flows miss and carry
+       on from their records
+   * - ``flow_dram_errors``
+     - read errors on the records of six evicted flows, each missed with two
+       packets: the flow restarts as new and the joined packet follows in
+       order. Then a write-back answered with an error, counted, and every
+       flow again
 
 .. list-table:: Measured results
    :header-rows: 1
@@ -741,12 +857,15 @@ that nothing is valid or ready in reset.
      - ``make test`` (``flow_new_flows_full``)
 
 The FT cases of the flow-tracker test cases not run as directed tests yet are
-FT-03, FT-04, FT-07, FT-09, FT-15, FT-16, FT-18 to FT-20 and FT-24.
-Fingerprint false matches (FT-18) occur in ``flow_new_flows_full``, which
-fails if it sees none, and two new flows on one row (FT-19) occur in
-``flow_new_flows``, both checked by the model but not set up on purpose. FT-09
-is a release-scheduler case. FT-15, FT-16 and FT-20 belong to the table sweep
-and the victim read, which are not built.
+FT-09, FT-15, FT-16 and FT-20. FT-09 is a release-scheduler case. FT-15 and
+FT-16 belong to the table sweep, which is not built. FT-20 was written for a
+victim read that the revised index does not have (a displacement needs no
+DRAM read). Its counterpart, a displacement that passes by a record whose
+write-back is unanswered, runs as ``flow_displace_writeback``.
+
+The cases that depend on a race count the race in the testbench (through
+the cache's own signals) and fail if it never happened, so a change of
+pipeline timing cannot leave them passing without the case.
 
 Protocol models
 ---------------

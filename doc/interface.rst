@@ -1196,6 +1196,13 @@ range (37). Alert records have their own drop counters (32 and 54).
      - alert records dropped because the record queue was full
    * - 55
      - alert write responses with an error (``SLVERR`` or ``DECERR``)
+   * - 56
+     - flow records read from DRAM with an error response, each then
+       restarted as a new flow
+   * - 57
+     - flow record write-backs answered with an error response
+   * - 58
+     - flow context cache entries freed by the aging sweep
    * - 64 to 95
      - packets decided by each statistics group
 
@@ -1378,6 +1385,33 @@ Requests that meet
      - a packet takes the value in force when its descriptor is issued
    * - ``RING_CONSUMER`` written while a record is written
      - the record is dropped only if the value before the write left no room
+
+Error responses
+---------------
+
+The block never retries a bus transfer. A transfer answered with an error
+is handled as below. The flow tracker takes every response other than
+``OKAY`` as an error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Transfer
+     - Outcome
+   * - Table image read (host)
+     - the image is rejected with ``TABLE_STATUS.result`` 6 and the
+       load-error interrupt, and the active epoch stays in use
+   * - Alert record write (host)
+     - counted in counter 55, and the record is still published
+   * - Flow record read (DRAM)
+     - counted in counter 56. The record is not trusted: the packet that
+       missed on it starts its flow as new, with no carry, no drop-flow flag
+       and no dropped range, and the packets that joined that miss follow
+       it
+   * - Flow record write-back (DRAM)
+     - counted in counter 57. The cache has already let the entry go, so a
+       later miss on that record reads whatever DRAM holds
 
 Build configurations
 --------------------

@@ -103,6 +103,9 @@ enum mgd_class {
 #define MGD_CNT_UNRECORDED          39u
 #define MGD_CNT_ALERT_QUEUE_DROP    54u
 #define MGD_CNT_ALERT_WRITE_ERROR   55u
+#define MGD_CNT_FLOW_READ_ERROR     56u
+#define MGD_CNT_FLOW_WRITE_ERROR    57u
+#define MGD_CNT_FLOW_AGED           58u
 #define MGD_CNT_STAT_GROUP(g)       (64u + (g))
 #define MGD_COUNTERS                96u
 
