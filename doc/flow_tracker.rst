@@ -693,31 +693,60 @@ Synthesis
 
 The tracker is synthesized alone at full size by ``make synth`` (run
 ``flow_tracker``), against the ASAP7 slow corner at 2,500 ps. A run misses the
-clock when its estimated slack is negative.
+clock when its estimated slack is negative, and it still does.
 
 .. list-table:: Synthesis of ``mgd_flow_tracker``, full size (``make synth``)
    :header-rows: 1
 
-   * - Cells
+   * - RTL
+     - Cells
      - Registers
      - Slack, estimate (ps)
      - Slack, ideal clocks (ps)
-     - Latest path
      - Run time (s)
-   * - 1,593,354
-     - 281,549
-     - 76
-     - -661
-     - ``u_index.i2_result_q[0]`` to ``u_cache.c1_writeback_generation_q``
-     - 440
+   * - before the changes below, run again
+     - 1,690,369
+     - 313,637
+     - -783
+     - -930
+     - 820
+   * - as built
+     - 1,244,497
+     - 203,514
+     - -907
+     - -930
+     - 432
 
-The latest path runs from the op in I2 through the victim choice of C0 to the
-capture of the evicted entry's generation. The paths that missed in earlier
-runs were fixed in the RTL: the index write no longer reaches I1 in the same
-cycle, I2 has two slots, the counter pulses, the carry read request and the
-DRAM address channels leave from registers, the displacement victim is
-picked a cycle ahead and the idle time is compared with a registered expiry.
-No timing exception is used. The entry state makes up most of the registers.
+Both rows were measured on the same machine with the same tools, the first
+from the RTL as it stood before the changes in this section. The run of that
+RTL recorded earlier (estimate 76 ps, ideal -661 ps) was not reproduced. The
+estimate of one netlist moves by a few hundred ps between runs of nearly the
+same RTL (the hash's seed inputs went from 21 ps to -360 ps with no change
+there), so the ideal figure and the path list are the better guide.
+
+The last packet of each entry (86,016 bits) now sits in two 1R1W RAMs
+instead of flops, and the flops went down by about 110,000. The path that
+missed by 661 ps, from the op in I2 through the victim choice to the evicted
+entry's generation, is gone: C0 captures the generation and flags of all
+four ways of the set before the victim is known, and C1 picks the victim's
+way. The paths that showed up behind it were cut the same way. The stash
+write is registered in the index (I1 treats the slot as used and holds an op
+of its rows until it lands), the carry-written bit is read beside the tag
+compare, a completion's flags are read a stage early with forwarding, the
+packet table takes the generation from the captured ways, and the hash seeds
+are registered. No timing exception is used.
+
+The tracker still misses. Every remaining path of the two lists starts at
+the op in I2 (or at I1's search) and runs through C0's decision: the tag
+compare of the record's set, the victim choice and the outcome, which then
+drive the parking lists, the write-back slot record, the entry flops and the
+C1 registers. The worst are ``u_index.i1_op_q`` to ``u_index.i2_result_q``
+(estimate -907 ps), ``u_index.i2_result_q`` to ``u_dram.slot_record_q``
+(estimate -891 ps) and ``u_index.i2_result_q`` to ``u_cache.park_next_q``
+(ideal -930 ps). Cutting one endpoint at a time only uncovers the next, so
+the fix is a tag stage ahead of C0 that reads the four ways of the set into
+registers when the op enters I2, with forwarding of the C0, C1, fill and
+release updates made since. It is not built.
 
 Tests
 -----
