@@ -688,6 +688,10 @@ These limits of the built design are known:
 * The entry state is held in flops, about 160,000 of them at full size.
 * A write-back answered with an error leaves the record in DRAM as it was,
   and a later miss trusts it.
+* New flows that evict dirty records are paced by the 32 write-back slots.
+  With write responses 400 cycles late, 4,096 new flows on an empty pool
+  took 6.19 cycles per packet in ``flow_displace_writeback`` (``make
+  test``), against 2.57 with the 60-cycle model.
 Synthesis
 ---------
 
@@ -877,7 +881,7 @@ that nothing is valid or ready in reset.
      - Target
      - Measured by
    * - 4,096 new flows back to back, empty index
-     - 1.96 cycles per packet, no DRAM read
+     - 1.97 cycles per packet, no DRAM read
      - 2.69 (148.8 Mpps)
      - ``make test`` (``flow_new_flows``)
    * - 4,096 new flows, pool empty after 100
