@@ -435,7 +435,8 @@ the sweep adds nothing to the lookup decision.
 
 A pass over the 4,096 entries takes 262,144 cycles (about 0.66 ms), so an
 entry that sees no packet for two passes is freed, and one with a packet
-every pass stays. Freed entries are counted in ``FLOW_AGED``. At 148.8 Mpps a
+every pass stays. The tiny testbench build (``MGD_FLOW_TINY``) steps every 4
+cycles, so its tests meet the sweep under traffic. Freed entries are counted in ``FLOW_AGED``. At 148.8 Mpps a
 packet takes at most two reads and two writes of each array, which leaves
 about a quarter of the cycles for the sweep, far more than its one step in
 64.
@@ -867,6 +868,11 @@ that nothing is valid or ready in reset.
      - 600 flows, then three sweep passes without traffic: every entry is
        freed and every dirty one written back, then the flows miss and carry
        on from their records
+   * - ``flow_random_aging``
+     - tiny build: eight rounds of random traffic on a moving window of 20
+       flows with idle gaps, so entries are freed beside live ones and their
+       flows come back through DRAM. Fails unless entries were freed and
+       read again
    * - ``flow_dram_errors``
      - read errors on the records of six evicted flows, each missed with two
        packets: the flow restarts as new and the joined packet follows in

@@ -18,7 +18,13 @@ package mgd_flow_pkg;
   localparam int unsigned TIME_W = 24;
   localparam int unsigned TIME_SHIFT = 20;
   localparam int unsigned CARRY_W = $bits(carry_t);
+  // The tiny testbench build ages every 4 cycles, so its tests meet the sweep
+  // under traffic
+`ifdef MGD_FLOW_TINY
+  localparam int unsigned AGE_STEP_CYCLES = 4;
+`else
   localparam int unsigned AGE_STEP_CYCLES = 64;
+`endif
 
   typedef struct packed {
     logic [127:0] addresses;

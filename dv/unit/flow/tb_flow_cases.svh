@@ -345,6 +345,34 @@ task automatic case_random(int flows_used, int count, bit with_reset);
   end
 endtask
 
+task automatic case_random_aging();
+  // Tiny build, where the aging sweep steps every 4 cycles: rounds of random traffic on a
+  // moving window of flows with idle gaps, so entries age out beside live ones and come back
+  desc_percent = 90;
+  ready_percent = 70;
+  for (int round = 0; round < 8; round++) begin
+    int base;
+    base = $urandom_range(40);
+    for (int index = 0; index < 300; index++) begin
+      int flow;
+      flow = base + $urandom_range(19);
+      if ($urandom_range(99) < 10) begin
+        void'(add_at(flow, stream_seq(flow) + 32'($urandom_range(1, 5000)), 40));
+      end else begin
+        void'(add_next(flow, $urandom_range(99) < 10 ? 0 : $urandom_range(1, 1400),
+                       $urandom_range(99) < 3 ? ACTION_DROP : ACTION_PASS));
+      end
+    end
+    wait_done(2_000_000);
+    repeat ($urandom_range(300, 3000)) @(posedge clk);
+    last_progress = tb_cycle;
+  end
+  $display("aging under traffic: %0d entries freed, %0d DRAM reads", counts[CNT_FLOW_AGED],
+           dram_model.reads);
+  if (counts[CNT_FLOW_AGED] == 0) fail("the aging sweep freed nothing");
+  if (dram_model.reads == 0) fail("no flow came back to a freed entry");
+endtask
+
 // Rows and fingerprint of a flow, computed as the tracker's hash stage does
 typedef struct {
   int left;
@@ -829,6 +857,7 @@ task automatic run_case(string name);
     "dram_errors": case_dram_errors();
     "displace_writeback": case_displace_writeback();
     "aging": case_aging();
+    "random_aging": case_random_aging();
     "random": begin
       desc_percent = 70;
       ready_percent = 80;
