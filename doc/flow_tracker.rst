@@ -383,14 +383,14 @@ miss and not held by the op in C1). Invalid ways are taken first, then clean
 idle ones, then dirty idle ones. A dirty victim is read out of the three
 arrays in C0 and written back from C1 (``FLOW_WRITEBACKS``).
 
-C1 compares the stored key with the packet's. A mismatch sends the packet
-back to the index. Otherwise C1 applies the TCP case table, writes the lookup
+C1 compares the stored key with the packet's. A mismatch sends the packet back
+to the index. Otherwise C1 applies the TCP case table, writes the lookup
 array, raises the in-flight count, takes the last packet as the packet's
 predecessor, stores the packet as the new last packet and writes the packet
 table. A matching record whose last-seen time is older than ``FLOW_TIMEOUT``
 and that has nothing in flight restarts in place as a new flow, counted in
-``FLOW_TIMEOUTS`` (a timeout of 0 turns this off). A record read with an
-error response restarts the same way (see `DRAM errors`_). Last-seen times are 24
+``FLOW_TIMEOUTS`` (a timeout of 0 turns this off). A record read with an error
+response restarts the same way (see `DRAM errors`_). Last-seen times are 24
 bits, so an idle time of more than 2^23 units (about 2.4 hours) wraps and
 reads as recent.
 
@@ -434,12 +434,12 @@ waiting for a free write-back slot. The conditions come from registers, so
 the sweep adds nothing to the lookup decision.
 
 A pass over the 4,096 entries takes 262,144 cycles (about 0.66 ms), so an
-entry that sees no packet for two passes is freed, and one with a packet
-every pass stays. The tiny testbench build (``MGD_FLOW_TINY``) steps every 4
-cycles, so its tests meet the sweep under traffic. Freed entries are counted in ``FLOW_AGED``. At 148.8 Mpps a
-packet takes at most two reads and two writes of each array, which leaves
-about a quarter of the cycles for the sweep, far more than its one step in
-64.
+entry that sees no packet for two passes is freed, and one with a packet every
+pass stays. The tiny testbench build (``MGD_FLOW_TINY``) steps every 4 cycles,
+so its tests meet the sweep under traffic. Freed entries are counted in
+``FLOW_AGED``. At 148.8 Mpps a packet takes at most two reads and two writes
+of each array, which leaves about a quarter of the cycles for the sweep, far
+more than its one step in 64.
 
 DRAM errors
 ~~~~~~~~~~~
@@ -558,11 +558,11 @@ Drop-flow is also handed down the link chain by the release scheduler, so a
 packet that completed before the flag was set is still dropped if its
 predecessor carried the flag. ``FLOW_DROP_FLOW`` counts the packets that the
 flag turns into drops here, and ``FLOW_DROP_RETRANSMIT`` those that the
-dropped range turns into drops. A packet whose own scan verdict is already a drop
-(counted under its verdict) or that was dropped before the scan is counted in
-neither, so every dropped packet is counted once. For example, a resend that
-overlaps the dropped range and whose own scan also says drop counts in the
-drop verdicts and not in ``FLOW_DROP_RETRANSMIT``.
+dropped range turns into drops. A packet whose own scan verdict is already a
+drop (counted under its verdict) or that was dropped before the scan is
+counted in neither, so every dropped packet is counted once. For example, a
+resend that overlaps the dropped range and whose own scan also says drop
+counts in the drop verdicts and not in ``FLOW_DROP_RETRANSMIT``.
 
 Where requests meet
 -------------------
@@ -730,9 +730,9 @@ same RTL (the hash's seed inputs went from 21 ps to -360 ps with no change
 there), so the ideal figure and the path list are the better guide.
 
 The last packet of each entry (86,016 bits) now sits in two 1R1W RAMs
-instead of flops, and the flops went down by about 110,000. The path that
+instead of flops, and the registers went down by about 110,000. The path that
 missed by 661 ps, from the op in I2 through the victim choice to the evicted
-entry's generation, is gone: C0 captures the generation and flags of all
+entry's generation, is gone. C0 now captures the generation and flags of all
 four ways of the set before the victim is known, and C1 picks the victim's
 way. The paths that showed up behind it were cut the same way. The stash
 write is registered in the index (I1 treats the slot as used and holds an op
