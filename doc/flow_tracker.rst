@@ -683,16 +683,18 @@ These limits of the built design are known:
   its head, the queue can only drain through the index stage, which waits
   for the queue, and lookups stop. It needs three queued false matches at
   once (about one lookup in a thousand has one at a half-full index) and has
-  not been seen in the tests.
+  not been seen in the tests. ``flow_rematch_fill``, built to queue false
+  matches, reaches two.
 * A packet can reject at most three candidates. A fourth false match is
   asserted never to happen.
 * The entry state is held in flops, about 160,000 of them at full size.
 * A write-back answered with an error leaves the record in DRAM as it was,
   and a later miss trusts it.
 * New flows that evict dirty records are paced by the 32 write-back slots.
-  With write responses 400 cycles late, 4,096 new flows on an empty pool
-  took 6.19 cycles per packet in ``flow_displace_writeback`` (``make
-  test``), against 2.57 with the 60-cycle model.
+  With write responses 400 cycles late, 4,096 new flows with the pool empty
+  after 100 took 6.19 cycles per packet in ``flow_displace_writeback``
+  (``make test``), against 2.57 with the 60-cycle model.
+
 Synthesis
 ---------
 
