@@ -23,10 +23,15 @@ class tb_scoreboard;
   int missing;
   int print_limit = 20;
   tb_stats latency;
+  tb_stats latency_target_sizes;
+
+  // The latency target covers packets up to 1,518 bytes with the FCS
+  localparam int unsigned TARGET_FRAME_BYTES = 1514;
 
   function new(string name);
     this.name = name;
-    latency   = new({name, " latency, last byte in to first byte out"});
+    latency = new({name, " latency, last byte in to first byte out"});
+    latency_target_sizes = new({name, " latency of frames up to 1,514 bytes"});
   endfunction
 
   local function void note(string text);
@@ -209,8 +214,11 @@ class tb_scoreboard;
            expect_tuser[candidate]
            ));
     end
-    if (ingress[candidate].last_in_cycle >= 0)
+    if (ingress[candidate].last_in_cycle >= 0) begin
       latency.add(packet.first_out_cycle - ingress[candidate].last_in_cycle);
+      if (packet.data.size() <= TARGET_FRAME_BYTES)
+        latency_target_sizes.add(packet.first_out_cycle - ingress[candidate].last_in_cycle);
+    end
   endfunction
 
   function int outstanding();
@@ -387,7 +395,7 @@ class tb_mac_source;
         fifo_used -= sent;
         if (beat == 0) begin
           current.first_in_cycle  = tb_cycle;
-          current.ingress_time_ns = cycle_time_ns(tb_cycle);
+          current.ingress_time_ns = time_at_cycle(tb_cycle);
         end
         presenting = 0;
         beat++;

@@ -17,8 +17,23 @@ package mgd_tb_pkg;
   // Updated on the falling edge, so it is stable wherever the rising edge is sampled
   longint tb_cycle;
 
+  // Carry writes seen by the probe bound into the flow tracker, per slice, and the
+  // continued packets among them that another slice scanned than the flow's previous one
+  int probe_slice_writes[int];
+  int probe_unknown_writes;
+  int probe_continued;
+  int probe_handovers;
+
   function automatic longint unsigned cycle_time_ns(longint cycle);
     return longint'(cycle) * 5 / 2;
+  endfunction
+
+  // The time input runs ahead of the cycle count by this much once a case has
+  // skipped an idle period
+  longint unsigned time_skipped_ns;
+
+  function automatic longint unsigned time_at_cycle(longint cycle);
+    return cycle_time_ns(cycle) + time_skipped_ns;
   endfunction
 
   `include "mgd_tb_packet.svh"

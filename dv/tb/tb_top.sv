@@ -16,6 +16,8 @@ module tb_top;
   localparam logic [15:0] REG_IRQ_STATUS = 16'h010;
   localparam logic [15:0] REG_IRQ_ENABLE = 16'h014;
   localparam logic [15:0] REG_OVERLOAD_THRESHOLD = 16'h01C;
+  localparam logic [15:0] REG_FLOW_SEED0 = 16'h020;
+  localparam logic [15:0] REG_FLOW_TIMEOUT = 16'h02C;
   localparam logic [15:0] REG_TABLE_ADDR_LO = 16'h030;
   localparam logic [15:0] REG_TABLE_ADDR_HI = 16'h034;
   localparam logic [15:0] REG_TABLE_LEN = 16'h038;
@@ -41,7 +43,7 @@ module tb_top;
   end
   always @(negedge clk) begin
     tb_cycle <= tb_cycle + 1;
-    time_ns  <= cycle_time_ns(tb_cycle + 1);
+    time_ns  <= time_at_cycle(tb_cycle + 1);
   end
 
   mgd_axis_if #(
@@ -196,7 +198,30 @@ module tb_top;
   int image_generation;
   int unsigned image_length;
 
+  // Flow hash seeds that the generator placed the flows of a case with
+  localparam logic [31:0] FLOW_SEEDS[3] = '{32'h1234_5678, 32'h9ABC_DEF0, 32'h0F1E_2D3C};
+
+  // Mid-traffic reset once this many frames are in, and the case that follows it
+  int reset_after_frames = -1;
+  int lost_before_reset;
+
+  // Slice use and jumbo latency checks
+  int min_handovers = -1;
+  bit every_slice;
+  longint latency_max = -1;
+
+  // Idle period skipped on the time input once the frames up to idle_after have left,
+  // with the frames behind them held at the source until then
+  int idle_after = -1;
+  longint unsigned idle_ns;
+  int flow_timeout = -1;
+  bit idle_skipped;
+
+  // Cycles after reset for which the flow index sweep holds ingress closed
+  int index_rows = -1;
+
   // Policy settings, written after every reset
+  bit flow_seeds;
   bit no_image;
   bit fail_closed;
   int overload_threshold = -1;
@@ -360,6 +385,8 @@ module tb_top;
   endtask
 
   task automatic apply_settings();
+    if (flow_seeds) foreach (FLOW_SEEDS[i]) registers.write(REG_FLOW_SEED0 + 16'(4 * i), FLOW_SEEDS[i]);
+    if (flow_timeout >= 0) registers.write(REG_FLOW_TIMEOUT, flow_timeout);
     if (fail_closed) registers.write(REG_CONTROL, 32'h3);
     if (overload_threshold >= 0) registers.write(REG_OVERLOAD_THRESHOLD, overload_threshold);
   endtask
@@ -510,16 +537,35 @@ module tb_top;
     source.hold_from = -1;
   endtask
 
+  // Once everything before the idle period has left and gone quiet for a while, the time
+  // input jumps ahead and the held frames go
+  longint idle_quiet_since = -1;
+  task automatic skip_idle_when_due();
+    if (idle_after < 0 || idle_skipped) return;
+    if (frames[idle_after].last_in_cycle < 0 || scoreboard.outstanding() > 0) begin
+      idle_quiet_since = -1;
+      return;
+    end
+    if (idle_quiet_since < 0) idle_quiet_since = tb_cycle;
+    if (tb_cycle - idle_quiet_since < 2000) return;
+    idle_skipped = 1;
+    time_skipped_ns += idle_ns;
+    $display("idle period: time input moved on by %0d ns at cycle %0d", idle_ns, tb_cycle);
+    source.hold_from = -1;
+  endtask
+
   task automatic run_traffic(longint quiet_limit);
     longint quiet_since = tb_cycle;
     while (1) begin
       repeat (100) @(posedge clk);
       switch_epoch_when_due();
+      skip_idle_when_due();
       if (coalesce_count != 0 || coalesce_time != 0) check_coalescing();
       if (!ring_hold) drain_alerts();
       if (!source.finished() || scoreboard.outstanding() > 0) quiet_since = tb_cycle;
       if (tb_cycle - quiet_since > quiet_limit) break;
       if (reset_at >= 0 && tb_cycle >= reset_at) break;
+      if (reset_after_frames >= 0 && source.delivered >= reset_after_frames) break;
     end
   endtask
 
@@ -538,6 +584,33 @@ module tb_top;
     if (sink != null) sink.scoreboard = scoreboard;
     alerts_seen = 0;
     alert_errors = 0;
+    probe_slice_writes.delete();
+    probe_unknown_writes = 0;
+    probe_continued = 0;
+    probe_handovers = 0;
+  endtask
+
+  // Which slice wrote each carry is only seen through the probe bound into the flow
+  // tracker, so a case that asks about slices fails when the probe saw nothing
+  task automatic check_slices();
+    int writes = 0;
+    string text = "";
+    for (int slice = 0; slice < int'(mgd_pkg::SLICES); slice++) begin
+      int count = probe_slice_writes.exists(slice) ? probe_slice_writes[slice] : 0;
+      writes += count;
+      text = {text, $sformatf(" %0d", count)};
+      if (every_slice && count == 0) fail($sformatf("slice %0d wrote no carry", slice));
+    end
+    $display("carry writes per slice:%s; %0d continued packets, %0d on another slice than the previous packet of their flow",
+             text, probe_continued, probe_handovers);
+    if ((min_handovers >= 0 || every_slice) && writes == 0)
+      fail("the flow tracker probe saw no carry write, so slice use could not be checked");
+    if (probe_unknown_writes != 0)
+      fail($sformatf("%0d carry writes for packets the flow tracker never handed on",
+                     probe_unknown_writes));
+    if (min_handovers >= 0 && probe_handovers < min_handovers)
+      fail($sformatf("%0d continued packets scanned on another slice, expected at least %0d",
+                     probe_handovers, min_handovers));
   endtask
 
   // Checks at the end of a case, once its traffic has gone quiet
@@ -558,13 +631,20 @@ module tb_top;
     end else if (scoreboard.expected_alert.num() != 0) begin
       fail($sformatf("%0d expected alert records never arrived", scoreboard.expected_alert.num()));
     end
-    if (source.lost.size() != 0)
-      fail($sformatf("%0d frames lost at the MAC source", source.lost.size()));
+    if (source.lost.size() + lost_before_reset != 0)
+      fail($sformatf("%0d frames lost at the MAC source", source.lost.size() + lost_before_reset));
+    lost_before_reset = 0;
     if (sink.protocol_errors + dram_model.errors + host_model.errors + registers.errors != 0)
       fail("bus protocol errors");
     check_counters();
     check_scan_profile();
+    check_slices();
     scoreboard.latency.print();
+    if (latency_max >= 0) begin
+      longint worst = scoreboard.latency.maximum();
+      if (worst < 0 || worst > latency_max)
+        fail($sformatf("largest latency %0d cycles, bound %0d", worst, latency_max));
+    end
     $display("alerts: %0d records checked, %0d errors", alerts_seen, alert_errors);
   endtask
 
@@ -585,6 +665,15 @@ module tb_top;
     void'($value$plusargs("coalesce_time=%d", coalesce_time));
     void'($value$plusargs("overload_threshold=%d", overload_threshold));
     void'($value$plusargs("sink_stall=%d", sink_stall));
+    void'($value$plusargs("reset_after_frames=%d", reset_after_frames));
+    void'($value$plusargs("min_handovers=%d", min_handovers));
+    void'($value$plusargs("latency_max=%d", latency_max));
+    void'($value$plusargs("index_rows=%d", index_rows));
+    every_slice = $test$plusargs("every_slice");
+    flow_seeds = $test$plusargs("flow_seeds");
+    void'($value$plusargs("idle_after=%d", idle_after));
+    void'($value$plusargs("idle_ns=%d", idle_ns));
+    void'($value$plusargs("flow_timeout=%d", flow_timeout));
     ring_hold = $test$plusargs("ring_hold");
     no_image = $test$plusargs("no_image");
     fail_closed = $test$plusargs("fail_closed");
@@ -640,6 +729,7 @@ module tb_top;
     if (bad_image != "") check_bad_image(bad_image, image_length);
 
     if (epoch_switch_after >= 0) source.hold_from = epoch_switch_after + 1;
+    if (idle_after >= 0) source.hold_from = idle_after + 1;
     if (sink_stall > 0) begin
       sink_ready_percent = sink.ready_percent;
       sink.ready_percent = 0;
@@ -654,22 +744,31 @@ module tb_top;
     run_traffic(20000);
     if (epoch_switch_after >= 0 && !epoch_switched)
       fail($sformatf("frame %0d never came in, so the epoch never switched", epoch_switch_after));
+    if (idle_after >= 0 && !idle_skipped)
+      fail($sformatf("frames up to %0d never left, so no idle period was skipped", idle_after));
 
     // Reset in mid-traffic. Every port is offered a transfer in the first cycle after it:
     // an ARP frame on ingress, a register write and read, and the memory models' ready.
-    if (reset_at >= 0) begin
+    if (reset_at >= 0 || reset_after_frames >= 0) begin
       logic [31:0] status;
       tb_packet probe[$];
+      string next_case;
       tb_pcap::load("dv/tests/cases/non_l4.pcap", "", probe);
 
       // The probe is the ARP request alone, the only frame of that pcap the scoreboard expects
       while (probe.size() > 1) void'(probe.pop_back());
+      next_case = then_case != "" ? then_case : case_name;
+      if (then_case != "" && dram_model.writes == 0)
+        fail("no flow record was written to DRAM before the reset");
+      $display("reset at cycle %0d with %0d frames in and %0d DRAM writes", tb_cycle,
+               source.delivered, dram_model.writes);
+      lost_before_reset = source.lost.size();
       assert_reset();
       foreach (frames[i]) scoreboard.excuse(frames[i]);
       if (scoreboard.final_check() != 0) fail("frames that left before the reset were wrong");
       image_generation = 0;
 
-      open_case(case_name);
+      open_case(next_case);
       void'(scoreboard.add_ingress(probe[0]));
       scoreboard.expect_frame(probe[0].index, probe[0].index, 4'h8);
       foreach (scoreboard.expected_counter[index])
@@ -687,8 +786,16 @@ module tb_top;
         registers.read(REG_STATUS, status);
       join
       while (!source.finished()) @(posedge clk);
+      if (index_rows >= 0) begin
+        if (status[0]) fail("STATUS.ready set in the first cycle after reset");
+        if (probe[0].first_in_cycle - reset_released < index_rows)
+          fail($sformatf("ingress took a frame %0d cycles after reset, before the %0d-row index sweep",
+                         probe[0].first_in_cycle - reset_released, index_rows));
+        $display("first frame taken %0d cycles after reset", probe[0].first_in_cycle - reset_released);
+      end
 
       reset_at = -1;
+      reset_after_frames = -1;
       configure_ring();
       apply_settings();
       if (!no_image) start_table_load(image_length);
@@ -698,7 +805,7 @@ module tb_top;
     close_case();
 
     // A second case after a reset, with the DRAM model keeping what the first left there
-    if (then_case != "") begin
+    if (then_case != "" && scoreboard.name != {"scoreboard ", then_case}) begin
       assert_reset();
       repeat (16) @(negedge clk);
       release_reset();
@@ -714,7 +821,8 @@ module tb_top;
 
     if ($value$plusargs("latency_target=%d", value)) begin
       longint measured;
-      measured = scoreboard.latency.percentile(0.999);
+      scoreboard.latency_target_sizes.print();
+      measured = scoreboard.latency_target_sizes.percentile(0.999);
       $display("latency target: p99.9 %0d cycles against %0d", measured, value);
       if (measured < 0 || measured > value)
         fail($sformatf("p99.9 latency %0d cycles misses the %0d-cycle target", measured, value));

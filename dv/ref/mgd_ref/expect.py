@@ -41,7 +41,11 @@ TCP_GAPS, TCP_RETRANSMISSIONS, TCP_OVERLAPS, DROPPED_RANGE_DROPS = 34, 35, 36, 3
 FLOW_COLLISIONS = 33
 DROP_FLOW_DROPS = 38
 UNRECORDED = 39
-FLOW_LOOKUPS, FLOW_NEW, FLOW_TIMEOUTS = 40, 45, 46
+FLOW_LOOKUPS, FLOW_HITS, FLOW_MISSES, FLOW_JOINS = 40, 41, 42, 43
+FLOW_NEW, FLOW_TIMEOUTS = 45, 46
+
+# Flow records of the make pnr build, which both top-level testbenches use
+FLOW_RECORDS = 8192
 FLOW_TCP_INIT, FLOW_TCP_IN_ORDER, FLOW_STALE_GEN = 51, 52, 53
 STAT_GROUPS = 64
 
@@ -60,6 +64,8 @@ class CaseSettings:
     every TCP and UDP packet finds the buffer past it). epoch_after names the last frame
     scanned under the first image; later frames see the next image generation. A ring of
     ring_entries that is never drained during traffic takes ring_entries / 2 - 1 records.
+    cache_counts gives hits, misses and joins where the case fixes them. After frame
+    idle_after the time input jumps past FLOW_TIMEOUT, so every flow restarts.
     """
 
     sigs: str = "corner"
@@ -69,6 +75,8 @@ class CaseSettings:
     epoch_after: int | None = None
     ring_entries: int | None = None
     pcap: str | None = None
+    cache_counts: tuple | None = None
+    idle_after: int | None = None
 
 
 @dataclass
@@ -120,7 +128,7 @@ def expect_case(pcap, signatures, port_ranges, tracking=False, image_gen=1,
     if settings is None:
         settings = CaseSettings(tracking=tracking)
     tracking = settings.tracking
-    flows = FlowModel(tracking=tracking)
+    flows = FlowModel(tracking=tracking, records=FLOW_RECORDS)
     outcome = CaseOutcome(Path(pcap).stem)
     ring_room = None
     if settings.ring_entries is not None:
@@ -148,6 +156,8 @@ def expect_case(pcap, signatures, port_ranges, tracking=False, image_gen=1,
             continue
 
         payload = descriptor.payload(frame.data)
+        if settings.idle_after is not None and frame.index == settings.idle_after + 1:
+            flows.expire()
         generation = image_gen
         if settings.epoch_after is not None and frame.index > settings.epoch_after:
             generation = image_gen + 1
@@ -219,6 +229,11 @@ def expect_case(pcap, signatures, port_ranges, tracking=False, image_gen=1,
         outcome.count(FLOW_NEW, flows.new_flows)
         outcome.count(FLOW_TCP_INIT, flows.counts[FIRST])
         outcome.count(FLOW_TCP_IN_ORDER, flows.counts[IN_ORDER])
+        outcome.count(FLOW_COLLISIONS, flows.collisions)
+        outcome.count(FLOW_TIMEOUTS, flows.timeouts)
+        if settings.cache_counts is not None:
+            for index, value in zip((FLOW_HITS, FLOW_MISSES, FLOW_JOINS), settings.cache_counts):
+                outcome.count(index, value)
     return outcome
 
 
@@ -265,7 +280,7 @@ def write_expectations(outcome, path, pcap_name, sigs_name, tracking, digest, se
     else:
         listed |= {FLOW_LOOKUPS, FLOW_NEW, FLOW_TIMEOUTS, FLOW_TCP_INIT, FLOW_TCP_IN_ORDER,
                    FLOW_STALE_GEN}
-        # No case comes near the index's load, so no flow is ever displaced
+        # Displacements follow from the pool size alone
         timing_dependent -= {CARRY_MISMATCH, DROPPED_RANGE_DROPS, FLOW_COLLISIONS}
     if settings is not None:
         if settings.scanning == "no_image":
@@ -274,6 +289,8 @@ def write_expectations(outcome, path, pcap_name, sigs_name, tracking, digest, se
             timing_dependent -= {OVERLOAD_FORWARDS, OVERLOAD_DROPS}
         if settings.ring_entries is not None:
             timing_dependent -= {ALERTS_DROPPED}
+        if settings.cache_counts is not None:
+            listed |= {FLOW_HITS, FLOW_MISSES, FLOW_JOINS}
     for index in sorted(listed - timing_dependent):
         lines.append(f"counter {index} {outcome.counters.get(index, 0)}")
     Path(path).write_text("\n".join(lines) + "\n")
@@ -322,6 +339,12 @@ NEW_CASES = {
     "flow_reset_before": CaseSettings(sigs="flow"),
     "flow_reset_resume": CaseSettings(sigs="flow"),
     "flow_epoch_switch": CaseSettings(sigs="flow", epoch_after=1),
+    "flow_split_slices": CaseSettings(),
+    "flow_truncated_options": CaseSettings(sigs="flow"),
+    "flow_joined_miss": CaseSettings(sigs="flow", cache_counts=(0, 1, 2)),
+    "flow_twelve_jumbos": CaseSettings(),
+    "flow_new_4096_full": CaseSettings(sigs="flow"),
+    "flow_timeout": CaseSettings(sigs="flow", idle_after=3),
     "ring_full": CaseSettings(pcap="short_sigs", tracking=False, ring_entries=8),
     "no_image_open": CaseSettings(pcap="split_chunk", tracking=False, scanning="no_image"),
     "no_image_closed": CaseSettings(pcap="split_chunk", tracking=False, scanning="no_image",

@@ -84,11 +84,15 @@ class FlowModel:
     """
 
     tracking: bool = True
+    records: int | None = None
     flows: dict = field(default_factory=dict)
     counts: dict = field(default_factory=lambda: {GAP: 0, RETRANSMISSION: 0, OVERLAP: 0,
                                                   FIRST: 0, IN_ORDER: 0})
     lookups: int = 0
     new_flows: int = 0
+    collisions: int = 0
+    timeouts: int = 0
+    timed_out: set = field(default_factory=set)
     carry_refusals: int = 0
     drop_flow_drops: int = 0
     dropped_range_drops: int = 0
@@ -96,18 +100,31 @@ class FlowModel:
 
     def reset(self):
         """A reset of the block: every flow is forgotten, counters start at zero."""
-        tracking = self.tracking
-        self.__init__(tracking=tracking)
+        self.__init__(tracking=self.tracking, records=self.records)
+
+    def expire(self):
+        """Every flow has been idle past the timeout, and restarts when it comes back."""
+        self.timed_out = set(self.flows)
 
     def _flow(self, key):
         if not self.tracking:
             key = ("packet", self.next_flow_id)
         state = self.flows.get(key)
+        if state is not None and key in self.timed_out:
+            self.timed_out.discard(key)
+            state = FlowState(state.flow_id)
+            self.flows[key] = state
+            self.timeouts += 1
         if state is None:
             state = FlowState(self.next_flow_id)
             self.next_flow_id += 1
             self.flows[key] = state
             self.new_flows += 1
+
+            # Records are never freed, so once the pool is empty every new flow takes
+            # over an idle flow's record. The cases never send on a displaced flow.
+            if self.tracking and self.records is not None and self.new_flows > self.records:
+                self.collisions += 1
         return state
 
     def _state(self, flow_id):

@@ -297,6 +297,26 @@ def test_policies_without_scanning():
     assert closed.counters[expect.OVERLOAD_DROPS] == 90
 
 
+def test_new_flows_past_the_pool_displace():
+    model = FlowModel(records=3)
+    for port in range(5):
+        model.lookup(segment(100, b"x", port=port), b"x")
+    model.lookup(segment(101, b"y", port=0), b"y")
+    assert (model.new_flows, model.collisions) == (5, 2)
+    model.reset()
+    assert (model.records, model.collisions) == (3, 0)
+
+
+def test_nearly_full_case_counts_its_displacements():
+    counters = {}
+    for line in (CASES / "flow_new_4096_full.expect").read_text().splitlines():
+        words = line.split()
+        if words[0] == "counter":
+            counters[int(words[1])] = int(words[2])
+    assert counters[expect.FLOW_NEW] == 8090 + 2 + 4096
+    assert counters[expect.FLOW_COLLISIONS] == 8090 + 2 + 4096 - expect.FLOW_RECORDS
+
+
 def test_committed_expectations_are_current(tmp_path):
     sets = {}
     for name, (pcap_name, settings) in expect.all_cases().items():

@@ -616,24 +616,46 @@ def flow_back_to_back_cases():
     return frames
 
 
-def flow_eight_flow_cases(packets_per_flow=100):
+def flow_eight_flow_cases(min_steps=40, mixed_steps=40):
+    # Minimum-size packets at line rate first, then every step one size from 64 to 9,216
+    # bytes for all eight flows, so each flow takes exactly an eighth of the line
     rng = random.Random(41)
     flows = [TcpFlow(f"10.22.0.{index + 1}", "10.22.1.1", 48000 + index, 80,
                      seq=rng.getrandbits(32), port=index % 4) for index in range(8)]
+    sizes = [64] * min_steps + [64, 9216] * 4
+    sizes += [rng.randint(65, 9215) for _ in range(mixed_steps - 8)]
     pending = [b""] * len(flows)
     frames = []
-    for step in range(packets_per_flow):
+    for step, size in enumerate(sizes):
+        room = tcp_payload_room(size - 4)
         for index, flow in enumerate(flows):
             payload = pending[index]
             pending[index] = b""
-            if step % 5 == index % 5 and step + 1 < packets_per_flow:
+            if step % 5 == index % 5 and step + 1 < len(sizes):
                 cut = (step + index) % 7 + 1
                 tail = b"SPLITSIG"[:cut]
                 pending[index] = b"SPLITSIG"[cut:]
             else:
                 tail = b""
-            body = filler(rng, MIN_TCP_PAYLOAD - len(payload) - len(tail))
-            frames.append(flow.segment(payload + body + tail))
+            body = filler(rng, room - len(payload) - len(tail))
+            frames.append(flow.segment(payload + body + tail, note=f"step {step} size {size}"))
+    return frames
+
+
+def flow_twelve_jumbo_cases(rounds=8):
+    rng = random.Random(83)
+    flows = [TcpFlow(f"10.43.0.{index + 1}", "10.43.1.1", 59000 + index, 80,
+                     seq=rng.getrandbits(32), port=index % 4) for index in range(12)]
+    room = tcp_payload_room(MAX_FRAME)
+    frames = []
+    for step in range(rounds):
+        for index, flow in enumerate(flows):
+            cut = (step + index) % 7 + 1
+            previous_cut = (step - 1 + index) % 7 + 1
+            head = b"SPLITSIG"[previous_cut:] if step > 0 else b""
+            tail = b"SPLITSIG"[:cut] if step + 1 < rounds else b""
+            body = filler(rng, room - len(head) - len(tail))
+            frames.append(flow.segment(head + body + tail, note=f"flow {index} jumbo {step}"))
     return frames
 
 
@@ -783,6 +805,219 @@ def flow_epoch_cases():
     return frames
 
 
+def unscanned_jumbos(count, note):
+    """Non-IP jumbos, forwarded unscanned, that only take wire time."""
+    packet = Ether(src=MAC_A, dst=MAC_B, type=0x88B5) / Raw(bytes(MAX_FRAME - 14))
+    return [Frame(packet, note=note, expect="not_ip") for _ in range(count)]
+
+
+def flow_split_slices_cases():
+    # With two slices, J1 holds one slice, so the first half goes to the other. J2
+    # arrives once that slice is idle again and takes it, and the second half comes
+    # after J1 has ended and before J2 has, when only J1's slice is free.
+    rng = random.Random(71)
+    frames = []
+    for cut in range(1, 8):
+        busy_first = TcpFlow(f"10.40.{cut}.1", "10.40.0.1", 56000 + cut, 80, seq=rng.getrandbits(32))
+        busy_second = TcpFlow(f"10.40.{cut}.2", "10.40.0.1", 56100 + cut, 80, seq=rng.getrandbits(32))
+        flow = TcpFlow(f"10.40.{cut}.3", "10.40.0.1", 56200 + cut, 80, seq=rng.getrandbits(32),
+                       port=cut % 4)
+        room = tcp_payload_room(MAX_FRAME)
+        frames.append(busy_first.segment(filler(rng, room), note=f"cut {cut} J1"))
+        frames.append(flow.segment(filler(rng, 20) + b"SPLITSIG"[:cut], note=f"cut {cut} first half"))
+        frames.extend(unscanned_jumbos(4, "wire time"))
+        frames.append(busy_second.segment(filler(rng, room), note=f"cut {cut} J2"))
+        frames.extend(unscanned_jumbos(5, "wire time"))
+        frames.append(flow.segment(b"SPLITSIG"[cut:] + filler(rng, 17), note=f"cut {cut} second half"))
+        frames.extend(unscanned_jumbos(4, "both slices drain"))
+    return frames
+
+
+def truncated_inside(flow, options, cut_into, note, ip_options=None, whole_ip_length=False):
+    """A frame of the flow cut cut_into bytes past the start of its TCP options."""
+    if flow.v6:
+        network = ipv6(flow.src, flow.dst) / hop_by_hop(16)
+    else:
+        network = ipv4(flow.src, flow.dst, options=ip_options or [])
+    packet = ether() / network / TCP(sport=flow.sport, dport=flow.dport, seq=flow.seq, flags="PA",
+                                     options=options) / b"never scanned"
+    tcp_start = len(bytes(packet)) - len(bytes(packet[TCP]))
+    length = tcp_start + 20 + cut_into
+    return cut_frame(packet, length, note, whole_ip_length)
+
+
+def cut_frame(packet, length, note, whole_ip_length=False):
+    packet = packet.copy()
+    if not whole_ip_length:
+        if IP in packet:
+            packet[IP].len = length - 14
+            del packet[IP].chksum
+        else:
+            packet[IPv6].plen = length - 14 - 40
+    data = bytes(packet)[:length]
+    expect = "bad_length" if whole_ip_length else "truncated"
+    return Frame(pad(data), port=0, note=note, expect=expect)
+
+
+def flow_truncated_options_cases():
+    rng = random.Random(73)
+    frames = []
+    flow = TcpFlow("10.41.0.1", "10.41.1.1", 57001, 80, seq=0xFFFFFFE0, port=1)
+    timestamps = [("MSS", 1460), ("SAckOK", b""), ("Timestamp", (7, 9))]
+    frames.append(flow.segment(filler(rng, 20) + b"SPLI", note="first half"))
+    frames.append(truncated_inside(flow, timestamps, 9, "cut 3 bytes into the timestamp option"))
+    frames.append(flow.segment(b"TSIG" + filler(rng, 12) + b"EVI", note="completes, starts the drop"))
+    padded_mss = [("NOP", None)] * 4 + [("MSS", 1460), ("WScale", 7), ("NOP", None)]
+    frames.append(truncated_inside(flow, padded_mss, 5, "cut after the MSS kind byte"))
+    frames.append(truncated_inside(flow, [("WScale", 7), ("MSS", 1460)], 5,
+                                   "cut inside MSS, ip length whole", whole_ip_length=True))
+    frames.append(flow.segment(b"LCODE" + filler(rng, 10), note="completes the drop"))
+    frames.append(flow.segment(filler(rng, 14) + b"SP", note="first half again"))
+
+    # Cut inside an IPv4 option of the same flow, so no TCP header is left
+    option = IPOption(b"\x07" + bytes([39, 4]) + bytes(37))
+    packet = ether() / ipv4(flow.src, flow.dst, options=[option]) / TCP(
+        sport=flow.sport, dport=flow.dport, seq=flow.seq) / b"never scanned"
+    frames.append(Frame(pad(bytes(packet)[:14 + 20 + 17]), note="cut inside the ipv4 option",
+                        expect="truncated"))
+    frames.append(flow.segment(b"LITSIG" + filler(rng, 9), note="completes across the cut frame"))
+
+    # IPv6 flow, cut inside the SACK option
+    v6 = TcpFlow("2001:db8:41::1", "2001:db8:41::2", 57002, 8080, seq=77, v6=True, port=2)
+    sack = [("NOP", None), ("NOP", None), ("SAck", (100, 200, 300, 400))]
+    frames.append(v6.segment(filler(rng, 25) + b"SPLITS", note="ipv6 first half"))
+    frames.append(truncated_inside(v6, sack, 7, "ipv6 cut inside the SACK block"))
+    frames.append(v6.segment(b"IG" + filler(rng, 10), note="ipv6 completes"))
+    return frames
+
+
+def flow_joined_miss_cases():
+    rng = random.Random(79)
+    flow = TcpFlow("10.42.0.1", "10.42.1.1", 58001, 80, seq=31337, port=3)
+    frames = split_then_fill_cases(flow, b"SPLI", 5000, rng)
+    frames.append(flow.segment(b"TSIG" + filler(rng, 3) + b"EV", note="miss on the evicted record"))
+    frames.append(flow.segment(b"ILCOD", note="joins the open miss"))
+    frames.append(flow.segment(b"E" + filler(rng, 6), note="joins it too, completes the drop"))
+    return frames
+
+
+def flow_timeout_cases():
+    # The testbench moves the time input on past FLOW_TIMEOUT once the first part
+    # has left, so every flow comes back to a record that has timed out
+    rng = random.Random(97)
+    frames = []
+    carried = TcpFlow("10.45.0.1", "10.45.1.1", 61001, 80, seq=4000, port=0)
+    killed = TcpFlow("10.45.0.2", "10.45.1.1", 61002, 80, seq=5000, port=1)
+    frames.append(carried.segment(filler(rng, 20) + b"SPLI", note="first half before the idle time"))
+    frames.append(killed.segment(filler(rng, 4) + b"KILLFLOW" + filler(rng, 4), note="drop-flow verdict"))
+    frames.append(killed.segment(filler(rng, 12), note="dropped by the flag"))
+    frames.append(Frame(pad(ether() / ipv4("10.45.0.3", "10.45.1.1") / UDP(sport=61003, dport=53) /
+                            (filler(rng, 10) + b"SPLI")), port=2, note="udp before", expect="udp"))
+    frames.append(carried.segment(b"TSIG" + filler(rng, 10) + b"EVIL", note="after the idle time, no carry"))
+    frames.append(killed.segment(filler(rng, 12), note="drop-flow cleared by the restart"))
+    frames.append(Frame(pad(ether() / ipv4("10.45.0.3", "10.45.1.1") / UDP(sport=61003, dport=53) /
+                            (b"TSIG" + filler(rng, 10))), port=2, note="udp after", expect="udp"))
+    frames.append(carried.segment(b"CODE" + filler(rng, 10), note="carry again after the restart"))
+    return frames
+
+
+# Flow index rows of the make pnr build, from the hash of the flow-tracking
+# specification, under the seeds that the testbench writes for +flow_seeds
+INDEX_SEEDS = (0x12345678, 0x9ABCDEF0, 0x0F1E2D3C)
+INDEX_ROW_BITS = 10
+WORD_MASK = 0xFFFFFFFF
+
+
+def tribica_hash(key, seed):
+    value = (key ^ seed) & WORD_MASK
+    value = (value + (value << 10)) & WORD_MASK
+    value ^= value >> 6
+    value = (value + (value << 3)) & WORD_MASK
+    value ^= value >> 11
+    value = (value + (value << 15)) & WORD_MASK
+    value ^= value >> 13
+    return value
+
+
+def row_seed(base, position):
+    return base ^ ((0x9E3779B9 * (position + 1)) & WORD_MASK)
+
+
+def index_words(src, dst, sport, dport, protocol=6):
+    words = [0] * 10
+    words[0] = int.from_bytes(bytes(map(int, src.split("."))), "big")
+    words[4] = int.from_bytes(bytes(map(int, dst.split("."))), "big")
+    words[8] = sport << 16 | dport
+    words[9] = protocol << 1
+    return words
+
+
+def index_rows(src, dst, sport, dport, protocol=6):
+    """Left and right rows of an IPv4 flow."""
+    words = index_words(src, dst, sport, dport, protocol)
+    rows = []
+    for base in INDEX_SEEDS[:2]:
+        folded = 0
+        for position, word in enumerate(words):
+            folded ^= tribica_hash(word, row_seed(base, position))
+        rows.append(folded >> (32 - INDEX_ROW_BITS))
+    return tuple(rows)
+
+
+def targeted_source(index, rows, side, dst, dport):
+    """A burst flow whose row on one side is one of the given rows."""
+    src = f"10.{80 + (index >> 12)}.{(index >> 8) & 0xF}.{index & 0xFF}"
+    base = INDEX_SEEDS[side]
+    words = index_words(src, dst, 0, dport)
+    fixed = 0
+    for position, word in enumerate(words):
+        if position != 8:
+            fixed ^= tribica_hash(word, row_seed(base, position))
+    port_seed = row_seed(base, 8)
+    for sport in range(1024, 65536):
+        folded = fixed ^ tribica_hash(sport << 16 | dport, port_seed)
+        if folded >> (32 - INDEX_ROW_BITS) in rows:
+            assert index_rows(src, dst, sport, dport)[side] in rows
+            return src, sport
+    raise ValueError(f"no source port puts flow {index} on rows {rows}")
+
+
+def flow_new_4096_full_cases(fill=8090, burst=4096, jumbos=8):
+    # The make pnr pool holds 8,192 records, so after the fill and the two held flows
+    # the burst takes the last 100 and then displaces 3,996 idle flows. The held flows
+    # keep packets in flight through the burst, and every other burst flow shares a row
+    # with one of them, so each displacement there has to pass it over.
+    rng = random.Random(89)
+    frames = new_syn_flows(fill, 96)
+    held = [TcpFlow(f"10.44.0.{index + 1}", "10.44.1.1", 60000 + index, 80,
+                    seq=rng.getrandbits(32), port=index) for index in range(2)]
+    room = tcp_payload_room(MAX_FRAME)
+    for step in range(jumbos):
+        for index, flow in enumerate(held):
+            head = b"TSIG" if step > 0 else b""
+            tail = b"SPLI" if step + 1 < jumbos else b"EVIL"
+            body = filler(rng, room - len(head) - len(tail))
+            frames.append(flow.segment(head + body + tail, note=f"held flow {index} jumbo {step}"))
+
+    dst, dport = "192.0.2.7", 443
+    rows = [index_rows(flow.src, flow.dst, flow.sport, flow.dport) for flow in held]
+    for index in range(burst):
+        if index % 2:
+            side = index // 2 % 2
+            src, sport = targeted_source(index, {pair[side] for pair in rows}, side, dst, dport)
+        else:
+            src, sport = f"10.{80 + (index >> 12)}.{(index >> 8) & 0xF}.{index & 0xFF}", 1024
+        packet = ether() / ipv4(src, dst) / TCP(sport=sport, dport=dport, seq=index * 104729,
+                                                 flags="S") / bytes(6)
+        assert len(packet) == MIN_FRAME
+        frames.append(Frame(packet, port=index % 4, expect="tcp", note="burst flow"))
+
+    for index, flow in enumerate(held):
+        frames.append(flow.segment(b"CODE" + filler(rng, 12), note=f"held flow {index} completes the drop"))
+        frames.append(flow.segment(filler(rng, 12), note=f"held flow {index} goes on"))
+    return frames
+
+
 # Rate cases
 
 def new_flow_cases(count=4096):
@@ -879,6 +1114,12 @@ def main():
     write_case("flow_reset_before", before, written)
     write_case("flow_reset_resume", after, written)
     write_case("flow_epoch_switch", flow_epoch_cases(), written)
+    write_case("flow_split_slices", flow_split_slices_cases(), written)
+    write_case("flow_truncated_options", flow_truncated_options_cases(), written)
+    write_case("flow_joined_miss", flow_joined_miss_cases(), written)
+    write_case("flow_twelve_jumbos", flow_twelve_jumbo_cases(), written)
+    write_case("flow_new_4096_full", flow_new_4096_full_cases(), written)
+    write_case("flow_timeout", flow_timeout_cases(), written)
     write_signatures("corner", CORNER_SIGNATURES, CORNER_PORT_RANGES, written)
     write_signatures("flow", FLOW_SIGNATURES, CORNER_PORT_RANGES, written)
     write_signatures("sparse", SPARSE_SIGNATURES, [], written)
