@@ -24,6 +24,7 @@ class tb_scoreboard;
   int print_limit = 20;
   tb_stats latency;
   tb_stats latency_target_sizes;
+  tb_stats latency_from_wire;
 
   // The latency target covers packets up to 1,518 bytes with the FCS
   localparam int unsigned TARGET_FRAME_BYTES = 1514;
@@ -32,6 +33,7 @@ class tb_scoreboard;
     this.name = name;
     latency = new({name, " latency, last byte in to first byte out"});
     latency_target_sizes = new({name, " latency of frames up to 1,514 bytes"});
+    latency_from_wire = new({name, " latency of frames up to 1,514 bytes from their last byte on the wire"});
   endfunction
 
   local function void note(string text);
@@ -216,14 +218,17 @@ class tb_scoreboard;
     end
     if (ingress[candidate].last_in_cycle >= 0) begin
       latency.add(packet.first_out_cycle - ingress[candidate].last_in_cycle);
-      if (packet.data.size() <= TARGET_FRAME_BYTES)
+      if (packet.data.size() <= TARGET_FRAME_BYTES) begin
         latency_target_sizes.add(packet.first_out_cycle - ingress[candidate].last_in_cycle);
+        latency_from_wire.add(packet.first_out_cycle - ingress[candidate].last_wire_cycle);
+      end
     end
   endfunction
 
-  function int outstanding();
+  function int outstanding(int last = -1);
     int count = 0;
-    foreach (ingress[i]) if (expect_egress[i] && !matched[i] && !excused[i]) count++;
+    foreach (ingress[i])
+    if ((last < 0 || i <= last) && expect_egress[i] && !matched[i] && !excused[i]) count++;
     return count;
   endfunction
 
@@ -375,6 +380,8 @@ class tb_mac_source;
         if (scoreboard != null) scoreboard.excuse(packet);
       end else begin
         wire_start[packet.index] = wire_clock;
+        packet.last_wire_cycle =
+            longint'($ceil(wire_clock + real'(packet.data.size() + PREAMBLE_BYTES) / LINE_BYTES_PER_CYCLE));
         fifo.push_back(packet);
         fifo_used += packet.data.size();
         if (fifo_used > peak_fifo) peak_fifo = fifo_used;

@@ -8,6 +8,7 @@ class tb_packet;
   bit [3:0] tuser;
   longint first_in_cycle = -1;
   longint last_in_cycle = -1;
+  longint last_wire_cycle = -1;
   longint first_out_cycle = -1;
   longint last_out_cycle = -1;
   longint unsigned ingress_time_ns;

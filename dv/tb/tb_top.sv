@@ -542,7 +542,7 @@ module tb_top;
   longint idle_quiet_since = -1;
   task automatic skip_idle_when_due();
     if (idle_after < 0 || idle_skipped) return;
-    if (frames[idle_after].last_in_cycle < 0 || scoreboard.outstanding() > 0) begin
+    if (frames[idle_after].last_in_cycle < 0 || scoreboard.outstanding(idle_after) > 0) begin
       idle_quiet_since = -1;
       return;
     end
@@ -822,6 +822,7 @@ module tb_top;
     if ($value$plusargs("latency_target=%d", value)) begin
       longint measured;
       scoreboard.latency_target_sizes.print();
+      scoreboard.latency_from_wire.print();
       measured = scoreboard.latency_target_sizes.percentile(0.999);
       $display("latency target: p99.9 %0d cycles against %0d", measured, value);
       if (measured < 0 || measured > value)

@@ -988,7 +988,14 @@ def flow_new_4096_full_cases(fill=8090, burst=4096, jumbos=8):
     # keep packets in flight through the burst, and every other burst flow shares a row
     # with one of them, so each displacement there has to pass it over.
     rng = random.Random(89)
-    frames = new_syn_flows(fill, 96)
+
+    # The fill comes in groups of 500 with unscanned jumbos between them, so that the
+    # slices keep up with it and the buffer stays clear of the overload threshold
+    frames = []
+    fill_flows = new_syn_flows(fill, 96)
+    for start in range(0, fill, 500):
+        frames.extend(fill_flows[start:start + 500])
+        frames.extend(unscanned_jumbos(4, "lets the slices catch up"))
     held = [TcpFlow(f"10.44.0.{index + 1}", "10.44.1.1", 60000 + index, 80,
                     seq=rng.getrandbits(32), port=index) for index in range(2)]
     room = tcp_payload_room(MAX_FRAME)
