@@ -217,6 +217,13 @@ module tb_top;
   int flow_timeout = -1;
   bit idle_skipped;
 
+  // One frame let in alone while OVERLOAD_THRESHOLD is 0, once the frames before it have
+  // left, and the reset value written back once it has left too
+  localparam int unsigned OVERLOAD_THRESHOLD_RESET = 7168;
+  int overload_frame = -1;
+  int overload_step;
+  longint overload_quiet_since = -1;
+
   // Cycles after reset for which the flow index sweep holds ingress closed
   int index_rows = -1;
 
@@ -554,12 +561,34 @@ module tb_top;
     source.hold_from = -1;
   endtask
 
+  task automatic overload_when_due();
+    if (overload_frame < 0 || overload_step == 2) return;
+    if (scoreboard.outstanding(overload_frame - 1 + overload_step) > 0) begin
+      overload_quiet_since = -1;
+      return;
+    end
+    if (overload_quiet_since < 0) overload_quiet_since = tb_cycle;
+    if (tb_cycle - overload_quiet_since < 1000) return;
+    overload_quiet_since = -1;
+    if (overload_step == 0) begin
+      registers.write(REG_OVERLOAD_THRESHOLD, 0);
+      source.hold_from = overload_frame + 1;
+    end else begin
+      registers.write(REG_OVERLOAD_THRESHOLD, OVERLOAD_THRESHOLD_RESET);
+      source.hold_from = -1;
+    end
+    $display("overload threshold %0d before frame %0d at cycle %0d",
+             overload_step == 0 ? 0 : OVERLOAD_THRESHOLD_RESET, overload_frame + overload_step, tb_cycle);
+    overload_step++;
+  endtask
+
   task automatic run_traffic(longint quiet_limit);
     longint quiet_since = tb_cycle;
     while (1) begin
       repeat (100) @(posedge clk);
       switch_epoch_when_due();
       skip_idle_when_due();
+      overload_when_due();
       if (coalesce_count != 0 || coalesce_time != 0) check_coalescing();
       if (!ring_hold) drain_alerts();
       if (!source.finished() || scoreboard.outstanding() > 0) quiet_since = tb_cycle;
@@ -674,6 +703,7 @@ module tb_top;
     void'($value$plusargs("idle_after=%d", idle_after));
     void'($value$plusargs("idle_ns=%d", idle_ns));
     void'($value$plusargs("flow_timeout=%d", flow_timeout));
+    void'($value$plusargs("overload_frame=%d", overload_frame));
     ring_hold = $test$plusargs("ring_hold");
     no_image = $test$plusargs("no_image");
     fail_closed = $test$plusargs("fail_closed");
@@ -730,6 +760,7 @@ module tb_top;
 
     if (epoch_switch_after >= 0) source.hold_from = epoch_switch_after + 1;
     if (idle_after >= 0) source.hold_from = idle_after + 1;
+    if (overload_frame >= 0) source.hold_from = overload_frame;
     if (sink_stall > 0) begin
       sink_ready_percent = sink.ready_percent;
       sink.ready_percent = 0;
@@ -744,6 +775,8 @@ module tb_top;
     run_traffic(20000);
     if (epoch_switch_after >= 0 && !epoch_switched)
       fail($sformatf("frame %0d never came in, so the epoch never switched", epoch_switch_after));
+    if (overload_frame >= 0 && overload_step != 2)
+      fail($sformatf("frame %0d never went through with OVERLOAD_THRESHOLD at 0", overload_frame));
     if (idle_after >= 0 && !idle_skipped)
       fail($sformatf("frames up to %0d never left, so no idle period was skipped", idle_after));
 

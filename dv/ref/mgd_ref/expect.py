@@ -65,7 +65,8 @@ class CaseSettings:
     scanned under the first image; later frames see the next image generation. A ring of
     ring_entries that is never drained during traffic takes ring_entries / 2 - 1 records.
     cache_counts gives hits, misses and joins where the case fixes them. After frame
-    idle_after the time input jumps past FLOW_TIMEOUT, so every flow restarts.
+    idle_after the time input jumps past FLOW_TIMEOUT, so every flow restarts. The frames
+    in overload_frames arrive while OVERLOAD_THRESHOLD is 0.
     """
 
     sigs: str = "corner"
@@ -77,6 +78,7 @@ class CaseSettings:
     pcap: str | None = None
     cache_counts: tuple | None = None
     idle_after: int | None = None
+    overload_frames: frozenset = frozenset()
 
 
 @dataclass
@@ -163,7 +165,7 @@ def expect_case(pcap, signatures, port_ranges, tracking=False, image_gen=1,
             generation = image_gen + 1
 
         # Unscanned by policy: still looked up for order and drop-flow
-        if settings.scanning != "on":
+        if settings.scanning != "on" or frame.index in settings.overload_frames:
             decision = flows.lookup(descriptor, payload, scanned=False)
             flag = flows.complete(decision)
             no_image = settings.scanning == "no_image"
@@ -285,7 +287,7 @@ def write_expectations(outcome, path, pcap_name, sigs_name, tracking, digest, se
     if settings is not None:
         if settings.scanning == "no_image":
             timing_dependent -= {NO_TABLE_FORWARDS, NO_TABLE_DROPS}
-        if settings.scanning == "overload":
+        if settings.scanning == "overload" or settings.overload_frames:
             timing_dependent -= {OVERLOAD_FORWARDS, OVERLOAD_DROPS}
         if settings.ring_entries is not None:
             timing_dependent -= {ALERTS_DROPPED}
@@ -345,6 +347,7 @@ NEW_CASES = {
     "flow_twelve_jumbos": CaseSettings(),
     "flow_new_4096_full": CaseSettings(sigs="flow"),
     "flow_timeout": CaseSettings(sigs="flow", idle_after=3),
+    "flow_unscanned": CaseSettings(sigs="flow", overload_frames=frozenset({3})),
     "ring_full": CaseSettings(pcap="short_sigs", tracking=False, ring_entries=8),
     "no_image_open": CaseSettings(pcap="split_chunk", tracking=False, scanning="no_image"),
     "no_image_closed": CaseSettings(pcap="split_chunk", tracking=False, scanning="no_image",

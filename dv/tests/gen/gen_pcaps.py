@@ -921,6 +921,28 @@ def flow_timeout_cases():
     return frames
 
 
+def flow_unscanned_cases():
+    # Frame 3 arrives with OVERLOAD_THRESHOLD at 0, so it is forwarded unscanned
+    rng = random.Random(101)
+    frames = []
+    flow = TcpFlow("10.46.0.1", "10.46.1.1", 62001, 80, seq=0xFFFFFFF0, port=3)
+    frames.append(flow.segment(filler(rng, 24) + b"SPLI", note="first half"))
+    second_seq = flow.seq
+    bad = flow.segment(b"TSIG" + filler(rng, 12), seq=(second_seq + (1 << 30)) & WORD_MASK,
+                       advance=False, note="mac error with a corrupted sequence number")
+    bad.mac_error = True
+    bad.expect = "mac_error"
+    frames.append(bad)
+    frames.append(Frame(pad(ether() / ipv4(flow.src, flow.dst, flags="MF", frag=0, id=9) /
+                            TCP(sport=flow.sport, dport=flow.dport, seq=second_seq) / b"fragment"),
+                        port=3, note="first fragment of the same 5-tuple", expect="fragment"))
+    frames.append(flow.segment(b"TSIG" + filler(rng, 12), advance=False,
+                               note="copy forwarded unscanned by the overload policy"))
+    frames.append(flow.segment(b"TSIG" + filler(rng, 8) + b"EVIL", note="scanned, completes the split"))
+    frames.append(flow.segment(b"CODE" + filler(rng, 10), note="completes the drop"))
+    return frames
+
+
 # Flow index rows of the make pnr build, from the hash of the flow-tracking
 # specification, under the seeds that the testbench writes for +flow_seeds
 INDEX_SEEDS = (0x12345678, 0x9ABCDEF0, 0x0F1E2D3C)
@@ -1127,6 +1149,7 @@ def main():
     write_case("flow_twelve_jumbos", flow_twelve_jumbo_cases(), written)
     write_case("flow_new_4096_full", flow_new_4096_full_cases(), written)
     write_case("flow_timeout", flow_timeout_cases(), written)
+    write_case("flow_unscanned", flow_unscanned_cases(), written)
     write_signatures("corner", CORNER_SIGNATURES, CORNER_PORT_RANGES, written)
     write_signatures("flow", FLOW_SIGNATURES, CORNER_PORT_RANGES, written)
     write_signatures("sparse", SPARSE_SIGNATURES, [], written)
