@@ -167,18 +167,15 @@ def expect_case(pcap, signatures, port_ranges, tracking=False, image_gen=1,
         # Unscanned by policy: still looked up for order and drop-flow
         if settings.scanning != "on" or frame.index in settings.overload_frames:
             decision = flows.lookup(descriptor, payload, scanned=False)
-            flag = flows.complete(decision)
+            flag = flows.complete(decision, dropped=settings.fail_closed)
             no_image = settings.scanning == "no_image"
-            if flag == DROP_FLOW_FLAG:
-                outcome.frames.append(FrameOutcome(frame.index, decision.flow_id, False,
-                                                   reason=flag))
-            elif flag == DROPPED_RANGE:
-                outcome.frames.append(FrameOutcome(frame.index, decision.flow_id, False,
-                                                   reason=flag))
-            elif settings.fail_closed:
+            if settings.fail_closed:
                 outcome.count(NO_TABLE_DROPS if no_image else OVERLOAD_DROPS)
                 outcome.frames.append(FrameOutcome(frame.index, decision.flow_id, False,
                                                    reason="no_table" if no_image else "overload"))
+            elif flag in (DROP_FLOW_FLAG, DROPPED_RANGE):
+                outcome.frames.append(FrameOutcome(frame.index, decision.flow_id, False,
+                                                   reason=flag))
             else:
                 outcome.count(NO_TABLE_FORWARDS if no_image else OVERLOAD_FORWARDS)
                 outcome.count(TX_FRAMES + port)
@@ -208,12 +205,12 @@ def expect_case(pcap, signatures, port_ranges, tracking=False, image_gen=1,
             else:
                 outcome.count(ALERTS_DROPPED)
         flag = flows.complete(decision, verdict.action)
-        if flag in (DROP_FLOW_FLAG, DROPPED_RANGE):
-            outcome.frames.append(FrameOutcome(frame.index, decision.flow_id, False,
-                                               reason=flag, alert=alert))
-        elif verdict.action in (ACTION_DROP, ACTION_DROP_FLOW):
+        if verdict.action in (ACTION_DROP, ACTION_DROP_FLOW):
             outcome.frames.append(FrameOutcome(frame.index, decision.flow_id, False,
                                                reason="verdict", alert=alert))
+        elif flag in (DROP_FLOW_FLAG, DROPPED_RANGE):
+            outcome.frames.append(FrameOutcome(frame.index, decision.flow_id, False,
+                                               reason=flag, alert=alert))
         else:
             status = STATUS_ALERTED if verdict.action == ACTION_ALERT else STATUS_SCANNED
             outcome.count(TX_FRAMES + port)

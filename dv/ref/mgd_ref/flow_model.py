@@ -189,11 +189,12 @@ class FlowModel:
             return RETRANSMISSION
         return OVERLAP
 
-    def complete(self, decision, action=ACTION_PASS):
+    def complete(self, decision, action=ACTION_PASS, dropped=False):
         """Apply a packet's scan verdict to its flow, in flow order.
 
-        Returns PASSED, or the reason the completion turned the packet into a drop. The
-        scan verdict itself (drop or drop-flow) is left for the caller to apply.
+        Returns PASSED, or the reason the flow drops the packet. The flag and the range
+        are counted only where they turn the packet into a drop, so a packet that its own
+        verdict or an earlier check (dropped) already drops is counted once, elsewhere.
         """
         if not self.tracking:
             return PASSED
@@ -201,13 +202,17 @@ class FlowModel:
         outcome = PASSED
         if state.drop_flow:
             outcome = DROP_FLOW_FLAG
-            self.drop_flow_drops += 1
         elif (decision.is_tcp and state.dropped_range is not None
               and ranges_overlap(decision.seq, decision.length, *state.dropped_range)):
             outcome = DROPPED_RANGE
-            self.dropped_range_drops += 1
+        if not dropped and action not in (ACTION_DROP, ACTION_DROP_FLOW):
+            if outcome == DROP_FLOW_FLAG:
+                self.drop_flow_drops += 1
+            elif outcome == DROPPED_RANGE:
+                self.dropped_range_drops += 1
         if action == ACTION_DROP_FLOW:
             state.drop_flow = True
-        if decision.is_tcp and action in (ACTION_DROP, ACTION_DROP_FLOW) and decision.length:
+        if (decision.is_tcp and not dropped and action in (ACTION_DROP, ACTION_DROP_FLOW)
+                and decision.length):
             state.dropped_range = (decision.seq, decision.length)
         return outcome

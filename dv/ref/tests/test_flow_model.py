@@ -297,6 +297,21 @@ def test_policies_without_scanning():
     assert closed.counters[expect.OVERLOAD_DROPS] == 90
 
 
+def test_flag_and_range_count_only_the_drops_they_cause():
+    model = FlowModel()
+    feed(model, 100, b"x" * 10)
+    feed(model, 110, b"y" * 10, action=ACTION_DROP)
+    _, outcome = feed(model, 110, b"z" * 10, action=ACTION_DROP)
+    assert outcome == DROPPED_RANGE and model.dropped_range_drops == 0
+    _, outcome = feed(model, 110, b"z" * 10)
+    assert outcome == DROPPED_RANGE and model.dropped_range_drops == 1
+    feed(model, 120, b"w" * 10, action=ACTION_DROP_FLOW)
+    _, outcome = feed(model, 130, b"v" * 10, action=ACTION_DROP)
+    assert outcome == DROP_FLOW_FLAG and model.drop_flow_drops == 0
+    _, outcome = feed(model, 140, b"u" * 10)
+    assert outcome == DROP_FLOW_FLAG and model.drop_flow_drops == 1
+
+
 def test_new_flows_past_the_pool_displace():
     model = FlowModel(records=3)
     for port in range(5):
