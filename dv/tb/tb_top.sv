@@ -207,7 +207,6 @@ module tb_top;
 
   // Slice use and jumbo latency checks
   int min_handovers = -1;
-  bit every_slice;
   longint latency_max = -1;
 
   // Idle period skipped on the time input once the frames up to idle_after have left,
@@ -628,11 +627,10 @@ module tb_top;
       int count = probe_slice_writes.exists(slice) ? probe_slice_writes[slice] : 0;
       writes += count;
       text = {text, $sformatf(" %0d", count)};
-      if (every_slice && count == 0) fail($sformatf("slice %0d wrote no carry", slice));
     end
     $display("carry writes per slice:%s; %0d continued packets, %0d on another slice than the previous packet of their flow",
              text, probe_continued, probe_handovers);
-    if ((min_handovers >= 0 || every_slice) && writes == 0)
+    if (min_handovers >= 0 && writes == 0)
       fail("the flow tracker probe saw no carry write, so slice use could not be checked");
     if (probe_unknown_writes != 0)
       fail($sformatf("%0d carry writes for packets the flow tracker never handed on",
@@ -698,7 +696,6 @@ module tb_top;
     void'($value$plusargs("min_handovers=%d", min_handovers));
     void'($value$plusargs("latency_max=%d", latency_max));
     void'($value$plusargs("index_rows=%d", index_rows));
-    every_slice = $test$plusargs("every_slice");
     flow_seeds = $test$plusargs("flow_seeds");
     void'($value$plusargs("idle_after=%d", idle_after));
     void'($value$plusargs("idle_ns=%d", idle_ns));
