@@ -198,7 +198,8 @@ module tb_top;
   int image_generation;
   int unsigned image_length;
 
-  // Flow hash seeds that the generator placed the flows of a case with
+  // Flow hash seeds, written after reset as a driver would; the nearly full index case
+  // places its flows on rows under these values
   localparam logic [31:0] FLOW_SEEDS[3] = '{32'h1234_5678, 32'h9ABC_DEF0, 32'h0F1E_2D3C};
 
   // Mid-traffic reset once this many frames are in, and the case that follows it
