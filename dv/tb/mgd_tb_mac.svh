@@ -23,10 +23,17 @@ class tb_scoreboard;
   int missing;
   int print_limit = 20;
   tb_stats latency;
+  tb_stats latency_target_sizes;
+  tb_stats latency_from_wire;
+
+  // The latency target covers packets up to 1,518 bytes with the FCS
+  localparam int unsigned TARGET_FRAME_BYTES = 1514;
 
   function new(string name);
     this.name = name;
-    latency   = new({name, " latency, last byte in to first byte out"});
+    latency = new({name, " latency, last byte in to first byte out"});
+    latency_target_sizes = new({name, " latency of frames up to 1,514 bytes"});
+    latency_from_wire = new({name, " latency of frames up to 1,514 bytes from their last byte on the wire"});
   endfunction
 
   local function void note(string text);
@@ -209,13 +216,19 @@ class tb_scoreboard;
            expect_tuser[candidate]
            ));
     end
-    if (ingress[candidate].last_in_cycle >= 0)
+    if (ingress[candidate].last_in_cycle >= 0) begin
       latency.add(packet.first_out_cycle - ingress[candidate].last_in_cycle);
+      if (packet.data.size() <= TARGET_FRAME_BYTES) begin
+        latency_target_sizes.add(packet.first_out_cycle - ingress[candidate].last_in_cycle);
+        latency_from_wire.add(packet.first_out_cycle - ingress[candidate].last_wire_cycle);
+      end
+    end
   endfunction
 
-  function int outstanding();
+  function int outstanding(int last = -1);
     int count = 0;
-    foreach (ingress[i]) if (expect_egress[i] && !matched[i] && !excused[i]) count++;
+    foreach (ingress[i])
+    if ((last < 0 || i <= last) && expect_egress[i] && !matched[i] && !excused[i]) count++;
     return count;
   endfunction
 
@@ -367,6 +380,8 @@ class tb_mac_source;
         if (scoreboard != null) scoreboard.excuse(packet);
       end else begin
         wire_start[packet.index] = wire_clock;
+        packet.last_wire_cycle =
+            longint'($ceil(wire_clock + real'(packet.data.size() + PREAMBLE_BYTES) / LINE_BYTES_PER_CYCLE));
         fifo.push_back(packet);
         fifo_used += packet.data.size();
         if (fifo_used > peak_fifo) peak_fifo = fifo_used;
@@ -387,7 +402,7 @@ class tb_mac_source;
         fifo_used -= sent;
         if (beat == 0) begin
           current.first_in_cycle  = tb_cycle;
-          current.ingress_time_ns = cycle_time_ns(tb_cycle);
+          current.ingress_time_ns = time_at_cycle(tb_cycle);
         end
         presenting = 0;
         beat++;
