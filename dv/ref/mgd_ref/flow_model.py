@@ -84,11 +84,15 @@ class FlowModel:
     """
 
     tracking: bool = True
+    records: int | None = None
     flows: dict = field(default_factory=dict)
     counts: dict = field(default_factory=lambda: {GAP: 0, RETRANSMISSION: 0, OVERLAP: 0,
                                                   FIRST: 0, IN_ORDER: 0})
     lookups: int = 0
     new_flows: int = 0
+    collisions: int = 0
+    timeouts: int = 0
+    timed_out: set = field(default_factory=set)
     carry_refusals: int = 0
     drop_flow_drops: int = 0
     dropped_range_drops: int = 0
@@ -96,18 +100,31 @@ class FlowModel:
 
     def reset(self):
         """A reset of the block: every flow is forgotten, counters start at zero."""
-        tracking = self.tracking
-        self.__init__(tracking=tracking)
+        self.__init__(tracking=self.tracking, records=self.records)
+
+    def expire(self):
+        """Every flow has been idle past the timeout, and restarts when it comes back."""
+        self.timed_out = set(self.flows)
 
     def _flow(self, key):
         if not self.tracking:
             key = ("packet", self.next_flow_id)
         state = self.flows.get(key)
+        if state is not None and key in self.timed_out:
+            self.timed_out.discard(key)
+            state = FlowState(state.flow_id)
+            self.flows[key] = state
+            self.timeouts += 1
         if state is None:
             state = FlowState(self.next_flow_id)
             self.next_flow_id += 1
             self.flows[key] = state
             self.new_flows += 1
+
+            # Records are never freed, so once the pool is empty every new flow takes
+            # over an idle flow's record. The cases never send on a displaced flow.
+            if self.tracking and self.records is not None and self.new_flows > self.records:
+                self.collisions += 1
         return state
 
     def _state(self, flow_id):
@@ -172,11 +189,12 @@ class FlowModel:
             return RETRANSMISSION
         return OVERLAP
 
-    def complete(self, decision, action=ACTION_PASS):
+    def complete(self, decision, action=ACTION_PASS, dropped=False):
         """Apply a packet's scan verdict to its flow, in flow order.
 
-        Returns PASSED, or the reason the completion turned the packet into a drop. The
-        scan verdict itself (drop or drop-flow) is left for the caller to apply.
+        Returns PASSED, or the reason the flow drops the packet. The flag and the range
+        are counted only where they turn the packet into a drop, so a packet that its own
+        verdict or an earlier check (dropped) already drops is counted once, elsewhere.
         """
         if not self.tracking:
             return PASSED
@@ -184,13 +202,17 @@ class FlowModel:
         outcome = PASSED
         if state.drop_flow:
             outcome = DROP_FLOW_FLAG
-            self.drop_flow_drops += 1
         elif (decision.is_tcp and state.dropped_range is not None
               and ranges_overlap(decision.seq, decision.length, *state.dropped_range)):
             outcome = DROPPED_RANGE
-            self.dropped_range_drops += 1
+        if not dropped and action not in (ACTION_DROP, ACTION_DROP_FLOW):
+            if outcome == DROP_FLOW_FLAG:
+                self.drop_flow_drops += 1
+            elif outcome == DROPPED_RANGE:
+                self.dropped_range_drops += 1
         if action == ACTION_DROP_FLOW:
             state.drop_flow = True
-        if decision.is_tcp and action in (ACTION_DROP, ACTION_DROP_FLOW) and decision.length:
+        if (decision.is_tcp and not dropped and action in (ACTION_DROP, ACTION_DROP_FLOW)
+                and decision.length):
             state.dropped_range = (decision.seq, decision.length)
         return outcome
