@@ -19,6 +19,7 @@ module mgd_flow_cache
     input  logic                                               in_valid,
     input  flow_op_t                                           in_op,
     input  index_result_t                                      in_result,
+    input  logic          [FLOW_RECORD_W-1:0]                  in_next_record,
     output logic                                               in_take,
     output index_write_t                                       index_write,
     // Miss table and write-backs
@@ -432,6 +433,29 @@ module mgd_flow_cache
   assign c0_set = c0_record[FLOW_SET_W-1:0];
   assign busy_query = displace_record;
 
+  // Tag stage. The four ways of two sets are copied into registers every
+  // cycle with this cycle's updates of those sets applied: the set the head
+  // op will use if it stays (or of the op arriving at an empty head), and the
+  // set of the op behind it. C0 then decides
+  // from the copy, so the read of the entry flops by set number is off the
+  // decision path. An op whose set is not in the copy waits a cycle.
+  logic tag_valid_q;
+  logic [FLOW_SET_W-1:0] tag_set_q;
+  logic [FLOW_WAYS-1:0] way_valid_q;
+  logic [FLOW_WAYS-1:0] way_dirty_q;
+  logic [FLOW_WAYS-1:0] way_pending_q;
+  logic [FLOW_WAYS-1:0][TAG_W-1:0] way_tag_q;
+  logic [FLOW_WAYS-1:0][IN_FLIGHT_W-1:0] way_in_flight_q;
+  logic [FLOW_SET_W-1:0] copy_set[2];
+  logic [1:0][FLOW_WAYS-1:0] copy_valid;
+  logic [1:0][FLOW_WAYS-1:0] copy_dirty;
+  logic [1:0][FLOW_WAYS-1:0] copy_pending;
+  logic [1:0][FLOW_WAYS-1:0][TAG_W-1:0] copy_tag;
+  logic [1:0][FLOW_WAYS-1:0][IN_FLIGHT_W-1:0] copy_in_flight;
+  logic tag_ready;
+
+  assign tag_ready = tag_valid_q && tag_set_q == c0_set;
+
   always_comb begin
     logic found_invalid;
     logic found_clean;
@@ -442,34 +466,30 @@ module mgd_flow_cache
     found_invalid = 1'b0;
     found_clean = 1'b0;
     for (int way = FLOW_WAYS - 1; way >= 0; way--) begin
-      logic [ENTRY_W-1:0] entry;
-      entry = {c0_set, 2'(way)};
-      if (valid_q[entry] && tag_q[entry] == c0_record[FLOW_RECORD_W-1:FLOW_SET_W]) begin
+      if (way_valid_q[way] && way_tag_q[way] == c0_record[FLOW_RECORD_W-1:FLOW_SET_W]) begin
         c0_hit = 1'b1;
         c0_hit_way = 2'(way);
       end
     end
     // Invalid ways first, then clean idle ones, then dirty idle ones
     for (int way = FLOW_WAYS - 1; way >= 0; way--) begin
-      logic [ENTRY_W-1:0] entry;
-      entry = {c0_set, 2'(way)};
-      if (!valid_q[entry]) begin
+      if (!way_valid_q[way]) begin
         found_invalid = 1'b1;
         c0_victim_any = 1'b1;
         c0_victim_way = 2'(way);
-      end else if (!found_invalid && !pending_q[entry] && in_flight_q[entry] == 0 && !c1_holds(
-              entry, c1_valid_q, c1_kind_q, c1_entry_q
-          ) && !(found_clean && dirty_q[entry])) begin
+      end else if (!found_invalid && !way_pending_q[way] && way_in_flight_q[way] == 0 && !c1_holds(
+              {c0_set, 2'(way)}, c1_valid_q, c1_kind_q, c1_entry_q
+          ) && !(found_clean && way_dirty_q[way])) begin
         c0_victim_any = 1'b1;
         c0_victim_way = 2'(way);
-        found_clean   = !dirty_q[entry];
+        found_clean   = !way_dirty_q[way];
       end
     end
   end
 
   assign c0_hit_entry = {c0_set, c0_hit_way};
   assign c0_victim_entry = {c0_set, c0_victim_way};
-  assign c0_victim_dirty = valid_q[c0_victim_entry] && dirty_q[c0_victim_entry];
+  assign c0_victim_dirty = way_valid_q[c0_victim_way] && way_dirty_q[c0_victim_way];
 
   logic writeback_ok;
   logic room_ok;
@@ -480,8 +500,8 @@ module mgd_flow_cache
       (writeback_free && !side_carry_read && !side_range_read);
   // Only a key compare can send an op back to the index
   assign room_ok = out_room && rematch_room;
-  assign displace_busy = busy_result || (c0_hit && (pending_q[c0_hit_entry] ||
-      in_flight_q[c0_hit_entry] != 0 || c1_holds(
+  assign displace_busy = busy_result || (c0_hit && (way_pending_q[c0_hit_way] ||
+      way_in_flight_q[c0_hit_way] != 0 || c1_holds(
       c0_hit_entry, c1_valid_q, c1_kind_q, c1_entry_q
   )));
 
@@ -491,8 +511,10 @@ module mgd_flow_cache
     if (in_valid) begin
       if (!in_op.tracked || (!in_result.found && in_result.place == PLACE_NONE)) begin
         decision = out_room ? ACT_PASS : ACT_WAIT;
+      end else if (!tag_ready) begin
+        decision = ACT_WAIT;
       end else if (in_result.found) begin
-        if (c0_hit && !pending_q[c0_hit_entry]) begin
+        if (c0_hit && !way_pending_q[c0_hit_way]) begin
           decision = room_ok ? ACT_HIT : ACT_WAIT;
         end else if (c0_hit) begin
           decision = park_free ? ACT_JOIN : ACT_WAIT;
@@ -592,7 +614,7 @@ module mgd_flow_cache
   assign writeback_record = age_writeback ? record_of(
       age_entry_q[ENTRY_W-1:2], tag_q[age_entry_q]
   ) : record_of(
-      c0_set, tag_q[c0_victim_entry]
+      c0_set, way_tag_q[c0_victim_way]
   );
   assign park_append = in_take && (decision == ACT_MISS || decision == ACT_JOIN);
   assign park_append_miss = (decision == ACT_MISS) ? miss_free_index : miss_of_record;
@@ -1030,6 +1052,80 @@ module mgd_flow_cache
         seq: seq,
         length: c1_op_q.desc.payload_len
     };
+  end
+
+  // Tag stage copies, with the updates below applied in the same order
+  logic [FLOW_RECORD_W-1:0] stay_record;
+
+  assign stay_record = (!in_result.found && in_result.place == PLACE_DISPLACE) ? (
+      displace_pointer_q[3] ? in_result.right[displace_pointer_q[2:0]].record :
+      in_result.left[displace_pointer_q[2:0]].record) : in_result.record;
+  assign copy_set[0] = in_valid ? stay_record[FLOW_SET_W-1:0] : in_next_record[FLOW_SET_W-1:0];
+  assign copy_set[1] = in_next_record[FLOW_SET_W-1:0];
+
+  always_comb begin
+    for (int copy = 0; copy < 2; copy++) begin
+      for (int way = 0; way < FLOW_WAYS; way++) begin
+        logic [ENTRY_W-1:0] entry;
+        entry = {copy_set[copy], 2'(way)};
+        copy_valid[copy][way] = valid_q[entry];
+        copy_dirty[copy][way] = dirty_q[entry];
+        copy_pending[copy][way] = pending_q[entry];
+        copy_tag[copy][way] = tag_q[entry];
+        copy_in_flight[copy][way] = in_flight_q[entry];
+        if (in_take && (decision == ACT_MISS || decision == ACT_INSTALL) &&
+            c0_victim_entry == entry) begin
+          copy_valid[copy][way] = 1'b1;
+          copy_pending[copy][way] = decision == ACT_MISS;
+          copy_dirty[copy][way] = decision == ACT_INSTALL;
+          copy_tag[copy][way] = c0_record[FLOW_RECORD_W-1:FLOW_SET_W];
+        end
+        if (in_take && (decision == ACT_INSTALL || decision == ACT_TAKEOVER) &&
+            lane_entry == entry) begin
+          copy_dirty[copy][way] = 1'b1;
+        end
+        if (take_fill && fill_entry == entry) begin
+          copy_dirty[copy][way] = 1'b0;
+        end
+        if (drain_done && drain_entry_q[drain_head_q] == entry) begin
+          copy_pending[copy][way] = 1'b0;
+        end
+        if (age_free && age_entry_q == entry) begin
+          copy_valid[copy][way] = 1'b0;
+        end
+        if (c1_update && c1_entry_q == entry) begin
+          copy_dirty[copy][way] = 1'b1;
+          copy_in_flight[copy][way] = in_flight_q[entry] + 1'b1 -
+              IN_FLIGHT_W'(notice_dec && notice_entry == entry);
+        end else if (notice_dec && notice_entry == entry) begin
+          copy_in_flight[copy][way] = in_flight_q[entry] - 1'b1;
+        end
+        if ((set_drop_flow || set_range) && set_entry == entry) begin
+          copy_dirty[copy][way] = 1'b1;
+        end
+        if (carry_write && carry_write_entry == entry) begin
+          copy_dirty[copy][way] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // The copy of the op behind is kept when the head is taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_valid_q <= 1'b0;
+    end else begin
+      tag_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_set_q <= copy_set[in_take];
+    way_valid_q <= copy_valid[in_take];
+    way_dirty_q <= copy_dirty[in_take];
+    way_pending_q <= copy_pending[in_take];
+    way_tag_q <= copy_tag[in_take];
+    way_in_flight_q <= copy_in_flight[in_take];
   end
 
   // Entry flops

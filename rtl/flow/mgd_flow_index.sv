@@ -8,22 +8,24 @@ module mgd_flow_index
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    output logic                           ready,
+    input  logic                              clk,
+    input  logic                              rst_n,
+    output logic                              ready,
     // Ops in
-    input  logic                           in_valid,
-    output logic                           in_ready,
-    input  flow_op_t                       in_op,
+    input  logic                              in_valid,
+    output logic                              in_ready,
+    input  flow_op_t                          in_op,
     // Ops with their index result, taken by the cache stage
-    output logic                           out_valid,
-    output flow_op_t                       out_op,
-    output index_result_t                  out_result,
-    input  logic                           out_take,
+    output logic                              out_valid,
+    output flow_op_t                          out_op,
+    output index_result_t                     out_result,
+    input  logic                              out_take,
+    // Record of the op that follows the head, for the cache's tag stage
+    output logic          [FLOW_RECORD_W-1:0] next_record,
     // Index write from the cache stage, in the cycle it takes an op
-    input  index_write_t                   write,
+    input  index_write_t                      write,
     // Stash contents for the displacement and checker
-    output logic          [FLOW_STASH-1:0] stash_used
+    output logic          [   FLOW_STASH-1:0] stash_used
 );
 
   // Reset clear
@@ -232,35 +234,53 @@ module mgd_flow_index
     return hit;
   endfunction
 
+  // The candidates are matched in parallel and the first one is picked by a
+  // binary tree, lower index first, because a chain of eighty compares does
+  // not fit in the cycle
+  localparam int unsigned CANDIDATES = 2 * FLOW_ROW_ENTRIES + FLOW_STASH;
+  localparam int unsigned LEAVES = 1 << $clog2(CANDIDATES);
+
   logic found;
   logic [FLOW_RECORD_W-1:0] found_record;
+  logic [CANDIDATES-1:0] candidate_match;
+  logic [CANDIDATES-1:0][FLOW_RECORD_W-1:0] candidate_record;
 
   always_comb begin
-    found = 1'b0;
-    found_record = '0;
     for (int bank = 0; bank < 2; bank++) begin
       for (int slot = 0; slot < FLOW_ROW_ENTRIES; slot++) begin
-        if (!found && i1_rows[bank][slot].valid &&
+        candidate_record[bank*FLOW_ROW_ENTRIES+slot] = i1_rows[bank][slot].record;
+        candidate_match[bank*FLOW_ROW_ENTRIES+slot] = i1_rows[bank][slot].valid &&
             i1_rows[bank][slot].fingerprint == i1_op_q.fingerprint &&
-            !rejected(
-                i1_op_q.reject_count, i1_op_q.rejects, i1_rows[bank][slot].record
-            )) begin
-          found = 1'b1;
-          found_record = i1_rows[bank][slot].record;
-        end
+            !rejected(i1_op_q.reject_count, i1_op_q.rejects, i1_rows[bank][slot].record);
       end
     end
     for (int slot = 0; slot < FLOW_STASH; slot++) begin
-      if (!found && stash_valid_q[slot] && stash_q[slot].fingerprint == i1_op_q.fingerprint &&
+      candidate_record[2*FLOW_ROW_ENTRIES+slot] = stash_q[slot].record;
+      candidate_match[2*FLOW_ROW_ENTRIES+slot] = stash_valid_q[slot] &&
+          stash_q[slot].fingerprint == i1_op_q.fingerprint &&
           stash_q[slot].left_row == i1_op_q.left_row &&
           stash_q[slot].right_row == i1_op_q.right_row &&
-          !rejected(
-              i1_op_q.reject_count, i1_op_q.rejects, stash_q[slot].record
-          )) begin
-        found = 1'b1;
-        found_record = stash_q[slot].record;
-      end
+          !rejected(i1_op_q.reject_count, i1_op_q.rejects, stash_q[slot].record);
     end
+  end
+
+  // Pick tree, node n has children 2n and 2n+1
+  logic [2*LEAVES-1:1] node_match;
+  logic [2*LEAVES-1:1][FLOW_RECORD_W-1:0] node_record;
+
+  always_comb begin
+    node_match  = '0;
+    node_record = '0;
+    for (int leaf = 0; leaf < CANDIDATES; leaf++) begin
+      node_match[LEAVES+leaf]  = candidate_match[leaf];
+      node_record[LEAVES+leaf] = candidate_record[leaf];
+    end
+    for (int node = LEAVES - 1; node >= 1; node--) begin
+      node_match[node]  = node_match[2*node] || node_match[2*node+1];
+      node_record[node] = node_match[2*node] ? node_record[2*node] : node_record[2*node+1];
+    end
+    found = node_match[1];
+    found_record = node_record[1];
   end
 
   // Placement of a new flow: emptier row, left on a tie, then the stash
@@ -400,8 +420,10 @@ module mgd_flow_index
     end
   end
 
-  assign out_valid  = i2_valid_q[0];
-  assign out_op     = i2_op_q[0];
-  assign out_result = i2_result_q[0];
+  assign next_record = i2_valid_q[1] ? i2_result_q[1].record : i1_out_result.record;
+
+  assign out_valid   = i2_valid_q[0];
+  assign out_op      = i2_op_q[0];
+  assign out_result  = i2_result_q[0];
 
 endmodule
