@@ -195,8 +195,10 @@ index is 71.3 Mbit. A lookup reads its left row and its right row in the same
 cycle and compares the fingerprint with all sixteen entries and with the
 stash. The stash holds 64 entries of fingerprint, both row numbers and record
 in flops, and an entry matches only when all three agree. Candidates are
-taken in the order left row, right row, stash. The first candidate that the
-packet has not already rejected is looked up in the context cache. If its
+taken in the order left row, right row, stash. All 80 candidates are
+compared at once and the first one is picked by a binary tree, because a
+priority chain over 80 entries does not fit in the cycle. The first candidate
+that the packet has not already rejected is looked up in the context cache. If its
 stored key differs (a fingerprint false positive, counted in
 ``FLOW_FALSE_MATCHES``), the packet goes back to the index with that record
 added to its rejected list. A packet can reject up to three records, and a
@@ -357,8 +359,20 @@ three lanes, in this priority:
 2. A replay of a packet that joined a miss, after that miss has been filled.
 3. The op in I2.
 
-Every tag, miss and ownership decision is made in C0 against the flops as
-they stand. For the op from I2 the outcomes are:
+Every tag, miss and ownership decision is made in C0. For the op from I2 it
+is made against a registered copy of the four ways of its set (valid, tag,
+dirty, open miss and in-flight count), so the read of the entry flops by set
+number sits in the cycle before. Every cycle we copy two sets: the one the
+head op in I2 will use if it stays (for a displacement, the set of the entry
+at the rotating position), and the one of the op behind it, which is kept
+when the head is taken. Each copy takes the updates that the flops take at
+the same edge (C0 allocation, C1, fills, drained misses, the aging sweep,
+release notices and side-path flag writes), so it is exact in the next
+cycle. An op whose set is in neither copy, such as the first op after the
+index stage ran empty, waits one cycle. For example, two new flows of one
+set back to back see each other's install, because the first one's
+allocation is forwarded into the copy that the second one uses. For the op
+from I2 the outcomes are:
 
 .. list-table:: Cache stage outcomes
    :header-rows: 1

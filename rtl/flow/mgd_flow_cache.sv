@@ -19,7 +19,7 @@ module mgd_flow_cache
     input  logic                                               in_valid,
     input  flow_op_t                                           in_op,
     input  index_result_t                                      in_result,
-    input  logic          [FLOW_RECORD_W-1:0]                  in_next_record,
+    input  logic          [   FLOW_SET_W-1:0]                  in_next_set,
     output logic                                               in_take,
     output index_write_t                                       index_write,
     // Miss table and write-backs
@@ -1055,13 +1055,14 @@ module mgd_flow_cache
   end
 
   // Tag stage copies, with the updates below applied in the same order
-  logic [FLOW_RECORD_W-1:0] stay_record;
+  logic [FLOW_SET_W-1:0] stay_set;
 
-  assign stay_record = (!in_result.found && in_result.place == PLACE_DISPLACE) ? (
-      displace_pointer_q[3] ? in_result.right[displace_pointer_q[2:0]].record :
-      in_result.left[displace_pointer_q[2:0]].record) : in_result.record;
-  assign copy_set[0] = in_valid ? stay_record[FLOW_SET_W-1:0] : in_next_record[FLOW_SET_W-1:0];
-  assign copy_set[1] = in_next_record[FLOW_SET_W-1:0];
+  assign stay_set = (!in_result.found && in_result.place == PLACE_DISPLACE) ? (
+      displace_pointer_q[3] ? in_result.right[displace_pointer_q[2:0]].record[FLOW_SET_W-1:0] :
+      in_result.left[displace_pointer_q[2:0]].record[FLOW_SET_W-1:0]) :
+      in_result.record[FLOW_SET_W-1:0];
+  assign copy_set[0] = in_valid ? stay_set : in_next_set;
+  assign copy_set[1] = in_next_set;
 
   always_comb begin
     for (int copy = 0; copy < 2; copy++) begin

@@ -8,24 +8,24 @@ module mgd_flow_index
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    output logic                              ready,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    output logic                           ready,
     // Ops in
-    input  logic                              in_valid,
-    output logic                              in_ready,
-    input  flow_op_t                          in_op,
+    input  logic                           in_valid,
+    output logic                           in_ready,
+    input  flow_op_t                       in_op,
     // Ops with their index result, taken by the cache stage
-    output logic                              out_valid,
-    output flow_op_t                          out_op,
-    output index_result_t                     out_result,
-    input  logic                              out_take,
-    // Record of the op that follows the head, for the cache's tag stage
-    output logic          [FLOW_RECORD_W-1:0] next_record,
+    output logic                           out_valid,
+    output flow_op_t                       out_op,
+    output index_result_t                  out_result,
+    input  logic                           out_take,
+    // Set of the op that follows the head, for the cache's tag stage
+    output logic          [FLOW_SET_W-1:0] next_set,
     // Index write from the cache stage, in the cycle it takes an op
-    input  index_write_t                      write,
+    input  index_write_t                   write,
     // Stash contents for the displacement and checker
-    output logic          [   FLOW_STASH-1:0] stash_used
+    output logic          [FLOW_STASH-1:0] stash_used
 );
 
   // Reset clear
@@ -420,10 +420,11 @@ module mgd_flow_index
     end
   end
 
-  assign next_record = i2_valid_q[1] ? i2_result_q[1].record : i1_out_result.record;
+  assign next_set = i2_valid_q[1] ? i2_result_q[1].record[FLOW_SET_W-1:0] :
+      i1_out_result.record[FLOW_SET_W-1:0];
 
-  assign out_valid   = i2_valid_q[0];
-  assign out_op      = i2_op_q[0];
-  assign out_result  = i2_result_q[0];
+  assign out_valid = i2_valid_q[0];
+  assign out_op = i2_op_q[0];
+  assign out_result = i2_result_q[0];
 
 endmodule

@@ -189,7 +189,7 @@ module mgd_flow_tracker
   logic index_out_valid;
   flow_op_t index_out_op;
   index_result_t index_out_result;
-  logic [FLOW_RECORD_W-1:0] index_next_record;
+  logic [FLOW_SET_W-1:0] index_next_set;
   logic index_take;
   index_write_t index_write;
   /* verilator lint_off UNUSEDSIGNAL */  // watched by the checker
@@ -197,19 +197,19 @@ module mgd_flow_tracker
   /* verilator lint_on UNUSEDSIGNAL */
 
   mgd_flow_index u_index (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .ready      (index_ready),
-      .in_valid   (index_in_valid),
-      .in_ready   (index_in_ready),
-      .in_op      (index_in_op),
-      .out_valid  (index_out_valid),
-      .out_op     (index_out_op),
-      .out_result (index_out_result),
-      .out_take   (index_take),
-      .next_record(index_next_record),
-      .write      (index_write),
-      .stash_used (stash_used)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ready     (index_ready),
+      .in_valid  (index_in_valid),
+      .in_ready  (index_in_ready),
+      .in_op     (index_in_op),
+      .out_valid (index_out_valid),
+      .out_op    (index_out_op),
+      .out_result(index_out_result),
+      .out_take  (index_take),
+      .next_set  (index_next_set),
+      .write     (index_write),
+      .stash_used(stash_used)
   );
 
   // DRAM side
@@ -370,7 +370,7 @@ module mgd_flow_tracker
       .in_valid              (index_out_valid),
       .in_op                 (index_out_op),
       .in_result             (index_out_result),
-      .in_next_record        (index_next_record),
+      .in_next_set           (index_next_set),
       .in_take               (index_take),
       .index_write           (index_write),
       .miss_free             (miss_free),
