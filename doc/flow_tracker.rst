@@ -201,8 +201,13 @@ priority chain over 80 entries does not fit in the cycle. The first candidate
 that the packet has not already rejected is looked up in the context cache. If its
 stored key differs (a fingerprint false positive, counted in
 ``FLOW_FALSE_MATCHES``), the packet goes back to the index with that record
-added to its rejected list. A packet can reject up to three records, and a
-checker asserts that a fourth is never needed.
+added to its rejected list. A packet can reject up to three records. A
+packet that meets a fourth false match passes untracked, like a packet that
+finds no record and no victim, and is counted in ``FLOW_COLLISIONS`` (and its
+false matches in ``FLOW_FALSE_MATCHES``). With random seeds this is about one
+lookup in 10^9 at a half-full index, but equal seeds put both rows on one
+row number and leave only the low fingerprint bits to tell flows of a row
+apart, so software should write three different seeds.
 
 A packet with no candidate is a new flow. It takes a free entry in the row
 with more free entries (the left one on a tie), and a record from the free
@@ -699,8 +704,8 @@ These limits of the built design are known:
   once (about one lookup in a thousand has one at a half-full index) and has
   not been seen in the tests. ``flow_rematch_fill``, built to queue false
   matches, reaches two.
-* A packet can reject at most three candidates. A fourth false match is
-  asserted never to happen.
+* A packet can reject at most three candidates. A fourth false match lets
+  the packet pass untracked (without carry or flow state).
 * The entry state is held in flops, about 160,000 of them at full size.
 * A write-back answered with an error leaves the record in DRAM as it was,
   and a later miss trusts it.
@@ -817,6 +822,10 @@ that nothing is valid or ready in reset.
        flow new, no DRAM read without an install (FT-21, DR-21)
    * - ``flow_new_flows``
      - 4,096 new flows back to back on an empty index (FT-22, DR-25)
+   * - ``flow_reject_limit``
+     - equal hash seeds, six groups of five flows of one row and fingerprint:
+       the fifth flow of each passes untracked after four false matches
+       (FT-28)
    * - ``flow_new_flows_full``
      - 4,096 new flows after 8,092 installed flows, so the pool runs dry and
        flows are displaced (DR-25)

@@ -3,23 +3,35 @@ module mgd_flow_cache_chk
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                evict,
-    input logic                                takeover,
-    input logic [ENTRY_W-1:0]                  victim_entry,
-    input logic [ENTRY_W-1:0]                  hit_entry,
-    input logic [ENTRIES-1:0]                  valid_q,
-    input logic [ENTRIES-1:0]                  pending_q,
-    input logic [ENTRIES-1:0][IN_FLIGHT_W-1:0] in_flight_q,
-    input logic                                notice_dec,
-    input logic [ENTRY_W-1:0]                  notice_entry,
-    input logic                                c1_update,
-    input logic [ENTRY_W-1:0]                  c1_entry,
-    input logic                                rematch_push,
-    input logic [        1:0]                  reject_count,
-    input logic                                age_free,
-    input logic [ENTRY_W-1:0]                  age_entry
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   evict,
+    input logic                                   takeover,
+    input logic [   ENTRY_W-1:0]                  victim_entry,
+    input logic [   ENTRY_W-1:0]                  hit_entry,
+    input logic [   ENTRIES-1:0]                  valid_q,
+    input logic [   ENTRIES-1:0]                  pending_q,
+    input logic [   ENTRIES-1:0][IN_FLIGHT_W-1:0] in_flight_q,
+    input logic                                   notice_dec,
+    input logic [   ENTRY_W-1:0]                  notice_entry,
+    input logic                                   c1_update,
+    input logic [   ENTRY_W-1:0]                  c1_entry,
+    input logic                                   rematch_push,
+    input logic [           1:0]                  reject_count,
+    input logic                                   age_free,
+    input logic [   ENTRY_W-1:0]                  age_entry,
+    input logic                                   mismatch,
+    input logic                                   out_push,
+    input logic                                   out_tracked,
+    input logic                                   tag_ready,
+    input logic [FLOW_SET_W-1:0]                  tag_set,
+    input logic [ FLOW_WAYS-1:0]                  way_valid,
+    input logic [ FLOW_WAYS-1:0]                  way_dirty,
+    input logic [ FLOW_WAYS-1:0]                  way_pending,
+    input logic [ FLOW_WAYS-1:0][      TAG_W-1:0] way_tag,
+    input logic [ FLOW_WAYS-1:0][IN_FLIGHT_W-1:0] way_in_flight,
+    input logic [   ENTRIES-1:0]                  dirty_q,
+    input logic [   ENTRIES-1:0][      TAG_W-1:0] tag_q
 );
 
   // An entry with packets in flight or an open miss is never given away
@@ -40,9 +52,23 @@ module mgd_flow_cache_chk
       notice_dec |-> valid_q[notice_entry] &&
       (in_flight_q[notice_entry] != 0 || (c1_update && c1_entry == notice_entry)));
 
-  // Candidates rejected per packet
+  // The tag stage copy equals the flops of its set in every cycle
+  for (genvar way = 0; way < FLOW_WAYS; way++) begin : g_copy
+    a_copy_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tag_ready |-> way_valid[way] == valid_q[{tag_set, 2'(way)}] &&
+        way_pending[way] == pending_q[{tag_set, 2'(way)}] &&
+        way_dirty[way] == dirty_q[{tag_set, 2'(way)}] &&
+        way_in_flight[way] == in_flight_q[{tag_set, 2'(way)}] &&
+        (!way_valid[way] || way_tag[way] == tag_q[{tag_set, 2'(way)}]));
+  end
+
+  // Candidates rejected per packet, and a packet out of rejects passes untracked
   a_rejects :
   assert property (@(posedge clk) disable iff (!rst_n) rematch_push |-> reject_count < 2'(REJECTS));
+  a_rejects_used_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mismatch && reject_count == 2'(REJECTS) |-> !rematch_push && out_push && !out_tracked);
 
 endmodule
 
@@ -63,5 +89,17 @@ bind mgd_flow_cache mgd_flow_cache_chk u_flow_cache_chk (
     .rematch_push(rematch_push),
     .reject_count(c1_op_q.reject_count),
     .age_free(age_free),
-    .age_entry(age_entry_q)
+    .age_entry(age_entry_q),
+    .mismatch(c1_mismatch),
+    .out_push(out_push),
+    .out_tracked(out_desc.tracked),
+    .tag_ready(tag_valid_q),
+    .tag_set(tag_set_q),
+    .way_valid(way_valid_q),
+    .way_dirty(way_dirty_q),
+    .way_pending(way_pending_q),
+    .way_tag(way_tag_q),
+    .way_in_flight(way_in_flight_q),
+    .dirty_q(dirty_q),
+    .tag_q(tag_q)
 );

@@ -825,6 +825,7 @@ module mgd_flow_cache
   // C1: key check, TCP case table and ownership
   logic [TIME_W-1:0] now;
   logic key_match;
+  logic c1_give_up;
   logic c1_lookup;
   logic c1_mismatch;
   logic c1_update;
@@ -848,6 +849,10 @@ module mgd_flow_cache
   // replayed on it, without a key compare, and restarts as a new flow
   assign untrusted = c1_kind_q == KIND_HIT && untrusted_q[c1_entry_q];
   assign c1_mismatch = c1_valid_q && c1_kind_q == KIND_HIT && !key_match && !untrusted;
+  // A packet that has already rejected REJECTS candidates and meets one more
+  // false match passes untracked instead of going back to the index. Equal
+  // hash seeds or a chosen key set can make this happen.
+  assign c1_give_up = c1_mismatch && c1_op_q.reject_count == 2'(REJECTS);
   assign c1_update = c1_lookup && !c1_mismatch;
 
   // Last packet of each entry, two copies with the same writes: one read for
@@ -1020,9 +1025,9 @@ module mgd_flow_cache
   // Outputs of C1
   logic c1_finish;
 
-  assign c1_finish = c1_valid_q && (c1_kind_q == KIND_PASS || c1_update);
+  assign c1_finish = c1_valid_q && (c1_kind_q == KIND_PASS || c1_update || c1_give_up);
   assign out_push = c1_finish;
-  assign rematch_push = c1_mismatch;
+  assign rematch_push = c1_mismatch && !c1_give_up;
 
   always_comb begin
     out_desc = '0;
@@ -1241,6 +1246,23 @@ module mgd_flow_cache
     end
   end
 
+  // A packet given up in C1 is counted as a collision in a cycle when C0
+  // counts none, because the counter takes one pulse per cycle
+  logic c0_collision;
+  logic [3:0] collisions_owed_q;
+
+  assign c0_collision = in_take && ((decision == ACT_INSTALL || decision == ACT_TAKEOVER) &&
+      in_result.place == PLACE_DISPLACE || decision == ACT_PASS && in_op.tracked);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      collisions_owed_q <= '0;
+    end else begin
+      collisions_owed_q <= collisions_owed_q + 4'(c1_give_up) -
+          4'(!c0_collision && collisions_owed_q != 0);
+    end
+  end
+
   // Counters
   logic set_full_counted_q;
 
@@ -1262,8 +1284,7 @@ module mgd_flow_cache
     count_pulse[CNT_FLOW_NEW] = in_take && (decision == ACT_INSTALL || decision == ACT_TAKEOVER);
     count_pulse[CNT_FLOW_STASHED] = in_take && decision == ACT_INSTALL &&
         in_result.place == PLACE_STASH;
-    count_pulse[CNT_FLOW_COLLISION] = in_take && ((decision == ACT_INSTALL || decision == ACT_TAKEOVER) &&
-        in_result.place == PLACE_DISPLACE || decision == ACT_PASS && in_op.tracked);
+    count_pulse[CNT_FLOW_COLLISION] = c0_collision || collisions_owed_q != 0;
     count_pulse[CNT_FLOW_SET_FULL] = set_full && !set_full_counted_q && !take_fill && !take_replay;
     count_pulse[CNT_FLOW_WRITEBACKS] = eviction || age_writeback;
     count_pulse[CNT_FLOW_AGED] = age_free;

@@ -550,6 +550,69 @@ task automatic case_empty_rows();
   end
 endtask
 
+// Equal seeds put both rows of a flow on one row number and give the
+// fingerprint the row's bits, so groups of five flows that share row and
+// fingerprint are common. The fifth flow of a group meets four candidates
+// and passes untracked once it has rejected three.
+task automatic case_reject_limit();
+  int first_seen[int];
+  int members[int][$];
+  int groups[$];
+  int rows_used[int];
+  longint false_matches;
+  longint collisions;
+  int number;
+  flow_seed[1] = flow_seed[0];
+  flow_seed[2] = flow_seed[0];
+  repeat (8) @(posedge clk);
+  for (int flow = 0; flow < 400000 && groups.size() < 6; flow++) begin
+    flow_place_t place;
+    int key;
+    place = flow_place(flow);
+    if (place.left != place.right) fail("equal seeds gave two row numbers");
+    if (rows_used.exists(place.left)) continue;
+    key = place.left * (1 << FLOW_FINGERPRINT_W) + place.fingerprint;
+    members[key].push_back(flow);
+    if (members[key].size() == 5) begin
+      groups.push_back(key);
+      rows_used[place.left] = 1;
+    end
+  end
+  if (groups.size() < 6) fail("too few groups of five flows with one row and fingerprint");
+  foreach (groups[group]) begin
+    for (int member = 0; member < 4; member++) void'(add_next(members[groups[group]][member], 30));
+  end
+  wait_done();
+  // The k-th flow of a group rejects the k-1 flows before it
+  if (counts[CNT_FLOW_FALSE_MATCHES] != 6 * groups.size()) begin
+    fail($sformatf("%0d false matches installing the groups, expected %0d",
+                   counts[CNT_FLOW_FALSE_MATCHES], 6 * groups.size()));
+  end
+  if (counts[CNT_FLOW_NEW] != 4 * groups.size()) fail("a group member was not installed");
+  false_matches = counts[CNT_FLOW_FALSE_MATCHES];
+  collisions = counts[CNT_FLOW_COLLISION];
+  foreach (groups[group]) begin
+    number = add_packet(-1, 32'h100, 40, 0, 1, ACTION_PASS, 0, 0);
+    packets[number].pass_flow = members[groups[group]][4];
+    expected_counts[CNT_FLOW_LOOKUPS]++;
+  end
+  wait_done();
+  if (counts[CNT_FLOW_FALSE_MATCHES] - false_matches != 4 * groups.size()) begin
+    fail($sformatf("%0d false matches for the fifth flows, expected %0d",
+                   counts[CNT_FLOW_FALSE_MATCHES] - false_matches, 4 * groups.size()));
+  end
+  if (counts[CNT_FLOW_COLLISION] - collisions != groups.size()) begin
+    fail($sformatf("%0d collisions for the fifth flows, expected %0d",
+                   counts[CNT_FLOW_COLLISION] - collisions, groups.size()));
+  end
+  // The groups' own flows still hit
+  foreach (groups[group]) begin
+    for (int member = 0; member < 4; member++) void'(add_next(members[groups[group]][member], 30));
+  end
+  wait_done();
+  if (counts[CNT_FLOW_NEW] != 4 * groups.size()) fail("a group member was installed again");
+endtask
+
 task automatic case_row_pair();
   int pairs;
   int first_of_row[int];
@@ -850,6 +913,7 @@ task automatic run_case(string name);
     "empty_rows": case_empty_rows();
     "row_pair": case_row_pair();
     "false_match": case_false_match();
+    "reject_limit": case_reject_limit();
     "rematch_fill": case_rematch_fill();
     "notice_race": case_notice_race();
     "fill_race": case_fill_race();
