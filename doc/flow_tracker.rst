@@ -706,6 +706,18 @@ These limits of the built design are known:
   matches, reaches two.
 * A packet can reject at most three candidates. A fourth false match lets
   the packet pass untracked (without carry or flow state).
+* A rejected list is not cleared when its record is given to the packet's
+  own flow. If two back-to-back packets of a new flow both false-match an
+  idle record and the first one then takes that record over by
+  displacement, the second one still rejects it and installs the flow a
+  second time (FT-26). No unit test reaches it yet.
+* A packet that goes back to the index after a false match is not ordered
+  against later packets of its flow, so a later packet that finds the right
+  record first can be looked up, linked and released ahead of it (FT-27).
+  No unit test reaches it yet.
+
+  Both were found by the protocol model against this specification and have
+  not been reproduced in the RTL.
 * The entry state is held in flops, about 160,000 of them at full size.
 * A write-back answered with an error leaves the record in DRAM as it was,
   and a later miss trusts it.
