@@ -29,7 +29,7 @@ module mgd_flow_cache_chk
     input logic [ FLOW_WAYS-1:0]                  way_dirty,
     input logic [ FLOW_WAYS-1:0]                  way_pending,
     input logic [ FLOW_WAYS-1:0][      TAG_W-1:0] way_tag,
-    input logic [ FLOW_WAYS-1:0][IN_FLIGHT_W-1:0] way_in_flight,
+    input logic [ FLOW_WAYS-1:0]                  way_idle,
     input logic [   ENTRIES-1:0]                  dirty_q,
     input logic [   ENTRIES-1:0][      TAG_W-1:0] tag_q
 );
@@ -59,7 +59,7 @@ module mgd_flow_cache_chk
         tag_ready |-> way_valid[way] == valid_q[{tag_set, 2'(way)}] &&
         way_pending[way] == pending_q[{tag_set, 2'(way)}] &&
         way_dirty[way] == dirty_q[{tag_set, 2'(way)}] &&
-        way_in_flight[way] == in_flight_q[{tag_set, 2'(way)}] &&
+        way_idle[way] == (in_flight_q[{tag_set, 2'(way)}] == 0) &&
         (!way_valid[way] || way_tag[way] == tag_q[{tag_set, 2'(way)}]));
   end
 
@@ -99,7 +99,7 @@ bind mgd_flow_cache mgd_flow_cache_chk u_flow_cache_chk (
     .way_dirty(way_dirty_q),
     .way_pending(way_pending_q),
     .way_tag(way_tag_q),
-    .way_in_flight(way_in_flight_q),
+    .way_idle(way_idle_q),
     .dirty_q(dirty_q),
     .tag_q(tag_q)
 );

@@ -445,13 +445,13 @@ module mgd_flow_cache
   logic [FLOW_WAYS-1:0] way_dirty_q;
   logic [FLOW_WAYS-1:0] way_pending_q;
   logic [FLOW_WAYS-1:0][TAG_W-1:0] way_tag_q;
-  logic [FLOW_WAYS-1:0][IN_FLIGHT_W-1:0] way_in_flight_q;
+  logic [FLOW_WAYS-1:0] way_idle_q;
   logic [FLOW_SET_W-1:0] copy_set[2];
   logic [1:0][FLOW_WAYS-1:0] copy_valid;
   logic [1:0][FLOW_WAYS-1:0] copy_dirty;
   logic [1:0][FLOW_WAYS-1:0] copy_pending;
   logic [1:0][FLOW_WAYS-1:0][TAG_W-1:0] copy_tag;
-  logic [1:0][FLOW_WAYS-1:0][IN_FLIGHT_W-1:0] copy_in_flight;
+  logic [1:0][FLOW_WAYS-1:0] copy_idle;
   logic tag_ready;
 
   assign tag_ready = tag_valid_q && tag_set_q == c0_set;
@@ -477,7 +477,7 @@ module mgd_flow_cache
         found_invalid = 1'b1;
         c0_victim_any = 1'b1;
         c0_victim_way = 2'(way);
-      end else if (!found_invalid && !way_pending_q[way] && way_in_flight_q[way] == 0 && !c1_holds(
+      end else if (!found_invalid && !way_pending_q[way] && way_idle_q[way] && !c1_holds(
               {c0_set, 2'(way)}, c1_valid_q, c1_kind_q, c1_entry_q
           ) && !(found_clean && way_dirty_q[way])) begin
         c0_victim_any = 1'b1;
@@ -501,7 +501,7 @@ module mgd_flow_cache
   // Only a key compare can send an op back to the index
   assign room_ok = out_room && rematch_room;
   assign displace_busy = busy_result || (c0_hit && (way_pending_q[c0_hit_way] ||
-      way_in_flight_q[c0_hit_way] != 0 || c1_holds(
+      !way_idle_q[c0_hit_way] || c1_holds(
       c0_hit_entry, c1_valid_q, c1_kind_q, c1_entry_q
   )));
 
@@ -1078,7 +1078,7 @@ module mgd_flow_cache
         copy_dirty[copy][way] = dirty_q[entry];
         copy_pending[copy][way] = pending_q[entry];
         copy_tag[copy][way] = tag_q[entry];
-        copy_in_flight[copy][way] = in_flight_q[entry];
+        copy_idle[copy][way] = in_flight_q[entry] == 0;
         if (in_take && (decision == ACT_MISS || decision == ACT_INSTALL) &&
             c0_victim_entry == entry) begin
           copy_valid[copy][way] = 1'b1;
@@ -1101,10 +1101,9 @@ module mgd_flow_cache
         end
         if (c1_update && c1_entry_q == entry) begin
           copy_dirty[copy][way] = 1'b1;
-          copy_in_flight[copy][way] = in_flight_q[entry] + 1'b1 -
-              IN_FLIGHT_W'(notice_dec && notice_entry == entry);
+          copy_idle[copy][way]  = in_flight_q[entry] == 0 && notice_dec && notice_entry == entry;
         end else if (notice_dec && notice_entry == entry) begin
-          copy_in_flight[copy][way] = in_flight_q[entry] - 1'b1;
+          copy_idle[copy][way] = in_flight_q[entry] == 1;
         end
         if ((set_drop_flow || set_range) && set_entry == entry) begin
           copy_dirty[copy][way] = 1'b1;
@@ -1131,7 +1130,7 @@ module mgd_flow_cache
     way_dirty_q <= copy_dirty[in_take];
     way_pending_q <= copy_pending[in_take];
     way_tag_q <= copy_tag[in_take];
-    way_in_flight_q <= copy_in_flight[in_take];
+    way_idle_q <= copy_idle[in_take];
   end
 
   // Entry flops
