@@ -731,7 +731,7 @@ Synthesis
 
 The tracker is synthesized alone at full size by ``make synth`` (run
 ``flow_tracker``), against the ASAP7 slow corner at 2,500 ps. A run misses the
-clock when its estimated slack is negative, and it still does.
+clock when its estimated slack is negative.
 
 .. list-table:: Synthesis of ``mgd_flow_tracker``, full size (``make synth``)
    :header-rows: 1
@@ -742,49 +742,63 @@ clock when its estimated slack is negative, and it still does.
      - Slack, estimate (ps)
      - Slack, ideal clocks (ps)
      - Run time (s)
-   * - before the changes below, run again
+   * - before the last-packet RAMs, run again
      - 1,690,369
      - 313,637
      - -783
      - -930
      - 820
-   * - as built
+   * - last-packet RAMs, C0 against the flops
      - 1,244,497
      - 203,514
      - -907
      - -930
      - 432
+   * - tag stage with in-flight counts, candidate tree
+     - 1,250,606
+     - 203,632
+     - 7
+     - -289
+     - 443
+   * - as built (tag stage with idle bits)
+     - 1,241,657
+     - 203,584
+     - 7
+     - -240
+     - 376
 
-Both rows were measured on the same machine with the same tools, the first
-from the RTL as it stood before the changes in this section. The run of that
-RTL recorded earlier (estimate 76 ps, ideal -661 ps) was not reproduced. The
-estimate of one netlist moves by a few hundred ps between runs of nearly the
-same RTL (the hash's seed inputs went from 21 ps to -360 ps with no change
-there), so the ideal figure and the path list are the better guide.
+All rows were measured on the same machine with the same tools. The run of
+the first RTL recorded earlier (estimate 76 ps, ideal -661 ps) was not
+reproduced, and the estimate of one netlist moves by a few hundred ps between
+runs of nearly the same RTL, so the ideal figure and the path list are the
+better guide.
 
-The last packet of each entry (86,016 bits) now sits in two 1R1W RAMs
-instead of flops, and the registers went down by about 110,000. The path that
-missed by 661 ps, from the op in I2 through the victim choice to the evicted
-entry's generation, is gone. C0 now captures the generation and flags of all
-four ways of the set before the victim is known, and C1 picks the victim's
-way. The paths that showed up behind it were cut the same way. The stash
-write is registered in the index (I1 treats the slot as used and holds an op
-of its rows until it lands), the carry-written bit is read beside the tag
+The last packet of each entry (86,016 bits) sits in two 1R1W RAMs instead of
+flops. C0 captures the generation and flags of all four ways of the set
+before the victim is known, and C1 picks the victim's way. The stash write is
+registered in the index, the carry-written bit is read beside the tag
 compare, a completion's flags are read a stage early with forwarding, the
 packet table takes the generation from the captured ways, and the hash seeds
 are registered. No timing exception is used.
 
-The tracker still misses. Every remaining path of the two lists starts at
-the op in I2 (or at I1's search) and runs through C0's decision: the tag
-compare of the record's set, the victim choice and the outcome, which then
-drive the parking lists, the write-back slot record, the entry flops and the
-C1 registers. The worst are ``u_index.i1_op_q`` to ``u_index.i2_result_q``
-(estimate -907 ps), ``u_index.i2_result_q`` to ``u_dram.slot_record_q``
-(estimate -891 ps) and ``u_index.i2_result_q`` to ``u_cache.park_next_q``
-(ideal -930 ps). Cutting one endpoint at a time only uncovers the next, so
-the fix is a tag stage ahead of C0 that reads the four ways of the set into
-registers when the op enters I2, with forwarding of the C0, C1, fill and
-release updates made since. It is not built.
+With the RAMs in place every failing path ran from the op in I2 (or from
+I1's search) through the read of the entry flops by set number, the tag
+compare and C0's outcome into the parking lists, the write-back slots and the
+index's I2 registers. The tag stage (see `Lookup pipeline`_) moved that read
+into the cycle before, and the candidate tree shortened I1's search, which
+brought the estimate from -907 ps to a pass. The worst paths now start at
+I1's search and end in the tag stage copy of the op behind the head: the
+search picks the record, whose set then selects one of 1,024 sets of entry
+flops. Copying an idle bit per way instead of the in-flight count took the
+adder off that path and gave the last row.
+
+The estimate now meets the clock. With ideal clocks, 38 of the 200 endpoints
+that the run lists still miss, 33 of them in the tag stage copy (worst -240 ps at ``u_cache.way_idle_q``)
+and 5 in the last-packet bits from C1's entry (-5 ps). The worst start at
+I1's patch of the previous index write (``u_index.last_write_valid_q``),
+whose row compare selects which copy of the rows the search sees. Computing
+that select a cycle early, when the op enters I1, is the next step. It is not
+built.
 
 Tests
 -----
@@ -797,8 +811,9 @@ the TCP case, carry flags, completion results and counters. Per-flow order,
 links and one flow handle per live flow are checked on every packet, and
 every carry read must return the flow's last carry write. The bound checkers
 assert that an entry with packets in flight or an open miss is never evicted
-or taken over, that every release notice finds its packet counted, that at
-most 32 reads are outstanding, that the AXI and output handshakes hold, and
+or taken over, that every release notice finds its packet counted, that the
+tag stage copy equals the entry flops of its set, that a packet with a full
+rejected list passes untracked, that at most 32 reads are outstanding, that the AXI and output handshakes hold, and
 that nothing is valid or ready in reset.
 
 .. list-table:: Unit tests (``make test``)
