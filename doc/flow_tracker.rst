@@ -204,10 +204,11 @@ stored key differs (a fingerprint false positive, counted in
 added to its rejected list. A packet can reject up to three records. A
 packet that meets a fourth false match passes untracked, like a packet that
 finds no record and no victim, and is counted in ``FLOW_COLLISIONS`` (and its
-false matches in ``FLOW_FALSE_MATCHES``). With random seeds this is about one
-lookup in 10^9 at a half-full index, but equal seeds put both rows on one
-row number and leave only the low fingerprint bits to tell flows of a row
-apart, so software should write three different seeds.
+false matches in ``FLOW_FALSE_MATCHES``). With three different seeds this
+needs four other flows with the packet's fingerprint in its two rows, which
+is rare. Equal seeds put both rows on one row number and leave only the low
+fingerprint bits to tell the flows of a row apart, so there it is common and
+software should write three different seeds.
 
 A packet with no candidate is a new flow. It takes a free entry in the row
 with more free entries (the left one on a tie), and a record from the free
@@ -648,6 +649,7 @@ gets two events in one cycle.
      - new flows installed, displacements included
    * - ``FLOW_COLLISIONS`` (33)
      - flows displaced, and packets passed untracked for want of a record
+       or after a fourth false match
    * - ``FLOW_TIMEOUTS`` (46)
      - records restarted because they were older than ``FLOW_TIMEOUT``
    * - ``FLOW_STASHED`` (47)
