@@ -1,10 +1,10 @@
 // Context cache of the flow tracker, 4-way set-associative over record
 // numbers. Ops reach the C0 stage from three lanes (fills, replays of joined
 // lookups, then index results) and every tag, miss and ownership decision is
-// made there against the flops. C1 compares the key, applies the TCP case
-// table and takes ownership. A lookup that can not proceed waits in front of
-// C0 while fills, replays and the side path go on, so a set whose ways are
-// all in flight always drains.
+// made there, for index results against a registered copy of the set's ways.
+// C1 compares the key, applies the TCP case table and takes ownership. A
+// lookup that can not proceed waits in front of C0 while fills, replays and
+// the side path go on, so a set whose ways are all in flight always drains.
 module mgd_flow_cache
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
@@ -433,12 +433,12 @@ module mgd_flow_cache
   assign c0_set = c0_record[FLOW_SET_W-1:0];
   assign busy_query = displace_record;
 
-  // Tag stage. The four ways of two sets are copied into registers every
-  // cycle with this cycle's updates of those sets applied: the set the head
-  // op will use if it stays (or of the op arriving at an empty head), and the
-  // set of the op behind it. C0 then decides
-  // from the copy, so the read of the entry flops by set number is off the
-  // decision path. An op whose set is not in the copy waits a cycle.
+  // Tag stage. We copy the four ways of two sets into registers every cycle,
+  // with this cycle's updates of those sets applied: the set the head op
+  // uses if it stays (or that of an op arriving at an empty head), and the
+  // set of the op behind it. C0 decides from the copy, which keeps the read of
+  // the entry flops by set number off the decision path. An op whose set is
+  // in neither copy waits a cycle.
   logic tag_valid_q;
   logic [FLOW_SET_W-1:0] tag_set_q;
   logic [FLOW_WAYS-1:0] way_valid_q;
