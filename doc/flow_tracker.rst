@@ -231,6 +231,35 @@ both rows are empty, the packet passes untracked and is counted in
 
 The free pool hands out record numbers in order from a counter after reset.
 
+Order through false matches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A packet that false-matches goes back to the index through a four-entry
+rematch queue, and a later packet of its flow could find the flow's record
+first and leave ahead of it. To avoid that, C1 keeps eight return slots, each
+with the left row and fingerprint of a lookup on its way back. A lookup takes
+a free slot when it first goes back, keeps it through the queue, the index, a
+parked miss and any further false matches, and frees it when it leaves C1
+with a result (hit, install or untracked). A hit or replay whose left row and
+fingerprint equal those of a taken slot goes back as well, behind the slot's
+lookup, and takes a slot of its own. It adds nothing to its rejected list and
+is not counted in ``FLOW_FALSE_MATCHES``. A lookup that holds a slot is only
+held by the slots of its rows that were taken before its own, so the packets
+of a flow pass C0 again in the order they went back.
+
+For example, two back-to-back packets of a new flow both meet the idle record
+of another flow with their fingerprint. The first goes back with that record
+in its rejected list and the second is held behind it with an empty list. If
+the first one then takes the record over by displacement, the second finds
+its flow there and hits, so the flow gets one entry and one record.
+
+Only hits and replays are held, because an install or a miss is decided in
+C0, before the key compare. A packet that misses is held when it replays.
+While an earlier lookup of its rows waits for a miss, a held lookup goes
+round the queue and the index again, taking index cycles from other packets.
+When all eight slots are taken, a lookup that goes back takes no slot and is
+not ordered against later packets of its rows.
+
 Pending installs
 ~~~~~~~~~~~~~~~~
 
@@ -703,23 +732,15 @@ These limits of the built design are known:
   replays fill the queue while the index stage is full and a hit waits at
   its head, the queue can only drain through the index stage, which waits
   for the queue, and lookups stop. It needs three queued false matches at
-  once (about one lookup in a thousand has one at a half-full index) and has
-  not been seen in the tests. ``flow_rematch_fill``, built to queue false
+  once (about one lookup in a thousand has one at a half-full index), or
+  lookups held behind them, and has not been seen in the tests. ``flow_rematch_fill``, built to queue false
   matches, reaches two.
 * A packet can reject at most three candidates. A fourth false match lets
   the packet pass untracked (without carry or flow state).
-* A rejected list is not cleared when its record is given to the packet's
-  own flow. If two back-to-back packets of a new flow both false-match an
-  idle record and the first one then takes that record over by
-  displacement, the second one still rejects it and installs the flow a
-  second time (FT-26). No unit test reaches it yet.
-* A packet that goes back to the index after a false match is not ordered
-  against later packets of its flow, so a later packet that finds the right
-  record first can be looked up, linked and released ahead of it (FT-27).
-  No unit test reaches it yet.
-
-  Both were found by the protocol model against this specification and have
-  not been reproduced in the RTL.
+* Packets of one flow are ordered through false matches only while a return
+  slot is free. With more than eight lookups on their way back at once, a
+  later packet can leave ahead of an earlier one of its flow (see `Order
+  through false matches`_).
 * The entry state is held in flops, about 160,000 of them at full size.
 * A write-back answered with an error leaves the record in DRAM as it was,
   and a later miss trusts it.
@@ -855,6 +876,17 @@ that nothing is valid or ready in reset.
      - equal hash seeds, six groups of five flows of one row and fingerprint:
        the fifth flow of each passes untracked after four false matches
        (FT-28)
+   * - ``flow_rejected_takeover``
+     - tiny build, rows and stash full: a new flow that shares its rows and
+       fingerprint with the idle flow at the displacement position, three
+       packets back to back. One install and one displacement, and the next
+       packet hits (FT-26)
+   * - ``flow_return_order``
+     - equal hash seeds, twelve groups of three flows of one row and
+       fingerprint, all evicted. A packet of the first flow opens a miss,
+       the third flow's packet joins it, rejects it at replay and misses on
+       the second record, and a second packet of the third flow follows 0 to
+       220 cycles later. Packets leave in arrival order (FT-27)
    * - ``flow_new_flows_full``
      - 4,096 new flows after 8,092 installed flows, so the pool runs dry and
        flows are displaced (DR-25)

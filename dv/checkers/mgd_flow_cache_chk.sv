@@ -17,6 +17,8 @@ module mgd_flow_cache_chk
     input logic                                   c1_update,
     input logic [   ENTRY_W-1:0]                  c1_entry,
     input logic                                   rematch_push,
+    input logic                                   held,
+    input logic [           1:0]                  rematch_reject_count,
     input logic [           1:0]                  reject_count,
     input logic                                   age_free,
     input logic [   ENTRY_W-1:0]                  age_entry,
@@ -65,7 +67,13 @@ module mgd_flow_cache_chk
 
   // Candidates rejected per packet, and a packet out of rejects passes untracked
   a_rejects :
-  assert property (@(posedge clk) disable iff (!rst_n) rematch_push |-> reject_count < 2'(REJECTS));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rematch_push && !held |-> reject_count < 2'(REJECTS));
+  // A lookup held behind an earlier one of its rows rejects nothing and
+  // never updates its flow
+  a_held_rejects_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held |-> rematch_push && rematch_reject_count == reject_count && !out_push);
   a_rejects_used_up :
   assert property (@(posedge clk) disable iff (!rst_n)
       mismatch && reject_count == 2'(REJECTS) |-> !rematch_push && out_push && !out_tracked);
@@ -87,6 +95,8 @@ bind mgd_flow_cache mgd_flow_cache_chk u_flow_cache_chk (
     .c1_update(c1_update),
     .c1_entry(c1_entry_q),
     .rematch_push(rematch_push),
+    .held(c1_held),
+    .rematch_reject_count(rematch_op.reject_count),
     .reject_count(c1_op_q.reject_count),
     .age_free(age_free),
     .age_entry(age_entry_q),

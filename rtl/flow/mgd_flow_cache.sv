@@ -828,6 +828,9 @@ module mgd_flow_cache
   logic c1_give_up;
   logic c1_lookup;
   logic c1_mismatch;
+  logic c1_held;
+  logic c1_back;
+  logic c1_finish;
   logic c1_update;
   logic timed_out;
   logic untrusted;
@@ -848,12 +851,69 @@ module mgd_flow_cache
   // A record read with an error response is claimed by the first lookup
   // replayed on it, without a key compare, and restarts as a new flow
   assign untrusted = c1_kind_q == KIND_HIT && untrusted_q[c1_entry_q];
-  assign c1_mismatch = c1_valid_q && c1_kind_q == KIND_HIT && !key_match && !untrusted;
+  assign c1_mismatch = c1_valid_q && c1_kind_q == KIND_HIT && !key_match && !untrusted && !c1_held;
   // A packet that has already rejected REJECTS candidates and meets one more
   // false match passes untracked instead of going back to the index. Equal
   // hash seeds or a chosen key set can make this happen.
   assign c1_give_up = c1_mismatch && c1_op_q.reject_count == 2'(REJECTS);
-  assign c1_update = c1_lookup && !c1_mismatch;
+  assign c1_update = c1_lookup && !c1_mismatch && !c1_held;
+
+  // Lookups on their way back to the index
+  logic [RETURN_SLOTS-1:0] return_valid_q;
+  logic [RETURN_SLOTS-1:0][FLOW_ROW_W-1:0] return_row_q;
+  logic [RETURN_SLOTS-1:0][FLOW_FINGERPRINT_W-1:0] return_fingerprint_q;
+  logic [RETURN_SLOTS-1:0][RETURN_SLOTS-1:0] return_after_q;
+  logic [RETURN_SLOTS-1:0] return_same_rows;
+  logic return_free_any;
+  logic [RETURN_SLOT_W-1:0] return_free_slot;
+  logic return_take;
+  logic return_release;
+
+  always_comb begin
+    return_free_any  = 1'b0;
+    return_free_slot = '0;
+    for (int slot = RETURN_SLOTS - 1; slot >= 0; slot--) begin
+      return_same_rows[slot] = return_valid_q[slot] &&
+          return_row_q[slot] == c1_op_q.left_row &&
+          return_fingerprint_q[slot] == c1_op_q.fingerprint;
+      if (!return_valid_q[slot]) begin
+        return_free_any  = 1'b1;
+        return_free_slot = RETURN_SLOT_W'(slot);
+      end
+    end
+  end
+
+  // A hit or replay of rows that have a lookup on its way back goes back
+  // behind it without rejecting anything, so packets of a flow reach the
+  // cache again in arrival order. A returning lookup waits only for the
+  // slots that were taken before its own.
+  assign c1_held = c1_valid_q && c1_kind_q == KIND_HIT && (c1_op_q.returning ?
+      |(return_after_q[c1_op_q.return_slot] & return_valid_q) : |return_same_rows);
+  assign c1_back = c1_held || c1_mismatch;
+  assign return_take = rematch_push && !c1_op_q.returning && return_free_any;
+  assign return_release = c1_finish && c1_op_q.returning;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_valid_q <= '0;
+    end else begin
+      if (return_release) return_valid_q[c1_op_q.return_slot] <= 1'b0;
+      if (return_take) return_valid_q[return_free_slot] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (return_take) begin
+      return_row_q[return_free_slot] <= c1_op_q.left_row;
+      return_fingerprint_q[return_free_slot] <= c1_op_q.fingerprint;
+      return_after_q[return_free_slot] <= return_same_rows;
+    end
+    if (return_release) begin
+      for (int slot = 0; slot < RETURN_SLOTS; slot++) begin
+        return_after_q[slot][c1_op_q.return_slot] <= 1'b0;
+      end
+    end
+  end
 
   // Last packet of each entry, two copies with the same writes: one read for
   // C1 and one for release notices
@@ -1023,11 +1083,9 @@ module mgd_flow_cache
   end
 
   // Outputs of C1
-  logic c1_finish;
-
   assign c1_finish = c1_valid_q && (c1_kind_q == KIND_PASS || c1_update || c1_give_up);
   assign out_push = c1_finish;
-  assign rematch_push = c1_mismatch && !c1_give_up;
+  assign rematch_push = c1_back && !c1_give_up;
 
   always_comb begin
     out_desc = '0;
@@ -1043,8 +1101,14 @@ module mgd_flow_cache
       out_desc.pred_valid = pred_valid;
     end
     rematch_op = c1_op_q;
-    rematch_op.rejects[c1_op_q.reject_count] = c1_record_q;
-    rematch_op.reject_count = c1_op_q.reject_count + 1'b1;
+    if (!c1_held) begin
+      rematch_op.rejects[c1_op_q.reject_count] = c1_record_q;
+      rematch_op.reject_count = c1_op_q.reject_count + 1'b1;
+    end
+    if (return_take) begin
+      rematch_op.returning   = 1'b1;
+      rematch_op.return_slot = return_free_slot;
+    end
     packet_write = c1_finish;
     packet_write_index = c1_op_q.desc.id.head;
     packet_write_data = '{

@@ -12,6 +12,8 @@ package mgd_flow_pkg;
   localparam int unsigned PARK_SLOTS = 64;
   localparam int unsigned PARK_W = $clog2(PARK_SLOTS);
   localparam int unsigned REJECTS = 3;
+  localparam int unsigned RETURN_SLOTS = 8;
+  localparam int unsigned RETURN_SLOT_W = $clog2(RETURN_SLOTS);
   localparam int unsigned IN_FLIGHT_W = CELL_W + 1;
   localparam int unsigned KEY_WORDS = 10;
   localparam int unsigned DIGEST_WORDS = 4;
@@ -95,6 +97,8 @@ package mgd_flow_pkg;
     logic [FLOW_FINGERPRINT_W-1:0] fingerprint;
     logic [1:0] reject_count;
     logic [REJECTS-1:0][FLOW_RECORD_W-1:0] rejects;
+    logic returning;
+    logic [RETURN_SLOT_W-1:0] return_slot;
   } flow_op_t;
 
   // Index result that travels with the op to the cache stage

@@ -887,6 +887,127 @@ task automatic case_aging();
   if (counts[CNT_FLOW_MISSES] < 600) fail("flows freed by aging did not miss");
 endtask
 
+// Tiny build, rows and stash full. The new flow shares its rows and
+// fingerprint with the idle flow at the displacement pointer, so its first
+// packet rejects that record and then takes it over. The second packet
+// rejected the same record on its first pass and must find the flow there
+// instead of installing it again (FT-26).
+task automatic case_rejected_takeover();
+  int pointer;
+  int victim_row;
+  int flow;
+  mgd_flow_pkg::index_row_t row;
+  logic [FLOW_ROW_ENTRIES-1:0][FLOW_FINGERPRINT_W-1:0] slot_fingerprint;
+  logic [FLOW_ROW_ENTRIES-1:0] slot_valid;
+  longint installs;
+  longint collisions;
+  longint false_matches;
+  int found;
+  for (int number = 0; number < 140; number++) void'(add_next(number, 10));
+  wait_done();
+  if (counts[CNT_FLOW_COLLISION] == 0) fail("rows and stash did not fill");
+  repeat (20) @(posedge clk);
+  found = 0;
+  for (int round = 0; round < 4; round++) begin
+    pointer = int'(dut.u_cache.displace_pointer_q);
+    // Flows whose row at the pointer holds a valid entry with their fingerprint
+    flow = -1;
+    for (int candidate = 1000 + 200000 * round; candidate < 1000 + 200000 * (round + 1);
+         candidate++) begin
+      flow_place_t place;
+      place = flow_place(candidate);
+      victim_row = pointer >= 8 ? place.right : place.left;
+      row = pointer >= 8 ? mgd_flow_pkg::index_row_t'(dut.u_index.g_bank[1].u_bank.mem[victim_row]) :
+          mgd_flow_pkg::index_row_t'(dut.u_index.g_bank[0].u_bank.mem[victim_row]);
+      if (row[pointer%8].valid && int'(row[pointer%8].fingerprint) == place.fingerprint) begin
+        flow = candidate;
+        break;
+      end
+    end
+    if (flow < 0) continue;
+    found++;
+    installs = counts[CNT_FLOW_NEW];
+    collisions = counts[CNT_FLOW_COLLISION];
+    false_matches = counts[CNT_FLOW_FALSE_MATCHES];
+    void'(add_next(flow, 10));
+    void'(add_next(flow, 10));
+    void'(add_next(flow, 10));
+    wait_done();
+    if (counts[CNT_FLOW_FALSE_MATCHES] == false_matches) begin
+      fail($sformatf("flow %0d met no false match at pointer %0d", flow, pointer));
+    end
+    if (counts[CNT_FLOW_NEW] - installs != 1 || counts[CNT_FLOW_COLLISION] - collisions != 1) begin
+      fail($sformatf("flow %0d: %0d installs and %0d displacements, expected one each", flow,
+                     counts[CNT_FLOW_NEW] - installs, counts[CNT_FLOW_COLLISION] - collisions));
+    end
+    // Its next packet hits
+    installs = counts[CNT_FLOW_NEW];
+    void'(add_next(flow, 10));
+    wait_done();
+    if (counts[CNT_FLOW_NEW] != installs) fail($sformatf("flow %0d installed again", flow));
+  end
+  if (found < 2) fail("too few flows share a fingerprint with the entry at the pointer");
+  $display("rejected takeover: %0d flows", found);
+endtask
+
+// Equal seeds put the three flows of a group in one row, so the flow's
+// own entry comes after two records with its fingerprint, none of them cached. The first packet joins the miss on the first record
+// and rejects it at replay, then misses on the second one. The second packet
+// follows after a gap, and packets must leave in arrival order (FT-27).
+task automatic case_return_order();
+  int groups[$];
+  int triples;
+  longint misses;
+  int used_rows[int];
+  int used_keys[int];
+  int fillers;
+  flow_seed[1] = flow_seed[0];
+  flow_seed[2] = flow_seed[0];
+  repeat (8) @(posedge clk);
+  find_false_triples(12, groups);
+  triples = groups.size() / 3;
+  if (triples < 12) fail("too few flows share a row and a fingerprint");
+  for (int group = 0; group < triples; group++) begin
+    void'(add_next(groups[3*group], 30));
+    wait_done();
+    void'(add_next(groups[3*group+1], 30));
+    wait_done();
+    void'(add_next(groups[3*group+2], 30));
+    wait_done();
+  end
+  // Push every group out of the cache with flows that meet no false match,
+  // since with equal seeds a fourth one would pass them untracked
+  foreach (groups[index]) begin
+    flow_place_t place;
+    place = flow_place(groups[index]);
+    used_rows[place.left] = 1;
+  end
+  fillers = 0;
+  for (int flow = 3_000_000; fillers < 1400; flow++) begin
+    flow_place_t place;
+    int key;
+    place = flow_place(flow);
+    key = place.left * (1 << FLOW_FINGERPRINT_W) + place.fingerprint;
+    if (used_rows.exists(place.left) || used_keys.exists(key)) continue;
+    used_keys[key] = 1;
+    void'(add_next(flow, 10));
+    fillers++;
+  end
+  wait_done();
+  misses = counts[CNT_FLOW_MISSES];
+  for (int group = 0; group < triples; group++) begin
+    void'(add_next(groups[3*group], 30));
+    void'(add_next(groups[3*group+2], 30));
+    repeat (group * 20) @(posedge clk);
+    void'(add_next(groups[3*group+2], 30));
+    wait_done();
+  end
+  if (counts[CNT_FLOW_MISSES] - misses < 2 * triples) fail("the groups' records were still cached");
+  foreach (groups[index]) void'(add_next(groups[index], 30));
+  wait_done();
+  if (counts[CNT_FLOW_NEW] != 3 * triples + fillers) fail("a flow of a group was installed twice");
+endtask
+
 task automatic run_case(string name);
   desc_percent = 100;
   ready_percent = 100;
@@ -914,6 +1035,8 @@ task automatic run_case(string name);
     "row_pair": case_row_pair();
     "false_match": case_false_match();
     "reject_limit": case_reject_limit();
+    "rejected_takeover": case_rejected_takeover();
+    "return_order": case_return_order();
     "rematch_fill": case_rematch_fill();
     "notice_race": case_notice_race();
     "fill_race": case_fill_race();
