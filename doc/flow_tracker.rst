@@ -195,12 +195,20 @@ index is 71.3 Mbit. A lookup reads its left row and its right row in the same
 cycle and compares the fingerprint with all sixteen entries and with the
 stash. The stash holds 64 entries of fingerprint, both row numbers and record
 in flops, and an entry matches only when all three agree. Candidates are
-taken in the order left row, right row, stash. The first candidate that the
-packet has not already rejected is looked up in the context cache. If its
+taken in the order left row, right row, stash. All 80 candidates are
+compared at once and the first one is picked by a binary tree, because a
+priority chain over 80 entries does not fit in the cycle. The first candidate
+that the packet has not already rejected is looked up in the context cache. If its
 stored key differs (a fingerprint false positive, counted in
 ``FLOW_FALSE_MATCHES``), the packet goes back to the index with that record
-added to its rejected list. A packet can reject up to three records, and a
-checker asserts that a fourth is never needed.
+added to its rejected list. A packet can reject up to three records. A
+packet that meets a fourth false match passes untracked, like a packet that
+finds no record and no victim, and is counted in ``FLOW_COLLISIONS`` (and its
+false matches in ``FLOW_FALSE_MATCHES``). With three different seeds this
+needs four other flows with the packet's fingerprint in its two rows, which
+is rare. Equal seeds put both rows on one row number and leave only the low
+fingerprint bits to tell the flows of a row apart, so there it is common and
+software should write three different seeds.
 
 A packet with no candidate is a new flow. It takes a free entry in the row
 with more free entries (the left one on a tie), and a record from the free
@@ -222,6 +230,35 @@ both rows are empty, the packet passes untracked and is counted in
 ``FLOW_COLLISIONS`` too.
 
 The free pool hands out record numbers in order from a counter after reset.
+
+Order through false matches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A packet that false-matches goes back to the index through a four-entry
+rematch queue, and a later packet of its flow could find the flow's record
+first and leave ahead of it. To avoid that, C1 keeps eight return slots, each
+with the left row and fingerprint of a lookup on its way back. A lookup takes
+a free slot when it first goes back, keeps it through the queue, the index, a
+parked miss and any further false matches, and frees it when it leaves C1
+with a result (hit, install or untracked). A hit or replay whose left row and
+fingerprint equal those of a taken slot goes back as well, behind the slot's
+lookup, and takes a slot of its own. It adds nothing to its rejected list and
+is not counted in ``FLOW_FALSE_MATCHES``. A lookup that holds a slot is only
+held by the slots of its rows that were taken before its own, so the packets
+of a flow pass C0 again in the order they went back.
+
+For example, two back-to-back packets of a new flow both meet the idle record
+of another flow with their fingerprint. The first goes back with that record
+in its rejected list and the second is held behind it with an empty list. If
+the first one then takes the record over by displacement, the second finds
+its flow there and hits, so the flow gets one entry and one record.
+
+Only hits and replays are held, because an install or a miss is decided in
+C0, before the key compare. A packet that misses is held when it replays.
+While an earlier lookup of its rows waits for a miss, a held lookup goes
+round the queue and the index again, taking index cycles from other packets.
+When all eight slots are taken, a lookup that goes back takes no slot and is
+not ordered against later packets of its rows.
 
 Pending installs
 ~~~~~~~~~~~~~~~~
@@ -357,8 +394,20 @@ three lanes, in this priority:
 2. A replay of a packet that joined a miss, after that miss has been filled.
 3. The op in I2.
 
-Every tag, miss and ownership decision is made in C0 against the flops as
-they stand. For the op from I2 the outcomes are:
+Every tag, miss and ownership decision is made in C0. For the op from I2 it
+is made against a registered copy of the four ways of its set (valid, tag,
+dirty, open miss and in-flight count), so the read of the entry flops by set
+number sits in the cycle before. Every cycle we copy two sets: the one the
+head op in I2 will use if it stays (for a displacement, the set of the entry
+at the rotating position), and the one of the op behind it, which is kept
+when the head is taken. Each copy takes the updates that the flops take at
+the same edge (C0 allocation, C1, fills, drained misses, the aging sweep,
+release notices and side-path flag writes), so it is exact in the next
+cycle. An op whose set is in neither copy, such as the first op after the
+index stage ran empty, waits one cycle. For example, two new flows of one
+set back to back see each other's install, because the first one's
+allocation is forwarded into the copy that the second one uses. For the op
+from I2 the outcomes are:
 
 .. list-table:: Cache stage outcomes
    :header-rows: 1
@@ -629,6 +678,7 @@ gets two events in one cycle.
      - new flows installed, displacements included
    * - ``FLOW_COLLISIONS`` (33)
      - flows displaced, and packets passed untracked for want of a record
+       or after a fourth false match
    * - ``FLOW_TIMEOUTS`` (46)
      - records restarted because they were older than ``FLOW_TIMEOUT``
    * - ``FLOW_STASHED`` (47)
@@ -682,11 +732,15 @@ These limits of the built design are known:
   replays fill the queue while the index stage is full and a hit waits at
   its head, the queue can only drain through the index stage, which waits
   for the queue, and lookups stop. It needs three queued false matches at
-  once (about one lookup in a thousand has one at a half-full index) and has
-  not been seen in the tests. ``flow_rematch_fill``, built to queue false
+  once (about one lookup in a thousand has one at a half-full index), or
+  lookups held behind them, and has not been seen in the tests. ``flow_rematch_fill``, built to queue false
   matches, reaches two.
-* A packet can reject at most three candidates. A fourth false match is
-  asserted never to happen.
+* A packet can reject at most three candidates. A fourth false match lets
+  the packet pass untracked (without carry or flow state).
+* Packets of one flow are ordered through false matches only while a return
+  slot is free. With more than eight lookups on their way back at once, a
+  later packet can leave ahead of an earlier one of its flow (see `Order
+  through false matches`_).
 * The entry state is held in flops, about 160,000 of them at full size.
 * A write-back answered with an error leaves the record in DRAM as it was,
   and a later miss trusts it.
@@ -700,7 +754,7 @@ Synthesis
 
 The tracker is synthesized alone at full size by ``make synth`` (run
 ``flow_tracker``), against the ASAP7 slow corner at 2,500 ps. A run misses the
-clock when its estimated slack is negative, and it still does.
+clock when its estimated slack is negative.
 
 .. list-table:: Synthesis of ``mgd_flow_tracker``, full size (``make synth``)
    :header-rows: 1
@@ -711,49 +765,63 @@ clock when its estimated slack is negative, and it still does.
      - Slack, estimate (ps)
      - Slack, ideal clocks (ps)
      - Run time (s)
-   * - before the changes below, run again
+   * - before the last-packet RAMs, run again
      - 1,690,369
      - 313,637
      - -783
      - -930
      - 820
-   * - as built
+   * - last-packet RAMs, C0 against the flops
      - 1,244,497
      - 203,514
      - -907
      - -930
      - 432
+   * - tag stage with in-flight counts, candidate tree
+     - 1,250,606
+     - 203,632
+     - 7
+     - -289
+     - 443
+   * - as built (tag stage with idle bits)
+     - 1,241,657
+     - 203,584
+     - 7
+     - -240
+     - 376
 
-Both rows were measured on the same machine with the same tools, the first
-from the RTL as it stood before the changes in this section. The run of that
-RTL recorded earlier (estimate 76 ps, ideal -661 ps) was not reproduced. The
-estimate of one netlist moves by a few hundred ps between runs of nearly the
-same RTL (the hash's seed inputs went from 21 ps to -360 ps with no change
-there), so the ideal figure and the path list are the better guide.
+All rows were measured on the same machine with the same tools. The run of
+the first RTL recorded earlier (estimate 76 ps, ideal -661 ps) was not
+reproduced, and the estimate of one netlist moves by a few hundred ps between
+runs of nearly the same RTL, so the ideal figure and the path list are the
+better guide.
 
-The last packet of each entry (86,016 bits) now sits in two 1R1W RAMs
-instead of flops, and the registers went down by about 110,000. The path that
-missed by 661 ps, from the op in I2 through the victim choice to the evicted
-entry's generation, is gone. C0 now captures the generation and flags of all
-four ways of the set before the victim is known, and C1 picks the victim's
-way. The paths that showed up behind it were cut the same way. The stash
-write is registered in the index (I1 treats the slot as used and holds an op
-of its rows until it lands), the carry-written bit is read beside the tag
+The last packet of each entry (86,016 bits) sits in two 1R1W RAMs instead of
+flops. C0 captures the generation and flags of all four ways of the set
+before the victim is known, and C1 picks the victim's way. The stash write is
+registered in the index, the carry-written bit is read beside the tag
 compare, a completion's flags are read a stage early with forwarding, the
 packet table takes the generation from the captured ways, and the hash seeds
 are registered. No timing exception is used.
 
-The tracker still misses. Every remaining path of the two lists starts at
-the op in I2 (or at I1's search) and runs through C0's decision: the tag
-compare of the record's set, the victim choice and the outcome, which then
-drive the parking lists, the write-back slot record, the entry flops and the
-C1 registers. The worst are ``u_index.i1_op_q`` to ``u_index.i2_result_q``
-(estimate -907 ps), ``u_index.i2_result_q`` to ``u_dram.slot_record_q``
-(estimate -891 ps) and ``u_index.i2_result_q`` to ``u_cache.park_next_q``
-(ideal -930 ps). Cutting one endpoint at a time only uncovers the next, so
-the fix is a tag stage ahead of C0 that reads the four ways of the set into
-registers when the op enters I2, with forwarding of the C0, C1, fill and
-release updates made since. It is not built.
+With the RAMs in place every failing path ran from the op in I2 (or from
+I1's search) through the read of the entry flops by set number, the tag
+compare and C0's outcome into the parking lists, the write-back slots and the
+index's I2 registers. The tag stage (see `Lookup pipeline`_) moved that read
+into the cycle before, and the candidate tree shortened I1's search, which
+brought the estimate from -907 ps to a pass. The worst paths now start at
+I1's search and end in the tag stage copy of the op behind the head: the
+search picks the record, whose set then selects one of 1,024 sets of entry
+flops. Copying an idle bit per way instead of the in-flight count took the
+adder off that path and gave the last row.
+
+The estimate now meets the clock. With ideal clocks, 38 of the 200 endpoints
+that the run lists still miss, 33 of them in the tag stage copy (worst -240 ps at ``u_cache.way_idle_q``)
+and 5 in the last-packet bits from C1's entry (-5 ps). The worst start at
+I1's patch of the previous index write (``u_index.last_write_valid_q``),
+whose row compare selects which copy of the rows the search sees. Computing
+that select a cycle early, when the op enters I1, is the next step. It is not
+built.
 
 Tests
 -----
@@ -766,8 +834,9 @@ the TCP case, carry flags, completion results and counters. Per-flow order,
 links and one flow handle per live flow are checked on every packet, and
 every carry read must return the flow's last carry write. The bound checkers
 assert that an entry with packets in flight or an open miss is never evicted
-or taken over, that every release notice finds its packet counted, that at
-most 32 reads are outstanding, that the AXI and output handshakes hold, and
+or taken over, that every release notice finds its packet counted, that the
+tag stage copy equals the entry flops of its set, that a packet with a full
+rejected list passes untracked, that at most 32 reads are outstanding, that the AXI and output handshakes hold, and
 that nothing is valid or ready in reset.
 
 .. list-table:: Unit tests (``make test``)
@@ -803,6 +872,21 @@ that nothing is valid or ready in reset.
        flow new, no DRAM read without an install (FT-21, DR-21)
    * - ``flow_new_flows``
      - 4,096 new flows back to back on an empty index (FT-22, DR-25)
+   * - ``flow_reject_limit``
+     - equal hash seeds, six groups of five flows of one row and fingerprint:
+       the fifth flow of each passes untracked after four false matches
+       (FT-28)
+   * - ``flow_rejected_takeover``
+     - tiny build, rows and stash full: a new flow that shares its rows and
+       fingerprint with the idle flow at the displacement position, three
+       packets back to back. One install and one displacement, and the next
+       packet hits (FT-26)
+   * - ``flow_return_order``
+     - equal hash seeds, twelve groups of three flows of one row and
+       fingerprint, all evicted. A packet of the first flow opens a miss,
+       the third flow's packet joins it, rejects it at replay and misses on
+       the second record, and a second packet of the third flow follows 0 to
+       220 cycles later. Packets leave in arrival order (FT-27)
    * - ``flow_new_flows_full``
      - 4,096 new flows after 8,092 installed flows, so the pool runs dry and
        flows are displaced (DR-25)

@@ -1,10 +1,10 @@
 // Context cache of the flow tracker, 4-way set-associative over record
 // numbers. Ops reach the C0 stage from three lanes (fills, replays of joined
 // lookups, then index results) and every tag, miss and ownership decision is
-// made there against the flops. C1 compares the key, applies the TCP case
-// table and takes ownership. A lookup that can not proceed waits in front of
-// C0 while fills, replays and the side path go on, so a set whose ways are
-// all in flight always drains.
+// made there, for index results against a registered copy of the set's ways.
+// C1 compares the key, applies the TCP case table and takes ownership. A
+// lookup that can not proceed waits in front of C0 while fills, replays and
+// the side path go on, so a set whose ways are all in flight always drains.
 module mgd_flow_cache
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
@@ -19,6 +19,7 @@ module mgd_flow_cache
     input  logic                                               in_valid,
     input  flow_op_t                                           in_op,
     input  index_result_t                                      in_result,
+    input  logic          [   FLOW_SET_W-1:0]                  in_next_set,
     output logic                                               in_take,
     output index_write_t                                       index_write,
     // Miss table and write-backs
@@ -432,6 +433,29 @@ module mgd_flow_cache
   assign c0_set = c0_record[FLOW_SET_W-1:0];
   assign busy_query = displace_record;
 
+  // Tag stage. We copy the four ways of two sets into registers every cycle,
+  // with this cycle's updates of those sets applied: the set the head op
+  // uses if it stays (or that of an op arriving at an empty head), and the
+  // set of the op behind it. C0 decides from the copy, which keeps the read of
+  // the entry flops by set number off the decision path. An op whose set is
+  // in neither copy waits a cycle.
+  logic tag_valid_q;
+  logic [FLOW_SET_W-1:0] tag_set_q;
+  logic [FLOW_WAYS-1:0] way_valid_q;
+  logic [FLOW_WAYS-1:0] way_dirty_q;
+  logic [FLOW_WAYS-1:0] way_pending_q;
+  logic [FLOW_WAYS-1:0][TAG_W-1:0] way_tag_q;
+  logic [FLOW_WAYS-1:0] way_idle_q;
+  logic [FLOW_SET_W-1:0] copy_set[2];
+  logic [1:0][FLOW_WAYS-1:0] copy_valid;
+  logic [1:0][FLOW_WAYS-1:0] copy_dirty;
+  logic [1:0][FLOW_WAYS-1:0] copy_pending;
+  logic [1:0][FLOW_WAYS-1:0][TAG_W-1:0] copy_tag;
+  logic [1:0][FLOW_WAYS-1:0] copy_idle;
+  logic tag_ready;
+
+  assign tag_ready = tag_valid_q && tag_set_q == c0_set;
+
   always_comb begin
     logic found_invalid;
     logic found_clean;
@@ -442,34 +466,30 @@ module mgd_flow_cache
     found_invalid = 1'b0;
     found_clean = 1'b0;
     for (int way = FLOW_WAYS - 1; way >= 0; way--) begin
-      logic [ENTRY_W-1:0] entry;
-      entry = {c0_set, 2'(way)};
-      if (valid_q[entry] && tag_q[entry] == c0_record[FLOW_RECORD_W-1:FLOW_SET_W]) begin
+      if (way_valid_q[way] && way_tag_q[way] == c0_record[FLOW_RECORD_W-1:FLOW_SET_W]) begin
         c0_hit = 1'b1;
         c0_hit_way = 2'(way);
       end
     end
     // Invalid ways first, then clean idle ones, then dirty idle ones
     for (int way = FLOW_WAYS - 1; way >= 0; way--) begin
-      logic [ENTRY_W-1:0] entry;
-      entry = {c0_set, 2'(way)};
-      if (!valid_q[entry]) begin
+      if (!way_valid_q[way]) begin
         found_invalid = 1'b1;
         c0_victim_any = 1'b1;
         c0_victim_way = 2'(way);
-      end else if (!found_invalid && !pending_q[entry] && in_flight_q[entry] == 0 && !c1_holds(
-              entry, c1_valid_q, c1_kind_q, c1_entry_q
-          ) && !(found_clean && dirty_q[entry])) begin
+      end else if (!found_invalid && !way_pending_q[way] && way_idle_q[way] && !c1_holds(
+              {c0_set, 2'(way)}, c1_valid_q, c1_kind_q, c1_entry_q
+          ) && !(found_clean && way_dirty_q[way])) begin
         c0_victim_any = 1'b1;
         c0_victim_way = 2'(way);
-        found_clean   = !dirty_q[entry];
+        found_clean   = !way_dirty_q[way];
       end
     end
   end
 
   assign c0_hit_entry = {c0_set, c0_hit_way};
   assign c0_victim_entry = {c0_set, c0_victim_way};
-  assign c0_victim_dirty = valid_q[c0_victim_entry] && dirty_q[c0_victim_entry];
+  assign c0_victim_dirty = way_valid_q[c0_victim_way] && way_dirty_q[c0_victim_way];
 
   logic writeback_ok;
   logic room_ok;
@@ -480,8 +500,8 @@ module mgd_flow_cache
       (writeback_free && !side_carry_read && !side_range_read);
   // Only a key compare can send an op back to the index
   assign room_ok = out_room && rematch_room;
-  assign displace_busy = busy_result || (c0_hit && (pending_q[c0_hit_entry] ||
-      in_flight_q[c0_hit_entry] != 0 || c1_holds(
+  assign displace_busy = busy_result || (c0_hit && (way_pending_q[c0_hit_way] ||
+      !way_idle_q[c0_hit_way] || c1_holds(
       c0_hit_entry, c1_valid_q, c1_kind_q, c1_entry_q
   )));
 
@@ -491,8 +511,10 @@ module mgd_flow_cache
     if (in_valid) begin
       if (!in_op.tracked || (!in_result.found && in_result.place == PLACE_NONE)) begin
         decision = out_room ? ACT_PASS : ACT_WAIT;
+      end else if (!tag_ready) begin
+        decision = ACT_WAIT;
       end else if (in_result.found) begin
-        if (c0_hit && !pending_q[c0_hit_entry]) begin
+        if (c0_hit && !way_pending_q[c0_hit_way]) begin
           decision = room_ok ? ACT_HIT : ACT_WAIT;
         end else if (c0_hit) begin
           decision = park_free ? ACT_JOIN : ACT_WAIT;
@@ -592,7 +614,7 @@ module mgd_flow_cache
   assign writeback_record = age_writeback ? record_of(
       age_entry_q[ENTRY_W-1:2], tag_q[age_entry_q]
   ) : record_of(
-      c0_set, tag_q[c0_victim_entry]
+      c0_set, way_tag_q[c0_victim_way]
   );
   assign park_append = in_take && (decision == ACT_MISS || decision == ACT_JOIN);
   assign park_append_miss = (decision == ACT_MISS) ? miss_free_index : miss_of_record;
@@ -803,8 +825,12 @@ module mgd_flow_cache
   // C1: key check, TCP case table and ownership
   logic [TIME_W-1:0] now;
   logic key_match;
+  logic c1_give_up;
   logic c1_lookup;
   logic c1_mismatch;
+  logic c1_held;
+  logic c1_back;
+  logic c1_finish;
   logic c1_update;
   logic timed_out;
   logic untrusted;
@@ -825,8 +851,69 @@ module mgd_flow_cache
   // A record read with an error response is claimed by the first lookup
   // replayed on it, without a key compare, and restarts as a new flow
   assign untrusted = c1_kind_q == KIND_HIT && untrusted_q[c1_entry_q];
-  assign c1_mismatch = c1_valid_q && c1_kind_q == KIND_HIT && !key_match && !untrusted;
-  assign c1_update = c1_lookup && !c1_mismatch;
+  assign c1_mismatch = c1_valid_q && c1_kind_q == KIND_HIT && !key_match && !untrusted && !c1_held;
+  // A packet that has already rejected REJECTS candidates and meets one more
+  // false match passes untracked instead of going back to the index. Equal
+  // hash seeds or a chosen key set can make this happen.
+  assign c1_give_up = c1_mismatch && c1_op_q.reject_count == 2'(REJECTS);
+  assign c1_update = c1_lookup && !c1_mismatch && !c1_held;
+
+  // Lookups on their way back to the index
+  logic [RETURN_SLOTS-1:0] return_valid_q;
+  logic [RETURN_SLOTS-1:0][FLOW_ROW_W-1:0] return_row_q;
+  logic [RETURN_SLOTS-1:0][FLOW_FINGERPRINT_W-1:0] return_fingerprint_q;
+  logic [RETURN_SLOTS-1:0][RETURN_SLOTS-1:0] return_after_q;
+  logic [RETURN_SLOTS-1:0] return_same_rows;
+  logic return_free_any;
+  logic [RETURN_SLOT_W-1:0] return_free_slot;
+  logic return_take;
+  logic return_release;
+
+  always_comb begin
+    return_free_any  = 1'b0;
+    return_free_slot = '0;
+    for (int slot = RETURN_SLOTS - 1; slot >= 0; slot--) begin
+      return_same_rows[slot] = return_valid_q[slot] &&
+          return_row_q[slot] == c1_op_q.left_row &&
+          return_fingerprint_q[slot] == c1_op_q.fingerprint;
+      if (!return_valid_q[slot]) begin
+        return_free_any  = 1'b1;
+        return_free_slot = RETURN_SLOT_W'(slot);
+      end
+    end
+  end
+
+  // A hit or replay of rows that have a lookup on its way back goes back
+  // behind it without rejecting anything, so packets of a flow reach the
+  // cache again in arrival order. A returning lookup waits only for the
+  // slots that were taken before its own.
+  assign c1_held = c1_valid_q && c1_kind_q == KIND_HIT && (c1_op_q.returning ?
+      |(return_after_q[c1_op_q.return_slot] & return_valid_q) : |return_same_rows);
+  assign c1_back = c1_held || c1_mismatch;
+  assign return_take = rematch_push && !c1_op_q.returning && return_free_any;
+  assign return_release = c1_finish && c1_op_q.returning;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_valid_q <= '0;
+    end else begin
+      if (return_release) return_valid_q[c1_op_q.return_slot] <= 1'b0;
+      if (return_take) return_valid_q[return_free_slot] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (return_take) begin
+      return_row_q[return_free_slot] <= c1_op_q.left_row;
+      return_fingerprint_q[return_free_slot] <= c1_op_q.fingerprint;
+      return_after_q[return_free_slot] <= return_same_rows;
+    end
+    if (return_release) begin
+      for (int slot = 0; slot < RETURN_SLOTS; slot++) begin
+        return_after_q[slot][c1_op_q.return_slot] <= 1'b0;
+      end
+    end
+  end
 
   // Last packet of each entry, two copies with the same writes: one read for
   // C1 and one for release notices
@@ -996,11 +1083,9 @@ module mgd_flow_cache
   end
 
   // Outputs of C1
-  logic c1_finish;
-
-  assign c1_finish = c1_valid_q && (c1_kind_q == KIND_PASS || c1_update);
+  assign c1_finish = c1_valid_q && (c1_kind_q == KIND_PASS || c1_update || c1_give_up);
   assign out_push = c1_finish;
-  assign rematch_push = c1_mismatch;
+  assign rematch_push = c1_back && !c1_give_up;
 
   always_comb begin
     out_desc = '0;
@@ -1016,8 +1101,14 @@ module mgd_flow_cache
       out_desc.pred_valid = pred_valid;
     end
     rematch_op = c1_op_q;
-    rematch_op.rejects[c1_op_q.reject_count] = c1_record_q;
-    rematch_op.reject_count = c1_op_q.reject_count + 1'b1;
+    if (!c1_held) begin
+      rematch_op.rejects[c1_op_q.reject_count] = c1_record_q;
+      rematch_op.reject_count = c1_op_q.reject_count + 1'b1;
+    end
+    if (return_take) begin
+      rematch_op.returning   = 1'b1;
+      rematch_op.return_slot = return_free_slot;
+    end
     packet_write = c1_finish;
     packet_write_index = c1_op_q.desc.id.head;
     packet_write_data = '{
@@ -1030,6 +1121,80 @@ module mgd_flow_cache
         seq: seq,
         length: c1_op_q.desc.payload_len
     };
+  end
+
+  // Tag stage copies, with the updates below applied in the same order
+  logic [FLOW_SET_W-1:0] stay_set;
+
+  assign stay_set = (!in_result.found && in_result.place == PLACE_DISPLACE) ? (
+      displace_pointer_q[3] ? in_result.right[displace_pointer_q[2:0]].record[FLOW_SET_W-1:0] :
+      in_result.left[displace_pointer_q[2:0]].record[FLOW_SET_W-1:0]) :
+      in_result.record[FLOW_SET_W-1:0];
+  assign copy_set[0] = in_valid ? stay_set : in_next_set;
+  assign copy_set[1] = in_next_set;
+
+  always_comb begin
+    for (int copy = 0; copy < 2; copy++) begin
+      for (int way = 0; way < FLOW_WAYS; way++) begin
+        logic [ENTRY_W-1:0] entry;
+        entry = {copy_set[copy], 2'(way)};
+        copy_valid[copy][way] = valid_q[entry];
+        copy_dirty[copy][way] = dirty_q[entry];
+        copy_pending[copy][way] = pending_q[entry];
+        copy_tag[copy][way] = tag_q[entry];
+        copy_idle[copy][way] = in_flight_q[entry] == 0;
+        if (in_take && (decision == ACT_MISS || decision == ACT_INSTALL) &&
+            c0_victim_entry == entry) begin
+          copy_valid[copy][way] = 1'b1;
+          copy_pending[copy][way] = decision == ACT_MISS;
+          copy_dirty[copy][way] = decision == ACT_INSTALL;
+          copy_tag[copy][way] = c0_record[FLOW_RECORD_W-1:FLOW_SET_W];
+        end
+        if (in_take && (decision == ACT_INSTALL || decision == ACT_TAKEOVER) &&
+            lane_entry == entry) begin
+          copy_dirty[copy][way] = 1'b1;
+        end
+        if (take_fill && fill_entry == entry) begin
+          copy_dirty[copy][way] = 1'b0;
+        end
+        if (drain_done && drain_entry_q[drain_head_q] == entry) begin
+          copy_pending[copy][way] = 1'b0;
+        end
+        if (age_free && age_entry_q == entry) begin
+          copy_valid[copy][way] = 1'b0;
+        end
+        if (c1_update && c1_entry_q == entry) begin
+          copy_dirty[copy][way] = 1'b1;
+          copy_idle[copy][way]  = in_flight_q[entry] == 0 && notice_dec && notice_entry == entry;
+        end else if (notice_dec && notice_entry == entry) begin
+          copy_idle[copy][way] = in_flight_q[entry] == 1;
+        end
+        if ((set_drop_flow || set_range) && set_entry == entry) begin
+          copy_dirty[copy][way] = 1'b1;
+        end
+        if (carry_write && carry_write_entry == entry) begin
+          copy_dirty[copy][way] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // The copy of the op behind is kept when the head is taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_valid_q <= 1'b0;
+    end else begin
+      tag_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_set_q <= copy_set[in_take];
+    way_valid_q <= copy_valid[in_take];
+    way_dirty_q <= copy_dirty[in_take];
+    way_pending_q <= copy_pending[in_take];
+    way_tag_q <= copy_tag[in_take];
+    way_idle_q <= copy_idle[in_take];
   end
 
   // Entry flops
@@ -1144,6 +1309,23 @@ module mgd_flow_cache
     end
   end
 
+  // A packet given up in C1 is counted as a collision in a cycle when C0
+  // counts none, because the counter takes one pulse per cycle
+  logic c0_collision;
+  logic [3:0] collisions_owed_q;
+
+  assign c0_collision = in_take && ((decision == ACT_INSTALL || decision == ACT_TAKEOVER) &&
+      in_result.place == PLACE_DISPLACE || decision == ACT_PASS && in_op.tracked);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      collisions_owed_q <= '0;
+    end else begin
+      collisions_owed_q <= collisions_owed_q + 4'(c1_give_up) -
+          4'(!c0_collision && collisions_owed_q != 0);
+    end
+  end
+
   // Counters
   logic set_full_counted_q;
 
@@ -1165,8 +1347,7 @@ module mgd_flow_cache
     count_pulse[CNT_FLOW_NEW] = in_take && (decision == ACT_INSTALL || decision == ACT_TAKEOVER);
     count_pulse[CNT_FLOW_STASHED] = in_take && decision == ACT_INSTALL &&
         in_result.place == PLACE_STASH;
-    count_pulse[CNT_FLOW_COLLISION] = in_take && ((decision == ACT_INSTALL || decision == ACT_TAKEOVER) &&
-        in_result.place == PLACE_DISPLACE || decision == ACT_PASS && in_op.tracked);
+    count_pulse[CNT_FLOW_COLLISION] = c0_collision || collisions_owed_q != 0;
     count_pulse[CNT_FLOW_SET_FULL] = set_full && !set_full_counted_q && !take_fill && !take_replay;
     count_pulse[CNT_FLOW_WRITEBACKS] = eviction || age_writeback;
     count_pulse[CNT_FLOW_AGED] = age_free;

@@ -189,6 +189,7 @@ module mgd_flow_tracker
   logic index_out_valid;
   flow_op_t index_out_op;
   index_result_t index_out_result;
+  logic [FLOW_SET_W-1:0] index_next_set;
   logic index_take;
   index_write_t index_write;
   /* verilator lint_off UNUSEDSIGNAL */  // watched by the checker
@@ -206,6 +207,7 @@ module mgd_flow_tracker
       .out_op    (index_out_op),
       .out_result(index_out_result),
       .out_take  (index_take),
+      .next_set  (index_next_set),
       .write     (index_write),
       .stash_used(stash_used)
   );
@@ -368,6 +370,7 @@ module mgd_flow_tracker
       .in_valid              (index_out_valid),
       .in_op                 (index_out_op),
       .in_result             (index_out_result),
+      .in_next_set           (index_next_set),
       .in_take               (index_take),
       .index_write           (index_write),
       .miss_free             (miss_free),
