@@ -198,8 +198,9 @@ module tb_top;
   int image_generation;
   int unsigned image_length;
 
-  // Flow hash seeds, written after reset as a driver would; the nearly full index case
-  // places its flows on rows under these values
+  // Flow hash seeds, written after every reset as a driver would unless +reset_seeds
+  // asks for the reset values. The nearly full index case places its flows on rows
+  // under these values.
   localparam logic [31:0] FLOW_SEEDS[3] = '{32'h1234_5678, 32'h9ABC_DEF0, 32'h0F1E_2D3C};
 
   // Mid-traffic reset once this many frames are in, and the case that follows it
@@ -697,7 +698,7 @@ module tb_top;
     void'($value$plusargs("min_handovers=%d", min_handovers));
     void'($value$plusargs("latency_max=%d", latency_max));
     void'($value$plusargs("index_rows=%d", index_rows));
-    flow_seeds = $test$plusargs("flow_seeds");
+    flow_seeds = !$test$plusargs("reset_seeds");
     void'($value$plusargs("idle_after=%d", idle_after));
     void'($value$plusargs("idle_ns=%d", idle_ns));
     void'($value$plusargs("flow_timeout=%d", flow_timeout));
