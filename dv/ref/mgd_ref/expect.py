@@ -354,6 +354,10 @@ NEW_CASES = {
                                     fail_closed=True),
 }
 
+# Cases of that list whose flows carry matches across packets. With the flow tracker in the
+# top level their expectations need the flow model.
+CROSS_PACKET_CASES = {"split_chunk", "overlap", "retransmit", "resend"}
+
 # Kept for the tests that still look a set up by pcap name
 CASE_SIGNATURES = {name: sigs for name, sigs in UNTRACKED_CASES.items() if sigs != "corner"}
 
@@ -362,7 +366,7 @@ def all_cases():
     """Every expectation file with its pcap and settings."""
     cases = {}
     for name, sigs in UNTRACKED_CASES.items():
-        cases[name] = (name, CaseSettings(sigs=sigs, tracking=False))
+        cases[name] = (name, CaseSettings(sigs=sigs, tracking=name in CROSS_PACKET_CASES))
     for name, settings in NEW_CASES.items():
         cases[name] = (settings.pcap or name, settings)
     return cases
