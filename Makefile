@@ -44,8 +44,9 @@ for list in $(1); do \
   esac; \
   if [ -z "$$tops" ]; then echo "$$list: first line must be '// top: mgd_xxx'"; status=1; fi; \
   for top in $$tops; do \
-    echo "== $$top ($$list)"; \
+    echo "== $$top ($$list)"; began=$$SECONDS; \
     $(2) || { echo "FAILED $$top ($$list)"; status=1; }; \
+    echo "-- $$top ($$list) $$((SECONDS - began)) s"; \
   done; \
 done; \
 exit $$status
@@ -70,7 +71,8 @@ test:
 	if [ -d dv/ref/tests ]; then \
 	  (cd dv/ref && python3 -m pytest -q tests) >build/pytest.log 2>&1 & pytest_pid=$$!; \
 	fi; \
-	python3 dv/unit/slice/gen_slice.py || status=1; \
+	began=$$SECONDS; python3 dv/unit/slice/gen_slice.py || status=1; \
+	echo "-- gen_slice.py $$((SECONDS - began)) s"; \
 	MAKEFLAGS= python3 dv/run_tests.py -j $(JOBS) --build-jobs $(BUILD_JOBS) \
 	  $(if $(TEST_FILTER),--filter '$(TEST_FILTER)') \
 	  $(if $(TEST_MUTANTS),--mutants --mutant-build-jobs $(MUTANT_BUILD_JOBS)) \

@@ -218,6 +218,7 @@ def schedule(tests, args, mutant_rows=(), judge=None):
     build_slots = min(slots, max(1, args.build_jobs))
     free = slots
     running = {}
+    timings = []
     start = time.monotonic()
 
     def stamp():
@@ -250,6 +251,9 @@ def schedule(tests, args, mutant_rows=(), judge=None):
                 kind, item, used, begun = running.pop(future)
                 free += used
                 seconds = time.monotonic() - begun
+                label = {"build": lambda: f"{item[1]} ({item[0]})",
+                         "mutant": lambda: item["id"]}.get(kind, lambda: item.name)()
+                timings.append((begun - start, seconds, kind, label))
                 if kind == "build":
                     binary, error = future.result()
                     print(f"{stamp()} built {item[1]} ({item[0]}) in {seconds:.0f} s"
@@ -270,7 +274,33 @@ def schedule(tests, args, mutant_rows=(), judge=None):
                     reason = future.result()
                     results[item.name] = reason
                     print(f"{stamp()} ran {item.name} in {seconds:.0f} s", flush=True)
+    write_timing(timings, time.monotonic() - start, args)
     return [results[test.name] for test in tests], [verdicts[row["id"]] for row in mutant_rows]
+
+
+def load_average():
+    try:
+        return " ".join(Path("/proc/loadavg").read_text().split()[:3])
+    except OSError:
+        return "unknown"
+
+
+def write_timing(timings, total, args):
+    """Every build, test and mutant with its start and length, longest first."""
+    path = ROOT / "build/sim/timing.txt"
+    path.parent.mkdir(parents=True, exist_ok=True)
+    lines = [f"# -j {args.jobs} --build-jobs {args.build_jobs}, {os.cpu_count()} cores, "
+             f"load average {args.load_at_start} at the start and {load_average()} at the end",
+             f"# {total:.0f} s in all",
+             "# start_s seconds kind name"]
+    for begun, seconds, kind, label in sorted(timings, key=lambda entry: -entry[1]):
+        lines.append(f"{begun:7.0f} {seconds:7.0f} {kind} {label}")
+    busy = {}
+    for _, seconds, kind, _ in timings:
+        busy[kind] = busy.get(kind, 0.0) + seconds
+    lines.append("# wall seconds summed by kind: "
+                 + ", ".join(f"{kind} {seconds:.0f}" for kind, seconds in sorted(busy.items())))
+    path.write_text("\n".join(lines) + "\n")
 
 
 def load_mutants(ids):
@@ -298,6 +328,7 @@ def main():
     parser.add_argument("--mutant-ids", help="comma-separated mutant ids to run")
     parser.add_argument("--mutant-build-jobs", type=int, default=1)
     args = parser.parse_args()
+    args.load_at_start = load_average()
 
     tests = read_tests()
     known = read_known_failures()
