@@ -77,7 +77,7 @@ test:
 	  $(if $(TEST_FILTER),--filter '$(TEST_FILTER)') \
 	  $(if $(TEST_MUTANTS),--mutants --mutant-build-jobs $(MUTANT_BUILD_JOBS)) \
 	  $(if $(MUTANT_IDS),--mutant-ids '$(MUTANT_IDS)') \
-	  --summary build/sim/summary.txt || status=1; \
+	  --summary build/sim/summary.txt --save-times build/sim/run_times.txt || status=1; \
 	if [ -n "$${pytest_pid:-}" ]; then \
 	  wait $$pytest_pid || status=1; \
 	  cat build/pytest.log; \

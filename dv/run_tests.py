@@ -25,6 +25,9 @@ VERILATOR_FLAGS = [
     "--output-split-cfuncs", "400", "-fno-inline",
 ]
 PASS_LINE = "TEST PASSED"
+TIMES = ROOT / "dv/run_times.txt"
+# Order of work for a build, test or mutant that dv/run_times.txt does not list
+DEFAULT_SECONDS = 60
 
 
 class Test:
@@ -121,7 +124,7 @@ def build_name(filelist, top, coverage):
     return name + "-coverage" if coverage else name
 
 
-def build(key, args, compile_jobs):
+def build(key, args, compile_jobs, ungrouped):
     filelist, top = key
     name = build_name(filelist, top, args.coverage)
     mdir = ROOT / "build/sim" / name
@@ -130,6 +133,11 @@ def build(key, args, compile_jobs):
                "--Mdir", str(mdir), "--build-jobs", str(compile_jobs)]
     if args.coverage:
         command.append("--coverage")
+    # Verilator joins the C++ of all modules into one file per compile job
+    # unless told otherwise. Kept apart, the files of unchanged modules stay
+    # the same under a mutant, so the compiler cache serves them.
+    if ungrouped:
+        command += ["--output-groups", "0"]
     environment = dict(os.environ)
     if "OBJCACHE" not in environment and shutil.which("ccache"):
         environment["OBJCACHE"] = "ccache"
@@ -184,36 +192,72 @@ def run(test, binary, args):
     return None
 
 
+def read_times():
+    """Seconds that builds, tests and mutants took in an earlier full run."""
+    times = {}
+    if not TIMES.exists():
+        return times
+    for line in TIMES.read_text().splitlines():
+        words = line.split()
+        if len(words) != 3 or words[0].startswith("#"):
+            continue
+        try:
+            times[(words[0], words[1])] = float(words[2])
+        except ValueError:
+            continue
+    return times
+
+
 def schedule(tests, args, mutant_rows=(), judge=None):
     """Build and run with at most args.jobs processes busy.
 
-    A build takes up to --build-jobs slots and a test run one. Builds go
-    first, largest first, each as soon as a slot is free, and its compiler
-    runs --build-jobs processes even when it got fewer slots. Each test
-    starts once its own binary is built and no build waits, tests of the
-    largest builds first, so the long top-level runs overlap the smaller
-    builds. The largest build is the longest path of the run. It spends its
-    first minutes in Verilator on one core, so it takes one slot, and its
-    compiler may then use every slot. A mutant takes one slot once the build
-    of its own test is done, which has filled the compiler cache for it, and
-    waits behind the tests.
+    A build takes up to --build-jobs slots, and its compiler runs
+    --build-jobs processes even when it got fewer slots. A test run and a
+    mutant take one slot each. A test waits for its own build, and a mutant
+    for the build of its test, which fills the compiler cache for it. Of the
+    jobs that may start, the one that leads the longest chain of work starts
+    first: a build counts its own time and that of its longest test or
+    mutant. The times come from dv/run_times.txt, so the ten-slice build and
+    the long top-level runs start early and the short jobs fill the gaps at
+    the end. The first build spends its first minutes in Verilator on one
+    core, so it takes one slot, and its compiler may then use every slot.
     """
+    times = read_times()
     keys = list(dict.fromkeys((test.filelist, test.top) for test in tests))
-    cost = {key: build_cost(key[0]) for key in keys}
-    pending_builds = sorted(keys, key=lambda key: -cost[key])
-    keys_by_cost = list(pending_builds)
-    ready_tests = []
-    results = {}
-    verdicts = {}
+    test_keys = {test.name: (test.filelist, test.top) for test in tests}
     waiting_mutants = {}
     ready_mutants = []
-    test_keys = {test.name: (test.filelist, test.top) for test in tests}
     for row in mutant_rows:
         key = test_keys.get(row["test"])
         if key:
             waiting_mutants.setdefault(key, []).append(row)
         else:
             ready_mutants.append(row)
+
+    def test_estimate(test):
+        if ("test", test.name) in times:
+            return times[("test", test.name)]
+        same = [times[("test", other.name)] for other in tests
+                if test_keys[other.name] == test_keys[test.name] and ("test", other.name) in times]
+        return max(same, default=DEFAULT_SECONDS)
+
+    def mutant_estimate(row):
+        return times.get(("mutant", row["id"]), DEFAULT_SECONDS)
+
+    def build_estimate(key):
+        after = [test_estimate(test) for test in tests if test_keys[test.name] == key]
+        after += [mutant_estimate(row) for row in waiting_mutants.get(key, [])]
+        name = build_name(key[0], key[1], args.coverage)
+        return times.get(("build", name), DEFAULT_SECONDS) + max(after, default=0)
+
+    # Ties go to the larger build, as before the times were known
+    cost = {key: build_cost(key[0]) for key in keys}
+    priority = {key: (build_estimate(key), cost[key]) for key in keys}
+    pending_builds = sorted(keys, key=lambda key: priority[key], reverse=True)
+    first_build = pending_builds[0] if pending_builds else None
+    ready_tests = []
+    results = {}
+    verdicts = {}
     slots = max(1, args.jobs)
     build_slots = min(slots, max(1, args.build_jobs))
     free = slots
@@ -224,41 +268,49 @@ def schedule(tests, args, mutant_rows=(), judge=None):
     def stamp():
         return f"{time.monotonic() - start:7.1f}s"
 
+    def candidates():
+        jobs = [(priority[key], "build", key) for key in pending_builds]
+        jobs += [((test_estimate(test), cost[test_keys[test.name]]), "test", (test, binary))
+                 for test, binary in ready_tests]
+        jobs += [((mutant_estimate(row), 0), "mutant", row) for row in ready_mutants]
+        return sorted(jobs, key=lambda job: job[0], reverse=True)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=slots) as pool:
         while pending_builds or ready_tests or ready_mutants or running:
-            # Builds take priority, since each one unlocks tests
-            while pending_builds and free >= 1:
-                key = pending_builds.pop(0)
-                largest = key == keys_by_cost[0]
-                compile_jobs = max(args.build_jobs, slots) if largest else args.build_jobs
-                used = 1 if largest else min(build_slots, free)
+            for _, kind, item in candidates():
+                if free < 1:
+                    break
+                if kind == "build":
+                    pending_builds.remove(item)
+                    first = item == first_build
+                    compile_jobs = max(args.build_jobs, slots) if first else args.build_jobs
+                    used = 1 if first else min(build_slots, free)
+                    print(f"{stamp()} build {item[1]} ({item[0]})", flush=True)
+                    future = pool.submit(build, item, args, compile_jobs,
+                                         args.ungrouped or item in waiting_mutants)
+                elif kind == "test":
+                    ready_tests.remove(item)
+                    used = 1
+                    future = pool.submit(run, item[0], item[1], args)
+                    item = item[0]
+                else:
+                    ready_mutants.remove(item)
+                    used = 1
+                    future = pool.submit(judge, item)
                 free -= used
-                print(f"{stamp()} build {key[1]} ({key[0]})", flush=True)
-                future = pool.submit(build, key, args, compile_jobs)
-                running[future] = ("build", key, used, time.monotonic())
-            while ready_tests and free >= 1 and not pending_builds:
-                test, binary = ready_tests.pop(0)
-                free -= 1
-                future = pool.submit(run, test, binary, args)
-                running[future] = ("test", test, 1, time.monotonic())
-            while ready_mutants and not ready_tests and free >= 1 and not pending_builds:
-                row = ready_mutants.pop(0)
-                free -= 1
-                future = pool.submit(judge, row)
-                running[future] = ("mutant", row, 1, time.monotonic())
+                running[future] = (kind, item, used, time.monotonic())
             done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
                 kind, item, used, begun = running.pop(future)
                 free += used
                 seconds = time.monotonic() - begun
-                label = {"build": lambda: f"{item[1]} ({item[0]})",
-                         "mutant": lambda: item["id"]}.get(kind, lambda: item.name)()
-                timings.append((begun - start, seconds, kind, label))
                 if kind == "build":
+                    name = build_name(item[0], item[1], args.coverage)
+                    timings.append((begun - start, seconds, kind, name, f"{item[1]} ({item[0]})"))
                     binary, error = future.result()
                     print(f"{stamp()} built {item[1]} ({item[0]}) in {seconds:.0f} s"
                           + (f": {error}" if error else ""), flush=True)
-                    mine = [test for test in tests if (test.filelist, test.top) == item]
+                    mine = [test for test in tests if test_keys[test.name] == item]
                     ready_mutants += waiting_mutants.pop(item, [])
                     if error:
                         print(f"BUILD FAILED {item[1]} ({item[0]}): {error}")
@@ -266,13 +318,13 @@ def schedule(tests, args, mutant_rows=(), judge=None):
                             results[test.name] = "build failed"
                     else:
                         ready_tests += [(test, binary) for test in mine]
-                        ready_tests.sort(key=lambda entry: -cost[(entry[0].filelist, entry[0].top)])
                 elif kind == "mutant":
+                    timings.append((begun - start, seconds, kind, item["id"], item["id"]))
                     verdicts[item["id"]] = future.result()
                     print(f"{stamp()} ran mutant {item['id']} in {seconds:.0f} s", flush=True)
                 else:
-                    reason = future.result()
-                    results[item.name] = reason
+                    timings.append((begun - start, seconds, kind, item.name, item.name))
+                    results[item.name] = future.result()
                     print(f"{stamp()} ran {item.name} in {seconds:.0f} s", flush=True)
     write_timing(timings, time.monotonic() - start, args)
     return [results[test.name] for test in tests], [verdicts[row["id"]] for row in mutant_rows]
@@ -293,14 +345,23 @@ def write_timing(timings, total, args):
              f"load average {args.load_at_start} at the start and {load_average()} at the end",
              f"# {total:.0f} s in all",
              "# start_s seconds kind name"]
-    for begun, seconds, kind, label in sorted(timings, key=lambda entry: -entry[1]):
+    for begun, seconds, kind, _, label in sorted(timings, key=lambda entry: -entry[1]):
         lines.append(f"{begun:7.0f} {seconds:7.0f} {kind} {label}")
     busy = {}
-    for _, seconds, kind, _ in timings:
+    for _, seconds, kind, _, _ in timings:
         busy[kind] = busy.get(kind, 0.0) + seconds
     lines.append("# wall seconds summed by kind: "
                  + ", ".join(f"{kind} {seconds:.0f}" for kind, seconds in sorted(busy.items())))
     path.write_text("\n".join(lines) + "\n")
+    if args.save_times:
+        table = ["# Seconds that each build, test and mutant took in one run, written by",
+                 "# dv/run_tests.py --save-times. The runner reads them only to start the",
+                 "# longest chains of work first.",
+                 f"# {args.jobs} jobs, {args.build_jobs} build jobs, {os.cpu_count()} cores, "
+                 f"load average {args.load_at_start} at the start"]
+        for _, seconds, kind, name, _ in sorted(timings, key=lambda entry: (entry[2], entry[3])):
+            table.append(f"{kind} {name} {seconds:.0f}")
+        Path(args.save_times).write_text("\n".join(table) + "\n")
 
 
 def load_mutants(ids):
@@ -327,6 +388,9 @@ def main():
                         help="also run the mutants of dv/mutants/enabled.txt, as dv/mutants/run.py does")
     parser.add_argument("--mutant-ids", help="comma-separated mutant ids to run")
     parser.add_argument("--mutant-build-jobs", type=int, default=1)
+    parser.add_argument("--ungrouped", action="store_true",
+                        help="compile the C++ of each module on its own, as builds that mutants reuse do")
+    parser.add_argument("--save-times", help="write the seconds of every job to this file")
     args = parser.parse_args()
     args.load_at_start = load_average()
 
@@ -368,7 +432,11 @@ def main():
 
     passed = failed = expected = 0
     for test, reason in zip(tests, reasons):
-        if test.name in known:
+        # A known failure is listed for a failed check, never for a run that could not finish
+        if test.name in known and reason and (reason == "build failed" or reason.startswith("time-out")):
+            failed += 1
+            print(f"FAIL {test.name} ({reason}, and it is listed as a known failure for another reason)")
+        elif test.name in known:
             if reason:
                 expected += 1
                 print(f"XFAIL {test.name} ({known[test.name]})")

@@ -60,7 +60,7 @@ def judge(row, args):
         return "LINE GONE", problem
     test = row["test"]
     command = [sys.executable, "dv/run_tests.py", "--filter", f"^{re.escape(test)}$",
-               "--build-jobs", str(args.build_jobs), "--timeout", str(args.timeout)]
+               "--build-jobs", str(args.build_jobs), "--timeout", str(args.timeout), "--ungrouped"]
     result = subprocess.run(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                             text=True)
     (copy / "run.log").write_text(result.stdout)
@@ -93,6 +93,9 @@ def select(table, units_text=None, ids_text=None):
     selected = [row for row in rows if row["unit"] in units]
     if ids_text:
         ids = set(ids_text.split(","))
+        unknown = sorted(ids - {row["id"] for row in selected})
+        if unknown:
+            return None, f"error: no enabled row of {table.name} has the id {', '.join(unknown)}"
         selected = [row for row in selected if row["id"] in ids]
     if not selected:
         return None, f"error: no row of {table.name} belongs to {', '.join(units)}"
@@ -140,16 +143,26 @@ def main():
         print("mutants: no unit is enabled in dv/mutants/enabled.txt, so none ran")
         return 0
 
-    # The largest builds start first, so that they do not run alone at the end
+    # The mutants of one test run one after the other, so that the first
+    # fills the compiler cache for the rest. The chains of the largest builds
+    # start first, so that they do not run alone at the end.
     lists = {test.name: test.filelist for test in run_tests.read_tests()}
-    costs = {}
+    chains = {}
     for row in selected:
-        filelist = lists.get(row["test"])
-        costs[row["id"]] = run_tests.build_cost(filelist) if filelist else 0
-    order = sorted(selected, key=lambda row: -costs[row["id"]])
+        chains.setdefault(row["test"], []).append(row)
+
+    def chain_cost(rows):
+        filelist = lists.get(rows[0]["test"])
+        return (run_tests.build_cost(filelist) if filelist else 0) * len(rows)
+
+    def run_chain(rows):
+        return [(row["id"], judge(row, args)) for row in rows]
+
+    order = sorted(chains.values(), key=chain_cost, reverse=True)
+    found = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        found = dict(zip((row["id"] for row in order),
-                         pool.map(lambda row: judge(row, args), order)))
+        for results in pool.map(run_chain, order):
+            found.update(results)
     verdicts = [found[row["id"]] for row in selected]
     return 1 if report(selected, verdicts) else 0
 
