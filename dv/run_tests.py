@@ -124,7 +124,31 @@ def build_name(filelist, top, coverage):
     return name + "-coverage" if coverage else name
 
 
+def run_command(command, log, timeout=None, **options):
+    """Exit code of a command, or None after a time-out, and the CPU seconds of
+    the command and every process it waited for. The output goes to log."""
+    with open(log, "w") as out:
+        process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, **options)
+        deadline = None if timeout is None else time.monotonic() + timeout
+        timed_out = False
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if deadline is not None and time.monotonic() > deadline:
+                process.kill()
+                pid, status, usage = os.wait4(process.pid, 0)
+                timed_out = True
+                break
+            time.sleep(0.2)
+    # The status is taken here, so the Popen object must not wait again
+    process.returncode = os.waitstatus_to_exitcode(status)
+    seconds = usage.ru_utime + usage.ru_stime
+    return (None if timed_out else process.returncode), seconds
+
+
 def build(key, args, compile_jobs, ungrouped):
+    """The binary or an error message, and the CPU seconds of the build."""
     filelist, top = key
     name = build_name(filelist, top, args.coverage)
     mdir = ROOT / "build/sim" / name
@@ -142,13 +166,11 @@ def build(key, args, compile_jobs, ungrouped):
     if "OBJCACHE" not in environment and shutil.which("ccache"):
         environment["OBJCACHE"] = "ccache"
     log = mdir / "build.log"
-    with open(log, "w") as out:
-        result = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                env=environment)
+    code, seconds = run_command(command, log, cwd=ROOT, env=environment)
     binary = mdir / f"V{top}"
-    if result.returncode != 0 or not binary.exists():
-        return None, f"build failed, see {log.relative_to(ROOT)}"
-    return binary, None
+    if code != 0 or not binary.exists():
+        return (None, f"build failed, see {log.relative_to(ROOT)}"), seconds
+    return (binary, None), seconds
 
 
 def last_line(text):
@@ -167,6 +189,7 @@ def first_error(text):
 
 
 def run(test, binary, args):
+    """Why the test failed, or None, and the CPU seconds of the run."""
     logdir = ROOT / "build/sim/logs"
     logdir.mkdir(parents=True, exist_ok=True)
     command = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{test.seed}",
@@ -175,21 +198,17 @@ def run(test, binary, args):
         coverage = ROOT / "build/coverage" / f"{test.name}.dat"
         coverage.parent.mkdir(parents=True, exist_ok=True)
         command.append(f"+verilator+coverage+file+{coverage}")
-    try:
-        result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
-                                stderr=subprocess.STDOUT, timeout=args.timeout)
-    except subprocess.TimeoutExpired as expired:
-        output = (expired.stdout or b"").decode(errors="replace")
-        (logdir / f"{test.name}.log").write_text(output)
-        return f"time-out after {args.timeout} s"
-    output = result.stdout.decode(errors="replace")
-    (logdir / f"{test.name}.log").write_text(output)
-    if result.returncode != 0:
+    log = logdir / f"{test.name}.log"
+    code, seconds = run_command(command, log, timeout=args.timeout, cwd=ROOT)
+    output = log.read_text(errors="replace")
+    if code is None:
+        return f"time-out after {args.timeout} s", seconds
+    if code != 0:
         detail = first_error(output)
-        return f"exit code {result.returncode}" + (f": {detail}" if detail else "")
+        return f"exit code {code}" + (f": {detail}" if detail else ""), seconds
     if last_line(output) != PASS_LINE:
-        return f"last line is not '{PASS_LINE}'"
-    return None
+        return f"last line is not '{PASS_LINE}'", seconds
+    return None, seconds
 
 
 def read_times():
@@ -304,10 +323,11 @@ def schedule(tests, args, mutant_rows=(), judge=None):
                 kind, item, used, begun = running.pop(future)
                 free += used
                 seconds = time.monotonic() - begun
+                (outcome, cpu) = future.result()
                 if kind == "build":
                     name = build_name(item[0], item[1], args.coverage)
-                    timings.append((begun - start, seconds, kind, name, f"{item[1]} ({item[0]})"))
-                    binary, error = future.result()
+                    timings.append((begun - start, seconds, cpu, kind, name, f"{item[1]} ({item[0]})"))
+                    binary, error = outcome
                     print(f"{stamp()} built {item[1]} ({item[0]}) in {seconds:.0f} s"
                           + (f": {error}" if error else ""), flush=True)
                     mine = [test for test in tests if test_keys[test.name] == item]
@@ -319,12 +339,12 @@ def schedule(tests, args, mutant_rows=(), judge=None):
                     else:
                         ready_tests += [(test, binary) for test in mine]
                 elif kind == "mutant":
-                    timings.append((begun - start, seconds, kind, item["id"], item["id"]))
-                    verdicts[item["id"]] = future.result()
+                    timings.append((begun - start, seconds, cpu, kind, item["id"], item["id"]))
+                    verdicts[item["id"]] = outcome
                     print(f"{stamp()} ran mutant {item['id']} in {seconds:.0f} s", flush=True)
                 else:
-                    timings.append((begun - start, seconds, kind, item.name, item.name))
-                    results[item.name] = future.result()
+                    timings.append((begun - start, seconds, cpu, kind, item.name, item.name))
+                    results[item.name] = outcome
                     print(f"{stamp()} ran {item.name} in {seconds:.0f} s", flush=True)
     write_timing(timings, time.monotonic() - start, args)
     return [results[test.name] for test in tests], [verdicts[row["id"]] for row in mutant_rows]
@@ -338,20 +358,21 @@ def load_average():
 
 
 def write_timing(timings, total, args):
-    """Every build, test and mutant with its start and length, longest first."""
+    """Every build, test and mutant with its start, wall and CPU seconds, longest first."""
     path = ROOT / "build/sim/timing.txt"
     path.parent.mkdir(parents=True, exist_ok=True)
     lines = [f"# -j {args.jobs} --build-jobs {args.build_jobs}, {os.cpu_count()} cores, "
              f"load average {args.load_at_start} at the start and {load_average()} at the end",
              f"# {total:.0f} s in all",
-             "# start_s seconds kind name"]
-    for begun, seconds, kind, _, label in sorted(timings, key=lambda entry: -entry[1]):
-        lines.append(f"{begun:7.0f} {seconds:7.0f} {kind} {label}")
-    busy = {}
-    for _, seconds, kind, _, _ in timings:
-        busy[kind] = busy.get(kind, 0.0) + seconds
-    lines.append("# wall seconds summed by kind: "
-                 + ", ".join(f"{kind} {seconds:.0f}" for kind, seconds in sorted(busy.items())))
+             "# start_s wall_s cpu_s kind name"]
+    for begun, seconds, cpu, kind, _, label in sorted(timings, key=lambda entry: -entry[1]):
+        lines.append(f"{begun:7.0f} {seconds:7.0f} {cpu:7.0f} {kind} {label}")
+    for index, name in ((1, "wall"), (2, "CPU")):
+        busy = {}
+        for entry in timings:
+            busy[entry[3]] = busy.get(entry[3], 0.0) + entry[index]
+        lines.append(f"# {name} seconds summed by kind: "
+                     + ", ".join(f"{kind} {seconds:.0f}" for kind, seconds in sorted(busy.items())))
     path.write_text("\n".join(lines) + "\n")
     if args.save_times:
         table = ["# Seconds that each build, test and mutant took in one run, written by",
@@ -359,7 +380,7 @@ def write_timing(timings, total, args):
                  "# longest chains of work first.",
                  f"# {args.jobs} jobs, {args.build_jobs} build jobs, {os.cpu_count()} cores, "
                  f"load average {args.load_at_start} at the start"]
-        for _, seconds, kind, name, _ in sorted(timings, key=lambda entry: (entry[2], entry[3])):
+        for _, seconds, _, kind, name, _ in sorted(timings, key=lambda entry: (entry[3], entry[4])):
             table.append(f"{kind} {name} {seconds:.0f}")
         Path(args.save_times).write_text("\n".join(table) + "\n")
 
@@ -424,7 +445,8 @@ def main():
                                          build_jobs=args.mutant_build_jobs)
 
         def judge(row):
-            return mutant_run.judge(row, mutant_args)
+            verdict = mutant_run.judge(row, mutant_args)
+            return verdict, mutant_run.CPU_SECONDS.get(row["id"], 0.0)
 
     reasons, verdicts = schedule(tests, args, mutant_rows, judge)
     if mutant_rows:

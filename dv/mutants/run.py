@@ -7,7 +7,6 @@ import csv
 import os
 import re
 import shutil
-import subprocess
 import sys
 from pathlib import Path
 
@@ -18,6 +17,8 @@ TABLE = ROOT / "dv/mutants/mutants.csv"
 ENABLED = ROOT / "dv/mutants/enabled.txt"
 WORK = ROOT / "build/mutants"
 MAX_WAIVED = 2
+# CPU seconds of each mutant's build and run, for the runner's timing
+CPU_SECONDS = {}
 
 
 def read_rows(table):
@@ -61,10 +62,9 @@ def judge(row, args):
     test = row["test"]
     command = [sys.executable, "dv/run_tests.py", "--filter", f"^{re.escape(test)}$",
                "--build-jobs", str(args.build_jobs), "--timeout", str(args.timeout), "--ungrouped"]
-    result = subprocess.run(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                            text=True)
-    (copy / "run.log").write_text(result.stdout)
-    for line in result.stdout.splitlines():
+    _, CPU_SECONDS[row["id"]] = run_tests.run_command(command, copy / "run.log", cwd=copy)
+    output = (copy / "run.log").read_text(errors="replace")
+    for line in output.splitlines():
         words = line.split(None, 2)
         if len(words) < 2 or words[1] != test:
             continue
