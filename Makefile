@@ -71,9 +71,8 @@ test:
 	if [ -d dv/ref/tests ]; then \
 	  (cd dv/ref && python3 -m pytest -q tests) >build/pytest.log 2>&1 & pytest_pid=$$!; \
 	fi; \
-	began=$$SECONDS; python3 dv/unit/slice/gen_slice.py || status=1; \
-	echo "-- gen_slice.py $$((SECONDS - began)) s"; \
 	MAKEFLAGS= python3 dv/run_tests.py -j $(JOBS) --build-jobs $(BUILD_JOBS) \
+	  --generate dv/unit/slice/gen_slice.py \
 	  $(if $(TEST_FILTER),--filter '$(TEST_FILTER)') \
 	  $(if $(TEST_MUTANTS),--mutants --mutant-build-jobs $(MUTANT_BUILD_JOBS)) \
 	  $(if $(MUTANT_IDS),--mutant-ids '$(MUTANT_IDS)') \

@@ -24,6 +24,12 @@ VERILATOR_FLAGS = [
     # the compiler cache serves them.
     "--output-split-cfuncs", "400", "-fno-inline",
 ]
+# Simulation code at -O2 for the two-slice top: its functional cases then take
+# about a tenth less CPU time, far more in all than the longer compile. The
+# option stays out of the file list, which Poppy reads as well.
+LIST_FLAGS = {
+    "dv/tb/tb_top_small.f": ["-MAKEFLAGS", "OPT_FAST=-O2"],
+}
 PASS_LINE = "TEST PASSED"
 TIMES = ROOT / "dv/run_times.txt"
 # Order of work for a build, test or mutant that dv/run_times.txt does not list
@@ -153,8 +159,8 @@ def build(key, args, compile_jobs, ungrouped):
     name = build_name(filelist, top, args.coverage)
     mdir = ROOT / "build/sim" / name
     mdir.mkdir(parents=True, exist_ok=True)
-    command = ["verilator", *VERILATOR_FLAGS, "-f", filelist, "--top-module", top,
-               "--Mdir", str(mdir), "--build-jobs", str(compile_jobs)]
+    command = ["verilator", *VERILATOR_FLAGS, *LIST_FLAGS.get(filelist, []), "-f", filelist,
+               "--top-module", top, "--Mdir", str(mdir), "--build-jobs", str(compile_jobs)]
     if args.coverage:
         command.append("--coverage")
     # Verilator joins the C++ of all modules into one file per compile job
@@ -289,12 +295,23 @@ def schedule(tests, args, mutant_rows=(), judge=None):
 
     def candidates():
         jobs = [(priority[key], "build", key) for key in pending_builds]
-        jobs += [((test_estimate(test), cost[test_keys[test.name]]), "test", (test, binary))
-                 for test, binary in ready_tests]
+        if not generating:
+            jobs += [((test_estimate(test), cost[test_keys[test.name]]), "test", (test, binary))
+                     for test, binary in ready_tests]
         jobs += [((mutant_estimate(row), 0), "mutant", row) for row in ready_mutants]
         return sorted(jobs, key=lambda job: job[0], reverse=True)
 
+    generating = False
+    failed_scripts = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=slots) as pool:
+        # Test inputs are written while the first builds run, and no test starts before they are
+        for script in args.generate or []:
+            log = ROOT / "build/sim" / f"{Path(script).stem}.log"
+            log.parent.mkdir(parents=True, exist_ok=True)
+            future = pool.submit(run_command, [sys.executable, script], log, cwd=ROOT)
+            running[future] = ("generate", script, 1, time.monotonic())
+            free -= 1
+            generating = True
         while pending_builds or ready_tests or ready_mutants or running:
             for _, kind, item in candidates():
                 if free < 1:
@@ -324,7 +341,14 @@ def schedule(tests, args, mutant_rows=(), judge=None):
                 free += used
                 seconds = time.monotonic() - begun
                 (outcome, cpu) = future.result()
-                if kind == "build":
+                if kind == "generate":
+                    timings.append((begun - start, seconds, cpu, kind, Path(item).stem, item))
+                    print(f"{stamp()} ran {item} in {seconds:.0f} s", flush=True)
+                    if outcome != 0:
+                        print(f"GENERATOR FAILED {item}: see build/sim/{Path(item).stem}.log")
+                        failed_scripts.append(item)
+                    generating = any(entry[0] == "generate" for entry in running.values())
+                elif kind == "build":
                     name = build_name(item[0], item[1], args.coverage)
                     timings.append((begun - start, seconds, cpu, kind, name, f"{item[1]} ({item[0]})"))
                     binary, error = outcome
@@ -347,7 +371,8 @@ def schedule(tests, args, mutant_rows=(), judge=None):
                     results[item.name] = outcome
                     print(f"{stamp()} ran {item.name} in {seconds:.0f} s", flush=True)
     write_timing(timings, time.monotonic() - start, args)
-    return [results[test.name] for test in tests], [verdicts[row["id"]] for row in mutant_rows]
+    return ([results[test.name] for test in tests], [verdicts[row["id"]] for row in mutant_rows],
+            failed_scripts)
 
 
 def load_average():
@@ -412,6 +437,8 @@ def main():
     parser.add_argument("--ungrouped", action="store_true",
                         help="compile the C++ of each module on its own, as builds that mutants reuse do")
     parser.add_argument("--save-times", help="write the seconds of every job to this file")
+    parser.add_argument("--generate", action="append", metavar="SCRIPT",
+                        help="Python script that writes test inputs, run before any test starts")
     args = parser.parse_args()
     args.load_at_start = load_average()
 
@@ -448,7 +475,7 @@ def main():
             verdict = mutant_run.judge(row, mutant_args)
             return verdict, mutant_run.CPU_SECONDS.get(row["id"], 0.0)
 
-    reasons, verdicts = schedule(tests, args, mutant_rows, judge)
+    reasons, verdicts, failed_scripts = schedule(tests, args, mutant_rows, judge)
     if mutant_rows:
         mutant_failed |= mutant_run.report(mutant_rows, verdicts)
 
@@ -472,6 +499,9 @@ def main():
             passed += 1
             print(f"PASS {test.name}")
 
+    for script in failed_scripts:
+        failed += 1
+        print(f"FAIL {script} (exit code not 0, so the tests that read its output are not valid)")
     print(f"known failures: {expected}")
     closing = f"{passed} passed, {failed} failed"
     print(closing)
