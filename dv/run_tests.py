@@ -244,8 +244,10 @@ def schedule(tests, args, mutant_rows=(), judge=None):
     first: a build counts its own time and that of its longest test or
     mutant. The times come from dv/run_times.txt, so the ten-slice build and
     the long top-level runs start early and the short jobs fill the gaps at
-    the end. The first build spends its first minutes in Verilator on one
-    core, so it takes one slot, and its compiler may then use every slot.
+    the end. A job that the file does not list counts a minute, and ties go
+    to the larger build. The first build spends its first minutes in
+    Verilator on one core, so it takes one slot, and its compiler may then
+    use every slot.
     """
     times = read_times()
     keys = list(dict.fromkeys((test.filelist, test.top) for test in tests))
@@ -275,7 +277,6 @@ def schedule(tests, args, mutant_rows=(), judge=None):
         name = build_name(key[0], key[1], args.coverage)
         return times.get(("build", name), DEFAULT_SECONDS) + max(after, default=0)
 
-    # Ties go to the larger build, as before the times were known
     cost = {key: build_cost(key[0]) for key in keys}
     priority = {key: (build_estimate(key), cost[key]) for key in keys}
     pending_builds = sorted(keys, key=lambda key: priority[key], reverse=True)
