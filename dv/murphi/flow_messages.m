@@ -1,31 +1,36 @@
 -- Flow tracker message model
 
--- Two flows with one fingerprint share one record, which stands for both of
--- their buckets, so each flow's lookup reads the other's record and a new
--- flow displaces the old one. The record has one cache way. A packet's
--- overlap bit says whether its sequence range overlaps the flow's dropped
--- range.
+-- Three flows share one left row and one right row, and all carry one
+-- fingerprint, so every valid entry is a candidate for every lookup and the
+-- key compare in the cache decides. Each row has one entry. The stash has one
+-- entry, which flows of other rows may hold, so a third live flow either goes
+-- to the stash or displaces an idle one. Three records come from a free
+-- pool. The cache has one way and one write-back slot.
 const
-  FLOWS: 2;
-  RECORDS: 1;
+  FLOWS: 3;
+  RECORDS: 3;
+  SLOTS: 3;
   WAYS: 1;
   PACKETS: 2;
-  WRITEBACKS: 2;
-  GENS: 2;
+  STAGES: 2;
+  WRITEBACKS: 1;
+  GENS: 1;
 
 type
-  flow_t: 0..FLOWS-1;
-  record_t: 0..RECORDS-1;
+  flow_t: scalarset(FLOWS);
+  record_t: scalarset(RECORDS);
+  -- slot 0 is the left row, 1 the right row, 2 the stash
+  slot_t: 0..SLOTS-1;
+  row_slot_t: 0..1;
   way_t: 0..WAYS-1;
-  packet_t: 0..PACKETS-1;
+  packet_t: scalarset(PACKETS);
+  position_t: 0..PACKETS-1;
   writeback_t: 0..WRITEBACKS-1;
   gen_t: 0..GENS-1;
   count_t: 0..PACKETS;
-  fingerprint_t: 0..1;
+  stage_count_t: 0..STAGES;
 
-  -- A copy outside the cache keeps only what the checks need. A copy that
-  -- is not stale holds the flow's latest drop-flow flag and dropped range,
-  -- which the fill takes from the flow's specification state.
+  -- A copy outside the cache keeps only what the checks need
   copy_t: record
     owner: flow_t;
     gen: gen_t;
@@ -38,13 +43,21 @@ type
     gen: gen_t;
     stale: boolean;
     old: boolean;
-    drop_flow: boolean;
-    range_valid: boolean;
   end;
 
   index_entry_t: record
     valid: boolean;
-    fingerprint: fingerprint_t;
+    rec: record_t;
+  end;
+
+  -- I2: the index result of an op waiting for the cache stage
+  op_kind_t: enum { OP_FOUND, OP_INSTALL, OP_DISPLACE };
+
+  op_t: record
+    packet: packet_t;
+    kind: op_kind_t;
+    rec: record_t;
+    slot: slot_t;
   end;
 
   way_state_t: enum { WAY_INVALID, WAY_WAIT_WRITE, WAY_FILLING, WAY_VALID };
@@ -59,7 +72,7 @@ type
     inflight: count_t;
     last_valid: boolean;
     last: packet_t;
-    joined: array [packet_t] of packet_t;
+    joined: array [position_t] of packet_t;
     joined_count: count_t;
   end;
 
@@ -84,50 +97,49 @@ type
     data: copy_t;
   end;
 
-  packet_state_t: enum { PKT_FREE, PKT_QUEUED, PKT_JOINED, PKT_LOOKED_UP,
-                         PKT_SCANNED, PKT_COMPLETED,
+  packet_state_t: enum { PKT_FREE, PKT_QUEUED, PKT_INDEXED, PKT_JOINED,
+                         PKT_LOOKED_UP, PKT_SCANNED, PKT_COMPLETED,
                          PKT_RELEASED };
 
   packet_entry_t: record
     state: packet_state_t;
     flow: flow_t;
-    overlap: boolean;
+    rejected: array [record_t] of boolean;
     rec: record_t;
     gen: gen_t;
     pred_valid: boolean;
     pred: packet_t;
     succ_valid: boolean;
     succ: packet_t;
-    drop: boolean;
-    flag_drop: boolean;
-    inherit: boolean;
-    must_drop: boolean;
   end;
 
 var
-  index: array [record_t] of index_entry_t;
+  index: array [slot_t] of index_entry_t;
+  stash_other: boolean;
+  pool_free: array [record_t] of boolean;
+  stages: array [0..STAGES-1] of op_t;
+  stage_count: stage_count_t;
   dram: array [record_t] of copy_t;
   ways: array [way_t] of way_entry_t;
   reads: array [way_t] of read_slot_t;
   writebacks: array [writeback_t] of writeback_entry_t;
   sweep: sweep_t;
   packets: array [packet_t] of packet_entry_t;
-  queue: array [packet_t] of packet_t;
+  -- lookups waiting for the index: false matches back from the cache first,
+  -- then new packets
+  queue: array [position_t] of packet_t;
   queue_count: count_t;
+  retry_count: count_t;
+  -- lookups that went back to the index, in the order they went back
+  order: array [position_t] of packet_t;
+  order_count: count_t;
 
   -- specification state of each flow, kept beside the design
   ghost_present: array [flow_t] of boolean;
   ghost_rec: array [flow_t] of record_t;
   ghost_expired: array [flow_t] of boolean;
-  ghost_drop_flow: array [flow_t] of boolean;
-  ghost_range_valid: array [flow_t] of boolean;
   ghost_before: array [packet_t] of array [packet_t] of boolean;
   ghost_uncompleted_before: array [packet_t] of array [packet_t] of boolean;
-
-function fingerprint(f: flow_t): fingerprint_t;
-begin
-  if f = 2 then return 1; else return 0; end;
-end;
 
 function next_gen(g: gen_t): gen_t;
 begin
@@ -140,6 +152,11 @@ begin
     if ways[w].state != WAY_INVALID & ways[w].rec = r then return w; end;
   end;
   return WAYS;
+end;
+
+function indexed(r: record_t): boolean;
+begin
+  return exists s: slot_t do index[s].valid & index[s].rec = r end;
 end;
 
 function writeback_pending(r: record_t): boolean;
@@ -166,6 +183,25 @@ begin
        | packets[p].state = PKT_RELEASED;
 end;
 
+-- An install or displacement in I2 that has not written the index yet
+function install_waiting(): boolean;
+begin
+  return exists i: 0..STAGES-1 do
+    i < stage_count & stages[i].kind != OP_FOUND end;
+end;
+
+function slot_promised(s: slot_t): boolean;
+begin
+  return exists i: 0..STAGES-1 do
+    i < stage_count & stages[i].kind = OP_INSTALL & stages[i].slot = s end;
+end;
+
+function named_in_stage(r: record_t): boolean;
+begin
+  return exists i: 0..STAGES-1 do
+    i < stage_count & stages[i].kind = OP_FOUND & stages[i].rec = r end;
+end;
+
 procedure clear_way(w: way_t);
 begin
   undefine ways[w];
@@ -184,8 +220,6 @@ begin
   c.owner := f;
   c.gen := g;
   c.stale := false;
-  c.drop_flow := false;
-  c.range_valid := false;
   c.old := false;
 end;
 
@@ -194,8 +228,6 @@ begin
   ghost_present[f] := false;
   undefine ghost_rec[f];
   ghost_expired[f] := false;
-  ghost_drop_flow[f] := false;
-  ghost_range_valid[f] := false;
 end;
 
 procedure ghost_new_flow(f: flow_t; r: record_t);
@@ -203,26 +235,17 @@ begin
   if ghost_present[f] & !ghost_expired[f] then
     error "live flow not found by its lookup";
   end;
+  if ghost_present[f] & ghost_rec[f] != r then
+    forget_flow(f);
+  end;
   for g: flow_t do
-    if g != f & ghost_present[g] & ghost_rec[g] = r then
-      forget_flow(g);
+    if g != f & ghost_present[g] then
+      if ghost_rec[g] = r then forget_flow(g); end;
     end;
   end;
   ghost_present[f] := true;
   ghost_rec[f] := r;
   ghost_expired[f] := false;
-  ghost_drop_flow[f] := false;
-  ghost_range_valid[f] := false;
-end;
-
-procedure check_flow_state(w: way_t);
-var f: flow_t;
-begin
-  f := ways[w].ctx.owner;
-  if ghost_present[f] & ghost_rec[f] = ways[w].rec & !ways[w].ctx.stale then
-    assert ways[w].ctx.drop_flow = ghost_drop_flow[f] "drop-flow flag differs from the flow's";
-    assert ways[w].ctx.range_valid = ghost_range_valid[f] "dropped range differs from the flow's";
-  end;
 end;
 
 -- Eviction and aging share this path. The caller has checked that a dirty
@@ -233,7 +256,6 @@ begin
   assert ways[w].state = WAY_VALID "evicting an entry that is not valid";
   assert ways[w].inflight = 0 "evicting an entry with packets in flight";
   assert !ways[w].last_valid "evicting an entry with a live last packet";
-  check_flow_state(w);
   if ways[w].dirty then
     done := false;
     for k: writeback_t do
@@ -256,6 +278,7 @@ function evictable(w: way_t): boolean;
 begin
   return ways[w].state = WAY_INVALID
        | (ways[w].state = WAY_VALID & ways[w].inflight = 0
+          & ways[w].joined_count = 0
           & (!ways[w].dirty | writeback_free()));
 end;
 
@@ -277,22 +300,24 @@ begin
   ways[w].dirty := true;
   if !isundefined(dram[r].owner) then dram[r].stale := true; end;
   for k: writeback_t do
-    if writebacks[k].state != ACCESS_IDLE & writebacks[k].rec = r then
-      writebacks[k].data.stale := true;
+    if writebacks[k].state != ACCESS_IDLE then
+      if writebacks[k].rec = r then writebacks[k].data.stale := true; end;
     end;
   end;
   for v: way_t do
-    if reads[v].state = ACCESS_DONE & reads[v].rec = r then
-      reads[v].data.stale := true;
+    if reads[v].state = ACCESS_DONE then
+      if reads[v].rec = r then reads[v].data.stale := true; end;
     end;
   end;
-  if sweep.state = ACCESS_DONE & sweep.rec = r then sweep.data.stale := true; end;
+  if sweep.state = ACCESS_DONE then
+    if sweep.rec = r then sweep.data.stale := true; end;
+  end;
 end;
 
 procedure sweep_touch(r: record_t);
 begin
-  if sweep.state != ACCESS_IDLE & sweep.rec = r then
-    sweep.void := true;
+  if sweep.state != ACCESS_IDLE then
+    if sweep.rec = r then sweep.void := true; end;
   end;
 end;
 
@@ -343,50 +368,120 @@ begin
   packets[p].state := PKT_JOINED;
 end;
 
+procedure pop_joined(w: way_t);
+var n: count_t;
+begin
+  n := ways[w].joined_count;
+  for i: position_t do
+    if i + 1 < n then ways[w].joined[i] := ways[w].joined[i+1]; end;
+  end;
+  ways[w].joined_count := n - 1;
+  undefine ways[w].joined[n - 1];
+end;
+
 procedure dequeue_head();
 begin
-  for i: packet_t do
+  for i: position_t do
     if i + 1 < queue_count then queue[i] := queue[i+1]; end;
   end;
   queue_count := queue_count - 1;
   undefine queue[queue_count];
+  if retry_count > 0 then retry_count := retry_count - 1; end;
 end;
 
--- Joined lookups go back to the front of the lookup queue in their own order.
-procedure replay(w: way_t);
-var n: count_t; m: count_t;
+procedure pop_stage();
 begin
-  n := ways[w].joined_count;
-  m := queue_count;
-  if n > 0 then
-    for i: packet_t do
-      if PACKETS-1-i < m then
-        queue[PACKETS-1-i+n] := queue[PACKETS-1-i];
-      end;
-    end;
-    for i: packet_t do
-      if i < n then
-        queue[i] := ways[w].joined[i];
-        packets[queue[i]].state := PKT_QUEUED;
-      end;
-    end;
-    queue_count := m + n;
+  for i: 0..STAGES-1 do
+    if i + 1 < stage_count then stages[i] := stages[i+1]; end;
   end;
-  undefine ways[w].joined;
-  ways[w].joined_count := 0;
+  stage_count := stage_count - 1;
+  undefine stages[stage_count];
+end;
+
+procedure push_stage(p: packet_t; kind: op_kind_t);
+begin
+  stages[stage_count].packet := p;
+  stages[stage_count].kind := kind;
+  stage_count := stage_count + 1;
+  packets[p].state := PKT_INDEXED;
+end;
+
+-- Lookups that go back to the index wait ahead of new packets
+procedure requeue(p: packet_t; front: boolean);
+var at: count_t;
+begin
+  if front then at := 0; else at := retry_count; end;
+  for i: position_t do
+    if PACKETS-1-i >= at & PACKETS-1-i < queue_count then
+      queue[PACKETS-i] := queue[PACKETS-1-i];
+    end;
+  end;
+  queue[at] := p;
+  queue_count := queue_count + 1;
+  retry_count := retry_count + 1;
+  packets[p].state := PKT_QUEUED;
+end;
+
+function in_order(p: packet_t): boolean;
+begin
+  return exists i: position_t do i < order_count & order[i] = p end;
+end;
+
+-- While a lookup is on its way back to the index, every other lookup of its
+-- rows that reaches the cache stage goes back behind it, so the packets of a
+-- flow pass the cache stage in arrival order
+function must_wait(p: packet_t): boolean;
+begin
+  return order_count > 0 & order[0] != p;
+end;
+
+procedure send_back(p: packet_t);
+begin
+  if !in_order(p) then
+    order[order_count] := p;
+    order_count := order_count + 1;
+  end;
+  requeue(p, false);
+end;
+
+-- A false match goes back with its record rejected
+procedure retry(p: packet_t; r: record_t);
+begin
+  if !in_order(p) then
+    order[order_count] := p;
+    order_count := order_count + 1;
+  end;
+  requeue(p, true);
+  packets[p].rejected[r] := true;
+end;
+
+procedure leave_order(p: packet_t);
+begin
+  if order_count > 0 then
+    if order[0] = p then
+      for i: position_t do
+        if i + 1 < order_count then order[i] := order[i+1]; end;
+      end;
+      order_count := order_count - 1;
+      undefine order[order_count];
+    end;
+  end;
 end;
 
 procedure hit(p: packet_t; w: way_t);
 var f: flow_t;
 begin
   f := packets[p].flow;
+  leave_order(p);
   if ways[w].ctx.old & ways[w].inflight = 0 then
     ghost_new_flow(f, ways[w].rec);
     new_context(ways[w].ctx, f, next_gen(ways[w].ctx.gen));
     touch(w);
   end;
-  assert ghost_present[f] & ghost_rec[f] = ways[w].rec "hit on a record the flow does not own";
+  assert ghost_present[f] "hit for a flow without a record";
+  assert ghost_rec[f] = ways[w].rec "hit on a record the flow does not own";
   assert !ways[w].ctx.stale "lookup read a context older than the last write";
+  assert indexed(ways[w].rec) "hit on a record without an index entry";
   ghost_expired[f] := false;
   ways[w].ctx.old := false;
   touch(w);
@@ -406,92 +501,57 @@ begin
   ways[w].inflight := ways[w].inflight + 1;
   packets[p].state := PKT_LOOKED_UP;
   packets[p].succ_valid := false;
-  packets[p].inherit := false;
-  packets[p].must_drop := false;
+  undefine packets[p].rejected;
 end;
 
+-- A displacement victim has nothing in flight, no open miss and no write-back
+-- in flight
 function victim_ok(r: record_t): boolean;
 var w: 0..WAYS;
 begin
   w := way_of(r);
-  if w = WAYS then return true; end;
-  return ways[w].state = WAY_VALID & ways[w].inflight = 0;
+  if w = WAYS then return !writeback_pending(r); end;
+  return ways[w].state = WAY_VALID & ways[w].inflight = 0
+         & ways[w].joined_count = 0;
 end;
 
--- One lookup at the head of the queue. A lookup that must wait changes
--- nothing; the rule then fires without effect.
-procedure lookup(victim: record_t);
-var p: packet_t; f: flow_t; w: 0..WAYS; v: 0..WAYS; done: boolean;
-    free_found: boolean; r: record_t;
+-- Index stage (I1): first candidate not rejected, in the order left row,
+-- right row, stash
+function candidate_slot(p: packet_t): 0..SLOTS;
 begin
-  p := queue[0];
-  f := packets[p].flow;
-  done := false;
-
-  -- candidates from the index, left bucket first
-  for c: record_t do
-    if !done & index[c].valid & index[c].fingerprint = fingerprint(f) then
-      w := way_of(c);
-      if w != WAYS then
-        if ways[w].state != WAY_VALID then
-          dequeue_head();
-          join(p, w);
-          done := true;
-        elsif ways[w].ctx.owner = f then
-          dequeue_head();
-          hit(p, w);
-          done := true;
-        end;
-      else
-        v := free_way();
-        if v != WAYS then
-          dequeue_head();
-          take_way(v, c, false, f);
-          join(p, v);
-        end;
-        done := true;
-      end;
+  for s: slot_t do
+    if index[s].valid then
+      if !packets[p].rejected[index[s].rec] then return s; end;
     end;
   end;
-  if done then return; end;
+  return SLOTS;
+end;
 
-  -- new flow: a free record, left bucket first, else a victim with nothing
-  -- in flight
-  free_found := false;
-  for c: record_t do
-    if !free_found & !index[c].valid then
-      free_found := true;
-      r := c;
+-- A new flow takes a free row entry (left on a tie), else the stash
+function place_slot(): 0..SLOTS;
+begin
+  for s: slot_t do
+    if !index[s].valid & !slot_promised(s) & !(s = 2 & stash_other) then
+      return s;
     end;
   end;
-  if !free_found then
-    if !victim_ok(victim) then return; end;
-    r := victim;
+  return SLOTS;
+end;
+
+-- An index write can give a rejected record to the flow of a waiting lookup,
+-- so the waiting lookups of those rows start their candidates again
+procedure clear_rejected();
+begin
+  for p: packet_t do
+    if packets[p].state = PKT_QUEUED then
+      for r: record_t do packets[p].rejected[r] := false; end;
+    end;
   end;
-  w := way_of(r);
-  if w != WAYS then
-    if ways[w].state != WAY_VALID then return; end;
-    ghost_new_flow(f, r);
-    new_context(ways[w].ctx, f, next_gen(ways[w].ctx.gen));
-    touch(w);
-    index[r].valid := true;
-    index[r].fingerprint := fingerprint(f);
-    dequeue_head();
-    hit(p, w);
-    return;
-  end;
-  v := free_way();
-  if v = WAYS then return; end;
-  ghost_new_flow(f, r);
-  index[r].valid := true;
-  index[r].fingerprint := fingerprint(f);
-  dequeue_head();
-  take_way(v, r, true, f);
-  if ways[v].state = WAY_VALID then
-    hit(p, v);
-  else
-    join(p, v);
-  end;
+end;
+
+function index_ready(): boolean;
+begin
+  return queue_count > 0 & stage_count < STAGES & !install_waiting();
 end;
 
 procedure check_cached(p: packet_t; w: 0..WAYS);
@@ -501,10 +561,16 @@ begin
   if ways[w].inflight = 0 then error "message for an entry with nothing in flight"; end;
 end;
 
-startstate
+-- The stash entry is either free or held by flows of other rows for the
+-- whole run
+ruleset other: boolean do startstate
 begin
   undefine index;
-  for r: record_t do index[r].valid := false; end;
+  for s: slot_t do index[s].valid := false; end;
+  stash_other := other;
+  for r: record_t do pool_free[r] := true; end;
+  undefine stages;
+  stage_count := 0;
   undefine dram;
   for w: way_t do
     clear_way(w);
@@ -518,13 +584,14 @@ begin
   for p: packet_t do clear_packet(p); end;
   undefine queue;
   queue_count := 0;
+  retry_count := 0;
+  undefine order;
+  order_count := 0;
   undefine ghost_rec;
   for f: flow_t do
     ghost_present[f] := false;
     ghost_expired[f] := false;
-    ghost_drop_flow[f] := false;
-    ghost_range_valid[f] := false;
-  end;
+    end;
   for p: packet_t do
     for q: packet_t do
       ghost_before[p][q] := false;
@@ -532,36 +599,214 @@ begin
     end;
   end;
 end;
+end;
 
 -- Packet arrival
-ruleset p: packet_t; f: flow_t; overlap: boolean do
+ruleset p: packet_t; f: flow_t do
   rule "arrive"
     packets[p].state = PKT_FREE
   ==>
   begin
     packets[p].state := PKT_QUEUED;
     packets[p].flow := f;
-    packets[p].overlap := overlap;
+    for r: record_t do packets[p].rejected[r] := false; end;
     queue[queue_count] := p;
     queue_count := queue_count + 1;
     for q: packet_t do
-      if q != p & packets[q].state != PKT_FREE & packets[q].state != PKT_RELEASED
-         & packets[q].flow = f then
-        ghost_before[p][q] := true;
-        if packets[q].state != PKT_COMPLETED & packets[q].state != PKT_RELEASED then
-          ghost_uncompleted_before[p][q] := true;
+      if q != p & packets[q].state != PKT_FREE & packets[q].state != PKT_RELEASED then
+        if packets[q].flow = f then
+          ghost_before[p][q] := true;
+          if packets[q].state != PKT_COMPLETED then
+            ghost_uncompleted_before[p][q] := true;
+          end;
         end;
       end;
     end;
   end;
 end;
 
-ruleset victim: record_t do
-  rule "lookup"
-    queue_count > 0
+-- Index stage. An op waits in I1 while an install of its rows is in I2, so
+-- it sees that install once it has been written.
+rule "index found"
+  index_ready() & candidate_slot(queue[0]) != SLOTS
+==>
+var p: packet_t; r: record_t;
+begin
+  p := queue[0];
+  r := index[candidate_slot(p)].rec;
+  dequeue_head();
+  push_stage(p, OP_FOUND);
+  stages[stage_count - 1].rec := r;
+end;
+
+ruleset r: record_t do
+  rule "index new flow"
+    index_ready() & candidate_slot(queue[0]) = SLOTS
+    & place_slot() != SLOTS & pool_free[r]
   ==>
+  var p: packet_t; s: slot_t;
   begin
-    lookup(victim);
+    p := queue[0];
+    s := place_slot();
+    dequeue_head();
+    push_stage(p, OP_INSTALL);
+    stages[stage_count - 1].rec := r;
+    stages[stage_count - 1].slot := s;
+    pool_free[r] := false;
+  end;
+end;
+
+rule "index displace"
+  index_ready() & candidate_slot(queue[0]) = SLOTS & place_slot() = SLOTS
+==>
+var p: packet_t;
+begin
+  p := queue[0];
+  dequeue_head();
+  push_stage(p, OP_DISPLACE);
+end;
+
+-- Cache stage (C0) for the op at the head of I2. Fills and replays go first.
+function replay_waiting(): boolean;
+begin
+  return exists w: way_t do ways[w].state = WAY_VALID & ways[w].joined_count > 0 end;
+end;
+
+rule "cache sends back"
+  stage_count > 0 & !replay_waiting() & must_wait(stages[0].packet)
+==>
+var p: packet_t;
+begin
+  p := stages[0].packet;
+  if stages[0].kind = OP_INSTALL then pool_free[stages[0].rec] := true; end;
+  pop_stage();
+  send_back(p);
+end;
+
+rule "cache found"
+  stage_count > 0 & stages[0].kind = OP_FOUND & !replay_waiting()
+  & !must_wait(stages[0].packet)
+==>
+var p: packet_t; f: flow_t; r: record_t; w: 0..WAYS; v: 0..WAYS;
+begin
+  p := stages[0].packet;
+  f := packets[p].flow;
+  r := stages[0].rec;
+  w := way_of(r);
+  if w != WAYS then
+    if ways[w].state != WAY_VALID then
+      pop_stage();
+      join(p, w);
+    elsif ways[w].ctx.owner = f then
+      pop_stage();
+      hit(p, w);
+    else
+      pop_stage();
+      retry(p, r);
+    end;
+  else
+    v := free_way();
+    if v != WAYS then
+      pop_stage();
+      take_way(v, r, false, f);
+      join(p, v);
+    end;
+  end;
+end;
+
+rule "cache install"
+  stage_count > 0 & stages[0].kind = OP_INSTALL & !replay_waiting()
+  & !must_wait(stages[0].packet) & free_way() != WAYS
+==>
+var p: packet_t; f: flow_t; r: record_t; s: slot_t; v: way_t;
+begin
+  p := stages[0].packet;
+  f := packets[p].flow;
+  r := stages[0].rec;
+  s := stages[0].slot;
+  assert !index[s].valid & !(s = 2 & stash_other) "install into a slot that is taken";
+  assert way_of(r) = WAYS "record from the pool is cached";
+  v := free_way();
+  pop_stage();
+  ghost_new_flow(f, r);
+  index[s].valid := true;
+  index[s].rec := r;
+  clear_rejected();
+  take_way(v, r, true, f);
+  if ways[v].state = WAY_VALID then
+    hit(p, v);
+  else
+    join(p, v);
+  end;
+end;
+
+-- Displacement picks an idle row entry in C0, against the cache as it stands
+ruleset s: row_slot_t do
+  rule "cache displace"
+    stage_count > 0 & stages[0].kind = OP_DISPLACE & !replay_waiting()
+    & !must_wait(stages[0].packet) & place_slot() = SLOTS & index[s].valid
+  ==>
+  var p: packet_t; f: flow_t; r: record_t; w: 0..WAYS; v: 0..WAYS;
+  begin
+    p := stages[0].packet;
+    f := packets[p].flow;
+    r := index[s].rec;
+    if victim_ok(r) then
+      w := way_of(r);
+      if w != WAYS then
+        pop_stage();
+        ghost_new_flow(f, r);
+        clear_rejected();
+        new_context(ways[w].ctx, f, next_gen(ways[w].ctx.gen));
+        touch(w);
+        hit(p, w);
+      else
+        v := free_way();
+        if v != WAYS then
+          pop_stage();
+          ghost_new_flow(f, r);
+          clear_rejected();
+          take_way(v, r, true, f);
+          if ways[v].state = WAY_VALID then
+            hit(p, v);
+          else
+            join(p, v);
+          end;
+        end;
+      end;
+    end;
+  end;
+end;
+
+-- An entry of the rows freed while the displacement waited, so it goes back
+-- to the index for a free entry
+rule "cache displace finds a free entry"
+  stage_count > 0 & stages[0].kind = OP_DISPLACE & !replay_waiting()
+  & !must_wait(stages[0].packet) & place_slot() != SLOTS
+==>
+var p: packet_t;
+begin
+  p := stages[0].packet;
+  pop_stage();
+  requeue(p, false);
+end;
+
+-- Replay of a filled miss, in the order the packets joined
+ruleset w: way_t do
+  rule "replay"
+    ways[w].state = WAY_VALID & ways[w].joined_count > 0
+  ==>
+  var p: packet_t;
+  begin
+    p := ways[w].joined[0];
+    pop_joined(w);
+    if must_wait(p) then
+      send_back(p);
+    elsif ways[w].ctx.owner = packets[p].flow then
+      hit(p, w);
+    else
+      retry(p, ways[w].rec);
+    end;
   end;
 end;
 
@@ -581,7 +826,6 @@ ruleset w: way_t do
   rule "fill"
     reads[w].state = ACCESS_DONE
   ==>
-  var f: flow_t;
   begin
     if ways[w].state != WAY_FILLING | ways[w].rec != reads[w].rec then
       error "fill for a way that is not filling";
@@ -590,21 +834,12 @@ ruleset w: way_t do
     ways[w].ctx.gen := reads[w].data.gen;
     ways[w].ctx.stale := reads[w].data.stale;
     ways[w].ctx.old := reads[w].data.old;
-    f := reads[w].data.owner;
-    if !reads[w].data.stale & ghost_present[f] & ghost_rec[f] = reads[w].rec then
-      ways[w].ctx.drop_flow := ghost_drop_flow[f];
-      ways[w].ctx.range_valid := ghost_range_valid[f];
-    else
-      ways[w].ctx.drop_flow := false;
-      ways[w].ctx.range_valid := false;
-    end;
     ways[w].state := WAY_VALID;
     ways[w].dirty := false;
     ways[w].inflight := 0;
     ways[w].last_valid := false;
     undefine reads[w];
     reads[w].state := ACCESS_IDLE;
-    replay(w);
   end;
 end;
 
@@ -627,15 +862,16 @@ ruleset k: writeback_t do
     writebacks[k].state := ACCESS_IDLE;
     if !writeback_pending(r) then
       for w: way_t do
-        if ways[w].state = WAY_WAIT_WRITE & ways[w].rec = r then
-          if ways[w].fresh then
-            install_fresh(w);
-            replay(w);
-          else
-            ways[w].state := WAY_FILLING;
-            undefine ways[w].fresh;
-            reads[w].state := ACCESS_ISSUED;
-            reads[w].rec := r;
+        if ways[w].state = WAY_WAIT_WRITE then
+          if ways[w].rec = r then
+            if ways[w].fresh then
+              install_fresh(w);
+            else
+              ways[w].state := WAY_FILLING;
+              undefine ways[w].fresh;
+              reads[w].state := ACCESS_ISSUED;
+              reads[w].rec := r;
+            end;
           end;
         end;
       end;
@@ -646,7 +882,7 @@ end;
 -- Aging sweep of the context cache
 ruleset w: way_t do
   rule "age out"
-    ways[w].state = WAY_VALID & ways[w].inflight = 0
+    ways[w].state = WAY_VALID & ways[w].inflight = 0 & ways[w].joined_count = 0
     & (!ways[w].dirty | writeback_free())
   ==>
   begin
@@ -654,16 +890,32 @@ ruleset w: way_t do
   end;
 end;
 
--- Table sweep: frees the index entry of a timed-out record in DRAM
-ruleset r: record_t do
-  rule "sweep read"
-    sweep.state = ACCESS_IDLE & index[r].valid & way_of(r) = WAYS
-    & !writeback_pending(r)
+-- A stash entry moves to a row entry that has freed, unless that entry is
+-- promised to an install in I2
+ruleset s: row_slot_t do
+  rule "stash leaves"
+    index[2].valid & !index[s].valid & !slot_promised(s)
   ==>
   begin
-    sweep.state := ACCESS_ISSUED;
-    sweep.rec := r;
-    sweep.void := false;
+    index[s] := index[2];
+    undefine index[2];
+    index[2].valid := false;
+  end;
+end;
+
+-- Table sweep: frees a timed-out record that is not cached, and its index
+-- entry, and returns the record to the pool
+ruleset s: slot_t do
+  rule "sweep read"
+    sweep.state = ACCESS_IDLE & index[s].valid
+  ==>
+  begin
+    if way_of(index[s].rec) = WAYS & !writeback_pending(index[s].rec)
+       & dram[index[s].rec].old then
+      sweep.state := ACCESS_ISSUED;
+      sweep.rec := index[s].rec;
+      sweep.void := false;
+    end;
   end;
 end;
 
@@ -671,6 +923,9 @@ rule "sweep dram read"
   sweep.state = ACCESS_ISSUED
 ==>
 begin
+  if isundefined(dram[sweep.rec].owner) then
+    error "sweep read of a record that was never written";
+  end;
   sweep.data := dram[sweep.rec];
   sweep.state := ACCESS_DONE;
 end;
@@ -680,16 +935,26 @@ rule "sweep return"
 ==>
 var f: flow_t;
 begin
-  if !sweep.void & sweep.data.old then
+  if !sweep.void & sweep.data.old & !named_in_stage(sweep.rec) then
     f := sweep.data.owner;
-    if ghost_present[f] & ghost_rec[f] = sweep.rec & !ghost_expired[f] then
-      error "table sweep freed the record of a live flow";
+    if ghost_present[f] & !ghost_expired[f] then
+      if ghost_rec[f] = sweep.rec then
+        error "table sweep freed the record of a live flow";
+      end;
     end;
-    index[sweep.rec].valid := false;
-    undefine index[sweep.rec].fingerprint;
+    for s: slot_t do
+      if index[s].valid then
+        if index[s].rec = sweep.rec then
+          undefine index[s];
+          index[s].valid := false;
+        end;
+      end;
+    end;
+    pool_free[sweep.rec] := true;
+    undefine dram[sweep.rec];
     for g: flow_t do
-      if ghost_present[g] & ghost_rec[g] = sweep.rec then
-        forget_flow(g);
+      if ghost_present[g] then
+        if ghost_rec[g] = sweep.rec then forget_flow(g); end;
       end;
     end;
   end;
@@ -749,52 +1014,21 @@ ruleset p: packet_t; carry: boolean do
   end;
 end;
 
--- Completion: verdict 0 pass, 1 drop, 2 drop-flow, 3 class or MAC-error drop
-ruleset p: packet_t; verdict: 0..3 do
+-- Completion
+ruleset p: packet_t do
   rule "completion"
     packets[p].state = PKT_SCANNED
   ==>
-  var w: 0..WAYS; f: flow_t; drop: boolean; ghost_drop: boolean;
+  var w: 0..WAYS;
   begin
     w := way_of(packets[p].rec);
     check_cached(p, w);
-    f := packets[p].flow;
-    drop := verdict != 0;
-    packets[p].flag_drop := false;
     if ways[w].ctx.gen = packets[p].gen then
-      assert ways[w].ctx.drop_flow = ghost_drop_flow[f] "completion read a stale drop-flow flag";
-      assert ways[w].ctx.range_valid = ghost_range_valid[f] "completion read a stale dropped range";
-      ghost_drop := ghost_drop_flow[f]
-                    | (ghost_range_valid[f] & packets[p].overlap);
-      if ways[w].ctx.drop_flow then
-        drop := true;
-        packets[p].flag_drop := true;
-      end;
-      if ways[w].ctx.range_valid then
-        if packets[p].overlap then drop := true; end;
-      end;
-      if ghost_drop & !drop then error "completion passed a packet that must be dropped"; end;
-      if verdict = 2 then
-        ways[w].ctx.drop_flow := true;
-        ghost_drop_flow[f] := true;
-        packets[p].flag_drop := true;
-      end;
-      if drop & verdict != 3 then
-        ways[w].ctx.range_valid := true;
-        ghost_range_valid[f] := true;
-      end;
       assert !ways[w].ctx.stale "completion read an old context";
       touch(w);
     end;
-    packets[p].drop := drop;
     packets[p].state := PKT_COMPLETED;
-    for q: packet_t do
-      ghost_uncompleted_before[q][p] := false;
-      if ghost_before[q][p] & packets[p].flag_drop & packets[q].state != PKT_QUEUED
-         & packets[q].state != PKT_JOINED then
-        packets[q].must_drop := true;
-      end;
-    end;
+    for q: packet_t do ghost_uncompleted_before[q][p] := false; end;
   end;
 end;
 
@@ -804,15 +1038,8 @@ ruleset p: packet_t do
     packets[p].state = PKT_COMPLETED & !packets[p].pred_valid
   ==>
   begin
-    if packets[p].inherit then packets[p].drop := true; packets[p].flag_drop := true; end;
-    if packets[p].must_drop & !packets[p].drop then
-      error "packet after a drop-flow verdict was passed";
-    end;
     if exists q: packet_t do ghost_before[p][q] end then
       error "packet released ahead of an earlier packet of its flow";
-    end;
-    if packets[p].succ_valid & packets[p].flag_drop then
-      packets[packets[p].succ].inherit := true;
     end;
     if packets[p].succ_valid then
       packets[packets[p].succ].pred_valid := false;
@@ -867,13 +1094,7 @@ invariant "in-flight count matches the packets in flight"
 
 invariant "a cached record has its index entry"
   forall w: way_t do
-    ways[w].state != WAY_INVALID -> index[ways[w].rec].valid
-  end;
-
-invariant "a valid entry has its owner's fingerprint in the index"
-  forall w: way_t do
-    ways[w].state = WAY_VALID
-      -> index[ways[w].rec].fingerprint = fingerprint(ways[w].ctx.owner)
+    ways[w].state != WAY_INVALID -> indexed(ways[w].rec)
   end;
 
 invariant "an idle entry has no last packet"
@@ -881,9 +1102,30 @@ invariant "an idle entry has no last packet"
     (ways[w].state = WAY_VALID & ways[w].inflight = 0) -> !ways[w].last_valid
   end;
 
--- Every lookup, including the ones that join a miss, finishes
-liveness "lookup queue drains"
-  queue_count = 0 & forall w: way_t do ways[w].joined_count = 0 end;
+-- Index and pool
+invariant "one index entry per record"
+  forall s: slot_t do forall t: slot_t do
+    (s != t & index[s].valid & index[t].valid) -> index[s].rec != index[t].rec
+  end end;
 
-liveness "all packets leave"
-  forall p: packet_t do packets[p].state = PKT_FREE end;
+invariant "a record in the free pool is referenced by no index entry"
+  forall s: slot_t do
+    index[s].valid -> !pool_free[index[s].rec]
+  end;
+
+invariant "every record is in the pool, the index or an install"
+  forall r: record_t do
+    pool_free[r] | indexed(r)
+    | exists i: 0..STAGES-1 do
+        i < stage_count & stages[i].kind = OP_INSTALL & stages[i].rec = r end
+  end;
+
+invariant "one index entry per live flow"
+  forall f: flow_t do
+    ghost_present[f] -> indexed(ghost_rec[f])
+  end;
+
+invariant "one flow per record"
+  forall f: flow_t do forall g: flow_t do
+    (f != g & ghost_present[f] & ghost_present[g]) -> ghost_rec[f] != ghost_rec[g]
+  end end;
