@@ -21,7 +21,7 @@ FAULTS = [
      [("  return ways[w].state = WAY_VALID & ways[w].inflight = 0\n"
        "         & ways[w].joined_count = 0;",
        "  return ways[w].state = WAY_VALID & ways[w].joined_count = 0;")],
-     "ahead of an earlier packet|nothing in flight|in-flight count"),
+     "belongs to the flow of its record|ahead of an earlier packet"),
     ("side-requests-behind-lookups", "flow_messages.m",
      [('  rule "completion"\n    packets[p].state = PKT_SCANNED',
        '  rule "completion"\n    packets[p].state = PKT_SCANNED & queue_count = 0'),

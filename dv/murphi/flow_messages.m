@@ -1092,6 +1092,12 @@ invariant "in-flight count matches the packets in flight"
                              -> inflight_count(r) = 0))
   end;
 
+invariant "a packet in flight belongs to the flow of its record"
+  forall p: packet_t do
+    in_flight(p) -> (ghost_present[packets[p].flow]
+                     & ghost_rec[packets[p].flow] = packets[p].rec)
+  end;
+
 invariant "a cached record has its index entry"
   forall w: way_t do
     ways[w].state != WAY_INVALID -> indexed(ways[w].rec)
