@@ -33,10 +33,8 @@ FAULTS = [
        "  return queue_count > 0 & stage_count < STAGES;")],
      "live flow not found by its lookup|slot that is taken"),
     ("stash-not-searched", "flow_messages.m",
-     [("  for s: slot_t do\n    if index[s].valid then\n"
-       "      if !packets[p].rejected[index[s].rec] then return s; end;",
-       "  for s: row_slot_t do\n    if index[s].valid then\n"
-       "      if !packets[p].rejected[index[s].rec] then return s; end;")],
+     [("  for s: slot_t do\n    if index[s].valid & index[s].fingerprint",
+       "  for s: row_slot_t do\n    if index[s].valid & index[s].fingerprint")],
      "live flow not found by its lookup"),
     ("swept-record-still-indexed", "flow_messages.m",
      [("          undefine index[s];\n          index[s].valid := false;\n", "")],

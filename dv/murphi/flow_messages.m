@@ -1,11 +1,13 @@
 -- Flow tracker message model
 
--- Three flows share one left row and one right row, and all carry one
--- fingerprint, so every valid entry is a candidate for every lookup and the
--- key compare in the cache decides. Each row has one entry. The stash has one
--- entry, which flows of other rows may hold, so a third live flow either goes
--- to the stash or displaces an idle one. Three records come from a free
--- pool. The cache has one way and one write-back slot.
+-- Three flows share one left row and one right row. Each row has one entry.
+-- The stash has one entry, which flows of other rows may hold for the whole
+-- run. With the stash free all three flows carry one fingerprint, so every
+-- valid entry is a candidate for every lookup and the key compare in the
+-- cache decides. With the stash held one flow has a fingerprint of its own,
+-- so it displaces an idle flow without walking the others' records first.
+-- Three records come from a free pool. The cache has one way and one
+-- write-back slot.
 const
   FLOWS: 3;
   RECORDS: 3;
@@ -21,6 +23,7 @@ type
   record_t: scalarset(RECORDS);
   -- slot 0 is the left row, 1 the right row, 2 the stash
   slot_t: 0..SLOTS-1;
+  fingerprint_t: 0..1;
   row_slot_t: 0..1;
   way_t: 0..WAYS-1;
   packet_t: scalarset(PACKETS);
@@ -47,6 +50,7 @@ type
 
   index_entry_t: record
     valid: boolean;
+    fingerprint: fingerprint_t;
     rec: record_t;
   end;
 
@@ -116,6 +120,7 @@ type
 var
   index: array [slot_t] of index_entry_t;
   stash_other: boolean;
+  fingerprint: array [flow_t] of fingerprint_t;
   pool_free: array [record_t] of boolean;
   stages: array [0..STAGES-1] of op_t;
   stage_count: stage_count_t;
@@ -520,7 +525,7 @@ end;
 function candidate_slot(p: packet_t): 0..SLOTS;
 begin
   for s: slot_t do
-    if index[s].valid then
+    if index[s].valid & index[s].fingerprint = fingerprint[packets[p].flow] then
       if !packets[p].rejected[index[s].rec] then return s; end;
     end;
   end;
@@ -563,11 +568,14 @@ end;
 
 -- The stash entry is either free or held by flows of other rows for the
 -- whole run
-ruleset other: boolean do startstate
+ruleset other: boolean; odd: flow_t do startstate
 begin
   undefine index;
   for s: slot_t do index[s].valid := false; end;
   stash_other := other;
+  for f: flow_t do
+    if other & f = odd then fingerprint[f] := 1; else fingerprint[f] := 0; end;
+  end;
   for r: record_t do pool_free[r] := true; end;
   undefine stages;
   stage_count := 0;
@@ -730,6 +738,7 @@ begin
   pop_stage();
   ghost_new_flow(f, r);
   index[s].valid := true;
+  index[s].fingerprint := fingerprint[f];
   index[s].rec := r;
   clear_rejected();
   take_way(v, r, true, f);
@@ -757,6 +766,7 @@ ruleset s: row_slot_t do
         pop_stage();
         ghost_new_flow(f, r);
         clear_rejected();
+        index[s].fingerprint := fingerprint[f];
         new_context(ways[w].ctx, f, next_gen(ways[w].ctx.gen));
         touch(w);
         hit(p, w);
@@ -766,6 +776,7 @@ ruleset s: row_slot_t do
           pop_stage();
           ghost_new_flow(f, r);
           clear_rejected();
+          index[s].fingerprint := fingerprint[f];
           take_way(v, r, true, f);
           if ways[v].state = WAY_VALID then
             hit(p, v);
