@@ -24,9 +24,11 @@ FAULTS = [
      "belongs to the flow of its record|ahead of an earlier packet"),
     ("side-requests-behind-lookups", "flow_messages.m",
      [('  rule "completion"\n    packets[p].state = PKT_SCANNED',
-       '  rule "completion"\n    packets[p].state = PKT_SCANNED & queue_count = 0'),
+       '  rule "completion"\n    packets[p].state = PKT_SCANNED\n'
+       '    & queue_count = 0 & stage_count = 0'),
       ('  rule "release notice"\n    packets[p].state = PKT_RELEASED',
-       '  rule "release notice"\n    packets[p].state = PKT_RELEASED & queue_count = 0')],
+       '  rule "release notice"\n    packets[p].state = PKT_RELEASED\n'
+       '    & queue_count = 0 & stage_count = 0')],
      "deadlock|liveness"),
     ("no-install-forwarding", "flow_messages.m",
      [("  return queue_count > 0 & stage_count < STAGES & !install_waiting();",
@@ -47,9 +49,6 @@ FAULTS = [
      [("    index[2].valid & !index[s].valid & !slot_promised(s)\n",
        "    index[2].valid & !index[s].valid\n")],
      "slot that is taken"),
-    ("install-keeps-rejected-list", "flow_messages.m",
-     [("  index[s].rec := r;\n  clear_rejected();\n", "  index[s].rec := r;\n")],
-     "live flow not found by its lookup"),
     ("false-match-without-order", "flow_messages.m",
      [("  return order_count > 0 & order[0] != p;", "  return false;")],
      "ahead of an earlier packet"),

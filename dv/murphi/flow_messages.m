@@ -543,17 +543,6 @@ begin
   return SLOTS;
 end;
 
--- An index write can give a rejected record to the flow of a waiting lookup,
--- so the waiting lookups of those rows start their candidates again
-procedure clear_rejected();
-begin
-  for p: packet_t do
-    if packets[p].state = PKT_QUEUED then
-      for r: record_t do packets[p].rejected[r] := false; end;
-    end;
-  end;
-end;
-
 function index_ready(): boolean;
 begin
   return queue_count > 0 & stage_count < STAGES & !install_waiting();
@@ -740,7 +729,6 @@ begin
   index[s].valid := true;
   index[s].fingerprint := fingerprint[f];
   index[s].rec := r;
-  clear_rejected();
   take_way(v, r, true, f);
   if ways[v].state = WAY_VALID then
     hit(p, v);
@@ -765,7 +753,6 @@ ruleset s: row_slot_t do
       if w != WAYS then
         pop_stage();
         ghost_new_flow(f, r);
-        clear_rejected();
         index[s].fingerprint := fingerprint[f];
         new_context(ways[w].ctx, f, next_gen(ways[w].ctx.gen));
         touch(w);
@@ -775,7 +762,6 @@ ruleset s: row_slot_t do
         if v != WAYS then
           pop_stage();
           ghost_new_flow(f, r);
-          clear_rejected();
           index[s].fingerprint := fingerprint[f];
           take_way(v, r, true, f);
           if ways[v].state = WAY_VALID then
