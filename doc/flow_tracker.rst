@@ -752,41 +752,120 @@ Protocol models
 ---------------
 
 Two Murphi models are checked by ``make model`` (``dv/murphi/run.sh``), which
-needs ``rumur`` on the path. They were written for the plan before the index
-revision and have not been changed with it. The message model already takes
-over a displaced record without a DRAM read and lets a free record be
-installed without one, which is what the revised index does. It models one
-record standing for both rows, so the stash, the row choice and the pending
-installs are outside it, as the index races were before. The pipeline model
-has a lookup port and a side port, each with an R and an M stage. The RTL
-decides tags, misses and ownership in C0 and raises the in-flight count in
-C1, and it keeps the way of the op in C1 out of the eviction choice in
-between. That step is checked by the bound checker in simulation, not by the
-model.
+needs ``rumur`` on the path and compiles its C with ``-O2 -mcx16``. Each model
+must finish within five minutes on two threads, and ``make model`` fails on a
+time-out, an error or a deliberate fault that is not caught.
 
-The message model works at the level of whole messages: lookup, join, miss,
-fill, eviction and write-back, aging, the table sweep, scan with carry read
-and write, completion, release and release notice. DRAM performs reads and
-writes, and answers them, in any order. An unexpected message (a fill for a
-way that is not filling, a completion or notice for an entry that is not
-cached with packets in flight) is an error. It has two flows with one
-fingerprint on one record, which stands for both of their buckets, one cache
-way, two packets, two write-back slots and two generations.
+The message model follows the revised index: rows, stash, free pool, pending
+installs, displacement and the table sweep, together with the context cache
+and the message flow of a packet. The pipeline model runs the context
+pipeline cycle by cycle and has not been changed for the index revision. It
+has one record per flow and no index, so every index rule below is checked at
+message level only.
 
-The pipeline model runs the context pipeline cycle by cycle: both ports with
-their R and M stages, the TCP and carry RAMs with read-old behaviour,
-forwarding, the ownership flops, one miss-table entry with its joined list,
-one write-back and DRAM as above. It has two flows on two records that share
-one way, two packets and expected sequence and carry values modulo 2.
+Message model
+~~~~~~~~~~~~~
 
-Both check that the in-flight count equals the number of packets looked up
-and not yet noticed (so it never underflows) and that an entry with packets
-in flight is never evicted, that every lookup, carry read and completion sees
-the latest expected sequence, carry, drop-flow and dropped range of its flow,
-that every later packet of a flow is dropped after drop-flow or an
-overlapping dropped range, that packets of a flow are looked up and released
-in arrival order, and, as liveness, that every packet can always leave.
-Deadlock detection is on.
+The model is the smallest index on which requests collide. Three flows share
+one left row and one right row, each row has one entry, and the stash has one
+entry. There are two kinds of start state:
+
+* The stash is free and all three flows carry one fingerprint, so every
+  valid entry is a candidate for every lookup and only the key compare in
+  the cache tells the flows apart. The third flow goes to the stash.
+* The stash is held by flows of other rows for the whole run, and one flow
+  has a fingerprint of its own. The third live flow must displace an idle
+  one, and the flow with its own fingerprint does so without first walking
+  the records of the others, so it can meet a victim with packets in flight.
+
+Three records come from the free pool. The cache has one way, one write-back
+slot and one miss, and there are two packets.
+
+A lookup takes these steps, each one a rule:
+
+1. The index stage (I1) takes the head of the lookup queue. It picks the first
+   valid entry whose record the packet has not rejected, in the order left
+   row, right row, stash. With no candidate it places a new flow in a free row
+   entry (left first), else in the stash, and takes a record from the pool.
+   With every entry taken it marks the op as a displacement. The op then waits
+   in I2, which has two slots.
+2. An op waits in I1 while an install or displacement of its rows is in I2.
+   The RTL patches the index write into I1 a cycle later, and the model
+   treats the write as seen once the install has left I2.
+3. The cache stage (C0) takes the op at the head of I2 after every filled
+   miss has replayed. A candidate hits, joins the open miss or starts one. An
+   install writes the index entry and installs the record without a DRAM read.
+   A displacement picks an idle row entry against the cache as it stands.
+4. A key mismatch, at C0 or at replay, sends the packet back to the index
+   with the record added to its rejected list.
+
+DRAM performs reads and writes, and answers them, in any order. The cache's
+aging sweep writes back and frees an idle entry. The table sweep reads a
+record that is idle past the timeout and not cached, and on its return frees
+the index entry and gives the record back to the pool. A stash entry moves to
+a row entry that has freed. An unexpected message (a fill for a way that is
+not filling, a completion or notice for an entry that is not cached with
+packets in flight) is an error.
+
+Pipeline model
+~~~~~~~~~~~~~~
+
+The pipeline model runs the context pipeline cycle by cycle: a lookup port and
+a side port, each with an R and an M stage, the TCP and carry RAMs with
+read-old behaviour, same-index forwarding, the ownership flops, one miss entry
+with its joined list, one write-back and DRAM as above. It has two flows on
+two records that share one way, two packets, and expected sequence and carry
+values modulo 2. The RTL decides tags, misses and ownership in C0 and raises
+the in-flight count in C1, and it keeps the way of the op in C1 out of the
+eviction choice in between. That step is checked by the bound checker in
+simulation, not by the model.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Message model
+     - Pipeline model
+   * - Ownership: the in-flight count equals the packets looked up and not
+       yet noticed, and an entry with packets in flight is never evicted
+     - yes
+     - yes
+   * - A packet in flight belongs to the flow that owns its record, so its
+       record is never displaced or swept
+     - yes
+     - no
+   * - Data: a lookup sees the flow's latest context, and a carry read
+       returns the flow's last carry write
+     - yes
+     - yes
+   * - Drop-flow: a completion reads the flow's latest drop-flow flag
+     - no
+     - yes
+   * - Order: packets of a flow are looked up and released in arrival order
+     - yes
+     - yes
+   * - One index entry per live flow, one flow per record
+     - yes
+     - no
+   * - A record in the free pool is referenced by no index entry, and every
+       record is in the pool, the index or an install in I2
+     - yes
+     - no
+   * - A cached record has its index entry
+     - yes
+     - no
+   * - No deadlock (a state from which no rule changes anything)
+     - yes
+     - yes
+   * - Every packet can always leave (liveness)
+     - no
+     - yes
+
+The figures were measured by ``make model`` on a machine shared with other
+jobs, so the times vary from run to run.
 
 .. list-table:: Model results (``make model``)
    :header-rows: 1
@@ -794,52 +873,80 @@ Deadlock detection is on.
    * - Model
      - Result
    * - Message model (``dv/murphi/flow_messages.m``)
-     - no error, 1,337,245 states, 36 s on two threads
+     - no error, 3,249,680 states, 105 s on two threads
    * - Pipeline model (``dv/murphi/flow_pipeline.m``)
-     - no error, 533,180 states, 51 s on two threads
+     - no error, 533,180 states, 23 s on two threads
    * - Deliberate faults (``dv/murphi/faults.py``)
-     - 11 of 11 caught
+     - FAULT_RESULT
 
 What the models found
 ~~~~~~~~~~~~~~~~~~~~~
 
-* Displacing a flow with packets in flight breaks per-flow order. The flow's
-  next packet becomes a new flow with a fresh link chain and can leave ahead
-  of the packet still in flight. So a record with packets in flight is never a
-  victim and never restarts on timeout, and a new flow that finds every
-  victim of its rows busy waits. Since displacement now only hits idle records, the
-  generation check at completion can no longer fire, and it is kept as an
-  assertion.
+The index revision gave the message model three counterexamples against the
+specification as it stood. Each is a case of the flow-tracker test cases.
+
+* The table sweep freed a record that a lookup waiting in I2 had picked as
+  its candidate (FT-25). The lookup then missed on a record that was back in
+  the pool, so the cache held a record without an index entry, and the next
+  new flow could be given the same record. The sweep now drops its result
+  when a lookup in I2 names the record, and tries it again on a later pass.
+* A rejected list went stale (FT-26). Two packets of a new flow F both
+  false-matched the idle record of another flow. That record was then freed
+  and installed for F's first packet (or taken over by it in a displacement),
+  and F's second packet, which still rejected it, installed F a second time.
+  The order rule of the next case removes this as well, because a packet
+  rejects a record only while no earlier lookup of its rows is on its way
+  back, so the record can not be given to its own flow while it waits. We
+  first cleared the rejected lists on every install, and once the order rule
+  was in, the model no longer caught the removal of that clearing, so it was
+  dropped.
+* False matches reordered a flow (FT-27). The first packet of a flow
+  false-matched twice and the second packet only once, so the second packet
+  went back to the index ahead of the first and was looked up first. Sending
+  back every op in I2 behind a false match does not help, because the op in
+  I2 can be the earlier packet on its second pass. Now, while a lookup is on
+  its way back to the index (in the queue, in I1 or I2, or parked on a miss),
+  every other lookup of its rows that reaches C0 or replays goes back too,
+  behind it. They pass C0 again in the order in which they went back.
+
+The earlier models found these, and their fixes stand:
+
+* Displacing a flow with packets in flight breaks per-flow order, because
+  the flow's next packet becomes a new flow with a fresh link chain. A record
+  with packets in flight is never a victim and never restarts on timeout, and
+  a new flow that finds every victim of its rows busy waits.
 * A new lookup of a flow that entered the pipeline behind a fill overtook the
-  joined lookups that were replayed after it, so the flow saw its packets out
-  of order. The miss entry now stays open until its last replay has left M.
-* The table sweep could free the index entry of a live flow when its read was
-  served before the write-back of a newer copy that was installed and evicted
-  while the read was outstanding. A later install of the bucket now voids the
-  sweep result.
+  joined lookups that were replayed after it. The miss entry stays open until
+  its last replay has left M.
+* The table sweep could free the index entry of a live flow when its read
+  was served before the write-back of a newer copy. A miss on the record
+  voids the sweep result.
 
 What we had to decide
 ~~~~~~~~~~~~~~~~~~~~~
 
+* The victim of a displacement is picked in C0 against the flops, as the RTL
+  does, because a lookup ahead of it in I2 can make an idle record busy.
+* A displacement that finds a free entry of its rows in C0 (the sweep freed
+  one while it waited) goes back to the index and takes that entry. As we
+  read the RTL, it keeps rotating over the invalid entries instead, which is
+  harmless only while the sweep is not built.
+* A stash entry moves into a freed row entry only when that entry is not
+  promised to an install in I2. Without this the install overwrites the moved
+  entry and its flow loses its index entry.
+* The sweep frees only records that are not cached and have no write-back in
+  flight, and only when the copy it read is past the timeout.
+* A new record in a free entry is written without a DRAM read. A record from
+  the pool never has a write-back in flight, because the sweep frees only
+  records without one.
 * The record cannot hold the full IPv6 5-tuple, so IPv6 addresses are kept as
   a 128-bit keyed digest (a deviation from a full key compare for IPv6 flows
   only).
-* Timed-out records are freed by a background table sweep, since the index
-  has no time field (not built yet).
-* A new record in a free entry is written without a DRAM read. A free entry
-  never has a write-back in flight, because records come from the pool once
-  after reset, and a displaced record with a write-back in flight is passed
-  over.
-* A displacement takes over the victim's record and slot in place, so it
-  needs no DRAM read and no free record.
-* Tag, miss and ownership decisions are made in C0 against the flops, and the
-  side path's updates land in the same flops in the same cycle.
 * A lookup that can not go on waits in front of C0 and holds the lookups
   behind it. Fills, replays and the side path keep going, which is what the
   deadlock check of the models needs.
 * The tracker hands packets on in flow order, not in arrival order, and the
   dispatcher must complete the packets of a flow in flow order.
-* Only verdict drops record a dropped range.
 
 Deliberate faults
 ~~~~~~~~~~~~~~~~~
@@ -856,23 +963,37 @@ a copy of a model under the build folder, never to the committed models.
      - Counterexample
    * - Miss reads without waiting for the write response
      - message
-     - the read is served before the write-back, returns an old or
+     - the read is served before the write-back and returns an old or
        never-written record
-   * - Sweep result not voided by an install
+   * - Sweep result not voided by a miss
      - message
-     - the index entry of a cached live flow is cleared
-   * - Displacement of a flow with packets in flight (fresh link chain)
+     - the index entry of a live flow is cleared
+   * - Displacement of a flow with packets in flight
      - message
      - the flow's next packet is released ahead of the earlier one
-   * - Completion ignores drop-flow
-     - message
-     - a packet after a drop-flow verdict passes
-   * - Completion ignores the dropped range
-     - message
-     - an overlapping resend passes
    * - Completions and notices wait behind lookups
      - message
-     - deadlock with the only way in flight and a new flow queued
+     - deadlock with the only way in flight and a lookup of another record
+       waiting in I2
+   * - No forwarding of a pending install
+     - message
+     - the second of two back-to-back packets of a new flow installs the flow
+       again
+   * - Stash entry not searched
+     - message
+     - a flow in the stash is installed again
+   * - Swept record still in the index
+     - message
+     - a record in the free pool is referenced by an index entry
+   * - Sweep ignores a lookup in I2 (FT-25)
+     - message
+     - the cache holds a record without an index entry
+   * - Stash entry moves into a promised row entry
+     - message
+     - an install writes an entry that is taken
+   * - False match without order (FT-27, and FT-26 with it)
+     - message
+     - a packet is released ahead of an earlier packet of its flow
    * - No same-index forwarding of the TCP array
      - pipeline
      - the second of two back-to-back packets reads the old expected sequence
@@ -893,18 +1014,38 @@ a copy of a model under the build folder, never to the committed models.
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Both models were cut down to finish within five minutes. The message model
-leaves out a second record and a third flow (so no fingerprint-free flows,
-no choice between two buckets and no set conflict), and the index read and
-write races. It keeps only the fact of a dropped-range overlap, not sequence
-numbers. It does not model reset, the victim read as such (a displaced
-record is read as a miss), link requests in flight (the link is formed at
-lookup) or packet ID reuse. Expected sequence and carry values are reduced
-to one "older than the last write" bit per copy of a record. The pipeline
-model leaves out the index, the key array, generations, the dropped range
-(held in the same flops as drop-flow), aging of more than one way, more than
-one outstanding miss or write-back, and the TCP case table. Neither model
-covers the release scheduler beyond links and drop-flow hand-down.
+The message model was cut down to finish within five minutes. It leaves out:
+
+* a second entry in each row, so the choice of the emptier row is reduced
+  to a free entry, left first
+* a change of the stash holder during a run, and the other mixes of stash
+  and fingerprints than the two start states above
+* the I0 read and the I1 patch as separate cycles, since an op decides
+  against the index as written
+* more than one cache way, write-back slot or outstanding miss, and C1 as a
+  stage of its own
+* flow generations (there is one, so a completion with a stale generation
+  is not modelled)
+* drop-flow, the dropped range and plain drop verdicts, so the completion
+  only checks that it reads the latest context. They were checked on a
+  single record before the index revision, and now the hand-down of
+  drop-flow and the dropped range are left to the unit tests (FT-08,
+  FT-10). The pipeline model still checks the drop-flow flag
+* a timeout that falls while a sweep read is out, since the sweep reads
+  only a record whose DRAM copy is already past the timeout
+* liveness. Deadlock is checked, but a livelock of lookups that keep going
+  back to the index would not be found
+
+The pipeline model leaves out the index, the key array, generations, the
+dropped range (held in the same flops as drop-flow), aging of more than one
+way, more than one outstanding miss or write-back, and the TCP case table.
+Neither model covers the release scheduler beyond links, reset, link
+requests in flight (the link is formed at lookup) or packet ID reuse.
+
+The RTL does not build the table sweep or the moves out of the stash yet, so
+FT-25 and the stash rule only bind once they are built. From a reading of
+the RTL, FT-26 is reachable through a displacement and FT-27 through two
+false matches of one flow. Neither has been run against the RTL yet.
 
 Requests for the register map
 -----------------------------

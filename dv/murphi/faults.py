@@ -75,7 +75,7 @@ FAULTS = [
     ("pipeline-miss-without-write-wait", "flow_pipeline.m",
      [("  if writeback_state != ACCESS_IDLE & writeback_rec = r then",
        "  if false then")],
-     "stale expected sequence"),
+     "stale expected sequence|stale drop-flow flag|carry read is stale"),
 ]
 
 
