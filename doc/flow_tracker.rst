@@ -873,11 +873,11 @@ jobs, so the times vary from run to run.
    * - Model
      - Result
    * - Message model (``dv/murphi/flow_messages.m``)
-     - no error, 3,249,680 states, 105 s on two threads
+     - no error, 3,249,680 states, 139 s on two threads
    * - Pipeline model (``dv/murphi/flow_pipeline.m``)
-     - no error, 533,180 states, 23 s on two threads
+     - no error, 533,180 states, 26 s on two threads
    * - Deliberate faults (``dv/murphi/faults.py``)
-     - FAULT_RESULT
+     - 15 of 15 caught
 
 What the models found
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1009,7 +1009,8 @@ a copy of a model under the build folder, never to the committed models.
      - no packet can leave (liveness)
    * - Miss reads without waiting for the write response
      - pipeline
-     - a lookup reads the old expected sequence
+     - a lookup or completion reads an old expected sequence or drop-flow
+       flag (which one a run reports first varies with the thread timing)
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
