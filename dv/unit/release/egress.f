@@ -7,6 +7,7 @@ rtl/buffer/mgd_buffer_writer.sv
 rtl/buffer/mgd_buffer_read_arbiter.sv
 rtl/buffer/mgd_buffer_free_walker.sv
 rtl/buffer/mgd_packet_buffer.sv
+rtl/release/mgd_egress_queue.sv
 rtl/release/mgd_release.sv
 rtl/release/mgd_egress.sv
 dv/checkers/mgd_ram_sp_chk.sv
