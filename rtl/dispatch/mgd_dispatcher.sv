@@ -12,10 +12,7 @@
 module mgd_dispatcher
   import mgd_pkg::*;
   import mgd_dispatch_pkg::*;
-#(
-    // The slices keep a continued flow's carry themselves
-    parameter bit SLICE_CARRY_FORWARD = 1'b1
-) (
+(
     input  logic                          clk,
     input  logic                          rst_n,
     output logic                          sweep_done,
@@ -143,7 +140,6 @@ module mgd_dispatcher
   logic head_job;
   logic head_direct;
   logic [SLICES-1:0] slice_room;
-  logic [SLICES-1:0] last_carry_pending;
   logic [SLICES-1:0] cand_usable;
   logic [SLICES-1:0] cand_older;
   logic [SLICES-1:0] take_cand;
@@ -353,9 +349,7 @@ module mgd_dispatcher
     for (int unsigned slice = 0; slice < SLICES; slice++) begin
       slice_room[slice] = job_ready_q[slice] && !reserved_q[slice]
           && (slice_job_count_q[slice] < JOB_COUNT_W'(SLICE_JOBS));
-      last_carry_pending[slice] = slice_job_pending_q[slice][slice_job_tail_q[slice]-1'b1];
-      cand_usable[slice] = cand_valid_q[slice] && last_job_open[slice]
-          && (SLICE_CARRY_FORWARD || !last_carry_pending[slice]);
+      cand_usable[slice] = cand_valid_q[slice] && last_job_open[slice];
       cand_older[slice] = cand_q[slice].entry.arrival - ready_entry.arrival
           >= ARRIVAL_W'(1 << (ARRIVAL_W - 1));
       take_cand[slice] = cand_usable[slice] && (!head_job || cand_older[slice]);
@@ -521,10 +515,7 @@ module mgd_dispatcher
 
   // A continued job takes the carry the slice holds for the flow, if it
   // holds one. Any other job that starts from the flow's carry reads it.
-  // Without forwarding in the slices, a flow continues only once the last
-  // carry write is acknowledged, and reads that carry like a moved flow.
-  assign i1_continue_flow = SLICE_CARRY_FORWARD && i1_continuing_q && i1_holds_carry_q
-      && i1_packet.carry_in_use;
+  assign i1_continue_flow = i1_continuing_q && i1_holds_carry_q && i1_packet.carry_in_use;
 
   always_comb begin
     i1_job = '0;

@@ -547,11 +547,7 @@ module mgd_top
       .count_pulse(flow_count_pulse)
   );
 
-  // The engine slices do not forward a continued flow's carry yet, so the
-  // dispatcher reads it from the tracker after the write acknowledge.
-  mgd_dispatcher #(
-      .SLICE_CARRY_FORWARD(1'b0)
-  ) u_dispatcher (
+  mgd_dispatcher u_dispatcher (
       .clk             (clk),
       .rst_n           (core_rst_n),
       .sweep_done      (dispatch_sweep_done),
