@@ -851,6 +851,14 @@ module tb_top;
       close_case();
     end
 
+    // The eight-flow figure is reported beside the target, which the
+    // requirement sets over 1,024 flows
+    if ($test$plusargs("latency_report")) begin
+      scoreboard.latency_target_sizes.print();
+      $display("latency report: p99.9 %0d cycles",
+               scoreboard.latency_target_sizes.percentile(0.999));
+    end
+
     if ($value$plusargs("latency_target=%d", value)) begin
       longint measured;
       scoreboard.latency_target_sizes.print();
