@@ -836,8 +836,10 @@ every carry read must return the flow's last carry write. The bound checkers
 assert that an entry with packets in flight or an open miss is never evicted
 or taken over, that every release notice finds its packet counted, that the
 tag stage copy equals the entry flops of its set, that a packet with a full
-rejected list passes untracked, that at most 32 reads are outstanding, that the AXI and output handshakes hold, and
-that nothing is valid or ready in reset.
+rejected list passes untracked, that a lookup held behind another of its
+rows goes back with its rejected list unchanged, that at most 32 reads are
+outstanding, that the AXI and output handshakes hold, and that nothing is
+valid or ready in reset.
 
 .. list-table:: Unit tests (``make test``)
    :header-rows: 1
@@ -880,13 +882,17 @@ that nothing is valid or ready in reset.
      - tiny build, rows and stash full: a new flow that shares its rows and
        fingerprint with the idle flow at the displacement position, three
        packets back to back. One install and one displacement, and the next
-       packet hits (FT-26)
+       packet hits (FT-26). Without return slots the second packet
+       installs the flow again and the test fails
    * - ``flow_return_order``
      - equal hash seeds, twelve groups of three flows of one row and
        fingerprint, all evicted. A packet of the first flow opens a miss,
        the third flow's packet joins it, rejects it at replay and misses on
        the second record, and a second packet of the third flow follows 0 to
-       220 cycles later. Packets leave in arrival order (FT-27)
+       220 cycles later. Packets leave in arrival order (FT-27). The RTL
+       without return slots passes it too, because there the second packet
+       joins the first one's miss on the second record, so the test guards
+       the order but has not shown the fault
    * - ``flow_new_flows_full``
      - 4,096 new flows after 8,092 installed flows, so the pool runs dry and
        flows are displaced (DR-25)
