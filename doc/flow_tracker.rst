@@ -783,12 +783,18 @@ clock when its estimated slack is negative.
      - 7
      - -289
      - 443
-   * - as built (tag stage with idle bits)
+   * - tag stage with idle bits
      - 1,241,657
      - 203,584
      - 7
      - -240
      - 376
+   * - as built (return slots)
+     - 1,274,269
+     - 203,944
+     - -165
+     - -242
+     - 459
 
 All rows were measured on the same machine with the same tools. The run of
 the first RTL recorded earlier (estimate 76 ps, ideal -661 ps) was not
@@ -815,13 +821,22 @@ search picks the record, whose set then selects one of 1,024 sets of entry
 flops. Copying an idle bit per way instead of the in-flight count took the
 adder off that path and gave the last row.
 
-The estimate now meets the clock. With ideal clocks, 38 of the 200 endpoints
-that the run lists still miss, 33 of them in the tag stage copy (worst -240 ps at ``u_cache.way_idle_q``)
-and 5 in the last-packet bits from C1's entry (-5 ps). The worst start at
-I1's patch of the previous index write (``u_index.last_write_valid_q``),
-whose row compare selects which copy of the rows the search sees. Computing
-that select a cycle early, when the op enters I1, is the next step. It is not
-built.
+The run before the return slots met the clock by the estimate, and 38 of
+the 200 endpoints it listed missed with ideal clocks. With the return slots
+(see `Order through false matches`_) the estimate misses by 165 ps, on the
+same path from I1 to the tag stage copy (``u_cache.way_idle_q``), and all
+200 listed endpoints miss with ideal clocks. Of these, 152 start at the I2
+result registers and end in the entry flops (generation, tags and flags), 43
+start at I1's patch of the previous index write
+(``u_index.last_write_valid_q``), whose row compare selects which copy of
+the rows the search sees, and 4 start at C1's op register and end in the
+lookup array's write data (worst -53 ps). The last 4 pass through the new
+hold decision, because the compare against the return slots now gates C1's
+update. The other paths were not changed, and we have not checked how much
+of their move is the run-to-run spread. Two steps are not built: computing
+the hold decision in C0 with the slot changes of C1 forwarded, and computing
+I1's patch select when the op enters I1. The tracker does not meet the clock
+until they are.
 
 Tests
 -----
