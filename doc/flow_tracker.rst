@@ -245,7 +245,9 @@ fingerprint equal those of a taken slot goes back as well, behind the slot's
 lookup, and takes a slot of its own. It adds nothing to its rejected list and
 is not counted in ``FLOW_FALSE_MATCHES``. A lookup that holds a slot is only
 held by the slots of its rows that were taken before its own, so the packets
-of a flow pass C0 again in the order they went back.
+of a flow pass C0 again in the order they went back. The hold is decided in
+C0 for the op that enters C1, against the slots as they will be after that
+cycle, so the slot compare does not lengthen C1's update.
 
 For example, two back-to-back packets of a new flow both meet the idle record
 of another flow with their fingerprint. The first goes back with that record

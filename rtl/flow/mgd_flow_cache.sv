@@ -886,9 +886,58 @@ module mgd_flow_cache
   // A hit or replay of rows that have a lookup on its way back goes back
   // behind it without rejecting anything, so packets of a flow reach the
   // cache again in arrival order. A returning lookup waits only for the
-  // slots that were taken before its own.
-  assign c1_held = c1_valid_q && c1_kind_q == KIND_HIT && (c1_op_q.returning ?
-      |(return_after_q[c1_op_q.return_slot] & return_valid_q) : |return_same_rows);
+  // slots that were taken before its own. The hold is decided in C0 against
+  // the slots as they will be after that cycle, to keep the slot compare off
+  // C1's update path.
+  logic [RETURN_SLOTS-1:0] return_valid_next;
+  logic held_replay;
+  logic held_index;
+  logic c1_held_q;
+
+  function automatic logic held_next(
+      input logic [FLOW_ROW_W-1:0] row, input logic [FLOW_FINGERPRINT_W-1:0] fingerprint,
+      input logic returning, input logic [RETURN_SLOT_W-1:0] return_slot,
+      input logic [RETURN_SLOTS-1:0] valid_next, input logic take,
+      input logic [RETURN_SLOT_W-1:0] take_slot);
+    logic [RETURN_SLOTS-1:0] same_rows;
+    for (int slot = 0; slot < RETURN_SLOTS; slot++) begin
+      same_rows[slot] = valid_next[slot] && ((take && take_slot == RETURN_SLOT_W'(slot)) ?
+          (c1_op_q.left_row == row && c1_op_q.fingerprint == fingerprint) :
+          (return_row_q[slot] == row && return_fingerprint_q[slot] == fingerprint));
+    end
+    return returning ? |(return_after_q[return_slot] & valid_next) : |same_rows;
+  endfunction
+
+  always_comb begin
+    return_valid_next = return_valid_q;
+    if (return_release) return_valid_next[c1_op_q.return_slot] = 1'b0;
+    if (return_take) return_valid_next[return_free_slot] = 1'b1;
+  end
+
+  assign held_replay = held_next(
+      replay_q.op.left_row,
+      replay_q.op.fingerprint,
+      replay_q.op.returning,
+      replay_q.op.return_slot,
+      return_valid_next,
+      return_take,
+      return_free_slot
+  );
+  assign held_index = held_next(
+      in_op.left_row,
+      in_op.fingerprint,
+      in_op.returning,
+      in_op.return_slot,
+      return_valid_next,
+      return_take,
+      return_free_slot
+  );
+
+  always_ff @(posedge clk) begin
+    c1_held_q <= take_replay ? held_replay : held_index;
+  end
+
+  assign c1_held = c1_valid_q && c1_kind_q == KIND_HIT && c1_held_q;
   assign c1_back = c1_held || c1_mismatch;
   assign return_take = rematch_push && !c1_op_q.returning && return_free_any;
   assign return_release = c1_finish && c1_op_q.returning;
