@@ -791,12 +791,18 @@ clock when its estimated slack is negative.
      - 7
      - -240
      - 376
-   * - as built (return slots)
+   * - return slots, hold decided in C1
      - 1,274,269
      - 203,944
      - -165
      - -242
      - 459
+   * - as built (hold decided in C0)
+     - 1,256,887
+     - 203,945
+     - -114
+     - -394
+     - 453
 
 All rows were measured on the same machine with the same tools. The run of
 the first RTL recorded earlier (estimate 76 ps, ideal -661 ps) was not
@@ -835,10 +841,18 @@ the rows the search sees, and 4 start at C1's op register and end in the
 lookup array's write data (worst -53 ps). The last 4 pass through the new
 hold decision, because the compare against the return slots now gates C1's
 update. The other paths were not changed, and we have not checked how much
-of their move is the run-to-run spread. Two steps are not built: computing
-the hold decision in C0 with the slot changes of C1 forwarded, and computing
-I1's patch select when the op enters I1. The tracker does not meet the clock
-until they are.
+of their move is the run-to-run spread.
+
+Deciding the hold in C0 (last row) took it off C1's update, but the slot
+that C1 takes in the same cycle depends on C1's key compare, so the compare
+now runs on into the hold register. That run misses by 114 ps, and with
+ideal clocks by 394 ps (``u_index.i1_op_q`` to ``u_cache.way_idle_q``), with
+179 of the 200 listed endpoints missing, 69 of them from C1's op register.
+It was run with the hold written as a function, which the last commit turned
+into a combinational block with the same logic. Two steps are not built:
+taking the slot from the C1 op without waiting for its key compare, and
+computing I1's patch select when the op enters I1. The tracker does not meet
+the clock until they are.
 
 Tests
 -----

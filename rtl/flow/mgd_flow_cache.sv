@@ -894,44 +894,34 @@ module mgd_flow_cache
   logic held_index;
   logic c1_held_q;
 
-  function automatic logic held_next(
-      input logic [FLOW_ROW_W-1:0] row, input logic [FLOW_FINGERPRINT_W-1:0] fingerprint,
-      input logic returning, input logic [RETURN_SLOT_W-1:0] return_slot,
-      input logic [RETURN_SLOTS-1:0] valid_next, input logic take,
-      input logic [RETURN_SLOT_W-1:0] take_slot);
-    logic [RETURN_SLOTS-1:0] same_rows;
-    for (int slot = 0; slot < RETURN_SLOTS; slot++) begin
-      same_rows[slot] = valid_next[slot] && ((take && take_slot == RETURN_SLOT_W'(slot)) ?
-          (c1_op_q.left_row == row && c1_op_q.fingerprint == fingerprint) :
-          (return_row_q[slot] == row && return_fingerprint_q[slot] == fingerprint));
-    end
-    return returning ? |(return_after_q[return_slot] & valid_next) : |same_rows;
-  endfunction
-
   always_comb begin
     return_valid_next = return_valid_q;
     if (return_release) return_valid_next[c1_op_q.return_slot] = 1'b0;
     if (return_take) return_valid_next[return_free_slot] = 1'b1;
   end
 
-  assign held_replay = held_next(
-      replay_q.op.left_row,
-      replay_q.op.fingerprint,
-      replay_q.op.returning,
-      replay_q.op.return_slot,
-      return_valid_next,
-      return_take,
-      return_free_slot
-  );
-  assign held_index = held_next(
-      in_op.left_row,
-      in_op.fingerprint,
-      in_op.returning,
-      in_op.return_slot,
-      return_valid_next,
-      return_take,
-      return_free_slot
-  );
+  always_comb begin
+    logic [RETURN_SLOTS-1:0] same_replay;
+    logic [RETURN_SLOTS-1:0] same_index;
+    for (int slot = 0; slot < RETURN_SLOTS; slot++) begin
+      if (return_take && return_free_slot == RETURN_SLOT_W'(slot)) begin
+        same_replay[slot] = c1_op_q.left_row == replay_q.op.left_row &&
+            c1_op_q.fingerprint == replay_q.op.fingerprint;
+        same_index[slot] = c1_op_q.left_row == in_op.left_row &&
+            c1_op_q.fingerprint == in_op.fingerprint;
+      end else begin
+        same_replay[slot] = return_row_q[slot] == replay_q.op.left_row &&
+            return_fingerprint_q[slot] == replay_q.op.fingerprint;
+        same_index[slot] = return_row_q[slot] == in_op.left_row &&
+            return_fingerprint_q[slot] == in_op.fingerprint;
+      end
+    end
+    held_replay = replay_q.op.returning ?
+        |(return_after_q[replay_q.op.return_slot] & return_valid_next) :
+        |(same_replay & return_valid_next);
+    held_index = in_op.returning ? |(return_after_q[in_op.return_slot] & return_valid_next) :
+        |(same_index & return_valid_next);
+  end
 
   always_ff @(posedge clk) begin
     c1_held_q <= take_replay ? held_replay : held_index;
