@@ -245,7 +245,9 @@ fingerprint equal those of a taken slot goes back as well, behind the slot's
 lookup, and takes a slot of its own. It adds nothing to its rejected list and
 is not counted in ``FLOW_FALSE_MATCHES``. A lookup that holds a slot is only
 held by the slots of its rows that were taken before its own, so the packets
-of a flow pass C0 again in the order they went back.
+of a flow pass C0 again in the order they went back. The hold is decided in
+C0 for the op that enters C1, against the slots as they will be after that
+cycle, so the slot compare does not lengthen C1's update.
 
 For example, two back-to-back packets of a new flow both meet the idle record
 of another flow with their fingerprint. The first goes back with that record
@@ -783,12 +785,24 @@ clock when its estimated slack is negative.
      - 7
      - -289
      - 443
-   * - as built (tag stage with idle bits)
+   * - tag stage with idle bits
      - 1,241,657
      - 203,584
      - 7
      - -240
      - 376
+   * - return slots, hold decided in C1
+     - 1,274,269
+     - 203,944
+     - -165
+     - -242
+     - 459
+   * - as built (hold decided in C0)
+     - 1,256,887
+     - 203,945
+     - -114
+     - -394
+     - 453
 
 All rows were measured on the same machine with the same tools. The run of
 the first RTL recorded earlier (estimate 76 ps, ideal -661 ps) was not
@@ -815,13 +829,30 @@ search picks the record, whose set then selects one of 1,024 sets of entry
 flops. Copying an idle bit per way instead of the in-flight count took the
 adder off that path and gave the last row.
 
-The estimate now meets the clock. With ideal clocks, 38 of the 200 endpoints
-that the run lists still miss, 33 of them in the tag stage copy (worst -240 ps at ``u_cache.way_idle_q``)
-and 5 in the last-packet bits from C1's entry (-5 ps). The worst start at
-I1's patch of the previous index write (``u_index.last_write_valid_q``),
-whose row compare selects which copy of the rows the search sees. Computing
-that select a cycle early, when the op enters I1, is the next step. It is not
-built.
+The run before the return slots met the clock by the estimate, and 38 of
+the 200 endpoints it listed missed with ideal clocks. With the return slots
+(see `Order through false matches`_) the estimate misses by 165 ps, on the
+same path from I1 to the tag stage copy (``u_cache.way_idle_q``), and all
+200 listed endpoints miss with ideal clocks. Of these, 152 start at the I2
+result registers and end in the entry flops (generation, tags and flags), 43
+start at I1's patch of the previous index write
+(``u_index.last_write_valid_q``), whose row compare selects which copy of
+the rows the search sees, and 4 start at C1's op register and end in the
+lookup array's write data (worst -53 ps). The last 4 pass through the new
+hold decision, because the compare against the return slots now gates C1's
+update. The other paths were not changed, and we have not checked how much
+of their move is the run-to-run spread.
+
+Deciding the hold in C0 (last row) took it off C1's update, but the slot
+that C1 takes in the same cycle depends on C1's key compare, so the compare
+now runs on into the hold register. That run misses by 114 ps, and with
+ideal clocks by 394 ps (``u_index.i1_op_q`` to ``u_cache.way_idle_q``), with
+179 of the 200 listed endpoints missing, 69 of them from C1's op register.
+It was run with the hold written as a function, which the last commit turned
+into a combinational block with the same logic. Two steps are not built:
+taking the slot from the C1 op without waiting for its key compare, and
+computing I1's patch select when the op enters I1. The tracker does not meet
+the clock until they are.
 
 Tests
 -----
@@ -836,8 +867,10 @@ every carry read must return the flow's last carry write. The bound checkers
 assert that an entry with packets in flight or an open miss is never evicted
 or taken over, that every release notice finds its packet counted, that the
 tag stage copy equals the entry flops of its set, that a packet with a full
-rejected list passes untracked, that at most 32 reads are outstanding, that the AXI and output handshakes hold, and
-that nothing is valid or ready in reset.
+rejected list passes untracked, that a lookup held behind another of its
+rows goes back with its rejected list unchanged, that at most 32 reads are
+outstanding, that the AXI and output handshakes hold, and that nothing is
+valid or ready in reset.
 
 .. list-table:: Unit tests (``make test``)
    :header-rows: 1
@@ -880,13 +913,17 @@ that nothing is valid or ready in reset.
      - tiny build, rows and stash full: a new flow that shares its rows and
        fingerprint with the idle flow at the displacement position, three
        packets back to back. One install and one displacement, and the next
-       packet hits (FT-26)
+       packet hits (FT-26). Without return slots the second packet
+       installs the flow again and the test fails
    * - ``flow_return_order``
      - equal hash seeds, twelve groups of three flows of one row and
        fingerprint, all evicted. A packet of the first flow opens a miss,
        the third flow's packet joins it, rejects it at replay and misses on
        the second record, and a second packet of the third flow follows 0 to
-       220 cycles later. Packets leave in arrival order (FT-27)
+       220 cycles later. Packets leave in arrival order (FT-27). The RTL
+       without return slots passes it too, because there the second packet
+       joins the first one's miss on the second record, so the test guards
+       the order but has not shown the fault
    * - ``flow_new_flows_full``
      - 4,096 new flows after 8,092 installed flows, so the pool runs dry and
        flows are displaced (DR-25)
