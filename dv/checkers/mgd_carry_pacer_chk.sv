@@ -13,8 +13,8 @@ module mgd_carry_pacer_chk
   a_room :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_ready);
 
-  // Writes leave SLICES cycles apart
-  for (genvar gap = 1; gap < SLICES; gap++) begin : g_gap
+  // Writes leave SLICES + 1 cycles apart
+  for (genvar gap = 1; gap <= SLICES; gap++) begin : g_gap
     a_spaced :
     assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> ##gap !out_valid);
   end

@@ -1,9 +1,10 @@
 // Carry write pacing between one engine slice and the flow tracker
 //
 // The tracker holds one carry write per slice and drains the holding
-// registers round-robin, so a slice must leave SLICES cycles between two
-// writes. A slice that finishes short packets back to back can write more
-// often, so its writes wait here and leave at most one every SLICES cycles.
+// registers round-robin, one a cycle. A write can wait there until the
+// SLICES-th cycle after it, so a slice must leave SLICES + 1 cycles between
+// two writes. A slice that finishes short packets back to back can write
+// more often, so its writes wait here and leave at that pace.
 module mgd_carry_pacer
   import mgd_pkg::*;
 #(
@@ -60,7 +61,7 @@ module mgd_carry_pacer
     if (!rst_n) begin
       gap_q <= '0;
     end else if (out_valid) begin
-      gap_q <= GAP_W'(SLICES - 1);
+      gap_q <= GAP_W'(SLICES);
     end else if (gap_q != '0) begin
       gap_q <= gap_q - 1'b1;
     end
