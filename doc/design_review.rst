@@ -10,10 +10,11 @@ still need a test. DR-16 to DR-21 came from a second review of the plan and
 the requirements. The matching tables, outputs, carry and flow placement were
 then revised, and a review of that revision gave DR-22 to DR-26.
 
-A test named here exists in the repository. A top-level test marked "known
-failure" is registered and listed in ``dv/known_failures.txt``, because the
-flow tracker is built and unit-tested but not yet instantiated in the top
-level. The README's known issues list it.
+A test named here exists in the repository. A test marked "known failure"
+is registered and listed in ``dv/known_failures.txt`` with the reason it
+fails, and the README's known issues list it. Top-level tests run with the
+flow tracker in the top level and the DRAM model at 150 ns with reordered
+responses.
 
 .. list-table::
    :header-rows: 1
@@ -58,35 +59,35 @@ level. The README's known issues list it.
      - Only packets with carry-out write the carry, tagged with the next
        sequence number and a 16-bit image generation, and every carry-in
        checks both.
-     - ``slice_carry`` and ``engine_smoke`` (sequence and image-generation tag mismatches), ``flow_tcp_cases`` and ``flow_mac_error`` (unit), ``top_flow_retransmit`` and ``top_flow_mac_error`` (known failures)
+     - ``slice_carry`` and ``engine_smoke`` (sequence and image-generation tag mismatches), ``flow_tcp_cases`` and ``flow_mac_error`` (unit), ``top_flow_retransmit`` and ``top_flow_mac_error``
    * - DR-05
      - A lookup read the expected sequence before the previous packet's
        update, so a split signature was missed, and the in-flight count lost
        an update.
      - high
      - One read-modify-write stage per field with same-index forwarding.
-     - ``make model`` (pipeline model), ``flow_basic`` and ``flow_joined_miss`` (same-flow packets back to back on a hit and on a joined miss), ``top_flow_back_to_back`` (known failure)
+     - ``make model`` (pipeline model), ``flow_basic`` and ``flow_joined_miss`` (same-flow packets back to back on a hit and on a joined miss), ``top_flow_back_to_back``, ``top_flow_joined_miss`` (known failure, ``FLOW_HITS`` counts one hit the flow model does not expect)
    * - DR-06
      - Single-port context arrays needed about 595 M accesses a second
        against 400 M, capping the tracker near 100 Mpps.
      - high
      - 1R1W arrays with at most two reads and two writes per packet,
        ownership fields in a register file.
-     - ``flow_new_flows`` (4,096 new flows at 1.96 cycles a packet), ``top_flow_eight_flows`` (known failure)
+     - ``flow_new_flows`` (4,096 new flows at 1.97 cycles a packet), ``top_flow_new_4096`` (4,096 new flows at 148.8 Mpps, ten slices), ``top_flow_eight_flows``
    * - DR-07
      - Early binding with flow affinity left two jumbo flows on one engine
        at 129% load while others idled, and a full engine queue blocked the
        dispatcher.
      - high
      - Late binding from per-flow ready lists, two-deep engine queues.
-     - ``dispatch_random`` (oldest-first late binding, least-loaded choice, flow holds). Twelve jumbo flows at the top level: not tested yet
+     - ``dispatch_random`` (oldest-first late binding, least-loaded choice, flow holds), ``top_flow_twelve_jumbos`` (twelve jumbo flows over ten slices, no loss)
    * - DR-08
      - A drop-flow verdict written after the next packet's lookup let that
        packet pass.
      - high
      - Every completion reads the flag, completions of a flow run in order,
        and the flag is handed down links at release.
-     - ``make model`` (message model), ``flow_drop_flow`` (next packet looked up in the write window), ``top_flow_drop_flow`` (known failure)
+     - ``make model`` (message model), ``flow_drop_flow`` (next packet looked up in the write window), ``top_flow_drop_flow``
    * - DR-09
      - A jumbo's cells could all land in one bank, and egress-first reads
        then starved an engine for 112 cycles.
@@ -103,7 +104,7 @@ level. The README's known issues list it.
      - high
      - Flow generation bumped on replacement, stale completions only release
        ownership. The record addressing itself is replaced, see DR-19.
-     - ``make model`` (message model), ``flow_displace_busy`` and ``flow_new_flows_full`` (displacement counted, flows with packets in flight never displaced)
+     - ``make model`` (message model), ``flow_displace_busy`` and ``flow_new_flows_full`` (displacement counted, flows with packets in flight never displaced), ``top_flow_new_4096_full``
    * - DR-11
      - One packet per flow in scan caps a flow at 12.8 Gb/s, so eight IMIX
        flows give an estimated 99.9th-percentile wait near 2,000 cycles.
@@ -111,19 +112,19 @@ level. The README's known issues list it.
      - None, the requirement fixes one packet per flow in scan. The target
        is measured over 1,024 flows and the eight-flow figure is reported
        beside it.
-     - ``top_imix_1024_latency`` and ``top_imix_8_latency``, without the flow tracker in the top level (README, known issues)
+     - ``top_imix_1024_latency`` (target) and ``top_imix_8_latency`` (reported beside it, not checked against the target)
    * - DR-12
      - Carry reads queued behind a lookup that was blocked on a set with
        every way in flight, so the cache deadlocked.
      - high
      - Completions, carry writes and carry reads never wait behind lookups.
-     - ``make model`` (message model, deadlock check), ``flow_set_full`` (four ways in flight and a fifth flow), ``top_flow_set_in_flight`` (known failure)
+     - ``make model`` (message model, deadlock check), ``flow_set_full`` (four ways in flight and a fifth flow), ``top_flow_set_in_flight`` (known failure, frames lost at the MAC source on the two-slice build)
    * - DR-13
      - A miss on a record whose write-back was not yet acknowledged could
        read stale DRAM data.
      - high
      - The miss waits for the write response.
-     - ``make model`` (both models), ``flow_evict_remiss`` (delayed write responses), ``top_flow_evict_remiss`` (known failure)
+     - ``make model`` (both models), ``flow_evict_remiss`` (delayed write responses), ``top_flow_evict_remiss`` (known failure, new flows paced by the 32 write-back slots when write responses are 1,000 cycles late)
    * - DR-14
      - An epoch switch while a jumbo is mid-scan and its flow's next packet
        waits.
@@ -131,7 +132,7 @@ level. The README's known issues list it.
      - The engine stamps the epoch at take, the carry's image generation
        starts the next packet at the root, and a load waits until its epoch
        is unused.
-     - ``slice_epoch`` (switch while a jumbo is mid-scan), ``engine_smoke`` (two switches in flight), ``table_manager_pnr``, ``top_flow_epoch_switch`` (known failure). Formal epoch proof not built yet
+     - ``slice_epoch`` (switch while a jumbo is mid-scan), ``engine_smoke`` (two switches in flight), ``table_manager_pnr``, ``top_flow_epoch_switch``. Formal epoch proof not built yet
    * - DR-15
      - Alert records could become visible after the producer index.
      - medium
@@ -146,7 +147,7 @@ level. The README's known issues list it.
      - The completion of a dropped TCP segment records its sequence range
        in the flow context, and every later completion that overlaps it is
        dropped and counted.
-     - ``make model`` (dropped range), ``flow_dropped_range`` (unit), ``top_flow_dropped_range`` (known failure)
+     - ``make model`` (dropped range), ``flow_dropped_range`` (unit), ``top_flow_dropped_range``
    * - DR-17
      - The tables hold about two chunks per signature. 8,192 signatures of
        20 bytes that share no chunks need 40,960 chunks, and 128-byte
@@ -178,7 +179,7 @@ level. The README's known issues list it.
        number in two banks of 131,072 rows of eight, records come from a
        free pool, and a 64-entry stash takes the rare flow whose two rows
        are full (flow-tracking specification).
-     - ``test_placement.py`` (1,000,000 flows over five seeds: no stash use, no displacement), ``flow_stash``, ``flow_new_flows_full`` (displacement counter)
+     - ``test_placement.py`` (1,000,000 flows over five seeds: no stash use, no displacement), ``flow_stash``, ``flow_new_flows_full`` (displacement counter), ``top_flow_new_4096_full``
    * - DR-20
      - A frame with a corrupted sequence number and a bad FCS moved the
        expected sequence by 2^30 before its MAC error was known, and every
@@ -186,7 +187,7 @@ level. The README's known issues list it.
      - high
      - The descriptor is issued after the last beat with the MAC error.
        Only packets that are scanned update the sequence and carry.
-     - ``parser_pcaps`` (MAC-error frames), ``flow_mac_error`` (unit), ``top_flow_mac_error`` (known failure)
+     - ``parser_pcaps`` (MAC-error frames), ``flow_mac_error`` (unit), ``top_flow_mac_error``, ``top_flow_unscanned``
    * - DR-21
      - After a reset the image generation restarts, so a DRAM record written
        before the reset matched the new image's generation and fed a stale
@@ -194,7 +195,7 @@ level. The README's known issues list it.
      - high
      - The on-chip flow index is cleared after reset before ingress opens,
        and a record is only read through a valid index entry.
-     - ``flow_reset_dram`` (unit), ``top_flow_reset_resume`` (known failure)
+     - ``flow_reset_dram`` (unit), ``top_flow_reset_mid`` (reset with records in DRAM, then the flows resumed), ``top_flow_reset_resume`` (known failure, frames lost at the MAC source on the two-slice build)
    * - DR-22
      - A state's outputs came from the continuation row read in the next
        cycle, so a whole-chunk match ending on a packet's last byte was lost
@@ -229,7 +230,7 @@ level. The README's known issues list it.
      - high
      - No relocation. The index has twice as many entries as records, and
        pending installs are forwarded to lookups of the same rows.
-     - ``test_placement.py``, ``flow_new_pair`` (two back-to-back packets of one new flow), ``flow_new_flows_full``, ``top_flow_new_4096`` and ``top_flow_back_to_back`` (known failures)
+     - ``test_placement.py``, ``flow_new_pair`` (two back-to-back packets of one new flow), ``flow_new_flows_full``, ``top_flow_new_4096``, ``top_flow_new_4096_full`` (new flows past the ``make pnr`` pool, displacements counted) and ``top_flow_back_to_back``
    * - DR-26
      - A SYN or a short first segment left invented carry bytes, so a next
        segment starting ``01`` matched ``00 00 00 01``.
@@ -237,4 +238,4 @@ level. The README's known issues list it.
      - The carry holds a count of valid bytes (0 to 3), set to 0 by a SYN and
        a new flow, and windows that start before the first valid byte are
        masked.
-     - ``test_matcher.py`` (``test_dr26_*``), ``slice_review_carry``, ``top_flow_syn_carry`` (known failure)
+     - ``test_matcher.py`` (``test_dr26_*``), ``slice_review_carry``, ``slice_continue_split``, ``top_flow_syn_carry``
