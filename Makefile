@@ -10,10 +10,8 @@ TOP_LISTS := rtl/mgd_top.f rtl/mgd_top_pnr.f
 
 # A unit folder that holds RTL must have its own file list
 UNIT_LISTS := $(foreach unit,$(UNITS),$(if $(wildcard rtl/$(unit)/*.sv),rtl/$(unit)/$(unit).f))
-# Units that the top level does not instantiate yet are read on their own
-UNWIRED_LISTS := rtl/flow/flow.f
-LINT_LISTS := $(if $(wildcard $(TOP_LISTS)),$(TOP_LISTS) $(UNWIRED_LISTS),$(UNIT_LISTS))
-ELAB_LISTS := $(if $(wildcard rtl/top/*.sv),rtl/mgd_top.f $(UNWIRED_LISTS),$(UNIT_LISTS))
+LINT_LISTS := $(if $(wildcard $(TOP_LISTS)),$(TOP_LISTS),$(UNIT_LISTS))
+ELAB_LISTS := $(if $(wildcard rtl/top/*.sv),rtl/mgd_top.f,$(UNIT_LISTS))
 
 # JOBS is the number of processes that test and mutants keep busy. A build
 # compiles with BUILD_JOBS processes and takes up to that many of them. A

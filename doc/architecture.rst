@@ -15,27 +15,30 @@ Block diagram
     ---+--> packet buffer (512 KB, 8 banks) ---------> egress --------------->
        |          ^ engine reads          ^ cells         ^ release jobs
        v          |                       |               |
-     parser --> scan policy --> dispatcher --> engine slice x N
-       |                            |           (scan engine, chain
-       |                            |            resolver, verdict unit)
-       |                            |                  | verdicts
-       |                            +--> completion <--+
-       |                                     |
-       |                                     v
-       |                              release scheduler
-       +--> alert DMA <-- verdicts ----------+
+     parser --> scan policy --> flow tracker --> dispatcher --> engine slice x N
+       |                          ^  ^                          (scan engine, chain
+       |         DRAM AXI4 256b --+  | carry, completions        resolver, verdict unit)
+       |                             |                                | verdicts, carry
+       |                             +------------ completion <-------+
+       |                                               |
+       |                                               v
+       |                                        release scheduler
+       +--> alert DMA <-- verdicts --------------------+
              |
     host AXI4 128b <--> table manager (image DMA, CRC-32, epochs) --> slices
     AXI4-Lite 32b  <--> registers and counters --> irq
-    DRAM AXI4 256b <--> flow tracker (unit built, not yet in the top level)
 
 A frame is written cell by cell into the packet buffer as it arrives, and the
 parser watches the same beats. Once the last beat is in, the parser issues a
-descriptor. The dispatcher decides whether the packet is scanned, hands it
-to a free engine slice, and tells the release scheduler about it. The slice
-reads the payload from the buffer, scans it and produces a verdict. The
-release scheduler then either queues the packet for egress or frees its
-cells.
+descriptor. The scan policy decides whether the packet is scanned, and the
+flow tracker finds its flow, checks its TCP sequence and links it behind the
+flow's previous packet. The dispatcher hands scanned packets to a free engine
+slice, one packet per flow at a time. The slice reads the payload from the
+buffer, scans it with the carry from the flow's previous packet and produces
+a verdict and a new carry. The verdict goes through the tracker's completion,
+which applies the flow's drop-flow flag and dropped range, to the release
+scheduler. That either queues the packet for egress or frees its cells, and
+tells the tracker.
 
 Units
 -----
@@ -95,7 +98,7 @@ Units
      - ``mgd_flow_tracker``
      - flow index with stash, context cache over the DRAM records, TCP
        sequence check, carry, drop-flow and dropped range (see the
-       flow-tracking specification). Not yet instantiated in ``mgd_top``
+       flow-tracking specification)
    * - Alert DMA
      - ``mgd_alert_dma``
      - descriptor RAM by head cell, 64-record queue, ring writer and
