@@ -240,11 +240,13 @@ module mgd_flow_side
   localparam int unsigned HOLDS = 1 << SLICE_W;
 
   logic [HOLDS-1:0] hold_valid_q;
-  pkt_id_t hold_id_q[HOLDS];
-  carry_t hold_carry_q[HOLDS];
+  pkt_id_t hold_id_q[SLICES];
+  carry_t hold_carry_q[SLICES];
   logic [SLICE_W-1:0] turn_q;
   logic hold_any;
   logic [SLICE_W-1:0] hold_pick;
+  pkt_id_t pick_id;
+  carry_t pick_carry;
 
   always_comb begin
     hold_any  = 1'b0;
@@ -262,9 +264,21 @@ module mgd_flow_side
     end
   end
 
+  // Picked hold, selected over the slices only
+  always_comb begin
+    pick_id = hold_id_q[0];
+    pick_carry = hold_carry_q[0];
+    for (int slice = 1; slice < SLICES; slice++) begin
+      if (hold_pick == SLICE_W'(slice)) begin
+        pick_id = hold_id_q[slice];
+        pick_carry = hold_carry_q[slice];
+      end
+    end
+  end
+
   assign carry_overrun = carry_write_valid & hold_valid_q[SLICES-1:0];
   assign table_read[2] = hold_any && open_q;
-  assign table_read_index[2] = hold_id_q[hold_pick].head;
+  assign table_read_index[2] = pick_id.head;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -312,8 +326,8 @@ module mgd_flow_side
 
   always_ff @(posedge clk) begin
     if (table_read[2]) begin
-      write_1_id_q <= hold_id_q[hold_pick];
-      write_1_carry_q <= hold_carry_q[hold_pick];
+      write_1_id_q <= pick_id;
+      write_1_carry_q <= pick_carry;
     end
     ack_id_q   <= write_1_id_q;
     ack_flow_q <= table_data[2].record;
