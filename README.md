@@ -15,18 +15,17 @@ detectors and an output detector keyed by state.
  ---+--> packet buffer (512 KB, 8 banks) -------------> egress ------------->
     |          ^ engine reads                              ^ release jobs
     v          |                                           |
-  parser --> scan policy --> dispatcher --> engine slice x10
-    |                            |          (scan engine, chain resolver,
-    |                            |           verdict unit)
-    |                            +--> completion <--+ verdicts
-    |                                     |
-    |                                     v
-    |                              release scheduler
-    +--> alert DMA <-- verdicts ----------+
+  parser --> scan policy --> flow tracker --> dispatcher --> engine slice x10
+    |                          ^  ^                         (scan engine, chain
+    |     DRAM AXI4 256b <-----+  | carry, completions       resolver, verdict unit)
+    |                             +---------- completion <-------+ verdicts, carry
+    |                                              |
+    |                                              v
+    |                                       release scheduler
+    +--> alert DMA <-- verdicts -------------------+
  host AXI4 128b <--> table manager (image DMA, CRC-32, two epochs) --> slices
                 <--- alert DMA (ring writes)
  AXI4-Lite 32b  <--> registers, 64-bit counters --> irq
- DRAM AXI4 256b      flow tracker (built and unit-tested, not yet in mgd_top)
 ```
 
 ## Documents
@@ -48,8 +47,9 @@ detectors and an output detector keyed by state.
   header window is stored once per frame and read by offset.
 - Packet buffer of 8 banks x 1,024 cells of 64 bytes, with a write that never
   waits, per-bank free lists, packet IDs with a 16-bit allocation
-  generation, urgent engine reads ahead of egress, and admission for a
-  9,216-byte frame.
+  generation, urgent engine reads ahead of egress, writes steered away from
+  banks that urgent reads wait on, and admission for a 9,216-byte frame
+  while at least three banks hold free cells.
 - Scan policy (class, no-image and overload policies with their counters)
   and a dispatcher with per-flow order, flow holds until the carry write is
   acknowledged, and late binding of packets to the least-loaded slice.
@@ -58,32 +58,38 @@ detectors and an output detector keyed by state.
   detectors, the one-cycle chain step with its continuation RAM and 16
   ranges, flattened output lists with the rule inline, 23 events per lane
   a cycle all qualified in that cycle, 16 recorded events and exact counts,
-  carry with a valid-byte count and tag checks. Scan time depends on payload
-  length alone.
+  carry with a valid-byte count and tag checks. A slice forwards its own
+  carry, with no bubble, to a job that continues the flow it scanned last.
+  Scan time depends on payload length alone.
 - Table compiler for any 8,192 signatures of 1 to 128 bytes within the
   specification's limits, at 18-bit states (262,144 per lane and epoch),
   rejecting by name the key or state that does not fit. Table manager
   loading format-version-2 images with header, length and CRC-32 checks into
   the idle epoch, and switching epochs between packets.
-- Release scheduler that takes a linked packet every two cycles, and egress,
-  with drop paths that free cells without egress.
+- Release scheduler that takes a linked packet every two cycles, with its
+  egress jobs queued in a RAM of one entry per buffer cell, so a held egress
+  does not stop links and verdicts, and egress, with drop paths that free
+  cells without egress.
 - Alert DMA writing two 64-byte ring entries per alert into the host ring,
   publishing the producer index after the write responses, with interrupt
   coalescing by count and by time and counts of records dropped on a full
   ring, a full queue or a write error.
 - AXI4-Lite registers, 64-bit counters per port, per action, per statistics
   group and for every drop, scan profile register and a level interrupt.
-- Flow tracker as a unit (`rtl/flow/`): flow index of two banks of rows of
-  eight with a 64-entry stash and a record pool, cleared after reset,
-  4,096-entry write-back context cache with 32 outstanding DRAM misses,
-  joined misses and write-back ordering, TCP sequence cases, carry,
-  drop-flow and dropped range at completion. It passes its unit tests but is
-  not yet instantiated in `mgd_top` (see known issues).
+- Flow tracker between the scan policy and the dispatcher: flow index of two
+  banks of rows of eight with a 64-entry stash and a record pool, cleared
+  after reset before ingress opens, 4,096-entry write-back context cache
+  with an aging sweep, 32 outstanding DRAM misses with reordered responses,
+  joined misses and write-back ordering, DRAM error responses counted and
+  the flow restarted, TCP sequence cases, carry, drop-flow and dropped range
+  at completion, per-flow order kept through fingerprint false matches. The
+  DRAM master carries every record read and write-back.
 - A Python reference model (table compiler with reseeding, table-driven
   scanner, brute-force matcher, verdict, parser, flow and flow-index
   placement models), pcaps written by scapy and checked against tshark, a
   SystemVerilog testbench with MAC, DRAM, host and register models, and two
-  Murphi models of the flow context cache.
+  Murphi models of the flow tracker (the message model covers the revised
+  index with its stash, record pool, pending installs and sweeps).
 
 ## Running the checks
 
@@ -128,35 +134,56 @@ corner, `make pnr` and the equivalence check have not been run.
 
 ## Known issues
 
-- The flow tracker is built and passes its unit tests, but it is not
-  instantiated in `mgd_top`. An integrated copy failed the testbench's
-  reset check, and the top's synthesis stopped on an ownership array of
-  86,016 bits that is built from flops. So at the top level every packet is
-  still its own flow, no order is kept between packets, the DRAM master is
-  idle, and the latency figures are not those of the requirement's
-  conditions. The 15 `top_flow_*` tests are registered and listed in
-  `dv/known_failures.txt`, including the epoch switch while a jumbo is
-  mid-scan and its flow's next packet waits (`top_flow_epoch_switch`).
-- The flow tracker lacks the table sweep (`FLOW_SWEEP_INTERVAL` is unused),
-  the return of freed records to the pool, the cache aging sweep, moving
-  stash entries back into rows, the prefetch after headers and DRAM error
-  responses. Without the sweep the pool runs dry after 1,048,576 new flows
-  (8,192 in `make pnr`), and every later new flow displaces an idle one.
-- Flow tracker weaknesses found by reasoning, not seen in tests: false
-  matches return through a 4-entry queue, and three at once with a full
-  index and a waiting hit can stop lookups for good; a lookup waiting for a
-  way, miss slot or parking slot holds every later lookup; an idle time over
-  2^23 units (about 2.4 hours) reads as recent; a packet can reject at most
-  three candidates (asserted). Its entry state is about 245,000 flops.
-- The Murphi models were not changed for the revised flow index, and ten of
-  the FT cases are not directed tests yet.
-- The slice does not forward its own carry when a job continues the flow it
-  has just scanned. The dispatcher sets `continue_flow` in the job, and the
-  slice does not read it yet, so once flows are tracked such a job would
-  start from the root.
-- `top_flow_set_in_flight`: with egress held off for 30,000 cycles the block
-  takes only 585 of 5,003 minimum-size frames, although the buffer has room
-  for the rest. The cause is not found.
+- The flow tracker misses the 2.5 ns clock at full size by the synthesis
+  estimate, -114 ps (-394 ps with ideal clocks), since return slots were
+  added to keep per-flow order through false matches. It met by +7 ps
+  before that change. The failing paths run from the index's I1 stage into
+  the cache's tag stage copy and from the C1 key compare into the
+  return-slot hold. Two restructures were tried; the next steps are written
+  in the flow-tracking specification, section Synthesis (`make synth`, run
+  `flow_tracker`).
+- The full-size top with the flow tracker was not synthesized to the end:
+  the run stopped out of memory at 13 GB on the shared machine. The last
+  full top that finished is that of the previous landing, without the flow
+  tracker (see the synthesis results).
+- The flow tracker lacks the table sweep that frees records idle past
+  `FLOW_TIMEOUT` back to the pool (`FLOW_SWEEP_INTERVAL` is unused), and
+  stash entries never move back to a row. Without the sweep the pool runs
+  dry after 1,048,576 new flows (8,192 in `make pnr`), and every later new
+  flow displaces an idle one. FT-15, FT-16 and FT-25 are not run.
+- Flow tracker limits found by reasoning or by the Murphi models, not seen
+  in tests: a lookup waiting in I2 holds every later lookup; false matches
+  return through a four-entry queue that can stop lookups when it fills
+  while the index stage is full; a packet passes untracked after a fourth
+  false match (seen only with equal flow seeds); order through false
+  matches holds only while one of eight return slots is free, and the FT-27
+  test passed on the RTL before the return slots too, so it has not shown
+  the fault; a write-back answered with an error leaves a stale record that
+  a later miss trusts. The entry state is about 160,000 flops.
+- With the tracker in the top level, the two-slice build loses frames at
+  the MAC source under thousands of new flows of minimum-size frames at
+  line rate (`top_flow_set_in_flight` 1,541 of 5,003, `top_flow_reset_resume`
+  about 1,540, `top_flow_reset_seeds` 972 of 4,096). The ten-slice
+  `top_flow_new_4096` loses none. The cause is not established; a fifth new
+  flow on a context-cache set whose four ways all have packets in flight
+  holding every later lookup is the suspected one.
+- `top_flow_evict_remiss`: with write responses 1,000 cycles late, new flows
+  that each evict a dirty record are paced by the 32 write-back slots to
+  about one every 31 cycles, and the MAC source loses 2,827 of 5,003 frames.
+- `top_flow_joined_miss`: `FLOW_HITS` (counter 41) reads 1 where the flow
+  model expects 0 for three back-to-back segments of an evicted flow (one
+  read, two joins). Whether a replayed lookup counts as a hit is not stated
+  by the specification.
+- The drop-flow counter (38) ORs the tracker's pulse and the release
+  scheduler's, so two pulses in one cycle count once (found by reasoning).
+- The engine delay rings still reset their pointers to the slice index, so
+  synthesis may merge low pointer bits across slices as it did the scan
+  timing counter (found by reasoning).
+- `buffer_thin_bank`: a jumbo frame admitted with three banks holding free
+  cells, two of them nearly empty, then writes alternately into the other
+  two, and ten urgent engines on one of them wait past the 11-cycle bound.
+  Admission counts the banks only at the frame start. A frame start waits
+  while fewer than three banks hold free cells.
 - The table SRAM is 42.8 Mbit per lane and epoch, about 428 MB for the
   full-size block, above the architecture's estimate of about 300 MB. The
   TriBiCa levels and low slots of the pair and output detectors cost more
@@ -167,24 +194,23 @@ corner, `make pnr` and the equivalence check have not been run.
   on one key, the runs of 0x90 of 4 to 36 bytes, and sets whose flattened
   output or suffix keys exceed the detectors (for example `EVIL` in every
   second chunk of 8,191 signatures of 128 bytes needs 131,057 output keys).
-  The suffix keys are split 16,384, 8,192 and 8,192 over the three lengths.
-- The scan pipeline's fixed part grew from 26 to 43 cycles. The verdict
-  queue is still 4 deep, and a slice's throughput on minimum-size packets
-  was not measured.
-- The full top was not synthesized after the rebuild, so its figures are
-  those of the first build. The `make pnr` top keeps one counter per slice.
-- With free cells in only two or three banks, ten urgent engines wait past
-  the 11-cycle bound (`buffer_two_banks`, `buffer_three_banks`), and when
-  only one bank has prefetched cells two consecutive cells of a packet land
-  in it (`buffer_one_bank`). All three are listed known failures.
-- Mutants M034, M038, M041, M043 and M044 survive and are open in
-  `dv/mutants/mutants.csv`, each with its reason.
+- The scan pipeline's fixed part is 43 cycles. The verdict queue is 4 deep,
+  and a slice's throughput on minimum-size packets was not measured alone.
+- The Murphi message model leaves out drop-flow, the dropped range,
+  generations and liveness, so that it finishes within five minutes, and
+  the pipeline model has no index. Its cases FT-25 to FT-27 are written;
+  FT-26 and FT-27 have unit tests, FT-25 waits for the table sweep.
+- Mutants M034, M038 and M043 survive and are open in
+  `dv/mutants/mutants.csv`, each with its reason (M034 is equivalent by a
+  written argument, not by a tool, and at most two rows may be waived).
+  Rows were not drawn for the code added since the last landing.
 - Alerts: one record takes about 10 cycles to write, and a longer run of
   alerts than the 64-record queue absorbs is dropped and counted (counter
   54). A write response left from before a reset is ignored only if no new
   record is in flight.
 - `make pnr`, `make coverage` and `make formal` are not built, and Poppy
   runs are not part of CI.
-- The release testbench does not use the shared unit harness yet.
-- A CI run takes 18 min 24 s on 8 cores, over the ten-minute aim, mostly for
-  the ten-slice top-level build and its five target runs.
+- A CI run takes more than ten minutes: 18 min 24 s on 8 cores at the
+  previous landing, mostly for the ten-slice top-level build and its target
+  runs, and the build grows with the flow tracker. On 2 cores it would take
+  over an hour.
