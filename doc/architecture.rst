@@ -154,6 +154,19 @@ detector in 40 lanes would cost more area than the bitmaps. The last level
 is split so that no low node holds one tag twice, which the largest
 detectors need to partition.
 
+A packet's carry normally comes from the flow tracker, which stored it when
+the flow's previous packet finished. When the dispatcher gives a slice the
+next packet of the flow that slice has just scanned, it sets
+``continue_flow`` in the job, and the slice takes the carry from its own
+last scan instead, with no bubble between the two packets. The slice keeps
+one saved carry, that of the last job it took with carry-out enabled.
+Jobs without carry-out in between leave it alone, and a job of another flow
+with carry-out replaces it, so the dispatcher only continues a flow while
+the slice still holds that flow's carry. The sequence and image-generation
+tags are checked exactly as for a carry from the tracker. The slice still
+writes every carry-out to the tracker, for the time the flow moves to
+another slice.
+
 Memories
 --------
 
