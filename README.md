@@ -106,31 +106,31 @@ the synthesis and simulation tools stand in `tools/`.
 ## Measured results
 
 Top-level figures use the small tables of the `make pnr` configuration,
-because the full tables do not fit a simulation.
+because the full tables do not fit a simulation. They run all ten slices
+with the flow tracker, flows scanned one packet at a time, and the DRAM
+model at 150 ns (60 cycles) with reordered responses.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Latency, last byte in to first byte out, 99.9th percentile, IMIX at 100 Gb/s, 1,200 frames over 1,024 flows, ten slices | 1,200 cycles | 587 cycles (p50 219, max 650), no frame lost | `make test` (`top_imix_1024_latency`) |
-| The same over 8 flows | reported | 559 cycles (p50 219) | `make test` (`top_imix_8_latency`) |
-| 4,096 new flows of 64-byte frames back to back, ten slices | no loss | 4,096 of 4,096 frames out | `make test` (`top_new_flows_4096`) |
+| Latency, last byte in to first byte out, 99.9th percentile, IMIX at 100 Gb/s, 1,200 frames over 1,024 flows | 1,200 cycles | 587 cycles (p50 234, max 616), no frame lost | `make test` (`top_imix_1024_latency`) |
+| The same over 8 flows | reported beside it | 1,886 cycles (p50 406), no frame lost | `make test` (`top_imix_8_latency`) |
+| Loss at 100 Gb/s, eight flows, 64- to 9,216-byte frames | no loss | 640 of 640 frames out | `make test` (`top_flow_eight_flows`) |
+| 4,096 new flows of 64-byte frames back to back (148.8 Mpps) | no loss | 4,096 of 4,096 frames out, p99.9 148 cycles | `make test` (`top_flow_new_4096`) |
+| Twelve jumbo flows over ten slices | no loss | 96 of 96 frames out | `make test` (`top_flow_twelve_jumbos`) |
 | Scan cycles less `max(1, ceil(L/4))`, over every packet of a run | constant | 43 cycles for every packet | `make test` (`top_*`, `slice_*`, `engine_*`) |
 | Linked minimum-size packets through the release scheduler | 148.8 Mpps | 200 Mpps, one every two cycles | `make test` (`release_rate`) |
-| 4,096 new flows of minimum-size packets, flow tracker alone | 2.69 cycles a packet (148.8 Mpps) | 1.96 cycles on an empty index, 2.57 with the record pool empty | `make test` (`flow_new_flows`, `flow_new_flows_full`) |
+| 4,096 new flows of minimum-size packets, flow tracker alone | 2.69 cycles a packet (148.8 Mpps) | 1.97 cycles on an empty index, 2.57 with the record pool empty | `make test` (`flow_new_flows`, `flow_new_flows_full`) |
 | Flow index placement, 1,000,000 live flows, five seeds | no displacement | no stash use, no displacement, fullest row 6 of 8 | `make test` (`test_placement.py`) |
 | Chain step alone at full size (continuation RAM, compare, 16 ranges, select), ASAP7 slow corner, 2.5 ns | no negative slack | +445 ps by the estimate, +597 ps with ideal clocks | `make synth` (`chain_step`) |
-| Units and the `make pnr` top, synthesis estimate | no negative slack | +3 ps (engine slice, registers) to +895 ps (scan policy), `make pnr` top +15 ps; full top not run since the rebuild | `make synth` |
-| The same with ideal clocks | no negative slack | every unit meets but the flow tracker (-661 ps); full top -1,350 ps in the first build, not run since | `make synth` |
+| Units, synthesis estimate | no negative slack | 0 ps (chain resolver) to +895 ps (scan policy); the flow tracker misses, -114 ps | `make synth` |
+| Full top without the flow tracker, ten slices | no negative slack | +42 ps by the estimate, -447 ps with ideal clocks, 3,915,250 cells | `make synth` (`top`) |
+| `make pnr` top with the flow tracker, two slices | no negative slack | -858 ps by the estimate (parser header walk) | `make synth` (`top_pnr`) |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
-| Parser area | reported | 40,007 cells (60,973 before) | `make synth` (`parser`) |
-| Mutants killed | all but at most 2 waived | 30 killed, 2 waived as equivalent, 5 open | `make mutants` |
-| Murphi message and pipeline models (unchanged since the first build) | no error | no error, 1,337,245 and 533,180 states | `make model` |
-| CI run on 8 cores | ten minutes | 18 min 24 s | `.ci/run` |
+| Mutants killed | all but at most 2 waived | 32 killed, 2 waived as equivalent, 3 open | `make mutants` |
+| Murphi message and pipeline models | no error | no error, 3,249,680 and 533,180 states | `make model` |
 
-The top-level latency figures were measured without the flow tracker, so
-every packet is its own flow and the DRAM model is idle. They are not yet the
-figures of the requirement's conditions (flows scanned one packet at a time,
-DRAM at 150 ns). The synthesis estimate is not sign-off: hold, the fast
-corner, `make pnr` and the equivalence check have not been run.
+The synthesis estimate is not sign-off: hold, the fast corner, `make pnr`
+and the equivalence check have not been run.
 
 ## Known issues
 
@@ -142,10 +142,15 @@ corner, `make pnr` and the equivalence check have not been run.
   return-slot hold. Two restructures were tried; the next steps are written
   in the flow-tracking specification, section Synthesis (`make synth`, run
   `flow_tracker`).
+- The `make pnr` top with the flow tracker misses by the synthesis estimate,
+  -858 ps, on the parser's header walk (`u_ip.walk_state_s1` to
+  `walk_state`), which meets in the parser's own run; the flow tracker
+  follows at about -830 ps. Not fixed yet (`make synth`, run `top_pnr`).
 - The full-size top with the flow tracker was not synthesized to the end:
-  the run stopped out of memory at 13 GB on the shared machine. The last
-  full top that finished is that of the previous landing, without the flow
-  tracker (see the synthesis results).
+  two runs stopped out of memory at 12.6 GB on the shared machine. The
+  full top without the tracker, with everything else of this landing but
+  carry forwarding and the scan timing change in the slices, met by the
+  estimate (+42 ps).
 - The flow tracker lacks the table sweep that frees records idle past
   `FLOW_TIMEOUT` back to the pool (`FLOW_SWEEP_INTERVAL` is unused), and
   stash entries never move back to a row. Without the sweep the pool runs
