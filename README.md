@@ -123,7 +123,7 @@ model at 150 ns (60 cycles) with reordered responses.
 | Flow index placement, 1,000,000 live flows, five seeds | no displacement | no stash use, no displacement, fullest row 6 of 8 | `make test` (`test_placement.py`) |
 | Chain step alone at full size (continuation RAM, compare, 16 ranges, select), ASAP7 slow corner, 2.5 ns | no negative slack | +445 ps by the estimate, +597 ps with ideal clocks | `make synth` (`chain_step`) |
 | Units, synthesis estimate | no negative slack | 0 ps (chain resolver) to +895 ps (scan policy); the flow tracker misses, -114 ps | `make synth` |
-| Full top without the flow tracker, ten slices | no negative slack | +42 ps by the estimate, -447 ps with ideal clocks, 3,915,250 cells | `make synth` (`top`) |
+| Full top before the flow tracker was wired in, ten slices | no negative slack | +42 ps by the estimate, -447 ps with ideal clocks, 3,915,250 cells | `make synth` (`top`) |
 | `make pnr` top with the flow tracker, two slices | no negative slack | -858 ps by the estimate (parser header walk) | `make synth` (`top_pnr`) |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
 | Mutants killed | all but at most 2 waived | 32 killed, 2 waived as equivalent, 3 open | `make mutants` |
@@ -147,10 +147,10 @@ and the equivalence check have not been run.
   `walk_state`), which meets in the parser's own run; the flow tracker
   follows at about -830 ps. Not fixed yet (`make synth`, run `top_pnr`).
 - The full-size top with the flow tracker was not synthesized to the end:
-  two runs stopped out of memory at 12.6 GB on the shared machine. The
-  full top without the tracker, with everything else of this landing but
-  carry forwarding and the scan timing change in the slices, met by the
-  estimate (+42 ps).
+  two runs stopped out of memory at 12.6 GB on the shared machine. The last
+  full top that finished is the design before the tracker was wired in and
+  before the buffer, dispatcher and slice changes that came with it. It met
+  by the estimate (+42 ps).
 - The flow tracker lacks the table sweep that frees records idle past
   `FLOW_TIMEOUT` back to the pool (`FLOW_SWEEP_INTERVAL` is unused), and
   stash entries never move back to a row. Without the sweep the pool runs
