@@ -128,6 +128,7 @@ model at 150 ns (60 cycles) with reordered responses.
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
 | Mutants killed | all but at most 2 waived | 32 killed, 2 waived as equivalent, 3 open | `make mutants` |
 | Murphi message and pipeline models | no error | no error, 3,249,680 and 533,180 states | `make model` |
+| CI run on 8 cores | ten minutes | 19 min 28 s | `.ci/run` |
 
 The synthesis estimate is not sign-off: hold, the fast corner, `make pnr`
 and the equivalence check have not been run.
@@ -215,7 +216,6 @@ and the equivalence check have not been run.
   record is in flight.
 - `make pnr`, `make coverage` and `make formal` are not built, and Poppy
   runs are not part of CI.
-- A CI run takes more than ten minutes: 18 min 24 s on 8 cores at the
-  previous landing, mostly for the ten-slice top-level build and its target
-  runs, and the build grows with the flow tracker. On 2 cores it would take
-  over an hour.
+- A CI run takes more than ten minutes: 19 min 28 s on 8 cores from a clean
+  clone (`.ci/run`), mostly for the ten-slice top-level build and its target
+  runs. On 2 cores it would take over an hour.
