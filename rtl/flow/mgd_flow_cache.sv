@@ -936,8 +936,7 @@ module mgd_flow_cache
     if (!rst_n) begin
       return_valid_q <= '0;
     end else begin
-      if (return_release) return_valid_q[c1_op_q.return_slot] <= 1'b0;
-      if (return_take) return_valid_q[return_free_slot] <= 1'b1;
+      return_valid_q <= return_valid_next;
     end
   end
 
