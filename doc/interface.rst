@@ -1198,8 +1198,12 @@ range (37). Alert records have their own drop counters (32 and 54).
      - packets dropped by a flow's drop-flow flag
    * - 39
      - qualifying events not recorded (past the 16th)
-   * - 40 to 53
+   * - 40, 42 to 53
      - flow tracker counters, named in the flow-tracking specification
+   * - 41
+     - flow hits: tracked packets whose flow record was found in the
+       context cache without a DRAM read, each counted once. A packet that
+       waited for a record read (it opened or joined a miss) is not a hit
    * - 54
      - alert records dropped because the record queue was full
    * - 55

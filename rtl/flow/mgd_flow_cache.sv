@@ -616,12 +616,19 @@ module mgd_flow_cache
   ) : record_of(
       c0_set, way_tag_q[c0_victim_way]
   );
+  flow_op_t parked_op;
+
   assign park_append = in_take && (decision == ACT_MISS || decision == ACT_JOIN);
   assign park_append_miss = (decision == ACT_MISS) ? miss_free_index : miss_of_record;
   assign park_write = park_append;
   assign park_write_slot = park_free_slot;
+  always_comb begin
+    parked_op = in_op;
+    parked_op.parked = 1'b1;
+  end
+
   assign park_write_data = '{
-          op: in_op,
+          op: parked_op,
           record: c0_record,
           entry: (decision == ACT_MISS) ? c0_victim_entry : c0_hit_entry
       };
@@ -1379,7 +1386,7 @@ module mgd_flow_cache
 
   always_comb begin
     count_pulse = '0;
-    count_pulse[CNT_FLOW_HITS] = in_take && decision == ACT_HIT;
+    count_pulse[CNT_FLOW_HITS] = c1_update && c1_kind_q == KIND_HIT && !c1_op_q.parked;
     count_pulse[CNT_FLOW_MISSES] = miss_alloc;
     count_pulse[CNT_FLOW_JOINS] = in_take && decision == ACT_JOIN;
     count_pulse[CNT_FLOW_NEW] = in_take && (decision == ACT_INSTALL || decision == ACT_TAKEOVER);

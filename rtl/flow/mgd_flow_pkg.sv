@@ -99,6 +99,7 @@ package mgd_flow_pkg;
     logic [REJECTS-1:0][FLOW_RECORD_W-1:0] rejects;
     logic returning;
     logic [RETURN_SLOT_W-1:0] return_slot;
+    logic parked;
   } flow_op_t;
 
   // Index result that travels with the op to the cache stage

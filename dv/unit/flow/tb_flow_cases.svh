@@ -1008,6 +1008,25 @@ task automatic case_return_order();
   if (counts[CNT_FLOW_NEW] != 3 * triples + fillers) fail("a flow of a group was installed twice");
 endtask
 
+// FLOW_HITS counts a packet that found its record cached without a DRAM read,
+// once, and never a packet that joined a miss or was replayed
+task automatic case_hit_count();
+  longint hits;
+  for (int flow = 0; flow < 1400; flow++) void'(add_next(flow, 10));
+  wait_done();
+  hits = counts[CNT_FLOW_HITS];
+  for (int index = 0; index < 3; index++) void'(add_next(0, 100));
+  wait_done();
+  if (counts[CNT_FLOW_HITS] != hits) begin
+    fail($sformatf("a miss and two joins counted %0d hits", counts[CNT_FLOW_HITS] - hits));
+  end
+  for (int index = 0; index < 3; index++) void'(add_next(0, 100));
+  wait_done();
+  if (counts[CNT_FLOW_HITS] - hits != 3) begin
+    fail($sformatf("three packets on a cached record counted %0d hits", counts[CNT_FLOW_HITS] - hits));
+  end
+endtask
+
 task automatic run_case(string name);
   desc_percent = 100;
   ready_percent = 100;
@@ -1043,6 +1062,7 @@ task automatic run_case(string name);
     "side_wait": case_side_wait();
     "dram_errors": case_dram_errors();
     "displace_writeback": case_displace_writeback();
+    "hit_count": case_hit_count();
     "aging": case_aging();
     "random_aging": case_random_aging();
     "random": begin
