@@ -893,15 +893,28 @@ module mgd_flow_cache
   // A hit or replay of rows that have a lookup on its way back goes back
   // behind it without rejecting anything, so packets of a flow reach the
   // cache again in arrival order. A returning lookup waits only for the
-  // slots that were taken before its own. The hold is decided in C0 against
-  // the slots as they will be after that cycle, to keep the slot compare off
-  // C1's update path.
+  // slots that were taken before its own. The hold is decided in C0 twice,
+  // once for each way the op in C1 can end (it finishes and frees its slot,
+  // or it goes back and takes one), and C1 picks the decision that matches
+  // the outcome of the op ahead, which keeps the key compare off the hold.
+  logic [RETURN_SLOTS-1:0] return_valid_finish;
+  logic [RETURN_SLOTS-1:0] return_valid_back;
   logic [RETURN_SLOTS-1:0] return_valid_next;
-  logic held_replay;
-  logic held_index;
-  logic c1_held_q;
+  logic release_if_finish;
+  logic take_if_back;
+  logic [1:0] held_replay;
+  logic [1:0] held_index;
+  logic [1:0] c1_held_q;
+  logic c1_ahead_back_q;
+
+  assign release_if_finish = c1_valid_q && c1_kind_q != KIND_FILL && c1_op_q.returning;
+  assign take_if_back = !c1_op_q.returning && return_free_any;
 
   always_comb begin
+    return_valid_finish = return_valid_q;
+    return_valid_back = return_valid_q;
+    if (release_if_finish) return_valid_finish[c1_op_q.return_slot] = 1'b0;
+    if (take_if_back) return_valid_back[return_free_slot] = 1'b1;
     return_valid_next = return_valid_q;
     if (return_release) return_valid_next[c1_op_q.return_slot] = 1'b0;
     if (return_take) return_valid_next[return_free_slot] = 1'b1;
@@ -911,7 +924,7 @@ module mgd_flow_cache
     logic [RETURN_SLOTS-1:0] same_replay;
     logic [RETURN_SLOTS-1:0] same_index;
     for (int slot = 0; slot < RETURN_SLOTS; slot++) begin
-      if (return_take && return_free_slot == RETURN_SLOT_W'(slot)) begin
+      if (take_if_back && return_free_slot == RETURN_SLOT_W'(slot)) begin
         same_replay[slot] = c1_op_q.left_row == replay_q.op.left_row &&
             c1_op_q.fingerprint == replay_q.op.fingerprint;
         same_index[slot] = c1_op_q.left_row == in_op.left_row &&
@@ -923,18 +936,33 @@ module mgd_flow_cache
             return_fingerprint_q[slot] == in_op.fingerprint;
       end
     end
-    held_replay = replay_q.op.returning ?
-        |(return_after_q[replay_q.op.return_slot] & return_valid_next) :
-        |(same_replay & return_valid_next);
-    held_index = in_op.returning ? |(return_after_q[in_op.return_slot] & return_valid_next) :
-        |(same_index & return_valid_next);
+    held_replay[0] = replay_q.op.returning ?
+        |(return_after_q[replay_q.op.return_slot] & return_valid_finish) :
+        |(same_replay & return_valid_finish);
+    held_replay[1] = replay_q.op.returning ?
+        |(return_after_q[replay_q.op.return_slot] & return_valid_back) :
+        |(same_replay & return_valid_back);
+    held_index[0] = in_op.returning ?
+        |(return_after_q[in_op.return_slot] & return_valid_finish) :
+        |(same_index & return_valid_finish);
+    held_index[1] = in_op.returning ?
+        |(return_after_q[in_op.return_slot] & return_valid_back) :
+        |(same_index & return_valid_back);
   end
 
   always_ff @(posedge clk) begin
     c1_held_q <= take_replay ? held_replay : held_index;
   end
 
-  assign c1_held = c1_valid_q && c1_kind_q == KIND_HIT && c1_held_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c1_ahead_back_q <= 1'b0;
+    end else begin
+      c1_ahead_back_q <= rematch_push;
+    end
+  end
+
+  assign c1_held = c1_valid_q && c1_kind_q == KIND_HIT && c1_held_q[c1_ahead_back_q];
   assign c1_back = c1_held || c1_mismatch;
   assign return_take = rematch_push && !c1_op_q.returning && return_free_any;
   assign return_release = c1_finish && c1_op_q.returning;
