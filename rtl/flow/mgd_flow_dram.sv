@@ -1,8 +1,8 @@
 // DRAM side of the context cache: the miss table with one AXI read ID per
-// miss, write-back slots with one AXI write ID each, and the fill queue.
-// Reads may return in any order. A miss on a record whose write-back has no
-// response yet waits for that response, because AXI does not order a read
-// behind a write with another ID.
+// miss, the pending-write table and the fill queue. A write-back holds its
+// table entry until its response, with up to two writes outstanding on each
+// AXI write ID. A miss on a record whose write-back has no response yet waits
+// for that response, because AXI does not order a read behind a write.
 module mgd_flow_dram
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
@@ -27,7 +27,7 @@ module mgd_flow_dram
     output logic         [      ENTRY_W-1:0] fill_entry,
     output flow_record_t                     fill_record,
     input  logic                             fill_take,
-    // Write-backs: a slot is reserved with the record, the data follows
+    // Write-backs: an entry is reserved with the record, the data follows
     output logic                             writeback_free,
     input  logic                             writeback_reserve,
     input  logic         [FLOW_RECORD_W-1:0] writeback_record,
@@ -104,39 +104,57 @@ module mgd_flow_dram
     return base + (DRAM_ADDR_W'(record) << $clog2(FLOW_RECORD_BYTES));
   endfunction
 
-  // Write-back slots
-  logic [SLOTS-1:0] slot_used_q;
-  logic [FLOW_RECORD_W-1:0] slot_record_q[SLOTS];
-  logic [MISS_W-1:0] slot_free_index;
-  logic slot_any_free;
+  // Pending-write table, two entries for each AXI write ID. Entry {p, id}
+  // is written with that ID, and the writes of one ID are answered in the
+  // order they were issued, so a response frees the older entry of its ID,
+  // which oldest_q points to. A write-back goes to an ID with nothing
+  // outstanding if there is one, to spread the writes over the IDs.
+  localparam int unsigned WRITE_IDS = 1 << DRAM_ID_W;
+  localparam int unsigned PENDING = 2 * WRITE_IDS;
+  localparam int unsigned PENDING_W = DRAM_ID_W + 1;
+
+  logic [PENDING-1:0] pending_valid_q;
+  logic [FLOW_RECORD_W-1:0] pending_record_q[PENDING];
+  logic [WRITE_IDS-1:0] oldest_q;
+  logic [PENDING_W-1:0] answered;
+  logic pending_free;
+  logic [PENDING_W-1:0] pending_next;
+
+  assign answered = {oldest_q[dram_bid], dram_bid};
 
   always_comb begin
-    slot_any_free   = 1'b0;
-    slot_free_index = '0;
-    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-      if (!slot_used_q[slot]) begin
-        slot_any_free   = 1'b1;
-        slot_free_index = MISS_W'(slot);
+    pending_free = 1'b0;
+    pending_next = '0;
+    for (int id = WRITE_IDS - 1; id >= 0; id--) begin
+      if (!pending_valid_q[{!oldest_q[id], DRAM_ID_W'(id)}]) begin
+        pending_free = 1'b1;
+        pending_next = {!oldest_q[id], DRAM_ID_W'(id)};
+      end
+    end
+    for (int id = WRITE_IDS - 1; id >= 0; id--) begin
+      if (!pending_valid_q[{1'b0, DRAM_ID_W'(id)}] && !pending_valid_q[{1'b1, DRAM_ID_W'(id)}]) begin
+        pending_next = {oldest_q[id], DRAM_ID_W'(id)};
       end
     end
   end
 
   // Record being written back, for displacement and new misses
-  logic [SLOTS-1:0] slot_match_alloc;
+  logic [PENDING-1:0] pending_match_alloc;
 
   always_comb begin
     busy_result = 1'b0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      slot_match_alloc[slot] = slot_used_q[slot] && slot_record_q[slot] == miss_alloc_record &&
-          !(write_response_take && MISS_W'(dram_bid) == MISS_W'(slot));
-      if (slot_used_q[slot] && slot_record_q[slot] == busy_query) begin
+    for (int entry = 0; entry < PENDING; entry++) begin
+      pending_match_alloc[entry] = pending_valid_q[entry] &&
+          pending_record_q[entry] == miss_alloc_record &&
+          !(write_response_take && answered == PENDING_W'(entry));
+      if (pending_valid_q[entry] && pending_record_q[entry] == busy_query) begin
         busy_result = 1'b1;
       end
     end
   end
 
-  // Write queue: data of reserved slots, in reservation order
-  logic [MISS_W-1:0] reserve_order_q[WRITE_QUEUE];
+  // Write queue: data of reserved entries, in reservation order
+  logic [PENDING_W-1:0] reserve_order_q[WRITE_QUEUE];
   flow_record_t write_data_q[WRITE_QUEUE];
   logic [WRITE_QUEUE_W:0] reserve_count_q;
   logic [WRITE_QUEUE_W:0] data_count_q;
@@ -148,7 +166,8 @@ module mgd_flow_dram
   logic write_pop;
   flow_record_t head_data;
 
-  assign writeback_free = slot_any_free && (reserve_count_q < (WRITE_QUEUE_W + 1)'(WRITE_QUEUE));
+  assign writeback_free = pending_free &&
+      (reserve_count_q < (WRITE_QUEUE_W + 1)'(WRITE_QUEUE));
   assign head_data = write_data_q[head_q];
   assign write_pop = dram_wvalid && dram_wready && dram_wlast;
 
@@ -185,7 +204,7 @@ module mgd_flow_dram
 
   always_ff @(posedge clk) begin
     if (writeback_reserve) begin
-      reserve_order_q[reserve_tail_q] <= slot_free_index;
+      reserve_order_q[reserve_tail_q] <= pending_next;
     end
     if (writeback_data_valid) begin
       write_data_q[data_tail_q] <= writeback_data;
@@ -194,20 +213,22 @@ module mgd_flow_dram
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_used_q <= '0;
+      pending_valid_q <= '0;
+      oldest_q <= '0;
     end else begin
       if (writeback_reserve) begin
-        slot_used_q[slot_free_index] <= 1'b1;
+        pending_valid_q[pending_next] <= 1'b1;
       end
       if (write_response_take) begin
-        slot_used_q[dram_bid] <= 1'b0;
+        pending_valid_q[answered] <= 1'b0;
+        oldest_q[dram_bid] <= !oldest_q[dram_bid];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (writeback_reserve) begin
-      slot_record_q[slot_free_index] <= writeback_record;
+      pending_record_q[pending_next] <= writeback_record;
     end
   end
 
@@ -217,10 +238,10 @@ module mgd_flow_dram
   logic [DRAM_ID_W-1:0] aw_id_q;
   logic [DRAM_ADDR_W-1:0] aw_address_q;
   logic [WRITE_QUEUE_W-1:0] aw_pointer;
-  logic [MISS_W-1:0] aw_slot;
+  logic [PENDING_W-1:0] aw_entry;
 
   assign aw_pointer = head_q + aw_issued_q[WRITE_QUEUE_W-1:0];
-  assign aw_slot = reserve_order_q[aw_pointer];
+  assign aw_entry = reserve_order_q[aw_pointer];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -234,8 +255,8 @@ module mgd_flow_dram
 
   always_ff @(posedge clk) begin
     if (!aw_valid_q) begin
-      aw_id_q <= DRAM_ID_W'(aw_slot);
-      aw_address_q <= record_address(table_base, slot_record_q[aw_slot]);
+      aw_id_q <= aw_entry[DRAM_ID_W-1:0];
+      aw_address_q <= record_address(table_base, pending_record_q[aw_entry]);
     end
   end
 
@@ -255,7 +276,7 @@ module mgd_flow_dram
   miss_state_e miss_state_q[SLOTS];
   logic [FLOW_RECORD_W-1:0] miss_record_q[SLOTS];
   logic [ENTRY_W-1:0] miss_entry_q[SLOTS];
-  logic [MISS_W-1:0] miss_wait_slot_q[SLOTS];
+  logic [PENDING_W-1:0] miss_wait_entry_q[SLOTS];
   logic [SLOTS-1:0] miss_second_beat_q;
   logic [SLOTS-1:0] miss_error_q;
   logic [MISS_W-1:0] read_index;
@@ -305,12 +326,12 @@ module mgd_flow_dram
     end else begin
       for (int miss = 0; miss < SLOTS; miss++) begin
         if (miss_state_q[miss] == MISS_WAIT && write_response_take &&
-            MISS_W'(dram_bid) == miss_wait_slot_q[miss]) begin
+            answered == miss_wait_entry_q[miss]) begin
           miss_state_q[miss] <= MISS_READY;
         end
       end
       if (miss_alloc) begin
-        miss_state_q[miss_free_index] <= (|slot_match_alloc) ? MISS_WAIT : MISS_READY;
+        miss_state_q[miss_free_index] <= (|pending_match_alloc) ? MISS_WAIT : MISS_READY;
       end
       if (ar_load) begin
         miss_state_q[read_index] <= MISS_READING;
@@ -334,9 +355,9 @@ module mgd_flow_dram
     if (miss_alloc) begin
       miss_record_q[miss_free_index] <= miss_alloc_record;
       miss_entry_q[miss_free_index]  <= miss_alloc_entry;
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        if (slot_match_alloc[slot]) begin
-          miss_wait_slot_q[miss_free_index] <= MISS_W'(slot);
+      for (int entry = 0; entry < PENDING; entry++) begin
+        if (pending_match_alloc[entry]) begin
+          miss_wait_entry_q[miss_free_index] <= PENDING_W'(entry);
         end
       end
     end

@@ -1008,6 +1008,41 @@ task automatic case_return_order();
   if (counts[CNT_FLOW_NEW] != 3 * triples + fillers) fail("a flow of a group was installed twice");
 endtask
 
+// Write-backs that wait for their responses must not hold up new flows: with
+// responses up to 1,000 cycles late, more writes are outstanding than the
+// tracker has miss entries, and evicted records that are missed again read
+// their written-back copy
+int writes_open;
+int writes_open_peak;
+
+always @(posedge clk) begin
+  writes_open <= writes_open + int'(dram.awvalid && dram.awready) - int'(dram.bvalid && dram.bready);
+  if (writes_open > writes_open_peak) writes_open_peak <= writes_open;
+end
+
+task automatic case_writeback_pace();
+  real rate;
+  longint reads;
+  for (int flow = 0; flow < FLOW_SETS * FLOW_WAYS; flow++) void'(add_next(flow, 10));
+  wait_done();
+  writes_open_peak = 0;
+  reads = dram_model.reads;
+  first_send_cycle = -1;
+  for (int flow = 0; flow < 2000; flow++) begin
+    void'(add_next(FLOW_SETS * FLOW_WAYS + flow, 10));
+    if (flow % 8 == 7) void'(add_next(flow / 8, 10));
+  end
+  wait_done(1_000_000);
+  rate = real'(last_out_cycle - first_send_cycle) / 2250.0;
+  $display("2,000 new flows over dirty records, 250 missed again: %0.2f cycles per packet, %0d writes outstanding at most, %0d reads",
+           rate, writes_open_peak, dram_model.reads - reads);
+  if (writes_open_peak <= FLOW_MISSES) begin
+    fail($sformatf("at most %0d write-backs outstanding, no more than the %0d miss entries",
+                   writes_open_peak, FLOW_MISSES));
+  end
+  if (dram_model.reads - reads < 200) fail("the evicted flows were not missed again");
+endtask
+
 // FLOW_HITS counts a packet that found its record cached without a DRAM read,
 // once, and never a packet that joined a miss or was replayed
 task automatic case_hit_count();
@@ -1062,6 +1097,7 @@ task automatic run_case(string name);
     "side_wait": case_side_wait();
     "dram_errors": case_dram_errors();
     "displace_writeback": case_displace_writeback();
+    "writeback_pace": case_writeback_pace();
     "hit_count": case_hit_count();
     "aging": case_aging();
     "random_aging": case_random_aging();
