@@ -144,6 +144,12 @@ module mgd_flow_cache
   logic [FLOW_WAYS-1:0][FLOW_GEN_W-1:0] c1_set_generation_q;
   logic [FLOW_WAYS-1:0][3:0] c1_set_flags_q;
 
+  // Late write of C0, declared early for the aging sweep
+  logic late_valid_q;
+  logic late_fresh_q;
+  logic [ENTRY_W-1:0] late_entry_q;
+  logic [FLOW_GEN_W-1:0] late_generation_q;
+
   // Release notice stage of the last-packet check
   logic notice_last_q;
   logic [ENTRY_W-1:0] notice_last_entry_q;
@@ -567,7 +573,8 @@ module mgd_flow_cache
   assign age_slot = age_timer_q == 0 && !in_valid && !fill_valid && !replay_valid_q &&
       !replay_loading_q && !side_carry_read && !side_range_read;
   assign age_idle = valid_q[age_entry_q] && !pending_q[age_entry_q] &&
-      in_flight_q[age_entry_q] == 0 && !(c1_valid_q && c1_entry_q == age_entry_q);
+      in_flight_q[age_entry_q] == 0 && !(c1_valid_q && c1_entry_q == age_entry_q) &&
+      !(late_valid_q && late_entry_q == age_entry_q);
   assign age_step = age_slot && !(age_idle && !used_q[age_entry_q] && dirty_q[age_entry_q] &&
       !writeback_free);
   assign age_free = age_step && age_idle && !used_q[age_entry_q];
@@ -734,6 +741,25 @@ module mgd_flow_cache
   assign miss_release = drain_done;
   assign miss_release_index = drain_miss;
 
+  // C0 writes the generation and flags of a taken entry a cycle late, from
+  // registers, to keep its decision off the enables of the whole array. Only
+  // the C1 capture and the aging sweep can read the entry in between, and
+  // both take the late write into account.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_valid_q <= 1'b0;
+    end else begin
+      late_valid_q <= in_take &&
+          (decision == ACT_MISS || decision == ACT_INSTALL || decision == ACT_TAKEOVER);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    late_fresh_q <= decision == ACT_INSTALL || decision == ACT_TAKEOVER;
+    late_entry_q <= lane_entry;
+    late_generation_q <= next_generation_q;
+  end
+
   // C1 stage registers
   logic [FLOW_SET_W-1:0] capture_set;
   logic c1_valid_next;
@@ -782,6 +808,10 @@ module mgd_flow_cache
         drop_flow_q[{capture_set, 2'(way)}],
         1'b0
       };
+      if (late_valid_q && late_fresh_q && late_entry_q == {capture_set, 2'(way)}) begin
+        c1_set_generation_q[way] <= late_generation_q;
+        c1_set_flags_q[way] <= '0;
+      end
     end
   end
 
@@ -1287,19 +1317,23 @@ module mgd_flow_cache
         in_flight_q[entry] <= '0;
       end
     end else begin
-      // C0 allocation, install and fill
+      // Late writes of C0, then C0 allocation, install and fill
+      if (late_valid_q) begin
+        last_valid_q[late_entry_q] <= 1'b0;
+        used_q[late_entry_q] <= 1'b1;
+      end
+      if (late_valid_q && late_fresh_q) begin
+        drop_flow_q[late_entry_q] <= 1'b0;
+        range_valid_q[late_entry_q] <= 1'b0;
+        carry_ok_q[late_entry_q] <= 1'b0;
+      end
       if (in_take && (decision == ACT_MISS || decision == ACT_INSTALL)) begin
         valid_q[c0_victim_entry] <= 1'b1;
         pending_q[c0_victim_entry] <= decision == ACT_MISS;
         dirty_q[c0_victim_entry] <= decision == ACT_INSTALL;
-        last_valid_q[c0_victim_entry] <= 1'b0;
       end
       if (in_take && (decision == ACT_INSTALL || decision == ACT_TAKEOVER)) begin
-        drop_flow_q[lane_entry] <= 1'b0;
-        range_valid_q[lane_entry] <= 1'b0;
-        carry_ok_q[lane_entry] <= 1'b0;
         dirty_q[lane_entry] <= 1'b1;
-        last_valid_q[lane_entry] <= 1'b0;
         next_generation_q <= next_generation_q + 1'b1;
       end
       if (take_fill) begin
@@ -1319,12 +1353,6 @@ module mgd_flow_cache
       // Use marks for the aging sweep
       if (age_step && age_idle) begin
         used_q[age_entry_q] <= 1'b0;
-      end
-      if (in_take && (decision == ACT_MISS || decision == ACT_INSTALL)) begin
-        used_q[c0_victim_entry] <= 1'b1;
-      end
-      if (in_take && decision == ACT_TAKEOVER) begin
-        used_q[c0_hit_entry] <= 1'b1;
       end
       if (c1_update) begin
         used_q[c1_entry_q] <= 1'b1;
@@ -1371,8 +1399,8 @@ module mgd_flow_cache
     if (in_take && (decision == ACT_MISS || decision == ACT_INSTALL)) begin
       tag_q[c0_victim_entry] <= c0_record[FLOW_RECORD_W-1:FLOW_SET_W];
     end
-    if (in_take && (decision == ACT_INSTALL || decision == ACT_TAKEOVER)) begin
-      generation_q[lane_entry] <= next_generation_q;
+    if (late_valid_q && late_fresh_q) begin
+      generation_q[late_entry_q] <= late_generation_q;
     end
     if (take_fill) begin
       generation_q[fill_entry] <= fill_record.generation;
