@@ -30,8 +30,8 @@ scheduler. Figures are those of the full-size build unless a table gives both.
      - 4,096 (1,024 sets of 4 ways)
      - 1,024 (256 sets of 4 ways)
    * - Outstanding misses, outstanding write-backs
-     - 32, 32
-     - 32, 32
+     - 32, 64
+     - 32, 64
 
 The package gives these as ``FLOW_RECORD_W``, ``FLOW_ROW_W`` and
 ``FLOW_SET_W`` for both builds (``MGD_CFG_PNR`` selects the small one).
@@ -247,7 +247,10 @@ is not counted in ``FLOW_FALSE_MATCHES``. A lookup that holds a slot is only
 held by the slots of its rows that were taken before its own, so the packets
 of a flow pass C0 again in the order they went back. The hold is decided in
 C0 for the op that enters C1, against the slots as they will be after that
-cycle, so the slot compare does not lengthen C1's update.
+cycle. Whether the op then in C1 frees its slot or takes one depends on its
+key compare, so C0 decides the hold for both outcomes and registers both,
+and C1 picks one with the registered outcome of the op ahead. The slot
+compare then lengthens neither C1's update nor the key compare's path.
 
 For example, two back-to-back packets of a new flow both meet the idle record
 of another flow with their fingerprint. The first goes back with that record
@@ -426,7 +429,8 @@ from I2 the outcomes are:
    * - New flow
      - a way is taken and the record is installed without a DRAM read
        (``FLOW_NEW``), and the index is written
-   * - No way free, no miss entry, no parking slot or no write-back slot
+   * - No way free, no miss entry, no parking slot or no free entry in the
+       pending-write table
      - the op waits in I2 (``FLOW_SET_FULL`` once per op when no way is free)
 
 A way is free when it is invalid, or idle (no packets in flight, no open
@@ -460,10 +464,29 @@ miss is still open joins the end of the list. The miss closes, and the way's
 miss bit clears, only when the list is empty and no replay is on its way. A
 packet of the flow that comes later therefore hits after every replay.
 
-A miss on a record whose write-back has not been answered waits for that
-write response before its read is issued, because AXI does not order a read
-behind a write with another ID. Up to 32 write-backs are outstanding, one AXI
-write ID each.
+Write-backs
+~~~~~~~~~~~
+
+A dirty victim is written back through a 64-entry pending-write table, which
+holds the record number of every write-back from its reservation in C0 to
+its write response. The table has two entries for each of the 32 AXI write
+IDs. A write-back takes an ID with nothing outstanding if there is one, and
+otherwise an ID with one write outstanding. The two writes of one ID are
+answered in the order they were issued, because AXI keeps the responses of
+one ID in order, so a response frees the older entry of its ID. A lookup
+that needs a write-back waits in I2 only while all 64 entries are taken, so
+new flows that evict dirty records go on while responses are slow, up to 64
+writes in flight.
+
+A miss on a record that has an entry in the table waits for that entry's
+response before its read is issued, because AXI does not order a read
+behind a write. Only a miss on that exact record waits, and other misses and
+new flows go on. For example, with responses 1,000 cycles late, a flow that
+is evicted and comes back at once waits about 1,000 cycles for its record,
+while the new flows around it are installed at the rate the DRAM takes
+writes. A displacement passes by a record that has an entry in the table
+(see `Rows, stash and placement`_), so a record has at most one write-back
+in flight.
 
 A lookup that waits in I2 holds the lookups behind it, but fills, replays and
 the whole side path go on, so a set whose ways are all in flight drains and
@@ -481,7 +504,8 @@ allocated or taken over and by every C1 update. An idle entry (valid, no open
 miss, nothing in flight and not in C1) that is marked used is only unmarked.
 An idle entry that is not marked is freed, and a dirty one is first read out
 of the three arrays and written back like an eviction (``FLOW_WRITEBACKS``),
-waiting for a free write-back slot. The conditions come from registers, so
+waiting for a free entry in the pending-write table. The conditions come
+from registers, so
 the sweep adds nothing to the lookup decision.
 
 A pass over the 4,096 entries takes 262,144 cycles (about 0.66 ms), so an
@@ -669,7 +693,11 @@ gets two events in one cycle.
    * - ``FLOW_LOOKUPS`` (40)
      - tracked descriptors that left the tracker
    * - ``FLOW_HITS`` (41)
-     - lookups that found their candidate in the cache (replays excluded)
+     - packets that left tracked on a record found in the cache without a
+       DRAM read. Each packet counts once, when it leaves C1, so a false
+       match or a lookup held behind a returning one is not counted until it
+       comes back and hits. A packet that joined or opened a miss is never
+       counted, even when it goes back to the index after its replay
    * - ``FLOW_MISSES`` (42)
      - record reads for lookups
    * - ``FLOW_JOINS`` (43)
@@ -728,7 +756,7 @@ These parts of the plan are not in the RTL yet:
 These limits of the built design are known:
 
 * A lookup that waits in I2 holds every lookup behind it, of any flow, until
-  its way, miss entry, parking slot or write-back slot frees.
+  its way, miss entry, parking slot or pending-write entry frees.
 * False matches go back to the index through a four-entry queue, and a hit
   or replay is taken only while that queue has room. If false-matching
   replays fill the queue while the index stage is full and a hit waits at
@@ -746,10 +774,10 @@ These limits of the built design are known:
 * The entry state is held in flops, about 160,000 of them at full size.
 * A write-back answered with an error leaves the record in DRAM as it was,
   and a later miss trusts it.
-* New flows that evict dirty records are paced by the 32 write-back slots.
-  With write responses 400 cycles late, 4,096 new flows with the pool empty
-  after 100 took 6.19 cycles per packet in ``flow_displace_writeback``
-  (``make test``), against 2.57 with the 60-cycle model.
+* New flows that evict dirty records are paced by the DRAM's write
+  responses once 64 write-backs are in flight. With responses up to 1,000
+  cycles late this is slower than line rate for minimum-size packets, but it
+  is the DRAM's limit and not the tracker's.
 
 Synthesis
 ---------
@@ -986,7 +1014,16 @@ valid or ready in reset.
      - as ``flow_new_flows_full`` with write responses delayed by 400
        cycles. Fails unless displacements passed by records whose
        write-back was unanswered (the counterpart of FT-20). The rate is
-       printed but not checked, because the write-back slots set it here
+       printed but not checked, because the DRAM's write responses set it here
+   * - ``flow_writeback_pace``
+     - every way filled, then 2,000 new flows that each evict a dirty
+       record, with every eighth evicted flow missed again at once, and
+       write responses up to 1,000 cycles late. Fails unless more
+       write-backs were outstanding at once than there are miss entries (32)
+       and the evicted flows were read again. The rate is printed
+   * - ``flow_hit_count``
+     - three packets of an evicted flow (one miss, two joins) count no hit,
+       and three more packets on the cached record count three
    * - ``flow_aging``
      - 600 flows, then three sweep passes without traffic: every entry is
        freed and every dirty one written back, then the flows miss and carry
