@@ -91,7 +91,8 @@ module mgd_flow_cache
     output logic          [     COUNTERS-1:0]                  count_pulse,
     output logic          [      ENTRIES-1:0]                  entry_valid,
     output logic          [      ENTRIES-1:0]                  entry_pending,
-    output logic          [      ENTRIES-1:0][IN_FLIGHT_W-1:0] entry_in_flight
+    output logic          [      ENTRIES-1:0][IN_FLIGHT_W-1:0] entry_in_flight,
+    output logic          [      ENTRIES-1:0][      TAG_W-1:0] entry_tag
 );
 
   typedef enum logic [1:0] {
@@ -126,6 +127,7 @@ module mgd_flow_cache
   assign entry_valid = valid_q;
   assign entry_pending = pending_q;
   assign entry_in_flight = in_flight_q;
+  assign entry_tag = tag_q;
 
   function automatic logic [FLOW_RECORD_W-1:0] record_of(input logic [FLOW_SET_W-1:0] set,
                                                          input logic [TAG_W-1:0] tag);
