@@ -35,6 +35,8 @@ module mgd_flow_dram
     input  flow_record_t                     writeback_data,
     input  logic         [FLOW_RECORD_W-1:0] busy_query,
     output logic                             busy_result,
+    input  logic         [FLOW_RECORD_W-1:0] sweep_query,
+    output logic                             sweep_busy,
     output logic         [         MISS_W:0] misses_open,
     // DRAM AXI4 master
     output logic         [    DRAM_ID_W-1:0] dram_awid,
@@ -131,6 +133,16 @@ module mgd_flow_dram
           !(write_response_take && MISS_W'(dram_bid) == MISS_W'(slot));
       if (slot_used_q[slot] && slot_record_q[slot] == busy_query) begin
         busy_result = 1'b1;
+      end
+    end
+  end
+
+  // Record with an unanswered write-back, for the table sweep
+  always_comb begin
+    sweep_busy = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (slot_used_q[slot] && slot_record_q[slot] == sweep_query) begin
+        sweep_busy = 1'b1;
       end
     end
   end
