@@ -4,6 +4,9 @@
 // the index write of the previous cycle, which the RAM read missed. An op
 // that shares a row with an install still in I2 waits for it, so two new
 // flows never take one slot and a new flow is found by the packet behind it.
+// The table sweep frees entries through a lock on one row: ops of that row
+// wait in I1 while the row is read again and rewritten, and a stash entry of
+// the row moves into the freed slot.
 module mgd_flow_index
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
@@ -25,7 +28,18 @@ module mgd_flow_index
     // Index write from the cache stage, in the cycle it takes an op
     input  index_write_t                   write,
     // Stash contents for the displacement and checker
-    output logic          [FLOW_STASH-1:0] stash_used
+    output logic          [FLOW_STASH-1:0] stash_used,
+    // Table sweep: entry probes and frees
+    input  logic                           sweep_probe,
+    input  logic                           sweep_free,
+    input  logic                           sweep_right,
+    input  logic          [FLOW_ROW_W-1:0] sweep_row,
+    input  logic          [           2:0] sweep_slot,
+    input  logic                           sweep_busy,
+    output logic                           sweep_probe_done,
+    output index_entry_t                   sweep_entry,
+    output logic                           sweep_free_done,
+    output logic                           sweep_freed
 );
 
   // Reset clear
@@ -77,13 +91,31 @@ module mgd_flow_index
   index_row_t bank_read_data[2];
   logic bank_read_en;
 
+  logic sweep_read;
+
   assign bank_read_en = i0_advance && i0_op_q.tracked;
+
+  // Row writes: the cache stage's install or the sweep's commit, which is
+  // only made in a cycle in which the cache stage can not write a row
+  logic row_write_valid;
+  logic row_write_right;
+  logic [FLOW_ROW_W-1:0] row_write_row;
+  index_row_t row_write_data;
+  logic sweep_commit;
+  index_row_t sweep_commit_data;
+
+  always_comb begin
+    row_write_valid = write.row_valid || sweep_commit;
+    row_write_right = write.row_valid ? write.right : sweep_right;
+    row_write_row   = write.row_valid ? write.row : sweep_row;
+    row_write_data  = write.row_valid ? write.data : sweep_commit_data;
+  end
 
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
-      bank_write_en[bank]   = clear_active_q || (write.row_valid && (write.right == 1'(bank)));
-      bank_write_row[bank]  = clear_active_q ? clear_row_q : write.row;
-      bank_write_data[bank] = clear_active_q ? '0 : write.data;
+      bank_write_en[bank]   = clear_active_q || (row_write_valid && (row_write_right == 1'(bank)));
+      bank_write_row[bank]  = clear_active_q ? clear_row_q : row_write_row;
+      bank_write_data[bank] = clear_active_q ? '0 : row_write_data;
     end
   end
 
@@ -94,8 +126,8 @@ module mgd_flow_index
     ) u_bank (
         .clk       (clk),
         .rst_n     (rst_n),
-        .read_en   (bank_read_en),
-        .read_addr (bank == 0 ? i0_op_q.left_row : i0_op_q.right_row),
+        .read_en   (bank_read_en || sweep_read),
+        .read_addr (bank_read_en ? (bank == 0 ? i0_op_q.left_row : i0_op_q.right_row) : sweep_row),
         .read_data (bank_read_data[bank]),
         .write_en  (bank_write_en[bank]),
         .write_addr(bank_write_row[bank]),
@@ -103,24 +135,29 @@ module mgd_flow_index
     );
   end
 
-  // Index write of the read cycle, which the read does not see
-  logic last_write_valid_q;
-  logic last_write_right_q;
-  logic [FLOW_ROW_W-1:0] last_write_row_q;
+  // Index write of the read cycle, which the read does not see. Whether it
+  // patches a bank is decided with the write, against the op that will be
+  // in I1 in the next cycle, to keep the row compare out of I1's search.
+  logic [1:0] patch_q;
   index_row_t last_write_data_q;
+  logic [FLOW_ROW_W-1:0] next_i1_row[2];
+
+  assign next_i1_row[0] = i0_advance ? i0_op_q.left_row : i1_op_q.left_row;
+  assign next_i1_row[1] = i0_advance ? i0_op_q.right_row : i1_op_q.right_row;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_write_valid_q <= 1'b0;
+      patch_q <= '0;
     end else begin
-      last_write_valid_q <= write.row_valid;
+      for (int bank = 0; bank < 2; bank++) begin
+        patch_q[bank] <= row_write_valid && row_write_right == 1'(bank) &&
+            row_write_row == next_i1_row[bank];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    last_write_right_q <= write.right;
-    last_write_row_q   <= write.row;
-    last_write_data_q  <= write.data;
+    last_write_data_q <= row_write_data;
   end
 
   // Stash
@@ -150,11 +187,21 @@ module mgd_flow_index
     end
   end
 
+  // A move out of the stash never meets a stash write of the same slot,
+  // because a stash write lands in a free slot
+  logic move_found_q;
+  logic [STASH_W-1:0] move_slot_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stash_valid_q <= '0;
-    end else if (stash_write_q) begin
-      stash_valid_q[stash_write_slot_q] <= stash_write_data_q.valid;
+    end else begin
+      if (stash_write_q) begin
+        stash_valid_q[stash_write_slot_q] <= stash_write_data_q.valid;
+      end
+      if (sweep_commit && move_found_q) begin
+        stash_valid_q[move_slot_q] <= 1'b0;
+      end
     end
   end
 
@@ -167,21 +214,13 @@ module mgd_flow_index
   assign stash_used = stash_valid_q;
 
   // Rows as I1 sees them
-  index_row_t i1_rows[2];
+  index_row_t i1_rows  [2];
   index_row_t i1_rows_q[2];
-
-  logic [FLOW_ROW_W-1:0] i1_row[2];
-
-  assign i1_row[0] = i1_op_q.left_row;
-  assign i1_row[1] = i1_op_q.right_row;
 
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
-      i1_rows[bank] = i1_first_q ? bank_read_data[bank] : i1_rows_q[bank];
-      if (last_write_valid_q && last_write_right_q == 1'(bank) &&
-          last_write_row_q == i1_row[bank]) begin
-        i1_rows[bank] = last_write_data_q;
-      end
+      i1_rows[bank] = patch_q[bank] ? last_write_data_q :
+          (i1_first_q ? bank_read_data[bank] : i1_rows_q[bank]);
     end
   end
 
@@ -214,11 +253,14 @@ module mgd_flow_index
 
 
   // An op that shares a row with an install in I2 waits until that install
-  // is written and has reached it through last_write, so the index write
+  // is written and has reached it through the patch, so the index write
   // never has a combinational path into I1
+  logic lock_q;
+
   assign i1_hold = i1_valid_q && i1_op_q.tracked && (|(i2_installs & i2_shares_row) ||
       (stash_write_q && (stash_write_data_q.left_row == i1_op_q.left_row ||
-      stash_write_data_q.right_row == i1_op_q.right_row)));
+      stash_write_data_q.right_row == i1_op_q.right_row)) ||
+      (lock_q && (sweep_right ? i1_op_q.right_row : i1_op_q.left_row) == sweep_row));
 
   // Candidate search
   function automatic logic rejected(input logic [1:0] count,
@@ -284,7 +326,8 @@ module mgd_flow_index
   end
 
   // Placement of a new flow: emptier row, left on a tie, then the stash
-  logic [FLOW_RECORD_W:0] pool_next_q;
+  logic pool_head_valid_q;
+  logic [FLOW_RECORD_W-1:0] pool_head_q;
   logic pool_empty;
   logic [3:0] free_count[2];
   logic [2:0] free_slot[2];
@@ -294,7 +337,7 @@ module mgd_flow_index
   logic [STASH_W-1:0] stash_slot;
   place_e place;
 
-  assign pool_empty = pool_next_q[FLOW_RECORD_W];
+  assign pool_empty = !pool_head_valid_q;
 
   always_comb begin
     any_entry = 1'b0;
@@ -330,17 +373,183 @@ module mgd_flow_index
     end
   end
 
-  // Records come from the pool as I2 is loaded
+  // Free pool. The head register holds the next record, so that I1 never
+  // waits on the list. Records given back by the sweep go out first, and
+  // records never used come from a counter after reset.
   logic pool_take;
+  logic pool_load;
+  logic [FLOW_RECORD_W:0] pool_next_q;
+  logic list_push;
+  logic list_room;
+  logic list_valid;
+  logic list_pop;
+  logic [FLOW_RECORD_W-1:0] list_record;
+  /* verilator lint_off UNUSEDSIGNAL */  // room is read from in_ready
+  logic [$clog2(FREE_LIST+1)-1:0] list_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  index_entry_t probe_entry_q;
 
   assign pool_take = i1_advance && i1_op_q.tracked && !found &&
       (place == PLACE_ROW || place == PLACE_STASH);
+  assign pool_load = pool_take || !pool_head_valid_q;
+  assign list_pop = pool_load && list_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pool_next_q <= '0;
-    end else if (pool_take) begin
-      pool_next_q <= pool_next_q + 1'b1;
+      pool_head_valid_q <= 1'b0;
+    end else if (pool_load) begin
+      pool_head_valid_q <= list_valid || !pool_next_q[FLOW_RECORD_W];
+      if (!list_valid && !pool_next_q[FLOW_RECORD_W]) begin
+        pool_next_q <= pool_next_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pool_load) begin
+      pool_head_q <= list_valid ? list_record : pool_next_q[FLOW_RECORD_W-1:0];
+    end
+  end
+
+  mgd_fifo #(
+      .DEPTH(FREE_LIST),
+      .WIDTH(FLOW_RECORD_W)
+  ) u_free_list (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (list_push),
+      .in_ready (list_room),
+      .in_data  (probe_entry_q.record),
+      .out_valid(list_valid),
+      .out_ready(list_pop),
+      .out_data (list_record),
+      .count    (list_count)
+  );
+
+  // Table sweep. A probe reads one row in a cycle that I0 leaves free. A free
+  // locks the row, waits until no op of the row is in I2, reads the row
+  // again and rewrites it with the entry cleared, or filled with a stash
+  // entry of the row. Ops of the row wait in I1 while the lock is up, and
+  // the write reaches them through the patch.
+  typedef enum logic [1:0] {
+    FREE_IDLE,
+    FREE_WAIT,
+    FREE_CHECK,
+    FREE_COMMIT
+  } free_state_e;
+
+  free_state_e free_state_q;
+  logic [$clog2(LOCK_WAIT_CYCLES+1)-1:0] lock_wait_q;
+  logic probe_read_q;
+  logic [1:0] i2_in_row;
+  logic row_in_i2;
+  index_row_t lock_data_q;
+  logic free_abort;
+
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      i2_in_row[slot] = i2_valid_q[slot] && i2_op_q[slot].tracked &&
+          (sweep_right ? i2_op_q[slot].right_row : i2_op_q[slot].left_row) == sweep_row;
+    end
+  end
+
+  assign row_in_i2 = |i2_in_row;
+  assign sweep_read = ready && !bank_read_en && ((free_state_q == FREE_IDLE && sweep_probe &&
+      !sweep_free && !probe_read_q) || (free_state_q == FREE_WAIT && !row_in_i2));
+  assign sweep_probe_done = probe_read_q;
+  assign sweep_entry = bank_read_data[sweep_right][sweep_slot];
+  assign sweep_commit = free_state_q == FREE_COMMIT && !sweep_busy && list_room && !i2_installs[0];
+  assign free_abort = (free_state_q == FREE_WAIT && row_in_i2 && lock_wait_q == ($bits(
+      lock_wait_q
+  ))'(LOCK_WAIT_CYCLES)) ||
+      (free_state_q == FREE_CHECK && bank_read_data[sweep_right][sweep_slot] != probe_entry_q) ||
+      (free_state_q == FREE_COMMIT && (sweep_busy || !list_room));
+  assign sweep_free_done = sweep_commit || free_abort;
+  assign sweep_freed = sweep_commit;
+  assign list_push = sweep_commit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_state_q <= FREE_IDLE;
+      lock_q <= 1'b0;
+      lock_wait_q <= '0;
+      probe_read_q <= 1'b0;
+    end else begin
+      probe_read_q <= sweep_read && free_state_q == FREE_IDLE;
+      case (free_state_q)
+        FREE_IDLE: begin
+          if (sweep_free) begin
+            free_state_q <= FREE_WAIT;
+            lock_q <= 1'b1;
+            lock_wait_q <= '0;
+          end
+        end
+        FREE_WAIT: begin
+          if (free_abort) begin
+            free_state_q <= FREE_IDLE;
+            lock_q <= 1'b0;
+          end else if (row_in_i2) begin
+            lock_wait_q <= lock_wait_q + 1'b1;
+          end else if (sweep_read) begin
+            free_state_q <= FREE_CHECK;
+          end
+        end
+        FREE_CHECK: begin
+          if (free_abort) begin
+            free_state_q <= FREE_IDLE;
+            lock_q <= 1'b0;
+          end else begin
+            free_state_q <= FREE_COMMIT;
+          end
+        end
+        default: begin
+          if (sweep_free_done) begin
+            free_state_q <= FREE_IDLE;
+            lock_q <= 1'b0;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (probe_read_q) begin
+      probe_entry_q <= bank_read_data[sweep_right][sweep_slot];
+    end
+    if (free_state_q == FREE_CHECK) begin
+      lock_data_q <= bank_read_data[sweep_right];
+    end
+  end
+
+  // Stash entry of the locked row, searched from the flops while the row is
+  // locked, so the commit takes a registered result
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_found_q <= 1'b0;
+      move_slot_q  <= '0;
+    end else begin
+      move_found_q <= 1'b0;
+      move_slot_q  <= '0;
+      for (int slot = FLOW_STASH - 1; slot >= 0; slot--) begin
+        if (stash_valid_q[slot] &&
+            (sweep_right ? stash_q[slot].right_row : stash_q[slot].left_row) == sweep_row) begin
+          move_found_q <= 1'b1;
+          move_slot_q  <= STASH_W'(slot);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    sweep_commit_data = lock_data_q;
+    sweep_commit_data[sweep_slot] = '0;
+    if (move_found_q) begin
+      sweep_commit_data[sweep_slot] = '{
+          valid: 1'b1,
+          fingerprint: stash_q[move_slot_q].fingerprint,
+          record: stash_q[move_slot_q].record
+      };
     end
   end
 
@@ -389,7 +598,7 @@ module mgd_flow_index
   always_comb begin
     i1_out_op = i1_op_q;
     i1_out_result.found = found;
-    i1_out_result.record = found ? found_record : pool_next_q[FLOW_RECORD_W-1:0];
+    i1_out_result.record = found ? found_record : pool_head_q;
     i1_out_result.place = place;
     i1_out_result.place_right = place_right;
     i1_out_result.place_slot = free_slot[place_right];

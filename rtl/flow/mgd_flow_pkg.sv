@@ -20,6 +20,11 @@ package mgd_flow_pkg;
   localparam int unsigned TIME_W = 24;
   localparam int unsigned TIME_SHIFT = 20;
   localparam int unsigned CARRY_W = $bits(carry_t);
+  // Records given back by the table sweep wait here until a new flow takes
+  // them. The sweep frees nothing while the list is full.
+  localparam int unsigned FREE_LIST = 128;
+  // A sweep lock gives up after this many cycles with an op of its row in I2
+  localparam int unsigned LOCK_WAIT_CYCLES = 16;
   // The tiny testbench build ages every 4 cycles, so its tests meet the sweep
   // under traffic
 `ifdef MGD_FLOW_TINY

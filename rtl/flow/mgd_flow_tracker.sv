@@ -16,9 +16,7 @@ module mgd_flow_tracker
     input  logic [           31:0] flow_seed          [3],
     input  logic [           31:0] flow_timeout,
     input  logic [DRAM_ADDR_W-1:0] flow_table_base,
-    /* verilator lint_off UNUSEDSIGNAL */  // the table sweep is not built
     input  logic [           31:0] flow_sweep_interval,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [           63:0] time_ns,
     output logic                   index_ready,
 
@@ -196,20 +194,44 @@ module mgd_flow_tracker
   logic [FLOW_STASH-1:0] stash_used;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Table sweep
+  logic sweep_probe;
+  logic sweep_free;
+  logic sweep_right;
+  logic [FLOW_ROW_W-1:0] sweep_row;
+  logic [2:0] sweep_slot;
+  logic sweep_busy;
+  logic sweep_probe_done;
+  index_entry_t sweep_entry;
+  logic sweep_free_done;
+  logic sweep_freed;
+  logic [FLOW_RECORD_W-1:0] sweep_writeback_query;
+  logic sweep_writeback_busy;
+
   mgd_flow_index u_index (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .ready     (index_ready),
-      .in_valid  (index_in_valid),
-      .in_ready  (index_in_ready),
-      .in_op     (index_in_op),
-      .out_valid (index_out_valid),
-      .out_op    (index_out_op),
-      .out_result(index_out_result),
-      .out_take  (index_take),
-      .next_set  (index_next_set),
-      .write     (index_write),
-      .stash_used(stash_used)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ready           (index_ready),
+      .in_valid        (index_in_valid),
+      .in_ready        (index_in_ready),
+      .in_op           (index_in_op),
+      .out_valid       (index_out_valid),
+      .out_op          (index_out_op),
+      .out_result      (index_out_result),
+      .out_take        (index_take),
+      .next_set        (index_next_set),
+      .write           (index_write),
+      .stash_used      (stash_used),
+      .sweep_probe     (sweep_probe),
+      .sweep_free      (sweep_free),
+      .sweep_right     (sweep_right),
+      .sweep_row       (sweep_row),
+      .sweep_slot      (sweep_slot),
+      .sweep_busy      (sweep_busy),
+      .sweep_probe_done(sweep_probe_done),
+      .sweep_entry     (sweep_entry),
+      .sweep_free_done (sweep_free_done),
+      .sweep_freed     (sweep_freed)
   );
 
   // DRAM side
@@ -265,6 +287,8 @@ module mgd_flow_tracker
       .writeback_data      (writeback_data),
       .busy_query          (busy_query),
       .busy_result         (busy_result),
+      .sweep_query         (sweep_writeback_query),
+      .sweep_busy          (sweep_writeback_busy),
       .misses_open         (misses_open),
       .write_error         (write_error),
       .dram_awid           (dram_awid),
@@ -361,6 +385,7 @@ module mgd_flow_tracker
   logic [ENTRIES-1:0][IN_FLIGHT_W-1:0] entry_in_flight;
   logic [SLICES-1:0] carry_overrun;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [ENTRIES-1:0][TAG_W-1:0] entry_tag;
 
   mgd_flow_cache u_cache (
       .clk                   (clk),
@@ -434,7 +459,33 @@ module mgd_flow_tracker
       .count_pulse           (cache_count),
       .entry_valid           (entry_valid),
       .entry_pending         (entry_pending),
-      .entry_in_flight       (entry_in_flight)
+      .entry_in_flight       (entry_in_flight),
+      .entry_tag             (entry_tag)
+  );
+
+  mgd_flow_sweep u_sweep (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ready              (index_ready),
+      .flow_timeout       (flow_timeout),
+      .flow_sweep_interval(flow_sweep_interval),
+      .time_ns            (time_ns),
+      .seen_valid         (out_push && out_desc.tracked),
+      .seen_record        (out_desc.flow),
+      .entry_valid        (entry_valid),
+      .entry_pending      (entry_pending),
+      .entry_tag          (entry_tag),
+      .writeback_query    (sweep_writeback_query),
+      .writeback_busy     (sweep_writeback_busy),
+      .probe              (sweep_probe),
+      .free               (sweep_free),
+      .right              (sweep_right),
+      .row                (sweep_row),
+      .slot               (sweep_slot),
+      .busy               (sweep_busy),
+      .probe_done         (sweep_probe_done),
+      .entry              (sweep_entry),
+      .free_done          (sweep_free_done)
   );
 
   // Side path
@@ -503,6 +554,7 @@ module mgd_flow_tracker
     end else begin
       count_pulse <= cache_count | side_count;
       count_pulse[CNT_FLOW_WRITE_ERRORS] <= write_error;
+      count_pulse[CNT_FLOW_SWEEP_FREED] <= sweep_freed;
     end
   end
 
