@@ -825,14 +825,28 @@ clock when its estimated slack is negative.
      - -165
      - -242
      - 459
-   * - as built (hold decided in C0)
+   * - hold decided in C0
      - 1,256,887
      - 203,945
      - -114
      - -394
      - 453
+   * - hold decided for both outcomes of C1
+     - 1,268,964
+     - 204,699
+     - 10
+     - -349
+     - 1,347
+   * - as built (late C0 writes, I1 patch select registered, table sweep)
+     - 1,344,955
+     - 207,772
+     - 8
+     - -270
+     - 1,058
 
-All rows were measured on the same machine with the same tools. The run of
+All rows were measured on the same machine with the same tools. The last
+two ran while the machine was loaded far past its cores, so their run times
+are not comparable with the others. Both peaked at about 3.6 GB. The run of
 the first RTL recorded earlier (estimate 76 ps, ideal -661 ps) was not
 reproduced, and the estimate of one netlist moves by a few hundred ps between
 runs of nearly the same RTL, so the ideal figure and the path list are the
@@ -871,16 +885,40 @@ hold decision, because the compare against the return slots now gates C1's
 update. The other paths were not changed, and we have not checked how much
 of their move is the run-to-run spread.
 
-Deciding the hold in C0 (last row) took it off C1's update, but the slot
-that C1 takes in the same cycle depends on C1's key compare, so the compare
-now runs on into the hold register. That run misses by 114 ps, and with
-ideal clocks by 394 ps (``u_index.i1_op_q`` to ``u_cache.way_idle_q``), with
-179 of the 200 listed endpoints missing, 69 of them from C1's op register.
-It was run with the hold written as a function, which the last commit turned
-into a combinational block with the same logic. Two steps are not built:
-taking the slot from the C1 op without waiting for its key compare, and
-computing I1's patch select when the op enters I1. The tracker does not meet
-the clock until they are.
+Deciding the hold in C0 took it off C1's update, but the slot that C1 takes
+in the same cycle depends on C1's key compare, so the compare ran on into
+the hold register. That run missed by 114 ps, and with ideal clocks by 394
+ps, with 179 of the 200 listed endpoints missing, 69 of them from C1's op
+register.
+
+C0 now decides the hold for both ways the op in C1 can end, and C1 picks
+one with the registered outcome of the op ahead (see `Order through false
+matches`_). That run met the clock by the estimate (+10 ps), and with ideal
+clocks 60 of the 200 listed endpoints missed (worst -349 ps). 56 of them ran
+from I1's patch of the previous index write (``u_index.last_write_row_q``)
+through the candidate search into the tag stage copy, 2 from the side
+path's completion stage (``u_side.packet_2_q``) into the result and counter
+registers (-21 ps), and 2 from C1's op register into the lookup array's
+write data (-4 ps). No path from C1's op register into the hold register and
+none from the I2 results into the entry flops was among them.
+
+For the last row the generation, flags, last-packet bit and use mark of an
+entry taken in C0 are written a cycle late from registers, and C0 only
+writes the valid, miss, dirty and tag bits at once, which the tag stage
+copy must see. The late write is forwarded into the C1 capture, and the
+aging sweep passes the entry by in that cycle. I1's patch select is
+registered when the op enters I1, and the table sweep is in. The estimate
+meets the clock (+8 ps). With ideal clocks 60 of the 200 listed endpoints
+miss, 55 of them from the registered patch select (``u_index.patch_q``)
+through the candidate search and the read of the entry flops by set number
+into the tag stage copy of the op behind the head (worst -270 ps at
+``u_cache.way_idle_q``), and 5 from the write queue's head into the DRAM
+write address (``u_dram.aw_address_q``, worst -12 ps), which now selects the
+record among 64 pending-write entries. To close the first group, the copy
+of the op behind the head should be taken from I2's second slot only, so
+the search no longer feeds it. The second group would go if the write queue
+kept the record number beside the entry. Neither is built, and no timing
+exception is used.
 
 Tests
 -----
