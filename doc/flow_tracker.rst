@@ -482,7 +482,7 @@ A miss on a record that has an entry in the table waits for that entry's
 response before its read is issued, because AXI does not order a read
 behind a write. Only a miss on that exact record waits, and other misses and
 new flows go on. For example, with responses 1,000 cycles late, a flow that
-is evicted and comes back at once waits about 1,000 cycles for its record,
+is evicted and comes back at once waits up to 1,000 cycles for its record,
 while the new flows around it are installed at the rate the DRAM takes
 writes. A displacement passes by a record that has an entry in the table
 (see `Rows, stash and placement`_), so a record has at most one write-back
@@ -505,8 +505,7 @@ miss, nothing in flight and not in C1) that is marked used is only unmarked.
 An idle entry that is not marked is freed, and a dirty one is first read out
 of the three arrays and written back like an eviction (``FLOW_WRITEBACKS``),
 waiting for a free entry in the pending-write table. The conditions come
-from registers, so
-the sweep adds nothing to the lookup decision.
+from registers, so the sweep adds nothing to the lookup decision.
 
 A pass over the 4,096 entries takes 262,144 cycles (about 0.66 ms), so an
 entry that sees no packet for two passes is freed, and one with a packet every
@@ -776,8 +775,8 @@ These limits of the built design are known:
   and a later miss trusts it.
 * New flows that evict dirty records are paced by the DRAM's write
   responses once 64 write-backs are in flight. With responses up to 1,000
-  cycles late this is slower than line rate for minimum-size packets, but it
-  is the DRAM's limit and not the tracker's.
+  cycles late this is far slower than line rate for minimum-size packets
+  (see `Tests`_).
 
 Synthesis
 ---------
@@ -1085,13 +1084,23 @@ valid or ready in reset.
      - Target
      - Measured by
    * - 4,096 new flows back to back, empty index
-     - 1.97 cycles per packet, no DRAM read
+     - 1.95 cycles per packet, no DRAM read
      - 2.69 (148.8 Mpps)
      - ``make test`` (``flow_new_flows``)
    * - 4,096 new flows, pool empty after 100
-     - 2.57 cycles per packet, 3,996 displacements
+     - 2.55 cycles per packet, 3,996 displacements
      - 2.69 (148.8 Mpps)
      - ``make test`` (``flow_new_flows_full``)
+   * - as above, write responses up to 400 cycles late
+     - 3.57 cycles per packet (6.19 with the 32 write-back slots before)
+     - none (148.8 Mpps is set for 150 ns of DRAM latency)
+     - ``make test`` (``flow_displace_writeback``)
+   * - 2,000 new flows that each evict a dirty record, write responses up
+       to 1,000 cycles late
+     - 10.0 cycles per packet, 64 write-backs outstanding at most (the DRAM
+       model's limit)
+     - none (148.8 Mpps is set for 150 ns of DRAM latency)
+     - ``make test`` (``flow_writeback_pace``)
 
 The FT cases of the flow-tracker test cases not run as directed tests yet are
 FT-09, FT-15, FT-16 and FT-20. FT-09 is a release-scheduler case. FT-15 and
