@@ -944,7 +944,7 @@ module mgd_flow_cache
 
   always_comb begin
     return_valid_finish = return_valid_q;
-    return_valid_back = return_valid_q;
+    return_valid_back   = return_valid_q;
     if (release_if_finish) return_valid_finish[c1_op_q.return_slot] = 1'b0;
     if (take_if_back) return_valid_back[return_free_slot] = 1'b1;
     return_valid_next = return_valid_q;
@@ -1330,13 +1330,13 @@ module mgd_flow_cache
         carry_ok_q[late_entry_q] <= 1'b0;
       end
       if (in_take && (decision == ACT_MISS || decision == ACT_INSTALL)) begin
-        valid_q[c0_victim_entry] <= 1'b1;
+        valid_q[c0_victim_entry]   <= 1'b1;
         pending_q[c0_victim_entry] <= decision == ACT_MISS;
-        dirty_q[c0_victim_entry] <= decision == ACT_INSTALL;
+        dirty_q[c0_victim_entry]   <= decision == ACT_INSTALL;
       end
       if (in_take && (decision == ACT_INSTALL || decision == ACT_TAKEOVER)) begin
         dirty_q[lane_entry] <= 1'b1;
-        next_generation_q <= next_generation_q + 1'b1;
+        next_generation_q   <= next_generation_q + 1'b1;
       end
       if (take_fill) begin
         drop_flow_q[fill_entry] <= fill_record.drop_flow && !fill_error;

@@ -178,8 +178,7 @@ module mgd_flow_dram
   logic write_pop;
   flow_record_t head_data;
 
-  assign writeback_free = pending_free &&
-      (reserve_count_q < (WRITE_QUEUE_W + 1)'(WRITE_QUEUE));
+  assign writeback_free = pending_free && (reserve_count_q < (WRITE_QUEUE_W + 1)'(WRITE_QUEUE));
   assign head_data = write_data_q[head_q];
   assign write_pop = dram_wvalid && dram_wready && dram_wlast;
 
@@ -253,7 +252,7 @@ module mgd_flow_dram
   logic [PENDING_W-1:0] aw_entry;
 
   assign aw_pointer = head_q + aw_issued_q[WRITE_QUEUE_W-1:0];
-  assign aw_entry = reserve_order_q[aw_pointer];
+  assign aw_entry   = reserve_order_q[aw_pointer];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
