@@ -276,8 +276,10 @@ task automatic case_displace_busy();
 endtask
 
 task automatic case_timeout();
-  // Idle longer than the timeout: restarts in place, counted as a timeout
+  // Idle longer than the timeout: restarts in place, counted as a timeout.
+  // The table sweep is stopped, or it could free the flows first.
   flow_timeout = 2;
+  flow_sweep_interval = 0;
   void'(add_next(0, 10));
   void'(add_next(1, 10));
   wait_done();
@@ -1008,6 +1010,240 @@ task automatic case_return_order();
   if (counts[CNT_FLOW_NEW] != 3 * triples + fillers) fail("a flow of a group was installed twice");
 endtask
 
+
+// Sweep waits: stopped for the watchdog while the sweep walks, then until a
+// condition or a limit
+task automatic sweep_until_freed(longint frees, int limit, string what);
+  longint start;
+  start = tb_cycle;
+  stopped = 1;
+  while (sweep_frees < frees && tb_cycle - start < limit) @(posedge clk);
+  repeat (20) @(posedge clk);
+  stopped = 0;
+  last_progress = tb_cycle;
+  if (sweep_frees < frees) begin
+    fail($sformatf("%s: %0d records freed after %0d cycles, expected %0d", what, sweep_frees,
+                   limit, frees));
+  end
+endtask
+
+// Flows freed by the sweep come back as new flows
+task automatic forget_swept();
+  foreach (swept_flows[index]) flow_of(swept_flows[index]).exists = 0;
+  swept_flows.delete();
+endtask
+
+// Idle flows past the timeout lose their entries, counted once each, and
+// come back as new flows with no DRAM read (FT-16)
+task automatic case_sweep_free();
+  longint reads;
+  flow_timeout = 2;
+  flow_sweep_interval = 1;
+  for (int flow = 0; flow < 100; flow++) void'(add_next(flow, 20));
+  wait_done();
+  stopped = 1;
+  repeat (3 * FLOW_SETS * FLOW_WAYS * mgd_flow_pkg::AGE_STEP_CYCLES) @(posedge clk);
+  stopped = 0;
+  last_progress = tb_cycle;
+  if (sweep_frees != 0) fail($sformatf("%0d records freed before the timeout", sweep_frees));
+  time_offset += 64'd4 << 20;
+  sweep_until_freed(100, 400_000, "sweep_free");
+  if (counts[CNT_FLOW_SWEEP_FREED] != sweep_frees) begin
+    fail($sformatf("FLOW_SWEEP_FREED is %0d, %0d records were freed",
+                   counts[CNT_FLOW_SWEEP_FREED], sweep_frees));
+  end
+  if (swept_flows.size() != 100) fail("a flow was freed twice or not at all");
+  forget_swept();
+  reads = dram_model.reads;
+  for (int flow = 0; flow < 100; flow++) void'(add_next(flow, 20));
+  wait_done();
+  if (dram_model.reads != reads) fail("a flow freed by the sweep read a record");
+  $display("sweep_free: %0d freed, %0d new flows", sweep_frees, counts[CNT_FLOW_NEW]);
+endtask
+
+// Tiny build: fourteen rounds of 90 new flows (1,260 flows on 1,024 records),
+// each round idle past the timeout before the next, so records come back
+// through the pool and no flow is displaced
+task automatic case_pool_recycle();
+  flow_timeout = 2;
+  flow_sweep_interval = 1;
+  for (int round = 0; round < 14; round++) begin
+    for (int flow = 90 * round; flow < 90 * (round + 1); flow++) begin
+      void'(add_next(flow + 5000, 10));
+      void'(add_next(flow + 5000, 10));
+    end
+    wait_done();
+    time_offset += 64'd4 << 20;
+    sweep_until_freed(longint'(90 * (round + 1)), 100_000, "pool_recycle");
+  end
+  if (counts[CNT_FLOW_COLLISION] != 0) begin
+    fail($sformatf("%0d flows displaced", counts[CNT_FLOW_COLLISION]));
+  end
+  if (counts[CNT_FLOW_NEW] != 1260) fail($sformatf("%0d new flows", counts[CNT_FLOW_NEW]));
+  $display("pool_recycle: %0d freed, %0d stashed, %0d moved out of the stash", sweep_frees,
+           counts[CNT_FLOW_STASHED], stash_moves);
+endtask
+
+// Tiny build: rows full and flows in the stash. The stash flows stay live
+// and the flows of the rows go idle, so freed row entries take the stash
+// flows in and the stash drains
+task automatic case_stash_drain();
+  int stashed;
+  int live[int];
+  longint start;
+  longint news;
+  flow_timeout = 2;
+  flow_sweep_interval = 0;
+  for (int flow = 0; flow < 110; flow++) void'(add_next(flow, 10));
+  wait_done();
+  stashed = $countones(dut.u_index.stash_valid_q);
+  if (stashed < 20) fail($sformatf("only %0d flows in the stash", stashed));
+  for (int slot = 0; slot < FLOW_STASH; slot++) begin
+    if (dut.u_index.stash_valid_q[slot]) live[live_handle_flow[int'(dut.u_index.stash_q[slot].record)]] = 1;
+  end
+  time_offset += 64'd4 << 20;
+  foreach (live[flow]) begin
+    flow_of(flow).expired = 1;
+    void'(add_next(flow, 10));
+  end
+  wait_done();
+  flow_sweep_interval = 1;
+  start = tb_cycle;
+  stopped = 1;
+  while (dut.u_index.stash_valid_q != 0 && tb_cycle - start < 200_000) @(posedge clk);
+  repeat (3000) @(posedge clk);
+  stopped = 0;
+  last_progress = tb_cycle;
+  if (dut.u_index.stash_valid_q != 0) begin
+    fail($sformatf("%0d entries left in the stash", $countones(dut.u_index.stash_valid_q)));
+  end
+  if (stash_moves < longint'(stashed)) begin
+    fail($sformatf("%0d moves out of the stash for %0d stashed flows", stash_moves, stashed));
+  end
+  foreach (swept_flows[index]) begin
+    if (live.exists(swept_flows[index])) fail($sformatf("live flow %0d freed", swept_flows[index]));
+  end
+  forget_swept();
+  news = counts[CNT_FLOW_NEW];
+  foreach (live[flow]) void'(add_next(flow, 10));
+  wait_done();
+  if (counts[CNT_FLOW_NEW] != news) fail("a live flow was lost from the index");
+  $display("stash_drain: %0d stashed, %0d moved, %0d freed", stashed, stash_moves, sweep_frees);
+endtask
+
+// Tiny build, write responses 400 cycles late. Flows go idle past the
+// timeout, half of them get a packet at once, and the cache then writes the
+// rest back. The sweep must leave a record alone while it is cached, while
+// its write-back is unanswered and once a packet has seen it (FT-15)
+task automatic case_sweep_race();
+  flow_timeout = 2;
+  flow_sweep_interval = 1;
+  for (int flow = 0; flow < 60; flow++) void'(add_next(flow, 20));
+  wait_done();
+  time_offset += 64'd4 << 20;
+  // Still cached, so they restart in place
+  for (int flow = 0; flow < 60; flow += 2) begin
+    flow_of(flow).expired = 1;
+    void'(add_next(flow, 20));
+  end
+  wait_done();
+  sweep_until_freed(30, 100_000, "sweep_race");
+  stopped = 1;
+  repeat (5000) @(posedge clk);
+  stopped = 0;
+  last_progress = tb_cycle;
+  if (sweep_frees != 30) fail($sformatf("%0d records freed, expected 30", sweep_frees));
+  foreach (swept_flows[index]) begin
+    if (swept_flows[index] % 2 == 0) fail($sformatf("flow %0d freed after its packet", swept_flows[index]));
+  end
+  if (sweep_writeback_waits == 0) fail("the sweep never met an unanswered write-back");
+  forget_swept();
+  for (int flow = 0; flow < 60; flow++) void'(add_next(flow, 20));
+  wait_done();
+  $display("sweep_race: %0d cycles waiting for write-backs, %0d touched", sweep_writeback_waits,
+           sweep_touched);
+endtask
+
+// The idle flow G holds the candidate of a packet of flow F (one left row,
+// one fingerprint), and F's packet waits in I2 because every way of the
+// set of G's record is in flight. The sweep must leave G's entry alone while
+// F's packet names it, F goes back as a false match, and G is freed on a
+// later pass (FT-25)
+task automatic case_sweep_wait();
+  int first[$];
+  int second[$];
+  int g;
+  int f;
+  int g_record;
+  int number;
+  int filler[$];
+  int held[$];
+  longint false_matches;
+  longint start;
+  bit g_freed;
+  flow_timeout = 2;
+  flow_sweep_interval = 0;
+  find_false_pairs(1, first, second);
+  if (first.size() == 0) begin
+    fail("no fingerprint pair found");
+    return;
+  end
+  g = first[0];
+  f = second[0];
+  number = add_next(g, 20);
+  wait_done();
+  g_record = int'(packets[number].handle);
+  for (int flow = 1_000_000; flow < 1_000_000 + 4 * FLOW_SETS + 8; flow++) begin
+    filler.push_back(add_next(flow, 10));
+  end
+  wait_done();
+  time_offset += 64'd4 << 20;
+  foreach (filler[index]) begin
+    flow_of(packets[filler[index]].flow).expired = 1;
+    void'(add_next(packets[filler[index]].flow, 10));
+  end
+  wait_done();
+  foreach (filler[index]) begin
+    if (held.size() < FLOW_WAYS && int'(packets[filler[index]].handle) % FLOW_SETS == g_record % FLOW_SETS) begin
+      held.push_back(add_next(packets[filler[index]].flow, 10, ACTION_PASS, 1));
+    end
+  end
+  repeat (2000) @(posedge clk);
+  false_matches = counts[CNT_FLOW_FALSE_MATCHES];
+  flow_sweep_interval = 1;
+  // Sent before the testbench stops sending for the wait below
+  void'(add_next(f, 20));
+  repeat (100) @(posedge clk);
+  if (counts[CNT_FLOW_SET_FULL] == 0) fail("F's packet did not wait for its set");
+  $display("sweep_wait: G %0d record %0d row %0d, F %0d row %0d, set full %0d, false matches %0d",
+           g, g_record, flow_place(g).left, f, flow_place(f).left, counts[CNT_FLOW_SET_FULL],
+           counts[CNT_FLOW_FALSE_MATCHES] - false_matches);
+  start = tb_cycle;
+  stopped = 1;
+  while (sweep_lock_waits < mgd_flow_pkg::LOCK_WAIT_CYCLES && tb_cycle - start < 300_000) @(posedge clk);
+  repeat (100) @(posedge clk);
+  stopped = 0;
+  last_progress = tb_cycle;
+  if (sweep_lock_waits == 0) fail("the sweep never met the waiting packet");
+  foreach (swept_flows[index]) begin
+    if (swept_flows[index] == g) fail("G was freed while a packet named its record");
+  end
+  foreach (held[index]) release_held(held[index]);
+  wait_done();
+  if (counts[CNT_FLOW_FALSE_MATCHES] - false_matches != 1) fail("F's packet met no false match");
+  start = tb_cycle;
+  stopped = 1;
+  g_freed = 0;
+  while (!g_freed && tb_cycle - start < 300_000) begin
+    @(posedge clk);
+    foreach (swept_flows[index]) if (swept_flows[index] == g) g_freed = 1;
+  end
+  stopped = 0;
+  last_progress = tb_cycle;
+  if (!g_freed) fail("G was not freed on a later pass");
+  $display("sweep_wait: %0d cycles with the lock waiting, %0d freed", sweep_lock_waits, sweep_frees);
+endtask
+
 task automatic run_case(string name);
   desc_percent = 100;
   ready_percent = 100;
@@ -1045,6 +1281,11 @@ task automatic run_case(string name);
     "displace_writeback": case_displace_writeback();
     "aging": case_aging();
     "random_aging": case_random_aging();
+    "sweep_free": case_sweep_free();
+    "pool_recycle": case_pool_recycle();
+    "stash_drain": case_stash_drain();
+    "sweep_race": case_sweep_race();
+    "sweep_wait": case_sweep_wait();
     "random": begin
       desc_percent = 70;
       ready_percent = 80;

@@ -913,6 +913,67 @@ module tb_flow_tracker;
     if (dram_model.errors != 0) fail($sformatf("DRAM model reports %0d errors", dram_model.errors));
   endtask
 
+  // Table sweep monitor. Every record the sweep frees must have no packet in
+  // flight in the model, no cache entry and no write on the DRAM bus without
+  // its response. The writes are followed here on the AXI channels, apart
+  // from the tracker's own bookkeeping.
+  // Writes of one ID are answered in order
+  int writes_open[int][$];
+  int swept_flows[$];
+  longint sweep_frees;
+  longint sweep_lock_waits;
+  longint sweep_writeback_waits;
+  longint sweep_touched;
+  longint stash_moves;
+  bit sweep_debug = $test$plusargs("sweep_debug");
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      writes_open.delete();
+    end else begin
+      if (dram.bvalid && dram.bready && writes_open.exists(int'(dram.bid))) begin
+        void'(writes_open[int'(dram.bid)].pop_front());
+      end
+      if (dram.awvalid && dram.awready) begin
+        writes_open[int'(dram.awid)].push_back(int'((dram.awaddr - flow_table_base) >> 6));
+      end
+      if (dut.u_index.free_state_q == 2'd1 && dut.u_index.row_in_i2) sweep_lock_waits++;
+      if (dut.u_index.free_state_q == 2'd3 && dut.u_sweep.writeback_busy_q &&
+          !dut.u_sweep.cached_q) begin
+        sweep_writeback_waits++;
+      end
+      if (dut.u_sweep.state_q == 3'd4 && dut.u_sweep.touched_q) sweep_touched++;
+      if (dut.u_index.sweep_commit) begin
+        int record;
+        record = int'(dut.u_index.probe_entry_q.record);
+        sweep_frees++;
+        if (sweep_debug) begin
+          $display("cycle %0d: sweep frees record %0d (right %0d row %0d slot %0d)", tb_cycle,
+                   record, dut.u_index.sweep_right, dut.u_index.sweep_row, dut.u_index.sweep_slot);
+        end
+        if (dut.u_index.move_found_q) stash_moves++;
+        foreach (writes_open[id, index]) begin
+          if (writes_open[id][index] == record) begin
+            fail($sformatf("record %0d freed with its write-back unanswered", record));
+          end
+        end
+        for (int way = 0; way < FLOW_WAYS; way++) begin
+          int entry;
+          entry = (record % FLOW_SETS) * FLOW_WAYS + way;
+          if (dut.u_cache.valid_q[entry] &&
+              int'(dut.u_cache.tag_q[entry]) == record / FLOW_SETS) begin
+            fail($sformatf("record %0d freed while cached", record));
+          end
+        end
+        if (live_handle_count.exists(record) && live_handle_count[record] > 0) begin
+          fail($sformatf("record %0d of flow %0d freed with packets in flight", record,
+                         live_handle_flow[record]));
+        end
+        if (live_handle_flow.exists(record)) swept_flows.push_back(live_handle_flow[record]);
+      end
+    end
+  end
+
   `include "tb_flow_cases.svh"
 
   initial begin
