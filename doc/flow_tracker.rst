@@ -26,6 +26,12 @@ scheduler. Figures are those of the full-size build unless a table gives both.
    * - Stash entries
      - 64
      - 64
+   * - Free list of swept records
+     - 128
+     - 128
+   * - Last-seen array (24 bits a record)
+     - 1,048,576
+     - 8,192
    * - Context cache
      - 4,096 (1,024 sets of 4 ways)
      - 1,024 (256 sets of 4 ways)
@@ -229,7 +235,10 @@ counted in ``FLOW_COLLISIONS``. In the rare case that the pool is empty and
 both rows are empty, the packet passes untracked and is counted in
 ``FLOW_COLLISIONS`` too.
 
-The free pool hands out record numbers in order from a counter after reset.
+The free pool hands out records from a head register, so I1 never waits
+for it. Records that the table sweep gives back wait in a free list of 128
+entries and go out first. After reset, and whenever the free list is
+empty, records never used come from a counter in order.
 
 Order through false matches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -267,12 +276,84 @@ Pending installs
 
 An op reads both rows as it enters stage I1, and the index write of the
 previous cycle, which the RAM read can not see, is patched into its copy of
-the rows in every I1 cycle. An op that shares a row with a new flow waiting
+the rows in every I1 cycle. Whether a write patches a bank is decided in the
+cycle of the write, against the op that will be in I1 next (the op in I0 if
+it moves on, else the op in I1), so the row compare is off I1's search. The
+table sweep's writes take the same path. An op that shares a row with a new flow waiting
 in I2 stays in I1 until that install has been written in the cache stage and
 patched in. So two new flows never choose one slot, and the second of two
 back-to-back packets of a new flow finds the first one's record. Stash slots
 promised to new flows in I2 are not offered again. The cost is a wait of a
 few cycles for a packet that shares a row with a new flow just ahead of it.
+
+Table sweep
+~~~~~~~~~~~
+
+The table sweep frees the index entries of flows that have been idle for
+longer than ``FLOW_TIMEOUT`` and gives their records back to the pool. We
+keep the idle time on chip: a last-seen array of 24 bits per record
+(``time[43:20]``, as in the record) is written for every tracked packet
+that leaves the tracker. It is one 1R1W RAM of 1,048,576 words (24 Mbit),
+8,192 in ``make pnr``. The lookup path never reads it.
+
+The sweep walks the index one entry at a time, every row's left entries
+and then its right entries, and takes one step every
+``FLOW_SWEEP_INTERVAL`` cycles. It stops while the interval or
+``FLOW_TIMEOUT`` is 0. A step works as follows:
+
+1. Probe. The entry's row is read in a cycle in which I0 does not read the
+   banks, so lookups always win the read port. An invalid entry ends the
+   step.
+2. Age. The last-seen time of the entry's record is read. The record counts
+   as idle when ``now - last_seen`` is more than ``FLOW_TIMEOUT``, with the
+   same wrap as the cache's check. A packet of the record that leaves after
+   this read ends the step too.
+3. Lock. The row is locked. A lookup of the row waits in I1 while the lock
+   is up, as it waits for an install in I2. The sweep waits until no op of
+   the row is in I2, at most 16 cycles, and gives up otherwise.
+4. Check. The row is read again and the entry must not have changed since
+   the probe. Then the record must not be cached (a valid way or an open
+   miss with its tag), must have no write-back without its response, and
+   must have seen no packet since step 2, else the sweep gives up.
+5. Commit. In a cycle in which the op at the head of I2 can not write a
+   row, the sweep writes the row back with the entry cleared, pushes the
+   record into the free list and counts it in ``FLOW_SWEEP_FREED``. When a
+   stash entry has this row as its left row (left bank) or its right row
+   (right bank), it moves into the freed slot in the same write, and its
+   stash slot is cleared in the same cycle.
+
+A step that gives up leaves the entry alone, and the entry is tried again
+on the next pass. A step takes the interval and about five cycles more, so
+a pass over the 2,097,152 entries at the reset interval of 64 takes about
+145 million cycles (0.36 s). A flow is freed within one pass after its
+timeout, once the cache has let go of it. While the free list is full the
+sweep gives up at the commit and frees nothing.
+
+The lock keeps the sweep consistent with the lookups without a new path
+into I1's search. An op that could name the record (an op of the row in
+I1 or I2) either has left I2 before the row is read again, so any record
+it took into the cache is seen in step 4, or waits in I1 and sees the
+rewritten row through the patch of the previous index write. Installs and
+displacements of the row can not be in I2 while the row is written, so
+none of them writes back an old copy of the row over the freed entry, and
+a displacement in C0 never meets an entry that the sweep freed.
+
+The sweep asks the write-back slots for its record through a query port of
+its own, beside the one that displacement uses, and looks the record up in
+the cache's tags and valid and open-miss bits, one set a cycle. Both
+answers are registered, so the check stays off C0 and the tag stage. A
+write-back is reserved in the cycle in which the cache lets go of the
+entry, so one of the two answers covers the record in every cycle.
+
+For example, with ``FLOW_TIMEOUT`` 2 a flow whose last packet left at
+``time[43:20]`` = 100 is idle from 103 on. If its cache entry is dirty the
+aging sweep writes it back first. The table sweep then waits for the write
+response and frees the entry on its next visit. A packet of the flow that
+leaves the tracker before the commit keeps the entry, and one that is
+looked up after it installs the flow again as a new flow.
+
+Stash entries are not swept themselves. They leave the stash when a row
+entry of theirs frees, and are swept from the row on a later pass.
 
 Reset
 ~~~~~
@@ -280,7 +361,10 @@ Reset
 After reset both banks are cleared one row per cycle, which takes 131,072
 cycles (328 us), 1,024 in the ``make pnr`` build. ``index_ready`` stays low
 until then, and it must hold ingress closed. The stash, the cache state, the
-miss table and the pool are reset with the flops. DRAM contents are never
+miss table, the pool, its free list and the sweep are reset with the flops.
+The last-seen array is not cleared. It is read only for records of valid
+entries, and a record is cached from its install until its first packet
+has written its time, so the sweep never frees on a stale word. DRAM contents are never
 trusted after a reset, because a record is read only through a valid index
 entry and every valid entry was set by an install after the reset. A flow
 that resumes after a reset therefore starts from the root as a new flow.
@@ -690,8 +774,8 @@ gets two events in one cycle.
    * - ``FLOW_WRITEBACKS`` (49)
      - dirty records written back, by evictions and by the aging sweep
    * - ``FLOW_SWEEP_FREED`` (50)
-     - index entries freed by the table sweep (the sweep is not built, so
-       this stays 0)
+     - index entries freed by the table sweep, each giving its record back
+       to the pool
    * - ``FLOW_TCP_INIT`` (51), ``FLOW_TCP_IN_ORDER`` (52), ``FLOW_TCP_GAP``
        (34), ``FLOW_TCP_OVERLAP`` (36), ``FLOW_TCP_RETRANSMIT`` (35)
      - scanned TCP packets per case of the TCP table
@@ -713,19 +797,22 @@ Not built and known limits
 
 These parts of the plan are not in the RTL yet:
 
-* The table sweep that frees index entries of records idle past
-  ``FLOW_TIMEOUT``, with its return of freed records to the pool.
-  ``FLOW_SWEEP_INTERVAL`` is not used. Without it the pool runs dry after
-  1,048,576 new flows (8,192 in ``make pnr``), and from then on every new
-  flow displaces an idle one. A timed-out record is still restarted in place
-  when its own flow comes back.
-* Moving stash entries back into a row when a row entry frees. Entries leave
-  the stash only by reset. Row entries free only through the table sweep, so
-  this waits for it.
 * A prefetch of the record after the headers. The parser's descriptor comes
   after the last beat, so the lookup starts there.
 
 These limits of the built design are known:
+
+* The table sweep frees at most one entry every ``FLOW_SWEEP_INTERVAL``
+  cycles and nothing while its 128-entry free list is full. After many
+  flows go idle at once, new flows can still find the pool empty and
+  displace an idle flow before the sweep has reached it.
+* An idle flow in the stash is freed only after it has moved to a row, so
+  one whose rows never free an entry stays until it is displaced.
+* A sweep lock holds a lookup of the locked row in I1 for up to about 20
+  cycles, and every lookup behind it with it.
+* The sweep frees only records that the cache has let go of, so an idle
+  flow whose entry the aging sweep does not reach stays in the index.
+* Only bits [23:0] of ``FLOW_TIMEOUT`` are used, as in the cache.
 
 * A lookup that waits in I2 holds every lookup behind it, of any flow, until
   its way, miss entry, parking slot or write-back slot frees.
@@ -1001,6 +1088,32 @@ valid or ready in reset.
        packets: the flow restarts as new and the joined packet follows in
        order. Then a write-back answered with an error, counted, and every
        flow again
+   * - ``flow_sweep_free``
+     - 100 flows, a full sweep pass before the timeout that frees nothing,
+       then idle past ``FLOW_TIMEOUT``: all 100 entries freed once each and
+       counted in ``FLOW_SWEEP_FREED``, and the flows come back as new flows
+       with no DRAM read (FT-16)
+   * - ``flow_sweep_race``
+     - tiny build, write responses 400 cycles late: 60 flows idle past the
+       timeout, 30 of them get a packet at once, and the cache writes the
+       rest back. Exactly the 30 idle ones are freed, then all 60 come back
+       (the 30 from their records). Fails unless the sweep waited on an
+       unanswered write-back (FT-15)
+   * - ``flow_sweep_wait``
+     - an idle flow G holds the candidate of a packet of flow F (one left
+       row and fingerprint) that waits in I2 with every way of G's set in
+       flight. G is not freed while F waits, F goes back as a false match,
+       and G is freed on a later pass. Fails unless the sweep's lock waited
+       on F (FT-25)
+   * - ``flow_pool_recycle``
+     - tiny build: 14 rounds of 90 new flows, each round idle past the
+       timeout before the next, so 1,260 flows run on 1,024 records with no
+       displacement (FT-29)
+   * - ``flow_stash_drain``
+     - tiny build: 110 flows with more than 20 in the stash. The stash flows
+       and every second flow stay live and the rest go idle. The stash
+       empties through moves into freed row entries, no live flow is freed,
+       and every live flow is found again (FT-30)
 
 .. list-table:: Measured results
    :header-rows: 1
@@ -1019,8 +1132,7 @@ valid or ready in reset.
      - ``make test`` (``flow_new_flows_full``)
 
 The FT cases of the flow-tracker test cases not run as directed tests yet are
-FT-09, FT-15, FT-16 and FT-20. FT-09 is a release-scheduler case. FT-15 and
-FT-16 belong to the table sweep, which is not built. FT-20 was written for a
+FT-09 and FT-20. FT-09 is a release-scheduler case. FT-20 was written for a
 victim read that the revised index does not have (a displacement needs no
 DRAM read). Its counterpart, a displacement that passes by a record whose
 write-back is unanswered, runs as ``flow_displace_writeback``.
@@ -1028,6 +1140,11 @@ write-back is unanswered, runs as ``flow_displace_writeback``.
 The cases that depend on a race count the race in the testbench (through
 the cache's own signals) and fail if it never happened, so a change of
 pipeline timing cannot leave them passing without the case.
+
+Every test also checks each record that the sweep frees against the model:
+no packet of its flow may be between lookup and release notice, no cache
+way may hold it, and no write to it may be on the DRAM bus without its
+response. The testbench follows those writes on the AXI channels itself.
 
 Protocol models
 ---------------
@@ -1209,9 +1326,9 @@ What we had to decide
 * The victim of a displacement is picked in C0 against the flops, as the RTL
   does, because a lookup ahead of it in I2 can make an idle record busy.
 * A displacement that finds a free entry of its rows in C0 (the sweep freed
-  one while it waited) goes back to the index and takes that entry. As we
-  read the RTL, it keeps rotating over the invalid entries instead, which is
-  harmless only while the sweep is not built.
+  one while it waited) goes back to the index and takes that entry. The RTL
+  avoids the case instead: the sweep never frees an entry of a row that an
+  op in I2 holds.
 * A stash entry moves into a freed row entry only when that entry is not
   promised to an install in I2. Without this the install overwrites the moved
   entry and its flow loses its index entry.
@@ -1324,10 +1441,15 @@ way, more than one outstanding miss or write-back, and the TCP case table.
 Neither model covers the release scheduler beyond links, reset, link
 requests in flight (the link is formed at lookup) or packet ID reuse.
 
-The RTL does not build the table sweep or the moves out of the stash yet, so
-FT-25 and the stash rule only bind once they are built. From a reading of
-the RTL, FT-26 is reachable through a displacement and FT-27 through two
-false matches of one flow. Neither has been run against the RTL yet.
+The RTL sweep differs from the model's in one respect. It takes the idle
+time from an on-chip last-seen array instead of reading the record from
+DRAM, so there is no sweep read whose data can go stale. The model's rules
+still hold in the RTL: the sweep frees only records that are not cached,
+have no write-back in flight and have seen no packet since their time was
+read (which stands in for the void on a miss), it leaves a record that an
+op in I2 names (FT-25), and a stash entry moves only into an entry that no
+install in I2 has been promised, because no op of the row is in I2 when
+the sweep writes it.
 
 Requests for the register map
 -----------------------------
@@ -1350,7 +1472,8 @@ Requests for the register map
      - DRAM byte address of record 0, 64 MB aligned
    * - ``FLOW_SWEEP_INTERVAL``
      - RW
-     - cycles between table sweep reads, reset 64, 0 stops the sweep
+     - cycles between two steps of the table sweep (one index entry each),
+       reset 64, 0 stops the sweep
    * - ``STATUS.ready``
      - RO
      - set when the index reset sweep has ended (already in the map)

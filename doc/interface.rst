@@ -1135,7 +1135,8 @@ same map.
    * - 0x098
      - ``FLOW_SWEEP_INTERVAL``
      - RW
-     - cycles between two buckets of the table sweep, 0 stops it
+     - cycles between two index entries of the flow table sweep, 0 stops
+       it (the sweep also stops while ``FLOW_TIMEOUT`` is 0)
    * - 0x1000
      - counters
      - RO
