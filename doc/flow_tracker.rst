@@ -808,8 +808,11 @@ These limits of the built design are known:
   displace an idle flow before the sweep has reached it.
 * An idle flow in the stash is freed only after it has moved to a row, so
   one whose rows never free an entry stays until it is displaced.
-* A sweep lock holds a lookup of the locked row in I1 for up to about 20
-  cycles, and every lookup behind it with it.
+* A sweep lock holds a lookup of the locked row in I1, and every lookup
+  behind it, while the sweep waits for the row's ops to leave I2 (at most
+  16 cycles) and then for a cycle in which the op at the head of I2 is not
+  an install, which has no bound of its own while that install waits for a
+  way.
 * The sweep frees only records that the cache has let go of, so an idle
   flow whose entry the aging sweep does not reach stays in the index.
 * Only bits [23:0] of ``FLOW_TIMEOUT`` are used, as in the cache.
@@ -957,7 +960,10 @@ tag stage copy equals the entry flops of its set, that a packet with a full
 rejected list passes untracked, that a lookup held behind another of its
 rows goes back with its rejected list unchanged, that at most 32 reads are
 outstanding, that the AXI and output handshakes hold, and that nothing is
-valid or ready in reset.
+valid or ready in reset. For the table sweep they assert that it reads the
+index only in cycles that I0 leaves free, that a lookup of the locked row
+stays in I1, and that a commit frees the entry it probed, with no op of its
+row in I2 and no install writing a row in the same cycle.
 
 .. list-table:: Unit tests (``make test``)
    :header-rows: 1

@@ -28,5 +28,6 @@ dv/checkers/mgd_alert_queue_chk.sv
 dv/checkers/mgd_alert_dma_chk.sv
 dv/checkers/mgd_alert_writer_chk.sv
 dv/checkers/mgd_flow_cache_chk.sv
+dv/checkers/mgd_flow_index_chk.sv
 dv/checkers/mgd_flow_tracker_chk.sv
 dv/checkers/mgd_carry_pacer_chk.sv
