@@ -887,12 +887,18 @@ clock when its estimated slack is negative.
      - -165
      - -242
      - 459
-   * - as built (hold decided in C0)
+   * - hold decided in C0
      - 1,256,887
      - 203,945
      - -114
      - -394
      - 453
+   * - as built (table sweep, patch select registered with the write)
+     - 1,323,770
+     - 207,004
+     - 2
+     - -223
+     - 1,167
 
 All rows were measured on the same machine with the same tools. The run of
 the first RTL recorded earlier (estimate 76 ps, ideal -661 ps) was not
@@ -938,11 +944,20 @@ that C1 takes in the same cycle depends on C1's key compare, so the compare
 now runs on into the hold register. That run misses by 114 ps, and with
 ideal clocks by 394 ps (``u_index.i1_op_q`` to ``u_cache.way_idle_q``), with
 179 of the 200 listed endpoints missing, 69 of them from C1's op register.
-It was run with the hold written as a function, which the last commit turned
-into a combinational block with the same logic. Two steps are not built:
-taking the slot from the C1 op without waiting for its key compare, and
-computing I1's patch select when the op enters I1. The tracker does not meet
-the clock until they are.
+It was run with the hold written as a function, which a later commit turned
+into a combinational block with the same logic.
+
+The last row adds the table sweep and decides I1's patch select in the
+cycle of the index write (see `Pending installs`_). It meets the clock by
+the estimate (+2 ps, ``u_index.i1_first_q`` to ``u_cache.way_idle_q``),
+and with ideal clocks 52 of the 200 listed endpoints miss, worst -223 ps.
+All 52 start at the registered patch select (``u_index.patch_q``), which
+now steers the copy of the rows into I1's search, and end in the tag stage
+copy of the op behind the head (``u_cache.way_tag_q`` and its flags). No
+listed path passes through the sweep. The last-seen array adds a macro of
+1,048,576 by 24 bits, and the RAM bits total 101,053,632. The run took
+3.8 GB at its peak on a loaded machine. Taking the return slot from the C1
+op without waiting for its key compare is not built.
 
 Tests
 -----
