@@ -1135,6 +1135,10 @@ row in I2 and no install writing a row in the same cycle.
        and every second flow stay live and the rest go idle. The stash
        empties through moves into freed row entries, no live flow is freed,
        and every live flow is found again (FT-30)
+   * - ``flow_sweep_reset``
+     - tiny build: reset while the sweep holds a row lock. Stash, free list
+       and lock are clear after it, the flows start again as new flows with
+       no DRAM read, and the sweep frees all 60 after their timeout
 
 .. list-table:: Measured results
    :header-rows: 1

@@ -1244,6 +1244,37 @@ task automatic case_sweep_wait();
   $display("sweep_wait: %0d cycles with the lock waiting, %0d freed", sweep_lock_waits, sweep_frees);
 endtask
 
+// Tiny build: reset while the sweep holds a row lock. The index, stash,
+// free list and lock are clear after it, the flows start again as new flows
+// with no DRAM read, and the sweep frees them after their timeout
+task automatic case_sweep_reset();
+  longint start;
+  longint reads;
+  longint frees;
+  flow_timeout = 2;
+  flow_sweep_interval = 1;
+  for (int flow = 0; flow < 60; flow++) void'(add_next(flow, 10));
+  wait_done();
+  time_offset += 64'd4 << 20;
+  start = tb_cycle;
+  stopped = 1;
+  while (!dut.u_index.lock_q && tb_cycle - start < 50_000) @(posedge clk);
+  stopped = 0;
+  if (!dut.u_index.lock_q) fail("the sweep never locked a row");
+  apply_reset(5);
+  if (dut.u_index.stash_valid_q != 0 || dut.u_index.lock_q || dut.u_index.list_valid) begin
+    fail("sweep state left after the reset");
+  end
+  reads = dram_model.reads;
+  frees = sweep_frees;
+  for (int flow = 0; flow < 60; flow++) void'(add_next(flow, 10));
+  wait_done();
+  if (dram_model.reads != reads) fail("a record was read after the reset without an install");
+  time_offset += 64'd4 << 20;
+  sweep_until_freed(frees + 60, 100_000, "sweep_reset");
+  $display("sweep_reset: %0d freed after the reset", sweep_frees - frees);
+endtask
+
 task automatic run_case(string name);
   desc_percent = 100;
   ready_percent = 100;
@@ -1286,6 +1317,7 @@ task automatic run_case(string name);
     "stash_drain": case_stash_drain();
     "sweep_race": case_sweep_race();
     "sweep_wait": case_sweep_wait();
+    "sweep_reset": case_sweep_reset();
     "random": begin
       desc_percent = 70;
       ready_percent = 80;
