@@ -816,7 +816,9 @@ These limits of the built design are known:
 * The sweep frees only records that the cache has let go of, so an idle
   flow whose entry the aging sweep does not reach stays in the index.
 * Only bits [23:0] of ``FLOW_TIMEOUT`` are used, as in the cache.
-
+* The sweep's check that no packet has seen the record since its time was
+  read has not been reached in a test, because a packet that passes I1
+  before the lock also makes the record cached, which the check sees first.
 * A lookup that waits in I2 holds every lookup behind it, of any flow, until
   its way, miss entry, parking slot or write-back slot frees.
 * False matches go back to the index through a four-entry queue, and a hit
