@@ -18,8 +18,16 @@ function automatic int add_at(int flow, logic [31:0] seq, int len, action_e acti
   return add_packet(flow, seq, len, 0, 1, action, 0, hold);
 endfunction
 
+// Starts the flow's stream where add_next would, so that no sequence number
+// is left unknown in four-state simulation
 function automatic logic [31:0] stream_seq(int flow);
-  return flow_of(flow).next_seq;
+  flow_model model;
+  model = flow_of(flow);
+  if (!model.seq_started) begin
+    model.seq_started = 1;
+    model.next_seq = 32'(flow) * 32'h0001_0003 + 32'hffff_f000;
+  end
+  return model.next_seq;
 endfunction
 
 task automatic case_basic();
@@ -1014,12 +1022,12 @@ endtask
 // responses up to 1,000 cycles late, more writes are outstanding than the
 // tracker has miss entries, and evicted records that are missed again read
 // their written-back copy
-int writes_open;
-int writes_open_peak;
+int writebacks_open;
+int writebacks_open_peak;
 
 always @(posedge clk) begin
-  writes_open <= writes_open + int'(dram.awvalid && dram.awready) - int'(dram.bvalid && dram.bready);
-  if (writes_open > writes_open_peak) writes_open_peak <= writes_open;
+  writebacks_open <= writebacks_open + int'(dram.awvalid && dram.awready) - int'(dram.bvalid && dram.bready);
+  if (writebacks_open > writebacks_open_peak) writebacks_open_peak <= writebacks_open;
 end
 
 task automatic case_writeback_pace();
@@ -1027,7 +1035,7 @@ task automatic case_writeback_pace();
   longint reads;
   for (int flow = 0; flow < FLOW_SETS * FLOW_WAYS; flow++) void'(add_next(flow, 10));
   wait_done();
-  writes_open_peak = 0;
+  writebacks_open_peak = 0;
   reads = dram_model.reads;
   first_send_cycle = -1;
   for (int flow = 0; flow < 2000; flow++) begin
@@ -1037,10 +1045,10 @@ task automatic case_writeback_pace();
   wait_done(1_000_000);
   rate = real'(last_out_cycle - first_send_cycle) / 2250.0;
   $display("2,000 new flows over dirty records, 250 missed again: %0.2f cycles per packet, %0d writes outstanding at most, %0d reads",
-           rate, writes_open_peak, dram_model.reads - reads);
-  if (writes_open_peak <= FLOW_MISSES) begin
+           rate, writebacks_open_peak, dram_model.reads - reads);
+  if (writebacks_open_peak <= FLOW_MISSES) begin
     fail($sformatf("at most %0d write-backs outstanding, no more than the %0d miss entries",
-                   writes_open_peak, FLOW_MISSES));
+                   writebacks_open_peak, FLOW_MISSES));
   end
   if (dram_model.reads - reads < 200) fail("the evicted flows were not missed again");
 endtask
