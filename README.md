@@ -135,13 +135,12 @@ and the equivalence check have not been run.
 
 ## Known issues
 
-- The flow tracker misses the 2.5 ns clock at full size by the synthesis
-  estimate, -114 ps (-394 ps with ideal clocks), since return slots were
-  added to keep per-flow order through false matches. It met by +7 ps
-  before that change. The failing paths run from the index's I1 stage into
-  the cache's tag stage copy and from the C1 key compare into the
-  return-slot hold. Two restructures were tried; the next steps are written
-  in the flow-tracking specification, section Synthesis (`make synth`, run
+- The flow tracker meets the 2.5 ns clock at full size by the synthesis
+  estimate only narrowly (+8 ps), and misses by 270 ps with ideal clocks.
+  The failing paths run from the index's registered patch select through
+  the candidate search into the cache's tag stage copy, and from the DRAM
+  write queue into the write address. The next steps are written in the
+  flow-tracking specification, section Synthesis (`make synth`, run
   `flow_tracker`).
 - The `make pnr` top with the flow tracker misses by the synthesis estimate,
   -858 ps, on the parser's header walk (`u_ip.walk_state_s1` to
@@ -173,13 +172,11 @@ and the equivalence check have not been run.
   `top_flow_new_4096` loses none. The cause is not established; a fifth new
   flow on a context-cache set whose four ways all have packets in flight
   holding every later lookup is the suspected one.
-- `top_flow_evict_remiss`: with write responses 1,000 cycles late, new flows
-  that each evict a dirty record are paced by the 32 write-back slots to
-  about one every 31 cycles, and the MAC source loses 2,827 of 5,003 frames.
-- `top_flow_joined_miss`: `FLOW_HITS` (counter 41) reads 1 where the flow
-  model expects 0 for three back-to-back segments of an evicted flow (one
-  read, two joins). Whether a replayed lookup counts as a hit is not stated
-  by the specification.
+- `top_flow_evict_remiss`: every one of its 5,000 new flows evicts a dirty
+  record, and with write responses up to 1,000 cycles late the DRAM model,
+  which takes at most 64 writes outstanding, answers about one write per 9
+  cycles. New flows arrive every 2.69 cycles, so the MAC source still loses
+  2,319 of 5,003 frames although the tracker keeps 64 write-backs in flight.
 - The drop-flow counter (38) ORs the tracker's pulse and the release
   scheduler's, so two pulses in one cycle count once (found by reasoning).
 - The engine delay rings still reset their pointers to the slice index, so
