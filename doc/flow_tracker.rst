@@ -949,7 +949,10 @@ last of them peaked at about 3.6 GB. The run of
 the first RTL recorded earlier (estimate 76 ps, ideal -661 ps) was not
 reproduced, and the estimate of one netlist moves by a few hundred ps between
 runs of nearly the same RTL, so the ideal figure and the path list are the
-better guide.
+better guide. Even the ideal figure moves: the RTL of the row "hold decided
+in C0", run again with the same script on the loaded machine, gave an
+estimate of +14 ps and -568 ps with ideal clocks, against -114 ps and -394
+ps in the table.
 
 The last packet of each entry (86,016 bits) sits in two 1R1W RAMs instead of
 flops. C0 captures the generation and flags of all four ways of the set
