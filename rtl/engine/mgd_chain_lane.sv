@@ -11,8 +11,7 @@ module mgd_chain_lane
   import mgd_pkg::*;
   import mgd_engine_pkg::*;
 #(
-    parameter int unsigned LANE = 0,
-    parameter int unsigned SLICE_INDEX = 0
+    parameter int unsigned LANE = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -334,8 +333,7 @@ module mgd_chain_lane
 
   mgd_engine_delay #(
       .DEPTH(RESULT_STAGES),
-      .WIDTH($bits(result_side_t)),
-      .RING_START(SLICE_INDEX)
+      .WIDTH($bits(result_side_t))
   ) u_result_side (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -509,8 +507,7 @@ module mgd_chain_lane
 
   mgd_engine_delay #(
       .DEPTH(EVENT_STAGES),
-      .WIDTH(SHORTS * SIG_OUT_W),
-      .RING_START(SLICE_INDEX)
+      .WIDTH(SHORTS * SIG_OUT_W)
   ) u_shorts (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -13,9 +13,7 @@
 module mgd_chain_resolver
   import mgd_pkg::*;
   import mgd_engine_pkg::*;
-#(
-    parameter int unsigned SLICE_INDEX = 0
-) (
+(
     input  logic                                 clk,
     input  logic                                 rst_n,
     // Window stage
@@ -332,8 +330,7 @@ module mgd_chain_resolver
 
   for (genvar a = 0; a < LANES; a++) begin : g_lane
     mgd_chain_lane #(
-        .LANE(a),
-        .SLICE_INDEX(SLICE_INDEX)
+        .LANE(a)
     ) u_lane (
         .clk                     (clk),
         .rst_n                   (rst_n),

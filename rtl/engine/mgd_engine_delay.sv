@@ -1,12 +1,11 @@
 // Fixed delay line with a reset valid bit beside the data.
 //
 // Short or narrow lines are flop chains. A line of more than 4,096 data bits
-// is a ring in a two-port RAM that is written every cycle and read DEPTH - 1
-// cycles later, so its output is valid exactly DEPTH cycles after the input.
+// is a ring in a two-port RAM whose pointers step with the valid entries. An
+// entry is read a cycle before it leaves, DEPTH cycles after it came in.
 module mgd_engine_delay #(
     parameter int unsigned DEPTH = 1,
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned RING_START = 0
+    parameter int unsigned WIDTH = 8
 ) (
     /* verilator lint_off UNUSEDSIGNAL */  // a line of no stages is a wire
     input  logic             clk,
@@ -71,22 +70,23 @@ module mgd_engine_delay #(
       localparam int unsigned RING = 1 << $clog2(DEPTH);
       localparam int unsigned RING_W = $clog2(RING);
 
-      // Lines of different slices start their rings at different slots. Equal
-      // free-running pointers would otherwise be merged by synthesis into one
-      // register that drives every slice.
+      // Free-running pointers were equal in every slice and merged by synthesis
       logic [RING_W-1:0] write_ptr_q;
-      logic [RING_W-1:0] read_ptr;
+      logic [RING_W-1:0] read_ptr_q;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          write_ptr_q <= RING_W'(RING_START);
+          write_ptr_q <= '0;
+          read_ptr_q  <= '0;
         end else begin
-          write_ptr_q <= write_ptr_q + 1'b1;
+          if (in_valid) begin
+            write_ptr_q <= write_ptr_q + 1'b1;
+          end
+          if (valid_q[DEPTH-2]) begin
+            read_ptr_q <= read_ptr_q + 1'b1;
+          end
         end
       end
-
-      // Slot written DEPTH - 1 cycles ago
-      assign read_ptr = write_ptr_q - RING_W'(DEPTH - 1);
 
       mgd_ram_1r1w #(
           .DEPTH(RING),
@@ -95,7 +95,7 @@ module mgd_engine_delay #(
           .clk       (clk),
           .rst_n     (rst_n),
           .read_en   (1'b1),
-          .read_addr (read_ptr),
+          .read_addr (read_ptr_q),
           .read_data (out_data),
           .write_en  (1'b1),
           .write_addr(write_ptr_q),

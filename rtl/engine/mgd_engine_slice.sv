@@ -9,7 +9,9 @@ module mgd_engine_slice
   import mgd_pkg::*;
   import mgd_engine_pkg::*;
 #(
+    /* verilator lint_off UNUSEDPARAM */  // names the slice in the messages of the bound checker
     parameter int unsigned SLICE_INDEX = 0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk,
     input logic rst_n,
@@ -121,9 +123,7 @@ module mgd_engine_slice
   scan_packet_t scan_packet;
   lane_event_t [EVENTS_PER_CYCLE-1:0] scan_events;
 
-  mgd_chain_resolver #(
-      .SLICE_INDEX(SLICE_INDEX)
-  ) u_resolver (
+  mgd_chain_resolver u_resolver (
       .clk            (clk),
       .rst_n          (rst_n),
       .window_meta    (window_meta),
