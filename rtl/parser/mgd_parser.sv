@@ -39,6 +39,7 @@ module mgd_parser
   frame_infos_t frames;
   logic walk_valid[WALK_STAGES];
   parse_state_t walk_state[WALK_STAGES];
+  logic [31:0] walk_word;
   parse_state_t ext2_state;
   parse_state_t ext3_state;
   logic [OFFSET_W-1:0] ext3_offset;
@@ -87,11 +88,12 @@ module mgd_parser
       .walk_state_s0(walk_state[0]),
       .walk_windows(windows),
       .walk_valid_s1(walk_valid[1]),
-      .walk_state_s1(walk_state[1])
+      .walk_state_s1(walk_state[1]),
+      .walk_word_s1(walk_word)
   );
 
   // Third and fourth extension headers
-  assign ext2_word = slot_word(windows, walk_state[1].slot, walk_state[1].offset);
+  assign ext2_word = walk_word;
 
   mgd_parser_ext u_ext2 (
       .walk_state_in(walk_state[1]),

@@ -3,19 +3,20 @@
 //
 // The IP header sits at one of three offsets, so its words and the word after
 // an IPv6 fixed header come from short multiplexers, and the first extension
-// header runs beside the IP checks. Only the second extension header reads
-// the window at a computed offset.
+// header runs beside the IP checks. The words of the second and third
+// extension headers are read at computed offsets, the third for the next stage.
 module mgd_parser_ip
   import mgd_pkg::*;
   import mgd_parser_pkg::*;
 (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  logic         walk_valid_s0,
-    input  parse_state_t walk_state_s0,
-    input  windows_t     walk_windows,
-    output logic         walk_valid_s1,
-    output parse_state_t walk_state_s1
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                walk_valid_s0,
+    input  parse_state_t        walk_state_s0,
+    input  windows_t            walk_windows,
+    output logic                walk_valid_s1,
+    output parse_state_t        walk_state_s1,
+    output logic         [31:0] walk_word_s1
 );
 
   localparam int unsigned SUM_W = 17;
@@ -27,7 +28,6 @@ module mgd_parser_ip
   logic [SUM_W-1:0] frame_len;
   logic [31:0] word[HEADER_WORDS];
   logic [31:0] ext0_word;
-
   logic [3:0] version;
   logic [3:0] ihl;
   logic [SUM_W-1:0] ihl_bytes;
@@ -46,9 +46,9 @@ module mgd_parser_ip
   parse_state_t state_ext1;
   logic [OFFSET_W-1:0] ext0_offset;
   logic [OFFSET_W-1:0] ext1_offset;
-  /* verilator lint_off UNUSEDSIGNAL */  // capture works out the first, the next stage starts from the register
-  logic [OFFSET_W-1:0] ext1_end;
   logic [OFFSET_W-1:0] ext2_offset;
+  /* verilator lint_off UNUSEDSIGNAL */  // capture works out the end of the first
+  logic [OFFSET_W-1:0] ext1_end;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [31:0] ext1_word;
 
@@ -167,9 +167,13 @@ module mgd_parser_ip
     end
   end
 
+  // The third extension header's word is read here, a stage early, to keep
+  // two window reads in a row out of the next stage. It is read wherever the
+  // second header ends and used only where that header passed.
   always_ff @(posedge clk) begin
     if (walk_valid_s0) begin
       walk_state_s1 <= state_ext1;
+      walk_word_s1  <= slot_word(walk_windows, walk_state_s0.slot, ext2_offset);
     end
   end
 
