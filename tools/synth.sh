@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
 # One synthesis run against the ASAP7 slow corner, results in build/synth/NAME
 #
-# usage: synth.sh NAME TOP LIST [LIST ..] [-G PARAM=VALUE ..] [-T REGISTERS]
+# usage: synth.sh NAME TOP LIST [LIST ..] [-G PARAM=VALUE ..] [-T REGISTERS] [-W REGISTERS ..]
+#        [-K MODULE ..] [-P PERIOD_PS]
 set -euo pipefail
 
-usage="usage: synth.sh NAME TOP LIST [LIST ..] [-G PARAM=VALUE ..] [-T REGISTERS]"
+usage="usage: synth.sh NAME TOP LIST [LIST ..] [-G PARAM=VALUE ..] [-T REGISTERS] [-W REGISTERS ..] [-K MODULE ..] [-P PERIOD_PS]"
 name=${1:?$usage}
 top=${2:?$usage}
 shift 2
@@ -19,11 +20,17 @@ out=build/synth/$name
 
 lists=()
 params=()
+kept=()
+watched=()
+period=
 focus=
 while [ $# -gt 0 ]; do
   case $1 in
     -G) params+=("$2"); shift 2 ;;
     -T) focus=$2; shift 2 ;;
+    -K) kept+=("$2"); shift 2 ;;
+    -W) watched+=("$2"); shift 2 ;;
+    -P) period=$2; shift 2 ;;
     *) lists+=("$1"); shift ;;
   esac
 done
@@ -271,6 +278,9 @@ done
   printf 'set libs {%s}\n' "${libs[*]}"
   printf 'set params {%s}\n' "${params[*]}"
   printf 'set focus {%s}\n' "$focus"
+  printf 'set kept {%s}\n' "${kept[*]}"
+  printf 'set watched {%s}\n' "${watched[*]}"
+  printf 'set period {%s}\n' "$period"
   cat <<'EOF'
 foreach lib $libs {
   read_liberty $lib
@@ -281,6 +291,12 @@ if {[file size $out/boxes_ref.v.boxes] > 0} {
 set_dont_use -quiet {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_thread_count $threads
 set_design_rules -same_polarity
+
+# A kept module is built once for all its instances, with nothing optimized
+# across its ports. This bounds the memory of the full top.
+if {[llength $kept] > 0} {
+  set_keep_hierarchy -ports {*}$kept
+}
 
 set read_options [list -top $top]
 foreach param $params {
@@ -299,7 +315,14 @@ close $list_file
 read_rtl {*}$read_options {*}$sources
 read_sdc syn/mgd.sdc
 
-synthesize
+# A forced period replaces the clock of the constraints for the build, with
+# port delays of a fifth of it, to find how short a block's clock can be.
+# The reports still time against the constraints.
+if {$period ne ""} {
+  synthesize -profile -period $period
+} else {
+  synthesize -profile
+}
 report_results > $out/results.txt
 report_estimate -path_count 4 > $out/estimate.txt
 report_checks -path_count 20 > $out/paths.txt
@@ -307,6 +330,11 @@ report_checks -path_count 200 -format end > $out/endpoints.txt
 report_cell_usage -flat > $out/cells.txt
 if {$focus ne ""} {
   report_checks -path_count 10 -to $focus > $out/focus.txt
+}
+set index 0
+foreach pattern $watched {
+  report_checks -path_count 5 -to $pattern > $out/watch_$index.txt
+  incr index
 }
 write_netlist $out/netlist.v
 EOF
@@ -320,7 +348,7 @@ status=0
 seconds=$(($(date +%s) - start))
 if [ $status -ne 0 ]; then
   tail -n 30 "$out/synth.log" >&2
-  echo "$name|${params[*]:-default}|failed ($status)|||||$seconds|" >"$out/summary.txt"
+  echo "$name|${params[*]:-default}${kept[*]:+ kept ${kept[*]}}|failed ($status)|||||$seconds|" >"$out/summary.txt"
   echo "synth: $name failed with status $status after ${seconds}s, see $out/synth.log" >&2
   exit 1
 fi
@@ -347,7 +375,8 @@ fi
 ram_bits=$(awk '$3 ~ /^mgd_macro_[a-z0-9_]*_[0-9]+x[0-9]+$/ {
   n = split($3, part, "_"); split(part[n], shape, "x"); bits += $1 * shape[1] * shape[2]
 } END { printf "%d", bits }' "$out/cells.txt")
-echo "$name|${params[*]:-default}|${cells:-?}|${registers:-?}|${slack:-?}|${path_start:-?}|${path_end:-?}|$seconds|$boxes|${ideal:-?}|$focus_slack|${memory:-?}|${ram_bits:-?}" \
+config="${params[*]:-default}${kept[*]:+ kept ${kept[*]}}${period:+ period $period}"
+echo "$name|$config|${cells:-?}|${registers:-?}|${slack:-?}|${path_start:-?}|${path_end:-?}|$seconds|$boxes|${ideal:-?}|$focus_slack|${memory:-?}|${ram_bits:-?}" \
   >"$out/summary.txt"
 if [ -z "$cells" ] || [ -z "$slack" ]; then
   echo "synth: $name: could not read the result line, see $out/synth.log" >&2

@@ -19,7 +19,12 @@ sim-poppy:
 # clock of syn/mgd.sdc. Each run is name,top,file lists[,-G,PARAM=VALUE]
 # [,-T,REGISTERS]; the paths into the chain state registers, the one loop of
 # the scan, are reported on their own. The table of results, with the bits
-# held in RAM macros, goes to build/synth/summary.txt.
+# held in RAM macros, goes to build/synth/summary.txt. SYNTH_ONLY names the
+# runs to make, as in `make synth SYNTH_ONLY="parser top_pnr"`. -K keeps a
+# module whole, built once for all its instances, -W reports the paths into
+# more registers, and -P builds for a shorter period than the constraints.
+# The full top keeps the engine slice, because flat it needs more memory than
+# the machine can spare.
 SYNTH_RUNS ?= \
   regs,mgd_regs,rtl/regs/regs.f \
   alert_dma,mgd_alert_dma,rtl/alert/alert.f \
@@ -41,13 +46,15 @@ SYNTH_RUNS ?= \
   scan_engine,mgd_scan_engine,rtl/engine/engine.f \
   engine_slice,mgd_engine_slice,rtl/verdict/verdict.f,rtl/engine/engine.f,-T,*u_step.state_q* \
   flow_tracker,mgd_flow_tracker,rtl/flow/flow.f \
-  top_pnr,mgd_top,rtl/mgd_top_pnr.f,-T,*u_step.state_q* \
-  top,mgd_top,rtl/mgd_top.f,-T,*u_step.state_q*
+  top_pnr,mgd_top,rtl/mgd_top_pnr.f,-T,*u_step.state_q*,-W,*u_parser.walk_state* \
+  top_pnr_kept,mgd_top,rtl/mgd_top_pnr.f,-T,*u_step.state_q*,-W,*u_parser.walk_state*,-K,mgd_engine_slice \
+  top,mgd_top,rtl/mgd_top.f,-T,*u_step.state_q*,-W,*u_parser.walk_state*,-K,mgd_engine_slice
 
 synth:
 	@set -f; status=0; rm -f build/synth/summary.txt; mkdir -p build/synth; \
 	for run in $(SYNTH_RUNS); do \
 	  IFS=, read -r -a words <<<"$$run"; \
+	  if [ -n "$(SYNTH_ONLY)" ] && [[ " $(SYNTH_ONLY) " != *" $${words[0]} "* ]]; then continue; fi; \
 	  echo "== synth $${words[0]} ($${words[1]})"; \
 	  GATESYN="$(GATESYN)" tools/synth.sh "$${words[@]}" || status=1; \
 	  cat "build/synth/$${words[0]}/summary.txt" >>build/synth/summary.txt 2>/dev/null \
