@@ -1,0 +1,29 @@
+# Layout of one block on ASAP7, read by the OpenROAD flow's Makefile.
+# PNR_BLOCK names the block's top module and PNR_NETLIST its synthesized
+# netlist. PNR_UTILIZATION and PNR_DENSITY size the core per block.
+
+PNR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_BLOCK)
+export DESIGN_NICKNAME = $(PNR_BLOCK)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_ROOT)/syn/mgd.sdc
+
+# Slow and fast corners, both signed off
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros, for blocks that hold arrays over 4,096 bits
+export ADDITIONAL_LEFS = $(PNR_MACRO_LEFS)
+export ADDITIONAL_LIBS = $(PNR_MACRO_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION = $(or $(PNR_UTILIZATION),40)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = $(or $(PNR_DENSITY),0.60)
