@@ -4,7 +4,7 @@ GATESYN ?= gatesyn
 POPPY ?= poppy
 POPPY_DIR ?= build/poppy
 
-.PHONY: elab sim-poppy synth
+.PHONY: elab sim-poppy synth pnr
 
 # Whole-design read that refuses latches, loops, undriven and multiply driven nets
 elab:
@@ -60,9 +60,33 @@ synth:
 	fi; \
 	exit $$status
 
+# Layout of each block on ASAP7 under the OpenROAD flow, with laypnr as its
+# OpenROAD, from a synthesis of its own, then an equivalence check of the
+# routed netlist against the RTL. Each run is name,top,file lists
+# [,-G,PARAM=VALUE][,-U,CORE_UTILIZATION]. Runs go one after another, since
+# a large layout takes several GB. The table goes to build/pnr/summary.txt.
+PNR_RUNS ?= \
+  dispatch_policy,mgd_dispatch_policy,rtl/dispatch/dispatch.f \
+  release,mgd_release,rtl/release/release.f \
+  egress,mgd_egress,rtl/release/release.f \
+  completion,mgd_completion,rtl/release/release.f
+
+pnr:
+	@set -f; status=0; rm -f build/pnr/summary.txt; mkdir -p build/pnr; \
+	for run in $(PNR_RUNS); do \
+	  IFS=, read -r -a words <<<"$$run"; \
+	  echo "== pnr $${words[0]} ($${words[1]})"; \
+	  GATESYN="$(GATESYN)" tools/pnr.sh "$${words[@]}" || status=1; \
+	  cat "build/pnr/$${words[0]}/summary.txt" >>build/pnr/summary.txt 2>/dev/null \
+	    || echo "$${words[0]}|$${words[1]}|no result" >>build/pnr/summary.txt; \
+	done; \
+	echo "name|top|synthesis_cells|layout_cells|macros|die_um|die_area_um2|setup_WC_ps|hold_WC_ps|setup_BC_ps|hold_BC_ps|drc|unrouted_nets|equivalence|synthesis_s|layout_s|equivalence_s|total_s|peak_MB"; \
+	cat build/pnr/summary.txt; \
+	exit $$status
+
 # Tools that come with the machine rather than from a package
 .PHONY: tools-check
 tools-check:
-	@for tool in verilator slang gatesyn poppy; do \
+	@for tool in verilator slang gatesyn poppy laypnr eqcheck; do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
