@@ -20,7 +20,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDITIONAL_LEFS = $(PNR_MACRO_LEFS)
 export ADDITIONAL_LIBS = $(PNR_MACRO_LIBS)
 export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY = fake.*
+# The macros are abstracts with no layout of their own, so the GDS merge
+# must accept them empty
+export GDS_ALLOW_EMPTY = mgd_macro_.*
 
 # Floorplan
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION),40)
