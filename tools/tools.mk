@@ -71,6 +71,11 @@ PNR_RUNS ?= \
   egress,mgd_egress,rtl/release/release.f \
   completion,mgd_completion,rtl/release/release.f
 
+# Routed netlists run from unknown register state through reset, with the
+# PDK's cell models. Each test is run,testbench top,files.
+PNR_GATE_TESTS ?= \
+  dispatch_policy,tb_gate_dispatch_policy,rtl/mgd_pkg.sv,rtl/dispatch/mgd_dispatch_pkg.sv,dv/gate/tb_gate_dispatch_policy.sv
+
 pnr:
 	@set -f; status=0; rm -f build/pnr/summary.txt; mkdir -p build/pnr; \
 	for run in $(PNR_RUNS); do \
@@ -79,6 +84,10 @@ pnr:
 	  GATESYN="$(GATESYN)" tools/pnr.sh "$${words[@]}" || status=1; \
 	  cat "build/pnr/$${words[0]}/summary.txt" >>build/pnr/summary.txt 2>/dev/null \
 	    || echo "$${words[0]}|$${words[1]}|no result" >>build/pnr/summary.txt; \
+	done; \
+	for test in $(PNR_GATE_TESTS); do \
+	  IFS=, read -r -a words <<<"$$test"; \
+	  POPPY="$(POPPY)" tools/gate_poppy.sh "$${words[@]}" || status=1; \
 	done; \
 	echo "name|top|synthesis_cells|layout_cells|macros|die_um|die_area_um2|setup_WC_ps|hold_WC_ps|setup_BC_ps|hold_BC_ps|drc|unrouted_nets|equivalence|synthesis_s|layout_s|equivalence_s|total_s|peak_MB"; \
 	cat build/pnr/summary.txt; \
