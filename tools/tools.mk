@@ -63,13 +63,23 @@ synth:
 # Layout of each block on ASAP7 under the OpenROAD flow, with laypnr as its
 # OpenROAD, from a synthesis of its own, then an equivalence check of the
 # routed netlist against the RTL. Each run is name,top,file lists
-# [,-G,PARAM=VALUE][,-U,CORE_UTILIZATION]. Runs go one after another, since
-# a large layout takes several GB. The table goes to build/pnr/summary.txt.
+# [,-G,PARAM=VALUE][,-U,CORE_UTILIZATION]; the units with more port bits
+# than a die at the default 40 % can place run at a lower utilization. Runs
+# go one after another, since a large layout takes several GB. The table
+# goes to build/pnr/summary.txt.
 PNR_RUNS ?= \
   dispatch_policy,mgd_dispatch_policy,rtl/dispatch/dispatch.f \
   release,mgd_release,rtl/release/release.f \
+  chain_step,mgd_chain_step,rtl/engine/engine.f \
+  tribica_lookup_11,mgd_tribica_lookup,rtl/engine/engine.f,-G,ADDR_W=11 \
   egress,mgd_egress,rtl/release/release.f \
-  completion,mgd_completion,rtl/release/release.f
+  completion,mgd_completion,rtl/release/release.f,-U,1.4 \
+  alert_dma,mgd_alert_dma,rtl/alert/alert.f \
+  table_manager,mgd_table_manager,rtl/table/table.f,-U,12 \
+  scan_lane,mgd_scan_lane,rtl/engine/engine.f \
+  dispatcher,mgd_dispatcher,rtl/dispatch/dispatch.f \
+  regs,mgd_regs,rtl/regs/regs.f \
+  parser,mgd_parser,rtl/parser/parser.f
 
 # Routed netlists run from unknown register state through reset, with the
 # PDK's cell models. Each test is run,testbench top,files.
