@@ -72,6 +72,7 @@ PNR_RUNS ?= \
   release,mgd_release,rtl/release/release.f \
   chain_step,mgd_chain_step,rtl/engine/engine.f \
   tribica_lookup_11,mgd_tribica_lookup,rtl/engine/engine.f,-G,ADDR_W=11 \
+  tribica_lookup_14,mgd_tribica_lookup,rtl/engine/engine.f,-G,ADDR_W=14 \
   egress,mgd_egress,rtl/release/release.f \
   completion,mgd_completion,rtl/release/release.f,-U,1.4 \
   alert_dma,mgd_alert_dma,rtl/alert/alert.f \
