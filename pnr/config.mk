@@ -1,6 +1,7 @@
 # Layout of one block on ASAP7, read by the OpenROAD flow's Makefile.
 # PNR_BLOCK names the block's top module and PNR_NETLIST its synthesized
-# netlist. PNR_UTILIZATION and PNR_DENSITY size the core per block.
+# netlist. PNR_UTILIZATION and PNR_DENSITY size the core per block, and
+# PNR_SDC may name other constraints for a trial.
 
 PNR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
@@ -8,7 +9,7 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(PNR_BLOCK)
 export DESIGN_NICKNAME = $(PNR_BLOCK)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
-export SDC_FILE = $(PNR_ROOT)/syn/mgd.sdc
+export SDC_FILE = $(or $(PNR_SDC),$(PNR_ROOT)/syn/mgd.sdc)
 
 # Slow and fast corners, both signed off
 export CORNER = WC
