@@ -2,6 +2,7 @@
 # Synthesis, layout and equivalence check of one block, results in build/pnr/NAME
 #
 # usage: pnr.sh NAME TOP LIST [LIST ..] [-G PARAM=VALUE ..] [-U UTILIZATION]
+# PNR_SDC names other constraints than syn/mgd.sdc, for a trial.
 set -euo pipefail
 
 usage="usage: pnr.sh NAME TOP LIST [LIST ..] [-G PARAM=VALUE ..] [-U UTILIZATION]"
@@ -119,7 +120,7 @@ done
 # Synthesis, with the inner stages kept for the equivalence check
 synth_start=$(date +%s)
 measure synthesis "$gatesyn" --run-record "$out/synth.json" \
-  --top "$top" "${lib_flags[@]}" --sdc syn/mgd.sdc --threads "$cores" \
+  --top "$top" "${lib_flags[@]}" --sdc "${PNR_SDC:-syn/mgd.sdc}" --threads "$cores" \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
   --same-polarity --stages "$out/eq/stages" "${box_flags[@]}" "${param_flags[@]}" \
   -o "$out/eq/netlist.v" -f "$out/sources.f" >"$out/synth.log" 2>&1 \
@@ -133,7 +134,7 @@ flow_args=(
   -f "$flow_home/Makefile" DESIGN_CONFIG="$root/pnr/config.mk" WORK_HOME="$out/flow"
   FLOW_HOME="$flow_home" OPENROAD_EXE="$laypnr" NUM_CORES="$cores"
   PNR_BLOCK="$top" PNR_NETLIST="$out/eq/netlist.v" PNR_UTILIZATION="$utilization"
-  PNR_MACRO_LEFS="$macro_lefs" PNR_MACRO_LIBS="$macro_libs"
+  PNR_MACRO_LEFS="$macro_lefs" PNR_MACRO_LIBS="$macro_libs" PNR_SDC="$(realpath "${PNR_SDC:-syn/mgd.sdc}")"
 )
 layout_start=$(date +%s)
 measure layout make "${flow_args[@]}" >"$out/layout.log" 2>&1 \
