@@ -85,7 +85,8 @@ PNR_RUNS ?= \
 # Routed netlists run from unknown register state through reset, with the
 # PDK's cell models. Each test is run,testbench top,files.
 PNR_GATE_TESTS ?= \
-  dispatch_policy,tb_gate_dispatch_policy,rtl/mgd_pkg.sv,rtl/dispatch/mgd_dispatch_pkg.sv,dv/gate/tb_gate_dispatch_policy.sv
+  dispatch_policy,tb_gate_dispatch_policy,rtl/mgd_pkg.sv,rtl/dispatch/mgd_dispatch_pkg.sv,dv/gate/tb_gate_dispatch_policy.sv \
+  egress,tb_gate_egress,rtl/mgd_pkg.sv,dv/gate/tb_gate_egress.sv
 
 pnr:
 	@set -f; status=0; rm -f build/pnr/summary.txt; mkdir -p build/pnr; \
