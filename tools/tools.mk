@@ -4,7 +4,7 @@ GATESYN ?= gatesyn
 POPPY ?= poppy
 POPPY_DIR ?= build/poppy
 
-.PHONY: elab sim-poppy synth
+.PHONY: elab sim-poppy synth pnr
 
 # Whole-design read that refuses latches, loops, undriven and multiply driven nets
 elab:
@@ -67,9 +67,54 @@ synth:
 	fi; \
 	exit $$status
 
+# Layout of each block on ASAP7 under the OpenROAD flow, with laypnr as its
+# OpenROAD, from a synthesis of its own, then an equivalence check of the
+# routed netlist against the RTL. Each run is name,top,file lists
+# [,-G,PARAM=VALUE][,-U,CORE_UTILIZATION]; the units with more port bits
+# than a die at the default 40 % can place run at a lower utilization. Runs
+# go one after another, since a large layout takes several GB. The table
+# goes to build/pnr/summary.txt.
+PNR_RUNS ?= \
+  dispatch_policy,mgd_dispatch_policy,rtl/dispatch/dispatch.f \
+  release,mgd_release,rtl/release/release.f \
+  chain_step,mgd_chain_step,rtl/engine/engine.f \
+  tribica_lookup_11,mgd_tribica_lookup,rtl/engine/engine.f,-G,ADDR_W=11 \
+  tribica_lookup_14,mgd_tribica_lookup,rtl/engine/engine.f,-G,ADDR_W=14 \
+  egress,mgd_egress,rtl/release/release.f \
+  completion,mgd_completion,rtl/release/release.f,-U,1.4 \
+  alert_dma,mgd_alert_dma,rtl/alert/alert.f \
+  table_manager,mgd_table_manager,rtl/table/table.f,-U,12 \
+  scan_lane,mgd_scan_lane,rtl/engine/engine.f \
+  dispatcher,mgd_dispatcher,rtl/dispatch/dispatch.f \
+  regs,mgd_regs,rtl/regs/regs.f \
+  parser,mgd_parser,rtl/parser/parser.f
+
+# Routed netlists run from unknown register state through reset, with the
+# PDK's cell models. Each test is run,testbench top,files.
+PNR_GATE_TESTS ?= \
+  dispatch_policy,tb_gate_dispatch_policy,rtl/mgd_pkg.sv,rtl/dispatch/mgd_dispatch_pkg.sv,dv/gate/tb_gate_dispatch_policy.sv \
+  egress,tb_gate_egress,rtl/mgd_pkg.sv,dv/gate/tb_gate_egress.sv
+
+pnr:
+	@set -f; status=0; rm -f build/pnr/summary.txt; mkdir -p build/pnr; \
+	for run in $(PNR_RUNS); do \
+	  IFS=, read -r -a words <<<"$$run"; \
+	  echo "== pnr $${words[0]} ($${words[1]})"; \
+	  GATESYN="$(GATESYN)" tools/pnr.sh "$${words[@]}" || status=1; \
+	  cat "build/pnr/$${words[0]}/summary.txt" >>build/pnr/summary.txt 2>/dev/null \
+	    || echo "$${words[0]}|$${words[1]}|no result" >>build/pnr/summary.txt; \
+	done; \
+	for test in $(PNR_GATE_TESTS); do \
+	  IFS=, read -r -a words <<<"$$test"; \
+	  POPPY="$(POPPY)" tools/gate_poppy.sh "$${words[@]}" || status=1; \
+	done; \
+	echo "name|top|synthesis_cells|layout_cells|macros|die_um|die_area_um2|setup_WC_ps|hold_WC_ps|setup_BC_ps|hold_BC_ps|drc|unrouted_nets|equivalence|synthesis_s|layout_s|equivalence_s|total_s|peak_MB"; \
+	cat build/pnr/summary.txt; \
+	exit $$status
+
 # Tools that come with the machine rather than from a package
 .PHONY: tools-check
 tools-check:
-	@for tool in verilator slang gatesyn poppy; do \
+	@for tool in verilator slang gatesyn poppy laypnr eqcheck; do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
