@@ -50,7 +50,7 @@ done; \
 exit $$status
 endef
 
-.PHONY: ci lint test model mutants clean
+.PHONY: ci lint test model formal mutants clean
 
 # lint and elab run beside test, each on one core, with the output of each
 # target kept together. The mutants run inside the test runner, each once the
@@ -83,6 +83,19 @@ test:
 
 model:
 	bash dv/murphi/run.sh
+
+# Proofs of dv/formal, then one unit test of each proven unit in four-state
+# simulation with the checkers bound, each run as TEST,DUT
+FORMAL_SIM_TESTS ?= buffer_small,mgd_packet_buffer release_random,mgd_release \
+  dispatch_random,mgd_dispatcher
+
+formal:
+	@status=0; \
+	dv/formal/run.sh || status=1; \
+	for run in $(FORMAL_SIM_TESTS); do \
+	  $(MAKE) --no-print-directory sim-poppy TEST=$${run%,*} DUT=$${run#*,} || status=1; \
+	done; \
+	exit $$status
 
 mutants:
 	MAKEFLAGS= python3 dv/mutants/run.py -j $(JOBS) --build-jobs $(MUTANT_BUILD_JOBS) \

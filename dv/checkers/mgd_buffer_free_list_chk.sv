@@ -2,18 +2,20 @@
 module mgd_buffer_free_list_chk
   import mgd_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 walker_list_push,
-    input logic                 list_writer_valid,
-    input logic                 writer_list_take,
-    input logic [BANK_CELL_W:0] list_free_count,
-    input logic                 fetch_valid_s2,
-    input logic                 prefetch_in_ready,
-    input logic [BANK_CELL_W:0] virgin_next_q,
-    input logic [BANK_CELL_W:0] queue_count_q,
-    input logic                 fetch_valid_s1,
-    input logic [          2:0] prefetch_count
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   walker_list_push,
+    input logic                   list_writer_valid,
+    input logic                   writer_list_take,
+    input logic [  BANK_CELL_W:0] list_free_count,
+    input logic                   fetch_valid_s2,
+    input logic                   prefetch_in_ready,
+    input logic [  BANK_CELL_W:0] virgin_next_q,
+    input logic [  BANK_CELL_W:0] queue_count_q,
+    input logic                   fetch_valid_s1,
+    input logic [            2:0] prefetch_count,
+    input logic [BANK_CELL_W-1:0] walker_list_index,
+    input logic [BANK_CELL_W-1:0] list_writer_index
 );
 
   a_take_when_valid :
@@ -33,6 +35,34 @@ module mgd_buffer_free_list_chk
   a_valid_has_cells :
   assert property (@(posedge clk) disable iff (!rst_n) list_writer_valid |-> list_free_count != '0);
 
+  // Cells held by frames, from the takes and the walker's returns
+  logic [BANK_CELLS-1:0] cell_used_q;
+  logic [ BANK_CELL_W:0] used_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cell_used_q  <= '0;
+      used_count_q <= '0;
+    end else begin
+      if (writer_list_take) cell_used_q[list_writer_index] <= 1'b1;
+      if (walker_list_push) cell_used_q[walker_list_index] <= 1'b0;
+      if (writer_list_take != walker_list_push) begin
+        used_count_q <= writer_list_take ? used_count_q + 1'b1 : used_count_q - 1'b1;
+      end
+    end
+  end
+
+  // A cell is handed out only while no frame holds it, and free plus held is every cell
+  a_take_unused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writer_list_take |-> !cell_used_q[list_writer_index]);
+  a_return_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walker_list_push |-> cell_used_q[walker_list_index]);
+  a_cells_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(list_free_count) + 32'(used_count_q) == BANK_CELLS);
+
 endmodule
 
 bind mgd_buffer_free_list mgd_buffer_free_list_chk u_buffer_free_list_chk (
@@ -47,5 +77,7 @@ bind mgd_buffer_free_list mgd_buffer_free_list_chk u_buffer_free_list_chk (
     .virgin_next_q(virgin_next_q),
     .queue_count_q(queue_count_q),
     .fetch_valid_s1(fetch_valid_s1),
-    .prefetch_count(prefetch_count)
+    .prefetch_count(prefetch_count),
+    .walker_list_index(walker_list_index),
+    .list_writer_index(list_writer_index)
 );

@@ -1,0 +1,74 @@
+#!/usr/bin/env python3
+"""Apply each deliberate test bug of dv/formal/faults.txt to a copy of the RTL and rerun its proof."""
+import argparse
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+
+
+def read_faults():
+    faults = []
+    for number, line in enumerate((ROOT / "dv/formal/faults.txt").read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split("|")
+        if len(fields) != 5:
+            sys.exit(f"dv/formal/faults.txt:{number}: expected five fields")
+        faults.append(fields)
+    return faults
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("ids", nargs="*", help="fault ids to run, all by default")
+    parser.add_argument("--timeout", type=int, default=600)
+    args = parser.parse_args()
+
+    status = 0
+    rows = []
+    for fault_id, proof, path, old, new in read_faults():
+        if args.ids and fault_id not in args.ids:
+            continue
+        work = ROOT / "build/formal/faults" / fault_id
+        shutil.rmtree(work, ignore_errors=True)
+        shutil.copytree(ROOT / "rtl", work / "rtl")
+        shutil.copytree(ROOT / "dv/formal", work / "dv/formal")
+        target = work / path
+        text = target.read_text()
+        if text.count(old) != 1:
+            rows.append((fault_id, proof, "line not found once"))
+            status = 1
+            continue
+        target.write_text(text.replace(old, new))
+
+        began = time.monotonic()
+        try:
+            run = subprocess.run(["sby", "-f", "-d", f"run_{proof}", f"dv/formal/{proof}.sby"],
+                                 cwd=work, capture_output=True, text=True, timeout=args.timeout,
+                                 env={"TMPDIR": "/tmp", "PATH": "/usr/local/bin:/usr/bin:/bin"})
+            log = run.stdout
+        except subprocess.TimeoutExpired:
+            log = "DONE (TIMEOUT"
+        seconds = time.monotonic() - began
+        (work / f"{proof}.log").write_text(log)
+        done = re.findall(r"DONE \((\w+)", log)
+        result = done[-1] if done else "ERROR"
+        failed = sorted(set(re.findall(r"failed assertion \S+\.(\w+)", log)))
+        if result == "FAIL":
+            outcome = f"caught by {', '.join(failed) or 'the proof'} in {seconds:.0f} s"
+        else:
+            outcome = f"not caught ({result})"
+            status = 1
+        rows.append((fault_id, proof, outcome))
+        print(f"{fault_id} {proof}: {outcome}", flush=True)
+
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
