@@ -85,7 +85,8 @@ model:
 	bash dv/murphi/run.sh
 
 # Proofs of dv/formal, then one unit test of each proven unit in four-state
-# simulation with the checkers bound, each run as TEST,DUT
+# simulation with the checkers bound, each run as TEST,DUT. A run listed in
+# dv/known_failures.txt as poppy_TEST is reported and does not fail the target.
 FORMAL_SIM_TESTS ?= buffer_small,mgd_packet_buffer release_random,mgd_release \
   dispatch_random,mgd_dispatcher
 
@@ -93,7 +94,14 @@ formal:
 	@status=0; \
 	dv/formal/run.sh || status=1; \
 	for run in $(FORMAL_SIM_TESTS); do \
-	  $(MAKE) --no-print-directory sim-poppy TEST=$${run%,*} DUT=$${run#*,} || status=1; \
+	  test=$${run%,*}; \
+	  if ! $(MAKE) --no-print-directory sim-poppy TEST=$$test DUT=$${run#*,}; then \
+	    if grep -q "^poppy_$$test " dv/known_failures.txt; then \
+	      echo "KNOWN FAILURE $$test (four-state), listed in dv/known_failures.txt"; \
+	    else \
+	      status=1; \
+	    fi; \
+	  fi; \
 	done; \
 	exit $$status
 

@@ -221,6 +221,39 @@ module mgd_packet_buffer_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       take && last_take_valid_q |-> take_bank != last_take_bank_q || others_empty);
 
+  // An urgent engine read waits for at most one grant to each other engine,
+  // counted in the cycles when the writer leaves its bank free. Grants start
+  // one cycle after reset ends.
+  localparam int unsigned URGENT_FREE_WAIT_MAX = SLICES - 1;
+
+  logic grants_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) grants_on_q <= 1'b0;
+    else grants_on_q <= 1'b1;
+  end
+
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_urgent_free
+    logic [BANK_W-1:0] bank;
+    logic [WAIT_W-1:0] free_wait_q;
+
+    assign bank = read_cell[slice][CELL_W-1-:BANK_W];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        free_wait_q <= '0;
+      end else if (!(read_valid[slice] && read_urgent[slice] && !read_ready[slice])) begin
+        free_wait_q <= '0;
+      end else if (grants_on_q && free_wait_q != '1
+          && !(writer_bank_write_en && writer_bank_write_cell[CELL_W-1-:BANK_W] == bank)) begin
+        free_wait_q <= free_wait_q + 1'b1;
+      end
+    end
+
+    a_urgent_free_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(free_wait_q) <= URGENT_FREE_WAIT_MAX);
+  end
+
 endmodule
 
 bind mgd_packet_buffer mgd_packet_buffer_chk u_packet_buffer_chk (

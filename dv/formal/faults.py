@@ -59,8 +59,11 @@ def main():
         done = re.findall(r"DONE \((\w+)", log)
         result = done[-1] if done else "ERROR"
         failed = sorted(set(re.findall(r"failed assertion \S+\.(\w+)", log)))
-        if result == "FAIL":
-            outcome = f"caught by {', '.join(failed) or 'the proof'} in {seconds:.0f} s"
+        # abc pdr can report a failure whose trace it then cannot write
+        if result == "FAIL" or re.search(r"returned FAIL", log):
+            frame = re.search(r"asserted in frame (\d+)", log)
+            where = f"an assertion fails in frame {frame.group(1)}" if frame else "the proof"
+            outcome = f"caught by {', '.join(failed) or where} in {seconds:.0f} s"
         else:
             outcome = f"not caught ({result})"
             status = 1
