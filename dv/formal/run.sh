@@ -48,7 +48,7 @@ for name in "${names[@]}"; do
     echo "$line, a known failure"
     grep -m 1 'failed assertion\|Assert failed' "$out_dir/$name.log"
   else
-    echo "$line (see $out_dir/$name.log)"
+    echo "FAIL $line (see $out_dir/$name.log)"
     grep -m 3 'failed assertion\|Assert failed\|ERROR' "$out_dir/$name.log"
     status=1
   fi

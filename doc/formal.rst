@@ -1,0 +1,217 @@
+Formal verification
+===================
+
+``make formal`` proves a small set of properties with SymbiYosys that random
+simulation is most likely to miss: the order of a flow's packets, that a
+buffer cell has exactly one owner, that nothing is lost or handed out twice,
+and that a waiting reader is served within a bound. Each proof runs on one
+unit inside a small environment module in ``dv/formal``. The environment
+drives the unit's inputs freely, constrains them only by what the
+neighbouring units promise, and tracks what it has sent so that it can judge
+what comes out. The same properties are written again as concurrent
+assertions in the unit's bound checker in ``dv/checkers``, so every Verilator
+test and the four-state runs below check them as well.
+
+The proofs read the RTL unchanged. Sizes are shrunk in each ``.sby`` file,
+which edits the copy of ``mgd_pkg.sv`` in the proof's own work folder and
+checks that the edit took. The synthesis tool's SystemVerilog reader takes
+only immediate assertions or a clocked ``assert property`` of one expression,
+so the environments use immediate assertions, and the checkers hold the
+concurrent form.
+
+Proofs
+------
+
+A full proof holds for every trace. A bounded proof holds for every trace up
+to the stated number of cycles after reset, and says nothing beyond it. A
+proof that ends undecided, times out or cannot run fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit
+     - Properties
+     - Size
+     - Engine
+     - Result
+     - Seconds
+   * - ``free_list``
+     - ``mgd_buffer_free_list``
+     - ``a_take_free`` (a cell is handed out only while no frame holds it),
+       ``a_conserved`` (free cells plus held cells equal the bank's cells),
+       ``a_take_valid``
+     - 8 cells, 2-bit generations
+     - smtbmc, yices
+     - full, k-induction of depth 10
+     - 48
+   * - ``arbiter``
+     - ``mgd_buffer_read_arbiter``
+     - ``a_urgent_free_wait`` (an urgent reader waits for at most 9 cycles in
+       which the writer leaves its bank free)
+     - full size, 10 engines and egress over 8 banks
+     - abc pdr
+     - full
+     - 21
+   * - ``release``
+     - ``mgd_release``
+     - ``a_release_order`` (a packet leaves after the predecessor it was
+       linked behind), ``a_release_alive`` (only a linked packet leaves, and
+       once), ``a_release_verdict``, ``a_release_progress`` (while a packet
+       is ready, one leaves within 2 cycles unless the drop output is held)
+     - 4 head cells, 2-bit generations and lengths, 1 slice
+     - abc bmc3
+     - bounded, 16 cycles
+     - 10
+   * - ``order``
+     - ``mgd_dispatch_order``
+     - ``a_append_order`` (a packet becomes eligible for scan only after its
+       predecessor finished), ``a_append_pending`` (once, and only a linked
+       packet)
+     - 4 head cells, 2-bit generations, 1 slice
+     - abc bmc3
+     - bounded, 15 cycles
+     - 4
+
+The seconds are one run of ``make formal`` on the shared build machine under
+load. The whole target, with the four-state runs, took 90 seconds.
+
+The release and order proofs are bounded because neither k-induction nor
+pdr closed them in the time we allow a proof. Both units first clear their
+tables for one cycle per head cell, so the 16 cycles leave about ten for
+traffic, enough for two packets of one flow and a third packet that reuses a
+head. A fault that needs a longer run (for example several reuses of one
+head) is not covered.
+
+Environment
+-----------
+
+Every environment holds reset for the first cycle only. It then assumes what
+the neighbouring units guarantee:
+
+- ``free_list``: the writer takes a cell only when the free list offered one
+  in the cycle before (``list_writer_kept``, or ``list_writer_spare`` after a
+  take), and the walker returns only cells that a frame holds.
+- ``arbiter``: a reader that is not granted keeps its request and bank, and
+  egress is never urgent. The writer may hold any bank in any cycle.
+- ``release``: a link names a head cell with no packet in the scheduler, a
+  packet gets at most one successor, and each packet gets one verdict after
+  its link. Egress and drop ready are free.
+- ``order``: a link names a head cell that is neither held nor still waiting
+  to become eligible, a packet gets at most one successor, and a packet is
+  finished once, after its predecessor finished and after it became
+  eligible.
+
+The urgent-read figure of the packet buffer (11 cycles, ``a_urgent_wait_bound``)
+is not proved. The arbiter proof shows that an urgent read gets the bank
+after at most one grant to each other engine, counted in cycles when the
+writer leaves that bank free. The remaining cycles depend on how often the
+writer holds the bank, and the known failure ``buffer_thin_bank`` shows a
+case where the writer holds it too often.
+
+Not proved
+----------
+
+- Exclusive ownership in the flow cache (the in-flight count that keeps an
+  entry from eviction) and the bound on carry write acknowledges. Neither has
+  a proof or a formal environment yet.
+- That every job the dispatcher accepts is sent exactly once, at the
+  dispatcher's ports. The order proof covers the flow order tables only.
+- Full proofs of release and dispatch order, which are bounded as stated
+  above.
+
+Four-state runs
+---------------
+
+After the proofs, ``make formal`` runs one unit test of each proven unit in
+four-state simulation, from random two-state values in the unit, with the
+checkers bound. A failed assertion fails the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Unit with random start state
+     - Result
+   * - ``buffer_small``
+     - ``mgd_packet_buffer``
+     - passes
+   * - ``release_random``
+     - ``mgd_release``
+     - passes
+   * - ``dispatch_random``
+     - ``mgd_dispatcher``
+     - known failure: the testbench drives unknown bits into ``flow_desc``
+       while it is valid
+
+Deliberate test bugs
+--------------------
+
+Each row below is a deliberate test bug, applied to a copy of the RTL in
+``build/formal/faults`` and never to the product. Each makes its proof fail,
+which shows that the proof can fail. ``python3 dv/formal/faults.py`` runs all
+of them from ``dv/formal/faults.txt`` (or the ids given), outside CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Proof
+     - Change
+     - Caught by
+   * - F1
+     - ``free_list``
+     - the freed-cell queue's read pointer never advances, so one freed cell
+       is handed out again
+     - ``i_one_owner``, ``i_queue_pointers``
+   * - F2
+     - ``free_list``
+     - a take is not counted in the free count
+     - ``a_conserved``, ``i_free_placed``
+   * - F3
+     - ``free_list``
+     - unused cells are handed out two at a time
+     - ``i_one_owner``, ``i_free_placed``
+   * - F4
+     - ``release``
+     - a packet linked behind a live predecessor is not marked waiting
+     - ``a_release_order``
+   * - F5
+     - ``release``
+     - a predecessor's release also releases a successor whose verdict is
+       not in
+     - ``a_release_alive``
+   * - F6
+     - ``release``
+     - no forwarding of the last successor write, so a release misses a link
+       written in the cycle before
+     - ``a_release_progress``
+   * - F7
+     - ``order``
+     - the predecessor's generation compare is inverted
+     - ``a_append_order``
+   * - F8
+     - ``order``
+     - a finish whose successor a slice has already taken appends it again
+     - ``a_append_pending``
+   * - F9
+     - ``order``
+     - no forwarding of the last entry write
+     - ``a_append_order``
+   * - F10
+     - ``arbiter``
+     - the round-robin pointer never moves
+     - ``a_urgent_free_wait`` (pdr, frame 13)
+   * - F11
+     - ``arbiter``
+     - urgent readers lose their priority
+     - ``a_urgent_free_wait`` (pdr, frame 17)
+
+The assertions named ``i_`` are the invariants that make the free-list
+induction close, and each of them is a property of the unit in its own right
+(``i_one_owner`` says that every cell sits in exactly one place: unused since
+reset, queued, in the fetch pipeline, prefetched or held by a frame). F6 is a
+lost packet that none of the safety properties see, which is why
+``a_release_progress`` was added. In four-state simulation with the checkers
+bound, F1 on ``buffer_small`` fails ``a_take_unused``, and F4 on
+``release_random`` is stopped first by the testbench's own order check.
