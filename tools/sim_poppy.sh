@@ -26,7 +26,8 @@ if ! "$poppy" sim -f "$filelist" --top "$top" --seed "$seed" \
   echo "FAIL $test_name (poppy exited non-zero, see $log)"
   exit 1
 fi
-if [ "$(grep -v '^\s*$' "$log" | tail -n 1)" != "TEST PASSED" ]; then
+# The simulator's own summary of repeated warnings can follow the result line
+if [ "$(grep -v -e '^\s*$' -e '^poppy: warning: ' "$log" | tail -n 1)" != "TEST PASSED" ]; then
   tail -n 20 "$log"
   echo "FAIL $test_name (last line is not TEST PASSED, see $log)"
   exit 1
