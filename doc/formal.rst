@@ -17,7 +17,7 @@ which edits the copy of ``mgd_pkg.sv`` in the proof's own work folder and
 checks that the edit took. The synthesis tool's SystemVerilog reader takes
 only immediate assertions or a clocked ``assert property`` of one expression,
 so the environments use immediate assertions, and the checkers hold the
-concurrent form.
+concurrent form under the same assertion names.
 
 Proofs
 ------
@@ -38,13 +38,13 @@ proof that ends undecided, times out or cannot run fails the target.
      - Seconds
    * - ``free_list``
      - ``mgd_buffer_free_list``
-     - ``a_take_free`` (a cell is handed out only while no frame holds it),
-       ``a_conserved`` (free cells plus held cells equal the bank's cells),
-       ``a_take_valid``
+     - ``a_take_unused`` (a cell is handed out only while no frame holds it),
+       ``a_cells_conserved`` (free cells plus held cells equal the bank's cells),
+       ``a_take_when_valid``
      - 8 cells, 2-bit generations
      - smtbmc, yices
      - full, k-induction of depth 10
-     - 48
+     - 43
    * - ``arbiter``
      - ``mgd_buffer_read_arbiter``
      - ``a_urgent_free_wait`` (an urgent reader waits for at most 9 cycles in
@@ -52,20 +52,29 @@ proof that ends undecided, times out or cannot run fails the target.
      - full size, 10 engines and egress over 8 banks
      - abc pdr
      - full
-     - 21
+     - 17
+   * - ``cache``
+     - ``mgd_flow_cache``
+     - ``a_owned_kept`` (an entry with packets in flight keeps its valid bit
+       and tag into the next cycle, so it is neither evicted, aged out nor
+       taken over)
+     - 2 sets of 4 ways over 8 records, 2 misses, 4 head cells
+     - abc pdr
+     - full
+     - 34
    * - ``release``
      - ``mgd_release``
-     - ``a_release_order`` (a packet leaves after the predecessor it was
-       linked behind), ``a_release_alive`` (only a linked packet leaves, and
-       once), ``a_release_verdict``, ``a_release_progress`` (while a packet
+     - ``a_release_in_flow_order`` (a packet leaves after the predecessor it was
+       linked behind), ``a_release_linked`` (only a linked packet leaves, and
+       once), ``a_release_after_verdict``, ``a_release_progress`` (while a packet
        is ready, one leaves within 2 cycles unless the drop output is held)
      - 4 head cells, 2-bit generations and lengths, 1 slice
      - abc bmc3
      - bounded, 16 cycles
-     - 10
+     - 11
    * - ``order``
      - ``mgd_dispatch_order``
-     - ``a_append_order`` (a packet becomes eligible for scan only after its
+     - ``a_append_in_flow_order`` (a packet becomes eligible for scan only after its
        predecessor finished), ``a_append_pending`` (once, and only a linked
        packet)
      - 4 head cells, 2-bit generations, 1 slice
@@ -74,7 +83,7 @@ proof that ends undecided, times out or cannot run fails the target.
      - 4
 
 The seconds are one run of ``make formal`` on the shared build machine under
-load. The whole target, with the four-state runs, took 90 seconds.
+load. The whole target, with the four-state runs, took 114 seconds.
 
 The release and order proofs are bounded because neither k-induction nor
 pdr closed them in the time we allow a proof. Both units first clear their
@@ -94,6 +103,9 @@ the neighbouring units guarantee:
   take), and the walker returns only cells that a frame holds.
 - ``arbiter``: a reader that is not granted keeps its request and bank, and
   egress is never urgent. The writer may hold any bank in any cycle.
+- ``cache``: none. Every input of the cache is free in every cycle, so the
+  property holds whatever the index, the miss table, the DRAM side and the
+  side path send.
 - ``release``: a link names a head cell with no packet in the scheduler, a
   packet gets at most one successor, and each packet gets one verdict after
   its link. Egress and drop ready are free.
@@ -112,9 +124,11 @@ case where the writer holds it too often.
 Not proved
 ----------
 
-- Exclusive ownership in the flow cache (the in-flight count that keeps an
-  entry from eviction) and the bound on carry write acknowledges. Neither has
-  a proof or a formal environment yet.
+- The bound on carry write acknowledges. It has no proof or formal
+  environment yet.
+- That the flow cache counts its in-flight packets right. The cache proof
+  shows that a counted entry is kept, with any inputs, and the checker's
+  ``a_notice_counted`` watches the count in simulation.
 - That every job the dispatcher accepts is sent exactly once, at the
   dispatcher's ports. The order proof covers the flow order tables only.
 - Full proofs of release and dispatch order, which are bounded as stated
@@ -143,6 +157,9 @@ checkers bound. A failed assertion fails the run.
      - ``mgd_dispatcher``
      - known failure: the testbench drives unknown bits into ``flow_desc``
        while it is valid
+   * - ``flow_basic``
+     - ``mgd_flow_cache``
+     - passes
 
 Deliberate test bugs
 --------------------
@@ -167,7 +184,7 @@ of them from ``dv/formal/faults.txt`` (or the ids given), outside CI.
    * - F2
      - ``free_list``
      - a take is not counted in the free count
-     - ``a_conserved``, ``i_free_placed``
+     - ``a_cells_conserved``, ``i_free_placed``
    * - F3
      - ``free_list``
      - unused cells are handed out two at a time
@@ -175,12 +192,12 @@ of them from ``dv/formal/faults.txt`` (or the ids given), outside CI.
    * - F4
      - ``release``
      - a packet linked behind a live predecessor is not marked waiting
-     - ``a_release_order``
+     - ``a_release_in_flow_order``
    * - F5
      - ``release``
      - a predecessor's release also releases a successor whose verdict is
        not in
-     - ``a_release_alive``
+     - ``a_release_linked``
    * - F6
      - ``release``
      - no forwarding of the last successor write, so a release misses a link
@@ -189,7 +206,7 @@ of them from ``dv/formal/faults.txt`` (or the ids given), outside CI.
    * - F7
      - ``order``
      - the predecessor's generation compare is inverted
-     - ``a_append_order``
+     - ``a_append_in_flow_order``
    * - F8
      - ``order``
      - a finish whose successor a slice has already taken appends it again
@@ -197,7 +214,7 @@ of them from ``dv/formal/faults.txt`` (or the ids given), outside CI.
    * - F9
      - ``order``
      - no forwarding of the last entry write
-     - ``a_append_order``
+     - ``a_append_in_flow_order``
    * - F10
      - ``arbiter``
      - the round-robin pointer never moves
@@ -206,6 +223,16 @@ of them from ``dv/formal/faults.txt`` (or the ids given), outside CI.
      - ``arbiter``
      - urgent readers lose their priority
      - ``a_urgent_free_wait`` (pdr, frame 17)
+   * - F12
+     - ``cache``
+     - the victim choice treats every way as idle
+     - ``a_owned_kept``
+   * - F13
+     - ``cache``
+     - the aging sweep frees an entry with packets in flight
+     - not caught: pdr did not finish in 600 s, and a bounded run of 14
+       cycles finds nothing, because an entry is freed only on the second
+       aging pass over it
 
 The assertions named ``i_`` are the invariants that make the free-list
 induction close, and each of them is a property of the unit in its own right

@@ -48,6 +48,35 @@ module mgd_flow_cache_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       takeover |-> in_flight_q[hit_entry] == 0 && !pending_q[hit_entry]);
 
+  // An entry with packets in flight keeps its record into the next cycle
+  logic [ENTRIES-1:0] owned_q;
+  logic [ENTRIES-1:0][TAG_W-1:0] owned_tag_q;
+  logic owned_lost;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        owned_q[entry] <= valid_q[entry] && (in_flight_q[entry] != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) owned_tag_q <= tag_q;
+
+  always_comb begin
+    owned_lost = 1'b0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (owned_q[entry] && (!valid_q[entry] || tag_q[entry] != owned_tag_q[entry])) begin
+        owned_lost = 1'b1;
+      end
+    end
+  end
+
+  a_owned_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !owned_lost);
+
   // A notice always finds its own packet counted
   a_notice_counted :
   assert property (@(posedge clk) disable iff (!rst_n)

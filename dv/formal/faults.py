@@ -62,7 +62,7 @@ def main():
         # abc pdr can report a failure whose trace it then cannot write
         if result == "FAIL" or re.search(r"returned FAIL", log):
             frame = re.search(r"asserted in frame (\d+)", log)
-            where = f"an assertion fails in frame {frame.group(1)}" if frame else "the proof"
+            where = f"an assertion in frame {frame.group(1)}" if frame else "the proof"
             outcome = f"caught by {', '.join(failed) or where} in {seconds:.0f} s"
         else:
             outcome = f"not caught ({result})"

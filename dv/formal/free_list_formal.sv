@@ -52,7 +52,7 @@ module free_list_formal
 
   // Cells held by frames
   logic [BANK_CELLS-1:0] in_use_q;
-  logic [BANK_CELL_W:0] in_use_count;
+  logic [ BANK_CELL_W:0] in_use_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,7 +98,8 @@ module free_list_formal
         end
       end
       if (u_list.fetch_valid_s1 && u_list.fetch_cell_s1 == BANK_CELL_W'(slot)) owners[slot] += 4'd1;
-      if (u_list.fetch_valid_s2 && u_list.fetch_index_s2 == BANK_CELL_W'(slot)) owners[slot] += 4'd1;
+      if (u_list.fetch_valid_s2 && u_list.fetch_index_s2 == BANK_CELL_W'(slot))
+        owners[slot] += 4'd1;
       for (int unsigned place = 0; place < PREFETCH_DEPTH; place++) begin
         if (3'(place) < u_list.u_prefetch.count_q
             && u_list.u_prefetch.mem[2'(u_list.u_prefetch.read_ptr_q + 2'(place))][BANK_CELL_W-1:0]
@@ -112,9 +113,9 @@ module free_list_formal
   // A handed-out cell is free, and free plus used cells are all cells
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      a_take_valid : assert (!writer_list_take || u_list.list_writer_valid);
-      a_take_free : assert (!writer_list_take || !in_use_q[list_writer_index]);
-      a_conserved : assert (32'(list_free_count) + 32'(in_use_count) == BANK_CELLS);
+      a_take_when_valid : assert (!writer_list_take || u_list.list_writer_valid);
+      a_take_unused : assert (!writer_list_take || !in_use_q[list_writer_index]);
+      a_cells_conserved : assert (32'(list_free_count) + 32'(in_use_count) == BANK_CELLS);
     end
   end
 
@@ -124,18 +125,23 @@ module free_list_formal
       i_one_owner : assert (owners == {BANK_CELLS{4'd1}});
       i_virgin_range : assert (32'(u_list.virgin_next_q) <= BANK_CELLS);
       i_queue_range : assert (32'(u_list.queue_count_q) <= BANK_CELLS);
-      i_queue_pointers : assert (u_list.queue_write_ptr_q
+      i_queue_pointers :
+      assert (u_list.queue_write_ptr_q
           == u_list.queue_read_ptr_q + BANK_CELL_W'(u_list.queue_count_q));
-      i_queue_read : assert (u_list.u_queue_ram.read_valid_q
+      i_queue_read :
+      assert (u_list.u_queue_ram.read_valid_q
           == (u_list.fetch_valid_s1 && !u_list.fetch_virgin_s1));
-      i_prefetch_claimed : assert (32'(u_list.prefetch_count) + 32'(u_list.fetch_valid_s1)
+      i_prefetch_claimed :
+      assert (32'(u_list.prefetch_count) + 32'(u_list.fetch_valid_s1)
           + 32'(u_list.fetch_valid_s2) <= PREFETCH_DEPTH);
-      i_prefetch_pointers : assert (u_list.u_prefetch.write_ptr_q
+      i_prefetch_pointers :
+      assert (u_list.u_prefetch.write_ptr_q
           == u_list.u_prefetch.read_ptr_q + 2'(u_list.u_prefetch.count_q));
-      i_prefetch_ready : assert (!u_list.u_prefetch.in_ready_q
-          || (32'(u_list.u_prefetch.count_q) != PREFETCH_DEPTH));
+      i_prefetch_ready :
+      assert (!u_list.u_prefetch.in_ready_q || (32'(u_list.u_prefetch.count_q) != PREFETCH_DEPTH));
       i_prefetch_room : assert (!u_list.fetch_valid_s2 || u_list.u_prefetch.in_ready_q);
-      i_free_placed : assert (32'(list_free_count) == BANK_CELLS - 32'(u_list.virgin_next_q)
+      i_free_placed :
+      assert (32'(list_free_count) == BANK_CELLS - 32'(u_list.virgin_next_q)
           + 32'(u_list.queue_count_q) + 32'(u_list.fetch_valid_s1) + 32'(u_list.fetch_valid_s2)
           + 32'(u_list.prefetch_count));
       i_take_pending : assert (take_q == u_list.take_q);

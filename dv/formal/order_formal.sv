@@ -122,7 +122,7 @@ module order_formal
   always_ff @(posedge clk) begin
     if (rst_n && append_valid) begin
       a_append_pending : assert (pending_q[append_head] && gen_q[append_head] == append_entry.gen);
-      a_append_order : assert (!waits_q[append_head]);
+      a_append_in_flow_order : assert (!waits_q[append_head]);
     end
   end
 

@@ -8,7 +8,7 @@ module release_formal
     input logic                          direct_valid,
     input release_verdict_t              direct,
     input logic             [SLICES-1:0] slice_verdict_valid,
-    input verdict_t                      slice_verdict       [SLICES],
+    input verdict_t                      slice_verdict      [SLICES],
     input logic                          egress_job_ready,
     input logic                          drop_ready
 );
@@ -204,10 +204,11 @@ module release_formal
   // Released once, after the predecessor it was linked behind
   always_ff @(posedge clk) begin
     if (rst_n && release_notice_valid) begin
-      a_release_alive : assert (alive_q[release_notice_id.head]
+      a_release_linked :
+      assert (alive_q[release_notice_id.head]
           && gen_q[release_notice_id.head] == release_notice_id.gen);
-      a_release_verdict : assert (verdict_q[release_notice_id.head]);
-      a_release_order : assert (!waits_q[release_notice_id.head]);
+      a_release_after_verdict : assert (verdict_q[release_notice_id.head]);
+      a_release_in_flow_order : assert (!waits_q[release_notice_id.head]);
     end
   end
 

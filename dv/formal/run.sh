@@ -24,7 +24,7 @@ summary=()
 for name in "${names[@]}"; do
   sby_file=dv/formal/$name.sby
   if [ ! -f "$sby_file" ]; then
-    echo "formal: no proof named $name"
+    echo "FAIL $name: no such proof"
     status=1
     continue
   fi
