@@ -12,10 +12,10 @@ what comes out. The same properties are written again as concurrent
 assertions in the unit's bound checker in ``dv/checkers``, so every Verilator
 test and the four-state runs below check them as well.
 
-The proofs read the RTL unchanged. Sizes are shrunk in each ``.sby`` file,
-which edits the copy of ``mgd_pkg.sv`` in the proof's own work folder and
-checks that the edit took. The synthesis tool's SystemVerilog reader takes
-only immediate assertions or a clocked ``assert property`` of one expression,
+The proofs read the RTL unchanged. Where a proof runs at a reduced size, its
+``.sby`` file edits the copy of ``mgd_pkg.sv`` in the proof's own work folder
+and checks that the edit took. Yosys's SystemVerilog reader (``read_slang``)
+takes only immediate assertions or a clocked ``assert property`` of one expression,
 so the environments use immediate assertions, and the checkers hold the
 concurrent form under the same assertion names.
 
@@ -70,7 +70,7 @@ proof that ends undecided, times out or cannot run fails the target.
        is ready, one leaves within 2 cycles unless the drop output is held)
      - 4 head cells, 2-bit generations and lengths, 1 slice
      - abc bmc3
-     - bounded, 16 cycles
+     - bounded, 17 cycles
      - 11
    * - ``order``
      - ``mgd_dispatch_order``
@@ -79,7 +79,7 @@ proof that ends undecided, times out or cannot run fails the target.
        packet)
      - 4 head cells, 2-bit generations, 1 slice
      - abc bmc3
-     - bounded, 15 cycles
+     - bounded, 16 cycles
      - 4
 
 The seconds are one run of ``make formal`` on the shared build machine under
@@ -87,10 +87,14 @@ load. The whole target, with the four-state runs, took 114 seconds.
 
 The release and order proofs are bounded because neither k-induction nor
 pdr closed them in the time we allow a proof. Both units first clear their
-tables for one cycle per head cell, so the 16 cycles leave about ten for
-traffic, enough for two packets of one flow and a third packet that reuses a
-head. A fault that needs a longer run (for example several reuses of one
-head) is not covered.
+tables for one cycle per head cell, so the 16 or 17 cycles leave about ten
+for traffic, enough for a few packets of one flow. A fault that needs a
+longer run (for example several reuses of one head) is not covered.
+
+The 2-cycle figure of ``a_release_progress`` is the checker's own. The
+specification states no such bound for the release scheduler. The bounded
+proof holds with 1, and we allow 2, which the release unit tests meet, so
+that a lost hand-off (F6 below) shows up within the proof's depth.
 
 Environment
 -----------
@@ -197,7 +201,7 @@ of them from ``dv/formal/faults.txt`` (or the ids given), outside CI.
      - ``release``
      - a predecessor's release also releases a successor whose verdict is
        not in
-     - ``a_release_linked``
+     - ``a_release_after_verdict``
    * - F6
      - ``release``
      - no forwarding of the last successor write, so a release misses a link
@@ -222,7 +226,7 @@ of them from ``dv/formal/faults.txt`` (or the ids given), outside CI.
    * - F11
      - ``arbiter``
      - urgent readers lose their priority
-     - ``a_urgent_free_wait`` (pdr, frame 17)
+     - ``a_urgent_free_wait`` (pdr, frame 15)
    * - F12
      - ``cache``
      - the victim choice treats every way as idle

@@ -98,7 +98,9 @@ side, with the mutants of `dv/mutants/mutants.csv` run by the test runner.
 `.ci/run` installs what they need (perl, tshark and ccache from Debian,
 scapy and pytest from PyPI) and then runs it. `make model` runs the Murphi
 models (rumur from Debian), and `make synth` synthesizes the units and both
-tops. Neither is part of CI. Functional top-level tests run the `make pnr`
+tops. Neither is part of CI. `make formal` runs the SymbiYosys proofs of
+`dv/formal` and a four-state run of each proven unit's test, as described in
+the Formal verification document. Functional top-level tests run the `make pnr`
 build with its two slices (`dv/tb/tb_top_small.f`), and the tests that
 measure the targets run all ten slices (`dv/tb/tb_top.f`). The commands of
 the synthesis and simulation tools stand in `tools/`.
@@ -214,8 +216,8 @@ and the equivalence check have not been run.
   alerts than the 64-record queue absorbs is dropped and counted (counter
   54). A write response left from before a reset is ignored only if no new
   record is in flight.
-- `make pnr`, `make coverage` and `make formal` are not built, and Poppy
-  runs are not part of CI.
+- `make pnr` and `make coverage` are not built. `make formal` proves release
+  and dispatch order only up to a bounded depth, and is not yet part of CI.
 - A CI run takes more than ten minutes: 19 min 28 s on 8 cores from a clean
   clone (`.ci/run`), mostly for the ten-slice top-level build and its target
   runs. On 2 cores it would take over an hour.
