@@ -44,7 +44,7 @@ proof that ends undecided, times out or cannot run fails the target.
      - 8 cells, 2-bit generations
      - smtbmc, yices
      - full, k-induction of depth 10
-     - 43
+     - 169
    * - ``arbiter``
      - ``mgd_buffer_read_arbiter``
      - ``a_urgent_free_wait`` (an urgent reader waits for at most 9 cycles in
@@ -52,7 +52,7 @@ proof that ends undecided, times out or cannot run fails the target.
      - full size, 10 engines and egress over 8 banks
      - abc pdr
      - full
-     - 17
+     - 42
    * - ``cache``
      - ``mgd_flow_cache``
      - ``a_owned_kept`` (an entry with packets in flight keeps its valid bit
@@ -61,7 +61,7 @@ proof that ends undecided, times out or cannot run fails the target.
      - 2 sets of 4 ways over 8 records, 2 misses, 4 head cells
      - abc pdr
      - full
-     - 34
+     - 93
    * - ``release``
      - ``mgd_release``
      - ``a_release_in_flow_order`` (a packet leaves after the predecessor it was
@@ -71,7 +71,7 @@ proof that ends undecided, times out or cannot run fails the target.
      - 4 head cells, 2-bit generations and lengths, 1 slice
      - abc bmc3
      - bounded, 17 cycles
-     - 11
+     - 81
    * - ``order``
      - ``mgd_dispatch_order``
      - ``a_append_in_flow_order`` (a packet becomes eligible for scan only after its
@@ -80,10 +80,14 @@ proof that ends undecided, times out or cannot run fails the target.
      - 4 head cells, 2-bit generations, 1 slice
      - abc bmc3
      - bounded, 16 cycles
-     - 4
+     - 40
 
-The seconds are one run of ``make formal`` on the shared build machine under
-load. The whole target, with the four-state runs, took 114 seconds.
+The seconds are the wall-clock time of one run of ``make formal`` on the
+shared 8-core build machine at a load average of about 30. The whole target,
+with the four-state runs, took 7 minutes 10 seconds there and 3 minutes of
+processor time. An earlier run at lighter load, with each bounded proof one
+cycle shorter, took 114 seconds. Each proof stops after 600 seconds
+(``FORMAL_TIMEOUT``), and a proof that stops counts as failed.
 
 The release and order proofs are bounded because neither k-induction nor
 pdr closed them in the time we allow a proof. Both units first clear their

@@ -4,7 +4,7 @@ set -uo pipefail
 
 cd "$(dirname "$0")/../.."
 out_dir=build/formal
-limit=${FORMAL_TIMEOUT:-300}
+limit=${FORMAL_TIMEOUT:-600}
 mkdir -p "$out_dir"
 
 # A proof listed in dv/known_failures.txt as formal_NAME fails without failing the run
