@@ -88,7 +88,7 @@ model:
 # simulation with the checkers bound, each run as TEST,DUT. A run listed in
 # dv/known_failures.txt as poppy_TEST is reported and does not fail the target.
 FORMAL_SIM_TESTS ?= buffer_small,mgd_packet_buffer release_random,mgd_release \
-  dispatch_random,mgd_dispatcher flow_basic,mgd_flow_cache
+  dispatch_random,mgd_dispatcher flow_basic,mgd_flow_tracker
 
 formal:
 	@status=0; \

@@ -3,8 +3,9 @@ Formal verification
 
 ``make formal`` proves a small set of properties with SymbiYosys that random
 simulation is most likely to miss: the order of a flow's packets, that a
-buffer cell has exactly one owner, that nothing is lost or handed out twice,
-and that a waiting reader is served within a bound. Each proof runs on one
+buffer cell or a cached flow record has exactly one owner, that nothing is
+lost or handed out twice, and that a waiting reader or a carry write is
+served within a bound. Each proof runs on one
 unit inside a small environment module in ``dv/formal``. The environment
 drives the unit's inputs freely, constrains them only by what the
 neighbouring units promise, and tracks what it has sent so that it can judge
@@ -62,6 +63,14 @@ proof that ends undecided, times out or cannot run fails the target.
      - abc pdr
      - full
      - 93
+   * - ``side``
+     - ``mgd_flow_side``
+     - ``a_carry_ack_bound`` (a carry write is acknowledged within SLICES + 2
+       cycles, 4 here)
+     - 2 slices, 4 head cells, 2 sets of the cache
+     - abc pdr
+     - full
+     - SIDE_SECONDS
    * - ``release``
      - ``mgd_release``
      - ``a_release_in_flow_order`` (a packet leaves after the predecessor it was
@@ -114,6 +123,10 @@ the neighbouring units guarantee:
 - ``cache``: none. Every input of the cache is free in every cycle, so the
   property holds whatever the index, the miss table, the DRAM side and the
   side path send.
+- ``side``: a slice writes its carry no earlier than the second cycle after
+  reset, leaves SLICES + 1 cycles between two writes (as the carry pacer
+  does), and names a packet that has no other write waiting. All other
+  inputs are free.
 - ``release``: a link names a head cell with no packet in the scheduler, a
   packet gets at most one successor, and each packet gets one verdict after
   its link. Egress and drop ready are free.
@@ -132,8 +145,8 @@ case where the writer holds it too often.
 Not proved
 ----------
 
-- The bound on carry write acknowledges. It has no proof or formal
-  environment yet.
+- The carry acknowledge bound at the full ten slices. The proof runs with
+  two slices, and pdr did not finish with ten within a minute.
 - That the flow cache counts its in-flight packets right. The cache proof
   shows that a counted entry is kept, with any inputs, and the checker's
   ``a_notice_counted`` watches the count in simulation.
@@ -166,7 +179,7 @@ checkers bound. A failed assertion fails the run.
      - known failure: the testbench drives unknown bits into ``flow_desc``
        while it is valid
    * - ``flow_basic``
-     - ``mgd_flow_cache``
+     - ``mgd_flow_tracker``
      - passes
 
 Deliberate test bugs
@@ -239,8 +252,19 @@ of them from ``dv/formal/faults.txt`` (or the ids given), outside CI.
      - ``cache``
      - the aging sweep frees an entry with packets in flight
      - not caught: pdr did not finish in 600 s, and a bounded run of 14
-       cycles finds nothing, because an entry is freed only on the second
-       aging pass over it
+       cycles finds nothing. The sweep marks a used entry unused on one pass
+       and frees it on a later one, which we expect to take longer than 14
+       cycles.
+   * - F14
+     - ``side``
+     - the carry writes are drained in fixed slice order instead of
+       round-robin
+     - not caught: the proof passes, so with two slices paced as assumed the
+       bound holds without the round-robin
+   * - F15
+     - ``side``
+     - a carry write waits while a completion is offered
+     - ``a_carry_ack_bound``
 
 The assertions named ``i_`` are the invariants that make the free-list
 induction close, and each of them is a property of the unit in its own right
