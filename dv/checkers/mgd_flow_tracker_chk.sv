@@ -32,7 +32,10 @@ module mgd_flow_tracker_chk
     input logic                         dram_bready,
     input logic                         dram_rvalid,
     input logic                         dram_rready,
-    input logic                         dram_rlast
+    input logic                         dram_rlast,
+    input logic       [     SLICES-1:0] carry_write_valid,
+    input pkt_id_t                      carry_write_id   [SLICES],
+    input pkt_id_t                      carry_ack_id
 );
 
   // Quiet in reset. Checked from the second edge in reset, because a reset
@@ -87,6 +90,44 @@ module mgd_flow_tracker_chk
   a_misses_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) reads_open <= int'(FLOW_MISSES));
 
+  // A carry write waits in its holding register until at most the SLICES-th
+  // cycle after it and is acknowledged two cycles after it leaves
+  localparam int unsigned ACK_WAIT_MAX = SLICES + 2;
+
+  logic [SLICES-1:0] ack_waiting_q;
+  pkt_id_t ack_waiting_id_q[SLICES];
+  logic [7:0] ack_age_q[SLICES];
+
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_carry_ack
+    logic acked;
+
+    assign acked = carry_ack_valid && ack_waiting_q[slice]
+        && carry_ack_id == ack_waiting_id_q[slice];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ack_waiting_q[slice] <= 1'b0;
+        ack_age_q[slice] <= '0;
+      end else if (carry_write_valid[slice]) begin
+        ack_waiting_q[slice] <= 1'b1;
+        ack_age_q[slice] <= '0;
+      end else begin
+        if (acked) ack_waiting_q[slice] <= 1'b0;
+        if (ack_waiting_q[slice] && !acked && ack_age_q[slice] != '1) begin
+          ack_age_q[slice] <= ack_age_q[slice] + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (carry_write_valid[slice]) ack_waiting_id_q[slice] <= carry_write_id[slice];
+    end
+
+    a_carry_ack_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !ack_waiting_q[slice] || 32'(ack_age_q[slice]) < ACK_WAIT_MAX);
+  end
+
 endmodule
 
 bind mgd_flow_tracker mgd_flow_tracker_chk u_flow_tracker_chk (
@@ -120,5 +161,8 @@ bind mgd_flow_tracker mgd_flow_tracker_chk u_flow_tracker_chk (
     .dram_bready(dram_bready),
     .dram_rvalid(dram_rvalid),
     .dram_rready(dram_rready),
-    .dram_rlast(dram_rlast)
+    .dram_rlast(dram_rlast),
+    .carry_write_valid(carry_write_valid),
+    .carry_write_id(carry_write_id),
+    .carry_ack_id(carry_ack_id)
 );
