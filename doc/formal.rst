@@ -5,9 +5,8 @@ Formal verification
 simulation is most likely to miss: the order of a flow's packets, that a
 buffer cell or a cached flow record has exactly one owner, that nothing is
 lost or handed out twice, and that a waiting reader or a carry write is
-served within a bound. Each proof runs on one
-unit inside a small environment module in ``dv/formal``. The environment
-drives the unit's inputs freely, constrains them only by what the
+served within a bound. Each proof runs on one unit inside a small
+environment module in ``dv/formal``. The environment drives the unit's inputs freely, constrains them only by what the
 neighbouring units promise, and tracks what it has sent so that it can judge
 what comes out. The same properties are written again as concurrent
 assertions in the unit's bound checker in ``dv/checkers``, so every Verilator
@@ -16,9 +15,9 @@ test and the four-state runs below check them as well.
 The proofs read the RTL unchanged. Where a proof runs at a reduced size, its
 ``.sby`` file edits the copy of ``mgd_pkg.sv`` in the proof's own work folder
 and checks that the edit took. Yosys's SystemVerilog reader (``read_slang``)
-takes only immediate assertions or a clocked ``assert property`` of one expression,
-so the environments use immediate assertions, and the checkers hold the
-concurrent form under the same assertion names.
+takes only immediate assertions or a clocked ``assert property`` of one
+expression, so the environments use immediate assertions, and the checkers
+hold the concurrent form under the same assertion names.
 
 Proofs
 ------
@@ -45,7 +44,7 @@ proof that ends undecided, times out or cannot run fails the target.
      - 8 cells, 2-bit generations
      - smtbmc, yices
      - full, k-induction of depth 10
-     - 169
+     - 143
    * - ``arbiter``
      - ``mgd_buffer_read_arbiter``
      - ``a_urgent_free_wait`` (an urgent reader waits for at most 9 cycles in
@@ -53,7 +52,7 @@ proof that ends undecided, times out or cannot run fails the target.
      - full size, 10 engines and egress over 8 banks
      - abc pdr
      - full
-     - 42
+     - 49
    * - ``cache``
      - ``mgd_flow_cache``
      - ``a_owned_kept`` (an entry with packets in flight keeps its valid bit
@@ -62,7 +61,7 @@ proof that ends undecided, times out or cannot run fails the target.
      - 2 sets of 4 ways over 8 records, 2 misses, 4 head cells
      - abc pdr
      - full
-     - 93
+     - 86
    * - ``side``
      - ``mgd_flow_side``
      - ``a_carry_ack_bound`` (a carry write is acknowledged within SLICES + 2
@@ -70,7 +69,7 @@ proof that ends undecided, times out or cannot run fails the target.
      - 2 slices, 4 head cells, 2 sets of the cache
      - abc pdr
      - full
-     - SIDE_SECONDS
+     - 2
    * - ``release``
      - ``mgd_release``
      - ``a_release_in_flow_order`` (a packet leaves after the predecessor it was
@@ -80,7 +79,7 @@ proof that ends undecided, times out or cannot run fails the target.
      - 4 head cells, 2-bit generations and lengths, 1 slice
      - abc bmc3
      - bounded, 17 cycles
-     - 81
+     - 134
    * - ``order``
      - ``mgd_dispatch_order``
      - ``a_append_in_flow_order`` (a packet becomes eligible for scan only after its
@@ -89,17 +88,20 @@ proof that ends undecided, times out or cannot run fails the target.
      - 4 head cells, 2-bit generations, 1 slice
      - abc bmc3
      - bounded, 16 cycles
-     - 40
+     - 29
 
 The seconds are the wall-clock time of one run of ``make formal`` on the
 shared 8-core build machine at a load average of about 30. The whole target,
-with the four-state runs, took 7 minutes 10 seconds there and 3 minutes of
-processor time. An earlier run at lighter load, with each bounded proof one
-cycle shorter, took 114 seconds. Each proof stops after 600 seconds
+with the four-state runs, took 7 minutes 32 seconds there and 3 minutes 26
+seconds of processor time. An earlier run at lighter load, with the release
+and order proofs one cycle shorter and without the cache and side proofs,
+took 114 seconds. Each proof stops after 600 seconds
 (``FORMAL_TIMEOUT``), and a proof that stops counts as failed.
 
-The release and order proofs are bounded because neither k-induction nor
-pdr closed them in the time we allow a proof. Both units first clear their
+The release and order proofs are bounded because pdr did not close either
+of them within a few minutes, and k-induction would need invariants that tie
+the descriptor tables to the environment's records, which we have not
+written. Both units first clear their
 tables for one cycle per head cell, so the 16 or 17 cycles leave about ten
 for traffic, enough for a few packets of one flow. A fault that needs a
 longer run (for example several reuses of one head) is not covered.
