@@ -148,7 +148,7 @@ Not proved
 ----------
 
 - The carry acknowledge bound at the full ten slices. The proof runs with
-  two slices, and pdr did not finish with ten within a minute.
+  two slices, and pdr had not finished with ten after 8 minutes.
 - That the flow cache counts its in-flight packets right. The cache proof
   shows that a counted entry is kept, with any inputs, and the checker's
   ``a_notice_counted`` watches the count in simulation.
