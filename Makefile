@@ -50,7 +50,7 @@ done; \
 exit $$status
 endef
 
-.PHONY: ci lint test model mutants clean
+.PHONY: ci lint test model formal mutants clean
 
 # lint and elab run beside test, each on one core, with the output of each
 # target kept together. The mutants run inside the test runner, each once the
@@ -83,6 +83,27 @@ test:
 
 model:
 	bash dv/murphi/run.sh
+
+# Proofs of dv/formal, then one unit test of each proven unit in four-state
+# simulation with the checkers bound, each run as TEST,DUT. A run listed in
+# dv/known_failures.txt as poppy_TEST is reported and does not fail the target.
+FORMAL_SIM_TESTS ?= buffer_small,mgd_packet_buffer release_random,mgd_release \
+  dispatch_random,mgd_dispatcher flow_basic,mgd_flow_tracker
+
+formal:
+	@status=0; \
+	dv/formal/run.sh || status=1; \
+	for run in $(FORMAL_SIM_TESTS); do \
+	  test=$${run%,*}; \
+	  if ! $(MAKE) --no-print-directory sim-poppy TEST=$$test DUT=$${run#*,}; then \
+	    if grep -q "^poppy_$$test " dv/known_failures.txt; then \
+	      echo "KNOWN FAILURE $$test (four-state), listed in dv/known_failures.txt"; \
+	    else \
+	      status=1; \
+	    fi; \
+	  fi; \
+	done; \
+	exit $$status
 
 mutants:
 	MAKEFLAGS= python3 dv/mutants/run.py -j $(JOBS) --build-jobs $(MUTANT_BUILD_JOBS) \
