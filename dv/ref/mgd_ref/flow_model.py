@@ -86,6 +86,10 @@ class FlowModel:
     tracking: bool = True
     records: int | None = None
     flows: dict = field(default_factory=dict)
+    records_in_use: int = 0
+    displaced: bool = False
+    sweep_freed: int = 0
+    by_id: dict = field(default_factory=dict)
     counts: dict = field(default_factory=lambda: {GAP: 0, RETRANSMISSION: 0, OVERLAP: 0,
                                                   FIRST: 0, IN_ORDER: 0})
     lookups: int = 0
@@ -106,6 +110,31 @@ class FlowModel:
         """Every flow has been idle past the timeout, and restarts when it comes back."""
         self.timed_out = set(self.flows)
 
+    def sweep(self, keys=None):
+        """The table sweep frees the records of idle flows (all of them by default).
+
+        A freed flow leaves the index and its record goes back to the pool, so its next
+        packet is a new flow. Returns the number of index entries freed.
+        """
+        if keys is None:
+            freed = self.records_in_use
+            self.flows.clear()
+            self.timed_out.clear()
+            self.records_in_use = 0
+        else:
+            # Which flow a displacement took over depends on the hashes, so the model
+            # can name the freed flows only while none was displaced
+            if self.displaced:
+                raise ValueError("flows were displaced, so the swept flows are unknown")
+            freed = 0
+            for key in keys:
+                if self.flows.pop(key, None) is not None:
+                    self.timed_out.discard(key)
+                    self.records_in_use -= 1
+                    freed += 1
+        self.sweep_freed += freed
+        return freed
+
     def _flow(self, key):
         if not self.tracking:
             key = ("packet", self.next_flow_id)
@@ -114,24 +143,27 @@ class FlowModel:
             self.timed_out.discard(key)
             state = FlowState(state.flow_id)
             self.flows[key] = state
+            self.by_id[state.flow_id] = state
             self.timeouts += 1
         if state is None:
             state = FlowState(self.next_flow_id)
             self.next_flow_id += 1
             self.flows[key] = state
+            self.by_id[state.flow_id] = state
             self.new_flows += 1
 
-            # Records are never freed, so once the pool is empty every new flow takes
-            # over an idle flow's record. The cases never send on a displaced flow.
-            if self.tracking and self.records is not None and self.new_flows > self.records:
-                self.collisions += 1
+            # Once the pool is empty every new flow takes over an idle flow's record.
+            # The cases never send on a displaced flow.
+            if self.tracking:
+                if self.records is None or self.records_in_use < self.records:
+                    self.records_in_use += 1
+                else:
+                    self.collisions += 1
+                    self.displaced = True
         return state
 
     def _state(self, flow_id):
-        for state in self.flows.values():
-            if state.flow_id == flow_id:
-                return state
-        raise KeyError(flow_id)
+        return self.by_id[flow_id]
 
     def lookup(self, descriptor, payload, scanned=True, image_generation=1):
         """Classify one TCP or UDP packet and return what its scan gets.

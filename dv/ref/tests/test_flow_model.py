@@ -94,8 +94,8 @@ def segment(seq, payload, flags=0x18, port=1000):
                       src_port=port, dst_port=80, protocol=6, tcp_seq=seq, tcp_flags=flags)
 
 
-def feed(model, seq, payload, flags=0x18, action=ACTION_PASS, **lookup_args):
-    decision = model.lookup(segment(seq, payload, flags), payload, **lookup_args)
+def feed(model, seq, payload, flags=0x18, action=ACTION_PASS, port=1000, **lookup_args):
+    decision = model.lookup(segment(seq, payload, flags, port), payload, **lookup_args)
     return decision, model.complete(decision, action)
 
 
@@ -342,3 +342,81 @@ def test_committed_expectations_are_current(tmp_path):
         committed = CASES / f"{name}.expect"
         assert committed.exists(), f"{committed.name} missing, run {expect.SCRIPT}"
         assert fresh.read_text() == committed.read_text(), f"{committed.name} is stale"
+
+
+# Records, the pool and the table sweep
+
+def test_pool_runs_dry_without_the_sweep():
+    model = FlowModel(records=4)
+    for port in range(6):
+        model.lookup(segment(0, b"x", port=port), b"x")
+    assert (model.new_flows, model.collisions, model.records_in_use) == (6, 2, 4)
+
+
+def test_swept_records_go_back_to_the_pool():
+    model = FlowModel(records=4)
+    for port in range(4):
+        model.lookup(segment(0, b"x", port=port), b"x")
+    assert model.sweep() == 4
+    for port in range(10, 14):
+        model.lookup(segment(0, b"x", port=port), b"x")
+    assert (model.new_flows, model.collisions, model.sweep_freed) == (8, 0, 4)
+    assert model.records_in_use == 4
+
+
+def test_swept_flow_comes_back_as_new():
+    model = FlowModel(records=8)
+    first, _ = feed(model, 1000, b"....SPLI")
+    feed(model, 0, b"drop", port=7, action=ACTION_DROP_FLOW)
+    assert model.sweep() == 2
+    decision, _ = feed(model, 1008, b"TSIG....")
+    assert decision.case == FIRST and decision.carry_in == b""
+    assert decision.flow_id != first.flow_id
+
+    # Sequence restarted: an old sequence number is a first packet, not a retransmission
+    decision, _ = feed(model, 500, b"abcd")
+    assert decision.case == RETRANSMISSION
+    model.sweep()
+    decision, _ = feed(model, 500, b"abcd")
+    assert decision.case == FIRST and decision.carry_out
+
+    # Drop-flow does not survive the sweep
+    decision, outcome = feed(model, 4, b"next", port=7)
+    assert not decision.drop_flow and outcome == PASSED
+    assert (model.timeouts, model.sweep_freed) == (0, 3)
+
+
+def test_sweep_of_named_flows():
+    model = FlowModel(records=4)
+    keys = []
+    for port in range(3):
+        descriptor = segment(0, b"x", port=port)
+        model.lookup(descriptor, b"x")
+        keys.append(descriptor.flow_key())
+    assert model.sweep(keys[:2]) == 2
+    assert model.records_in_use == 1
+    decision, _ = feed(model, 1, b"y", port=2)
+    assert decision.case == IN_ORDER
+
+
+def test_named_sweep_refused_after_a_displacement():
+    model = FlowModel(records=1)
+    model.lookup(segment(0, b"x", port=1), b"x")
+    model.lookup(segment(0, b"x", port=2), b"x")
+    assert model.collisions == 1
+    try:
+        model.sweep([segment(0, b"x", port=1).flow_key()])
+    except ValueError:
+        pass
+    else:
+        raise AssertionError("a named sweep after a displacement must be refused")
+    assert model.sweep() == 1
+
+
+def test_timeout_in_place_is_not_a_sweep():
+    model = FlowModel(records=4)
+    feed(model, 0, b"....SPLI")
+    model.expire()
+    decision, _ = feed(model, 8, b"TSIG")
+    assert decision.case == FIRST and decision.carry_in == b""
+    assert (model.timeouts, model.new_flows, model.sweep_freed, model.records_in_use) == (1, 1, 0, 1)
