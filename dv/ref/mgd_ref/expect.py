@@ -43,6 +43,7 @@ DROP_FLOW_DROPS = 38
 UNRECORDED = 39
 FLOW_LOOKUPS, FLOW_HITS, FLOW_MISSES, FLOW_JOINS = 40, 41, 42, 43
 FLOW_NEW, FLOW_TIMEOUTS = 45, 46
+FLOW_SWEEP_FREED = 50
 
 # Flow records of the make pnr build, which both top-level testbenches use
 FLOW_RECORDS = 8192
@@ -65,8 +66,9 @@ class CaseSettings:
     scanned under the first image; later frames see the next image generation. A ring of
     ring_entries that is never drained during traffic takes ring_entries / 2 - 1 records.
     cache_counts gives hits, misses and joins where the case fixes them. After frame
-    idle_after the time input jumps past FLOW_TIMEOUT, so every flow restarts. The frames
-    in overload_frames arrive while OVERLOAD_THRESHOLD is 0.
+    idle_after the time input jumps past FLOW_TIMEOUT, so every flow restarts. After frame
+    sweep_after it jumps the same way and the traffic waits for the table sweep, which
+    frees every flow. The frames in overload_frames arrive while OVERLOAD_THRESHOLD is 0.
     """
 
     sigs: str = "corner"
@@ -78,6 +80,7 @@ class CaseSettings:
     pcap: str | None = None
     cache_counts: tuple | None = None
     idle_after: int | None = None
+    sweep_after: int | None = None
     overload_frames: frozenset = frozenset()
 
 
@@ -136,6 +139,8 @@ def expect_case(pcap, signatures, port_ranges, tracking=False, image_gen=1,
     if settings.ring_entries is not None:
         ring_room = settings.ring_entries // 2 - 1
     for frame in load_case(pcap):
+        if settings.sweep_after is not None and frame.index == settings.sweep_after + 1:
+            flows.sweep()
         descriptor = parse(frame.data, frame.mac_error)
         port = frame.port
         own_flow = frame.index + NON_FLOW_BASE if tracking else frame.index
@@ -230,6 +235,7 @@ def expect_case(pcap, signatures, port_ranges, tracking=False, image_gen=1,
         outcome.count(FLOW_TCP_IN_ORDER, flows.counts[IN_ORDER])
         outcome.count(FLOW_COLLISIONS, flows.collisions)
         outcome.count(FLOW_TIMEOUTS, flows.timeouts)
+        outcome.count(FLOW_SWEEP_FREED, flows.sweep_freed)
         if settings.cache_counts is not None:
             for index, value in zip((FLOW_HITS, FLOW_MISSES, FLOW_JOINS), settings.cache_counts):
                 outcome.count(index, value)
@@ -290,6 +296,8 @@ def write_expectations(outcome, path, pcap_name, sigs_name, tracking, digest, se
             timing_dependent -= {ALERTS_DROPPED}
         if settings.cache_counts is not None:
             listed |= {FLOW_HITS, FLOW_MISSES, FLOW_JOINS}
+        if settings.sweep_after is not None:
+            listed |= {FLOW_SWEEP_FREED}
     for index in sorted(listed - timing_dependent):
         lines.append(f"counter {index} {outcome.counters.get(index, 0)}")
     Path(path).write_text("\n".join(lines) + "\n")
@@ -345,6 +353,10 @@ NEW_CASES = {
     "flow_new_4096_full": CaseSettings(sigs="flow"),
     "flow_timeout": CaseSettings(sigs="flow", idle_after=3),
     "flow_unscanned": CaseSettings(sigs="flow", overload_frames=frozenset({3})),
+    "flow_pool_recycle": CaseSettings(sigs="flow", sweep_after=5023),
+    "flow_timeout_return": CaseSettings(sigs="flow", sweep_after=4),
+    "flow_random_1": CaseSettings(sigs="flow"),
+    "flow_random_2": CaseSettings(sigs="flow"),
     "ring_full": CaseSettings(pcap="short_sigs", tracking=False, ring_entries=8),
     "no_image_open": CaseSettings(pcap="split_chunk", tracking=False, scanning="no_image"),
     "no_image_closed": CaseSettings(pcap="split_chunk", tracking=False, scanning="no_image",

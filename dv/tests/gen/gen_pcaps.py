@@ -943,6 +943,143 @@ def flow_unscanned_cases():
     return frames
 
 
+def flow_pool_recycle_cases(wave=5000, carried=24):
+    # Two waves of new flows with an idle period between them that the testbench
+    # stretches past FLOW_TIMEOUT and long enough for the table sweep. Together they
+    # hold more flows than the 8,192 records of the make pnr pool.
+    rng = random.Random(103)
+    returning = [TcpFlow(f"10.47.0.{index + 1}", "10.47.1.1", 63000 + index, 80,
+                         seq=rng.getrandbits(32), port=index % 4) for index in range(carried)]
+    fresh = [TcpFlow(f"10.48.0.{index + 1}", "10.48.1.1", 63500 + index, 80,
+                     seq=rng.getrandbits(32), port=index % 4) for index in range(carried)]
+
+    # First wave, with the first half of a split signature in some flows
+    frames = []
+    first_wave = new_syn_flows(wave, 112)
+    step = wave // carried
+    for index, flow in enumerate(returning):
+        frames.extend(first_wave[index * step:(index + 1) * step])
+        frames.append(flow.segment(filler(rng, 12) + b"SPLI", note="first half before the sweep"))
+    frames.extend(first_wave[carried * step:])
+
+    # Second wave: the returning flows are new, and new flows carry across segments
+    second_wave = new_syn_flows(wave, 120)
+    for index, flow in enumerate(returning):
+        frames.append(flow.segment(b"TSIG" + filler(rng, 12), note="back after the sweep, no carry"))
+        frames.append(fresh[index].segment(filler(rng, 12) + b"EVIL", note="new flow, first half"))
+        frames.extend(second_wave[index * step:(index + 1) * step])
+        frames.append(fresh[index].segment(b"CODE" + filler(rng, 12), note="completes the drop"))
+        frames.append(flow.segment(filler(rng, 12) + b"SPLI", note="returned flow, first half"))
+        frames.append(flow.segment(b"TSIG" + filler(rng, 12), note="carry on the new record"))
+    frames.extend(second_wave[carried * step:])
+    return frames
+
+
+def flow_timeout_return_cases():
+    # The testbench moves the time input on past FLOW_TIMEOUT after frame 4 and waits
+    # for the table sweep, so every flow comes back to a freed record as a new flow
+    rng = random.Random(107)
+    frames = []
+    carried = TcpFlow("10.49.0.1", "10.49.1.1", 64001, 80, seq=7000, port=0)
+    restarted = TcpFlow("10.49.0.2", "10.49.1.1", 64002, 80, seq=9000, port=1)
+    killed = TcpFlow("10.49.0.3", "10.49.1.1", 64003, 80, seq=11000, port=2)
+    frames.append(carried.segment(filler(rng, 20) + b"SPLI", note="first half before the idle time"))
+    old_seq = restarted.seq
+    frames.append(restarted.segment(filler(rng, 40), note="moves the expected sequence on"))
+    frames.append(killed.segment(filler(rng, 4) + b"KILLFLOW" + filler(rng, 4), note="drop-flow verdict"))
+    frames.append(Frame(pad(ether() / ipv4("10.49.0.4", "10.49.1.1") / UDP(sport=64004, dport=53) /
+                            filler(rng, 20)), port=3, note="udp before", expect="udp"))
+    frames.append(killed.segment(filler(rng, 12), note="dropped by the flag"))
+    frames.append(carried.segment(b"TSIG" + filler(rng, 10) + b"EVIL", note="back as a new flow, no carry"))
+    frames.append(restarted.segment(filler(rng, 12) + b"SPLI", seq=old_seq,
+                                    note="old sequence number, a first packet of the new flow"))
+    frames.append(restarted.segment(b"TSIG" + filler(rng, 12), note="in order behind it, carry"))
+    frames.append(killed.segment(filler(rng, 12), note="drop-flow gone with the record"))
+    frames.append(Frame(pad(ether() / ipv4("10.49.0.4", "10.49.1.1") / UDP(sport=64004, dport=53) /
+                            filler(rng, 20)), port=3, note="udp after", expect="udp"))
+    frames.append(carried.segment(b"CODE" + filler(rng, 10), note="carry on the new record"))
+    return frames
+
+
+# Pieces of signatures of the flow set that the random cases cut across segments
+RANDOM_SPLITS = (b"SPLITSIG", b"EVILCODE", b"KILLFLOW", b"RETRANSMIT", b"XYXYXYXYXY", b"abcab",
+                 b"%&@", b"Zq#")
+RANDOM_BYTES = FILLER + b"abcdXYZq#%&@!~SPLITEVOD\x00\x01"
+
+
+def flow_random_cases(seed, flow_count=300, packet_count=1500):
+    """IMIX over TCP and UDP flows with split signatures, resends, gaps, MAC errors and
+    truncated frames."""
+    rng = random.Random(seed)
+    flows = []
+    for index in range(flow_count):
+        kind = rng.random()
+        port = index % 4
+        if kind < 0.7:
+            flows.append(TcpFlow(f"10.{160 + (index >> 8)}.{index & 0xFF}.1", "10.210.0.1",
+                                 20000 + index, rng.choice((80, 443, 8080)),
+                                 seq=rng.getrandbits(32), port=port))
+        elif kind < 0.8:
+            flows.append(TcpFlow(f"2001:db8:7::{index + 1:x}", "2001:db8:8::1", 20000 + index,
+                                 rng.choice((80, 443)), seq=rng.getrandbits(32), v6=True,
+                                 port=port))
+        else:
+            flows.append((f"10.{170 + (index >> 8)}.{index & 0xFF}.1", 20000 + index, port))
+    pending = {}
+    sent = {}
+    sizes = [64] * 7 + [594] * 4 + [1518]
+    frames = []
+    while len(frames) < packet_count:
+        index = rng.randrange(flow_count)
+        flow = flows[index]
+        size = rng.choice(sizes)
+        if isinstance(flow, tuple):
+            src, sport, port = flow
+            room = max(1, size - 4 - 14 - 20 - 8)
+            data = random_bytes(rng, room, RANDOM_BYTES)
+            frames.append(Frame(pad(ether() / ipv4(src, "10.211.0.1") /
+                                    UDP(sport=sport, dport=53) / data),
+                                port=port, note=f"udp flow {index}", expect="udp"))
+            continue
+
+        room = max(4, tcp_payload_room(size - 4, flow.v6))
+        event = rng.random()
+        if event < 0.04 and index in sent:
+            seq, payload = sent[index]
+            if rng.random() < 0.5:
+                payload = random_bytes(rng, len(payload), RANDOM_BYTES)
+            frames.append(flow.segment(payload, seq=seq, advance=False,
+                                       note=f"flow {index} resend"))
+            continue
+        if event < 0.07:
+            bad = flow.segment(random_bytes(rng, room, RANDOM_BYTES),
+                               seq=(flow.seq + (1 << 30)) & WORD_MASK, advance=False,
+                               note=f"flow {index} mac error")
+            bad.mac_error = True
+            bad.expect = "mac_error"
+            frames.append(bad)
+            continue
+        if event < 0.09:
+            frames.append(flow.truncated(note=f"flow {index} truncated"))
+            continue
+        if event < 0.11:
+            flow.seq = (flow.seq + rng.randrange(1, 3000)) & WORD_MASK
+
+        head = pending.pop(index, b"")
+        tail = b""
+        if rng.random() < 0.2:
+            piece = rng.choice(RANDOM_SPLITS)
+            cut = rng.randrange(1, len(piece))
+            tail = piece[:cut]
+            pending[index] = piece[cut:]
+        body = random_bytes(rng, max(0, room - len(head) - len(tail)), RANDOM_BYTES)
+        seq = flow.seq
+        payload = head + body + tail
+        frames.append(flow.segment(payload, note=f"flow {index}"))
+        sent[index] = (seq, payload)
+    return frames
+
+
 # Flow index rows of the make pnr build, from the hash of the flow-tracking
 # specification, under the seeds that the testbench writes for +flow_seeds
 INDEX_SEEDS = (0x12345678, 0x9ABCDEF0, 0x0F1E2D3C)
@@ -1150,6 +1287,10 @@ def main():
     write_case("flow_new_4096_full", flow_new_4096_full_cases(), written)
     write_case("flow_timeout", flow_timeout_cases(), written)
     write_case("flow_unscanned", flow_unscanned_cases(), written)
+    write_case("flow_pool_recycle", flow_pool_recycle_cases(), written)
+    write_case("flow_timeout_return", flow_timeout_return_cases(), written)
+    write_case("flow_random_1", flow_random_cases(1), written)
+    write_case("flow_random_2", flow_random_cases(2), written)
     write_signatures("corner", CORNER_SIGNATURES, CORNER_PORT_RANGES, written)
     write_signatures("flow", FLOW_SIGNATURES, CORNER_PORT_RANGES, written)
     write_signatures("sparse", SPARSE_SIGNATURES, [], written)
