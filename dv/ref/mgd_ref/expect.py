@@ -45,8 +45,10 @@ FLOW_LOOKUPS, FLOW_HITS, FLOW_MISSES, FLOW_JOINS = 40, 41, 42, 43
 FLOW_NEW, FLOW_TIMEOUTS = 45, 46
 FLOW_SWEEP_FREED = 50
 
-# Flow records of the make pnr build, which both top-level testbenches use
+# Flow records of the make pnr build, which both top-level testbenches use, and the
+# entries of the free list that holds records given back by the table sweep
 FLOW_RECORDS = 8192
+FLOW_FREE_LIST = 128
 FLOW_TCP_INIT, FLOW_TCP_IN_ORDER, FLOW_STALE_GEN = 51, 52, 53
 STAT_GROUPS = 64
 
@@ -99,6 +101,7 @@ class CaseOutcome:
     name: str
     frames: list = field(default_factory=list)
     counters: dict = field(default_factory=dict)
+    ranges: dict = field(default_factory=dict)
 
     def count(self, index, amount=1):
         self.counters[index] = self.counters.get(index, 0) + amount
@@ -133,7 +136,7 @@ def expect_case(pcap, signatures, port_ranges, tracking=False, image_gen=1,
     if settings is None:
         settings = CaseSettings(tracking=tracking)
     tracking = settings.tracking
-    flows = FlowModel(tracking=tracking, records=FLOW_RECORDS)
+    flows = FlowModel(tracking=tracking, records=FLOW_RECORDS, free_list=FLOW_FREE_LIST)
     outcome = CaseOutcome(Path(pcap).stem)
     ring_room = None
     if settings.ring_entries is not None:
@@ -235,7 +238,11 @@ def expect_case(pcap, signatures, port_ranges, tracking=False, image_gen=1,
         outcome.count(FLOW_TCP_IN_ORDER, flows.counts[IN_ORDER])
         outcome.count(FLOW_COLLISIONS, flows.collisions)
         outcome.count(FLOW_TIMEOUTS, flows.timeouts)
-        outcome.count(FLOW_SWEEP_FREED, flows.sweep_freed)
+        low, high = flows.sweep_freed_range()
+        if low == high:
+            outcome.count(FLOW_SWEEP_FREED, high)
+        else:
+            outcome.ranges[FLOW_SWEEP_FREED] = (low, high)
         if settings.cache_counts is not None:
             for index, value in zip((FLOW_HITS, FLOW_MISSES, FLOW_JOINS), settings.cache_counts):
                 outcome.count(index, value)
@@ -299,7 +306,10 @@ def write_expectations(outcome, path, pcap_name, sigs_name, tracking, digest, se
         if settings.sweep_after is not None:
             listed |= {FLOW_SWEEP_FREED}
     for index in sorted(listed - timing_dependent):
-        lines.append(f"counter {index} {outcome.counters.get(index, 0)}")
+        if index in outcome.ranges:
+            lines.append(f"counter_range {index} {outcome.ranges[index][0]} {outcome.ranges[index][1]}")
+        else:
+            lines.append(f"counter {index} {outcome.counters.get(index, 0)}")
     Path(path).write_text("\n".join(lines) + "\n")
 
 

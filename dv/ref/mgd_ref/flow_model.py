@@ -85,6 +85,7 @@ class FlowModel:
 
     tracking: bool = True
     records: int | None = None
+    free_list: int | None = None
     flows: dict = field(default_factory=dict)
     records_in_use: int = 0
     displaced: bool = False
@@ -104,7 +105,7 @@ class FlowModel:
 
     def reset(self):
         """A reset of the block: every flow is forgotten, counters start at zero."""
-        self.__init__(tracking=self.tracking, records=self.records)
+        self.__init__(tracking=self.tracking, records=self.records, free_list=self.free_list)
 
     def expire(self):
         """Every flow has been idle past the timeout, and restarts when it comes back."""
@@ -134,6 +135,20 @@ class FlowModel:
                     freed += 1
         self.sweep_freed += freed
         return freed
+
+    def sweep_freed_range(self):
+        """Bounds of the index entries that the table sweep frees, as arrival order fixes them.
+
+        Freed records wait in a free list, and the sweep frees nothing while it is full, so
+        of the flows that went idle it may leave some in the index until new flows take
+        records out of the list. It must free at least what the list holds at once and
+        what new flows needed beyond the pool, since no flow was displaced.
+        """
+        high = self.sweep_freed
+        if self.free_list is None or self.records is None:
+            return high, high
+        needed = max(0, self.new_flows - self.collisions - self.records)
+        return min(high, max(self.free_list, needed)), high
 
     def _flow(self, key):
         if not self.tracking:

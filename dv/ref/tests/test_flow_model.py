@@ -420,3 +420,25 @@ def test_timeout_in_place_is_not_a_sweep():
     decision, _ = feed(model, 8, b"TSIG")
     assert decision.case == FIRST and decision.carry_in == b""
     assert (model.timeouts, model.new_flows, model.sweep_freed, model.records_in_use) == (1, 1, 0, 1)
+
+
+def test_sweep_count_bounded_by_the_free_list():
+    model = FlowModel(records=8, free_list=2)
+    for port in range(6):
+        model.lookup(segment(0, b"x", port=port), b"x")
+    model.sweep()
+    assert model.sweep_freed_range() == (2, 6)
+
+    # Eight more new flows: with none displaced the sweep must have given back six
+    for port in range(10, 18):
+        model.lookup(segment(0, b"x", port=port), b"x")
+    assert model.collisions == 0
+    assert model.sweep_freed_range() == (6, 6)
+
+
+def test_sweep_count_exact_when_the_list_holds_every_flow():
+    model = FlowModel(records=8, free_list=4)
+    for port in range(3):
+        model.lookup(segment(0, b"x", port=port), b"x")
+    model.sweep()
+    assert model.sweep_freed_range() == (3, 3)

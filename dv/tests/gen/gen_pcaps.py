@@ -1007,9 +1007,13 @@ RANDOM_SPLITS = (b"SPLITSIG", b"EVILCODE", b"KILLFLOW", b"RETRANSMIT", b"XYXYXYX
 RANDOM_BYTES = FILLER + b"abcdXYZq#%&@!~SPLITEVOD\x00\x01"
 
 
-def flow_random_cases(seed, flow_count=300, packet_count=1500):
+def flow_random_cases(seed, flow_count=300, packet_count=1500, bursts=(400, 1000), burst=1200):
     """IMIX over TCP and UDP flows with split signatures, resends, gaps, MAC errors and
-    truncated frames."""
+    truncated frames.
+
+    Bursts of new flows fill the context cache, so that idle flows are evicted and
+    later come back through DRAM reads.
+    """
     rng = random.Random(seed)
     flows = []
     for index in range(flow_count):
@@ -1029,7 +1033,11 @@ def flow_random_cases(seed, flow_count=300, packet_count=1500):
     sent = {}
     sizes = [64] * 7 + [594] * 4 + [1518]
     frames = []
-    while len(frames) < packet_count:
+    mixed = 0
+    while mixed < packet_count:
+        if mixed in bursts:
+            frames.extend(new_syn_flows(burst, 176 + 16 * bursts.index(mixed)))
+        mixed += 1
         index = rng.randrange(flow_count)
         flow = flows[index]
         size = rng.choice(sizes)
@@ -1038,7 +1046,7 @@ def flow_random_cases(seed, flow_count=300, packet_count=1500):
             room = max(1, size - 4 - 14 - 20 - 8)
             data = random_bytes(rng, room, RANDOM_BYTES)
             frames.append(Frame(pad(ether() / ipv4(src, "10.211.0.1") /
-                                    UDP(sport=sport, dport=53) / data),
+                                    UDP(sport=sport, dport=4000) / data),
                                 port=port, note=f"udp flow {index}", expect="udp"))
             continue
 
