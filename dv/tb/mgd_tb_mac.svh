@@ -12,6 +12,8 @@ class tb_scoreboard;
   int flow_last[int];
   int by_hash[int unsigned][$];
   longint unsigned expected_counter[int];
+  longint unsigned expected_low[int];
+  longint unsigned expected_high[int];
   string expected_alert[int];
   bit flows_ordered = 1;
   bit digest_checked;
@@ -62,6 +64,8 @@ class tb_scoreboard;
     flow_last.delete();
     by_hash.delete();
     expected_counter.delete();
+    expected_low.delete();
+    expected_high.delete();
     expected_alert.delete();
   endfunction
 
@@ -143,6 +147,12 @@ class tb_scoreboard;
         if ($sscanf(line, "%s %d %d", kind, index, value) != 3)
           $fatal(1, "%s: bad line '%s'", path, line);
         expected_counter[index] = value;
+      end else if (kind == "counter_range") begin
+        longint unsigned high;
+        if ($sscanf(line, "%s %d %d %d", kind, index, value, high) != 4)
+          $fatal(1, "%s: bad line '%s'", path, line);
+        expected_low[index]  = value;
+        expected_high[index] = high;
       end else if (kind == "alert") begin
         if ($sscanf(line, "%s %d %s", kind, index, word) != 3)
           $fatal(1, "%s: bad line '%s'", path, line);
@@ -185,11 +195,21 @@ class tb_scoreboard;
       end
     end
     if (candidate < 0) begin
+      string seen = "no frame of the pcap";
+      foreach (ingress[i])
+      if (ingress[i].same_bytes(packet)) begin
+        seen = $sformatf("frame %0d (%s)", i, matched[i] ? "already left" :
+                         expect_egress[i] ? "expected, not matched" :
+                         drop_reason[i] == "" ? "expected dropped" :
+                         {"expected dropped: ", drop_reason[i]});
+        if (!matched[i]) break;
+      end
       unknown_frames++;
       note($sformatf(
-           "egress frame of %0d bytes at cycle %0d matches no expected frame (duplicate, dropped or changed)",
+           "egress frame of %0d bytes at cycle %0d matches no expected frame, its bytes are those of %s",
            packet.data.size(),
-           packet.first_out_cycle
+           packet.first_out_cycle,
+           seen
            ));
       return;
     end
@@ -223,6 +243,28 @@ class tb_scoreboard;
         latency_from_wire.add(packet.first_out_cycle - ingress[candidate].last_wire_cycle);
       end
     end
+  endfunction
+
+  // At a reset, a frame of a flow that was taken in full and has not left while a later
+  // frame of its flow has left. Egress order alone misses it, since the earlier frame
+  // never leaves.
+  function int overtaken_at_reset();
+    int waiting[int];
+    int count = 0;
+    if (!flows_ordered) return 0;
+    foreach (ingress[i]) begin
+      int flow = flow_of[i];
+      if (matched[i] && waiting.exists(flow)) begin
+        count++;
+        note($sformatf("frame %0d of flow %0d left while frame %0d of the same flow was still in the block at the reset",
+                       i, flow, waiting[flow]));
+      end else if (expect_egress[i] && !matched[i] && !excused[i] &&
+                   ingress[i].last_in_cycle >= 0 && !waiting.exists(flow)) begin
+        waiting[flow] = i;
+      end
+    end
+    order_errors += count;
+    return count;
   endfunction
 
   function int outstanding(int last = -1);

@@ -31,6 +31,12 @@ module tb_top;
   localparam logic [15:0] REG_COALESCE_COUNT = 16'h064;
   localparam logic [15:0] REG_COALESCE_TIME = 16'h068;
   localparam logic [15:0] REG_SCAN_PROFILE = 16'h080;
+  localparam logic [15:0] REG_FLOW_SWEEP_INTERVAL = 16'h098;
+  localparam int unsigned COUNTER_FLOW_SWEEP_FREED = 50;
+
+  // Records given back by the table sweep wait in a free list of this many entries, and
+  // the sweep frees nothing more while it is full
+  localparam longint unsigned FLOW_FREE_LIST = 128;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -218,6 +224,15 @@ module tb_top;
   int flow_timeout = -1;
   bit idle_skipped;
 
+  // After the time jump the held frames wait until FLOW_SWEEP_FREED reaches the
+  // model's count, so that the aging sweep and the table sweep have freed the idle
+  // flows first, or for idle_cycles at most
+  longint idle_cycles;
+  longint idle_skipped_at = -1;
+  longint idle_polled_at = -1;
+  bit idle_released;
+  int flow_sweep_interval = -1;
+
   // One frame let in alone while OVERLOAD_THRESHOLD is 0, once the frames before it have
   // left, and the reset value written back once it has left too
   localparam int unsigned OVERLOAD_THRESHOLD_RESET = 7168;
@@ -395,6 +410,7 @@ module tb_top;
   task automatic apply_settings();
     if (flow_seeds) foreach (FLOW_SEEDS[i]) registers.write(REG_FLOW_SEED0 + 16'(4 * i), FLOW_SEEDS[i]);
     if (flow_timeout >= 0) registers.write(REG_FLOW_TIMEOUT, flow_timeout);
+    if (flow_sweep_interval >= 0) registers.write(REG_FLOW_SWEEP_INTERVAL, flow_sweep_interval);
     if (fail_closed) registers.write(REG_CONTROL, 32'h3);
     if (overload_threshold >= 0) registers.write(REG_OVERLOAD_THRESHOLD, overload_threshold);
   endtask
@@ -506,6 +522,15 @@ module tb_top;
         fail($sformatf(
              "counter %0d is %0d, expected %0d", index, value, scoreboard.expected_counter[index]));
     end
+    foreach (scoreboard.expected_low[index]) begin
+      longint unsigned value;
+      registers.read_counter(index, value);
+      $display("counter %0d is %0d, expected %0d to %0d", index, value,
+               scoreboard.expected_low[index], scoreboard.expected_high[index]);
+      if (value < scoreboard.expected_low[index] || value > scoreboard.expected_high[index])
+        fail($sformatf("counter %0d is %0d, expected %0d to %0d", index, value,
+                       scoreboard.expected_low[index], scoreboard.expected_high[index]));
+    end
   endtask
 
   // Scan cycles less ceil(L / 4) must be one constant for every scanned packet
@@ -549,7 +574,25 @@ module tb_top;
   // input jumps ahead and the held frames go
   longint idle_quiet_since = -1;
   task automatic skip_idle_when_due();
-    if (idle_after < 0 || idle_skipped) return;
+    if (idle_after < 0 || idle_released) return;
+    if (idle_skipped) begin
+      longint unsigned freed;
+      bit swept = 0;
+      if (tb_cycle - idle_polled_at < 5000 && tb_cycle - idle_skipped_at < idle_cycles) return;
+      idle_polled_at = tb_cycle;
+      registers.read_counter(COUNTER_FLOW_SWEEP_FREED, freed);
+      if (scoreboard.expected_counter.exists(COUNTER_FLOW_SWEEP_FREED))
+        swept = freed >= scoreboard.expected_counter[COUNTER_FLOW_SWEEP_FREED];
+      else if (scoreboard.expected_low.exists(COUNTER_FLOW_SWEEP_FREED))
+        swept = freed >= scoreboard.expected_low[COUNTER_FLOW_SWEEP_FREED] ||
+            freed >= FLOW_FREE_LIST;
+      if (!swept && tb_cycle - idle_skipped_at < idle_cycles) return;
+      $display("idle period: frames go on at cycle %0d, %0d cycles after the time jump, with %0d index entries freed by the table sweep",
+               tb_cycle, tb_cycle - idle_skipped_at, freed);
+      idle_released = 1;
+      source.hold_from = -1;
+      return;
+    end
     if (frames[idle_after].last_in_cycle < 0 || scoreboard.outstanding(idle_after) > 0) begin
       idle_quiet_since = -1;
       return;
@@ -557,9 +600,14 @@ module tb_top;
     if (idle_quiet_since < 0) idle_quiet_since = tb_cycle;
     if (tb_cycle - idle_quiet_since < 2000) return;
     idle_skipped = 1;
+    idle_skipped_at = tb_cycle;
+    idle_polled_at = tb_cycle;
     time_skipped_ns += idle_ns;
     $display("idle period: time input moved on by %0d ns at cycle %0d", idle_ns, tb_cycle);
-    source.hold_from = -1;
+    if (idle_cycles == 0) begin
+      idle_released = 1;
+      source.hold_from = -1;
+    end
   endtask
 
   task automatic overload_when_due();
@@ -702,6 +750,8 @@ module tb_top;
     void'($value$plusargs("idle_after=%d", idle_after));
     void'($value$plusargs("idle_ns=%d", idle_ns));
     void'($value$plusargs("flow_timeout=%d", flow_timeout));
+    void'($value$plusargs("idle_cycles=%d", idle_cycles));
+    void'($value$plusargs("flow_sweep_interval=%d", flow_sweep_interval));
     void'($value$plusargs("overload_frame=%d", overload_frame));
     ring_hold = $test$plusargs("ring_hold");
     no_image = $test$plusargs("no_image");
@@ -776,7 +826,7 @@ module tb_top;
       fail($sformatf("frame %0d never came in, so the epoch never switched", epoch_switch_after));
     if (overload_frame >= 0 && overload_step != 2)
       fail($sformatf("frame %0d never went through with OVERLOAD_THRESHOLD at 0", overload_frame));
-    if (idle_after >= 0 && !idle_skipped)
+    if (idle_after >= 0 && !idle_released)
       fail($sformatf("frames up to %0d never left, so no idle period was skipped", idle_after));
 
     // Reset in mid-traffic. Every port is offered a transfer in the first cycle after it:
@@ -796,6 +846,7 @@ module tb_top;
                source.delivered, dram_model.writes);
       lost_before_reset = source.lost.size();
       assert_reset();
+      void'(scoreboard.overtaken_at_reset());
       foreach (frames[i]) scoreboard.excuse(frames[i]);
       if (scoreboard.final_check() != 0) fail("frames that left before the reset were wrong");
       image_generation = 0;
