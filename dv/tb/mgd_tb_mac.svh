@@ -307,6 +307,10 @@ class tb_mac_source;
   // Frames from this index on stay in the MAC until it is cleared
   int hold_from = -1;
 
+  // Held frames stay off the wire too, as a sender that has gone idle, so that a long
+  // hold does not fill the FIFO
+  bit hold_wire;
+
   tb_packet packets[$];
   tb_packet accepted[$];
   tb_packet lost[$];
@@ -416,7 +420,12 @@ class tb_mac_source;
 
   local function void wire_step();
     while (active && next_wire < packets.size() && wire_clock <= real'(tb_cycle)) begin
-      tb_packet packet = packets[next_wire++];
+      tb_packet packet = packets[next_wire];
+      if (hold_wire && hold_from >= 0 && packet.index >= hold_from) begin
+        wire_clock = real'(tb_cycle) + 1.0;
+        break;
+      end
+      next_wire++;
       if (fifo_used + packet.data.size() > fifo_bytes) begin
         lost.push_back(packet);
         if (scoreboard != null) scoreboard.excuse(packet);

@@ -533,6 +533,17 @@ module tb_top;
     end
   endtask
 
+  // Flow tracker counters, shown for the cases that check only some of them
+  task automatic show_flow_counters();
+    string text = "";
+    for (int index = 40; index <= 58; index++) begin
+      longint unsigned value;
+      registers.read_counter(index, value);
+      text = {text, $sformatf(" %0d:%0d", index, value)};
+    end
+    $display("flow tracker counters:%s", text);
+  endtask
+
   // Scan cycles less ceil(L / 4) must be one constant for every scanned packet
   task automatic check_scan_profile();
     logic [31:0] profile;
@@ -710,6 +721,9 @@ module tb_top;
     end
     if (source.lost.size() + lost_before_reset != 0)
       fail($sformatf("%0d frames lost at the MAC source", source.lost.size() + lost_before_reset));
+    if (source.lost.size() != 0)
+      $display("first frame lost at the MAC source: %0d", source.lost[0].index);
+    show_flow_counters();
     lost_before_reset = 0;
     if (sink.protocol_errors + dram_model.errors + host_model.errors + registers.errors != 0)
       fail("bus protocol errors");
@@ -809,6 +823,7 @@ module tb_top;
 
     if (epoch_switch_after >= 0) source.hold_from = epoch_switch_after + 1;
     if (idle_after >= 0) source.hold_from = idle_after + 1;
+    source.hold_wire = idle_cycles > 0;
     if (overload_frame >= 0) source.hold_from = overload_frame;
     if (sink_stall > 0) begin
       sink_ready_percent = sink.ready_percent;
