@@ -308,8 +308,9 @@ and then its right entries, and takes one step every
    as idle when ``now - last_seen`` is more than ``FLOW_TIMEOUT``, with the
    same wrap as the cache's check. A packet of the record that leaves after
    this read ends the step too.
-3. Lock. The row is locked. A lookup of the row waits in I1 while the lock
-   is up, as it waits for an install in I2. The sweep waits until no op of
+3. Lock. A record that is already seen busy (see step 4), or a full free
+   list, ends the step here. Otherwise the row is locked. A lookup of the
+   row waits in I1 while the lock is up, as it waits for an install in I2. The sweep waits until no op of
    the row is in I2, at most 16 cycles, and gives up otherwise.
 4. Check. The row is read again and the entry must not have changed since
    the probe. Then the record must not be cached (a valid way or an open
@@ -327,7 +328,7 @@ on the next pass. A step takes the interval and about five cycles more, so
 a pass over the 2,097,152 entries at the reset interval of 64 takes about
 145 million cycles (0.36 s). A flow is freed within one pass after its
 timeout, once the cache has let go of it. While the free list is full the
-sweep gives up at the commit and frees nothing.
+sweep gives up before the lock and frees nothing.
 
 The lock keeps the sweep consistent with the lookups without a new path
 into I1's search. An op that could name the record (an op of the row in
@@ -1120,8 +1121,8 @@ row in I2 and no install writing a row in the same cycle.
      - tiny build, write responses 400 cycles late: 60 flows idle past the
        timeout, 30 of them get a packet at once, and the cache writes the
        rest back. Exactly the 30 idle ones are freed, then all 60 come back
-       (the 30 from their records). Fails unless the sweep waited on an
-       unanswered write-back (FT-15)
+       (the 30 from their records). Fails unless the sweep met an expired
+       record whose write-back was unanswered (FT-15)
    * - ``flow_sweep_wait``
      - an idle flow G holds the candidate of a packet of flow F (one left
        row and fingerprint) that waits in I2 with every way of G's set in

@@ -460,7 +460,10 @@ module mgd_flow_index
   assign sweep_probe_done = probe_read_q;
   assign sweep_entry = bank_read_data[sweep_right][sweep_slot];
   assign sweep_commit = free_state_q == FREE_COMMIT && !sweep_busy && list_room && !i2_installs[0];
-  assign free_abort = (free_state_q == FREE_WAIT && row_in_i2 && lock_wait_q == ($bits(
+  // A record already seen busy, or a full free list, ends the step before
+  // the lock, so lookups are held only for records that look free
+  assign free_abort = (free_state_q == FREE_IDLE && sweep_free && (sweep_busy || !list_room)) ||
+      (free_state_q == FREE_WAIT && row_in_i2 && lock_wait_q == ($bits(
       lock_wait_q
   ))'(LOCK_WAIT_CYCLES)) ||
       (free_state_q == FREE_CHECK && bank_read_data[sweep_right][sweep_slot] != probe_entry_q) ||
@@ -479,7 +482,7 @@ module mgd_flow_index
       probe_read_q <= sweep_read && free_state_q == FREE_IDLE;
       case (free_state_q)
         FREE_IDLE: begin
-          if (sweep_free) begin
+          if (sweep_free && !free_abort) begin
             free_state_q <= FREE_WAIT;
             lock_q <= 1'b1;
             lock_wait_q <= '0;

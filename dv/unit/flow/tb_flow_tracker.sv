@@ -938,7 +938,7 @@ module tb_flow_tracker;
         writes_open[int'(dram.awid)].push_back(int'((dram.awaddr - flow_table_base) >> 6));
       end
       if (dut.u_index.free_state_q == 2'd1 && dut.u_index.row_in_i2) sweep_lock_waits++;
-      if (dut.u_index.free_state_q == 2'd3 && dut.u_sweep.writeback_busy_q &&
+      if (dut.u_sweep.state_q == 3'd5 && dut.u_sweep.writeback_busy_q &&
           !dut.u_sweep.cached_q) begin
         sweep_writeback_waits++;
       end
