@@ -311,8 +311,9 @@ and then its right entries, and takes one step every
    as idle when ``now - last_seen`` is more than ``FLOW_TIMEOUT``, with the
    same wrap as the cache's check. A packet of the record that leaves after
    this read ends the step too.
-3. Lock. The row is locked. A lookup of the row waits in I1 while the lock
-   is up, as it waits for an install in I2. The sweep waits until no op of
+3. Lock. A record that is already seen busy (see step 4), or a full free
+   list, ends the step here. Otherwise the row is locked. A lookup of the
+   row waits in I1 while the lock is up, as it waits for an install in I2. The sweep waits until no op of
    the row is in I2, at most 16 cycles, and gives up otherwise.
 4. Check. The row is read again and the entry must not have changed since
    the probe. Then the record must not be cached (a valid way or an open
@@ -330,7 +331,7 @@ on the next pass. A step takes the interval and about five cycles more, so
 a pass over the 2,097,152 entries at the reset interval of 64 takes about
 145 million cycles (0.36 s). A flow is freed within one pass after its
 timeout, once the cache has let go of it. While the free list is full the
-sweep gives up at the commit and frees nothing.
+sweep gives up before the lock and frees nothing.
 
 The lock keeps the sweep consistent with the lookups without a new path
 into I1's search. An op that could name the record (an op of the row in
@@ -935,12 +936,20 @@ clock when its estimated slack is negative.
      - 2
      - -223
      - 1,167
-   * - as built (both rows above, late C0 writes, pending-write table)
+   * - both rows above, late C0 writes, pending-write table (without the
+       last sweep change)
      - 1,344,955
      - 207,772
      - 8
      - -270
      - 1,058
+   * - table sweep, a sweep step ends before the lock on a busy record
+       (without the cache changes)
+     - 1,315,705
+     - 207,004
+     - 28
+     - -400
+     - 428
 
 All rows were measured on the same machine with the same tools. The last
 three ran while the machine was loaded far past its cores, so their run
@@ -1032,6 +1041,17 @@ the head should be taken from I2's second slot only, so the search no
 longer feeds it. The second group would go if the write queue kept the
 record number beside the entry. Neither is built, and no timing exception
 is used.
+
+A later change of the sweep alone, measured without the cache changes,
+ends a sweep step before the row lock when the record is busy. It meets
+the clock by the estimate (+28 ps), but with ideal clocks all 200 listed
+endpoints miss, worst -400 ps: 52 start at ``u_index.i1_op_q`` and end in
+the tag stage copy, and 148 start at C1's entry register
+(``u_cache.c1_entry_q``) and end in the entry flops (mostly the
+generations). No listed path passes through the sweep. The change moves no
+path we know of, so we take the gap to the sweep's first run as the
+run-to-run spread noted above and have not checked it further. The merged
+design of both changes has its own row below when it has been run.
 
 Tests
 -----
@@ -1201,8 +1221,8 @@ row in I2 and no install writing a row in the same cycle.
      - tiny build, write responses 400 cycles late: 60 flows idle past the
        timeout, 30 of them get a packet at once, and the cache writes the
        rest back. Exactly the 30 idle ones are freed, then all 60 come back
-       (the 30 from their records). Fails unless the sweep waited on an
-       unanswered write-back (FT-15)
+       (the 30 from their records). Fails unless the sweep met an expired
+       record whose write-back was unanswered (FT-15)
    * - ``flow_sweep_wait``
      - an idle flow G holds the candidate of a packet of flow F (one left
        row and fingerprint) that waits in I2 with every way of G's set in
