@@ -1,9 +1,11 @@
 // Register file, 64-bit statistics counters and interrupt
 //
 // The AXI4-Lite slave serves one access at a time, a write ahead of a read
-// that arrives in the same cycle. Counters add one per increment pulse, and
-// the carry into the high word is registered to keep the adder short, so a
-// low-word read latches the high word with any pending carry folded in.
+// that arrives in the same cycle. Counters add one per increment pulse, or
+// an amount where several sources can count in one cycle (unrecorded events,
+// carry mismatches, drop-flow). The carry into the high word is registered to
+// keep the adder short, so a low-word read latches the high word with any
+// pending carry folded in.
 module mgd_regs
   import mgd_pkg::*;
 (
@@ -63,6 +65,7 @@ module mgd_regs
     input logic [                SLICE_W:0] carry_mismatch_amount,
     input logic                             unrecorded_valid,
     input logic [EVENT_COUNT_W+SLICE_W-1:0] unrecorded_amount,
+    input logic [                      1:0] drop_flow_amount,
     input logic [               SLICES-1:0] profile_valid,
     input logic [                     15:0] profile_value        [SLICES]
 );
@@ -253,6 +256,7 @@ module mgd_regs
     end
     counter_addend[CNT_UNRECORDED] = unrecorded_valid ? 32'(unrecorded_amount) : 32'd0;
     counter_addend[CNT_CARRY_MISMATCH] = 32'(carry_mismatch_amount);
+    counter_addend[CNT_DROP_FLOW] = 32'(drop_flow_amount);
   end
 
   for (genvar index = 0; index < COUNTERS; index++) begin : g_counter

@@ -143,6 +143,7 @@ module mgd_top
   logic [SLICE_W:0] carry_mismatch_amount;
   logic unrecorded_valid;
   logic [EVENT_COUNT_W+SLICE_W-1:0] unrecorded_amount;
+  logic [1:0] drop_flow_amount;
 
   // Table manager
   logic table_load_busy;
@@ -356,6 +357,7 @@ module mgd_top
       .carry_mismatch_amount(carry_mismatch_amount),
       .unrecorded_valid(unrecorded_valid),
       .unrecorded_amount(unrecorded_amount),
+      .drop_flow_amount(drop_flow_amount),
       .profile_valid(slice_scan_done),
       .profile_value(slice_scan_overhead)
   );
@@ -746,7 +748,6 @@ module mgd_top
     counter_increment[CNT_NO_TABLE_FORWARD] = count_no_table_forward;
     counter_increment[CNT_NO_TABLE_DROP] = count_no_table_drop;
     counter_increment[CNT_CLASS_DROP] = count_class_drop;
-    counter_increment[CNT_DROP_FLOW] = count_flow_drop_valid;
     counter_increment[CNT_ALERT_WRITTEN] = alert_count_written;
     counter_increment[CNT_ALERT_DROPPED] = alert_count_ring_drop;
     counter_increment[CNT_ALERT_QUEUE_DROP] = alert_count_queue_drop;
@@ -755,7 +756,12 @@ module mgd_top
       counter_increment[CNT_STAT_GROUP+int'(count_group)] = 1'b1;
     end
     counter_increment = counter_increment | flow_count_pulse;
+    counter_increment[CNT_DROP_FLOW] = 1'b0;
   end
+
+  // The tracker and the release scheduler can both count a drop-flow packet
+  // in one cycle, so the register block takes their sum
+  assign drop_flow_amount = 2'(flow_count_pulse[CNT_DROP_FLOW]) + 2'(count_flow_drop_valid);
 
   // Slices can report in the same cycle, so their amounts are summed
   logic [SLICE_W:0] carry_mismatch_sum;

@@ -1,6 +1,7 @@
 // Register block test: reset values, read and write of every field, W1C
-// interrupts, counter increments with carries into the high word, clear,
-// scan profile, and random register traffic against a model
+// interrupts, counter increments with carries into the high word, amounts
+// from several sources in one cycle, clear, scan profile, and random register
+// traffic against a model
 module tb_regs;
   import mgd_pkg::*;
 
@@ -62,6 +63,7 @@ module tb_regs;
   logic [SLICE_W:0] carry_mismatch_amount = '0;
   logic unrecorded_valid = 1'b0;
   logic [EVENT_COUNT_W+SLICE_W-1:0] unrecorded_amount = '0;
+  logic [1:0] drop_flow_amount = '0;
   logic [SLICES-1:0] profile_valid = '0;
   logic [15:0] profile_value[SLICES];
 
@@ -303,6 +305,20 @@ module tb_regs;
     repeat (3) @(posedge clk);
     read_counter(CNT_CARRY_MISMATCH, value);
     check("carry mismatch counter", value, 64'(5 * SLICES));
+
+    // Drop-flow from the tracker and the release scheduler, alone and in one
+    // cycle, and an increment bit on its index that must not count
+    for (int step = 0; step < 7; step++) begin
+      @(negedge clk);
+      drop_flow_amount = (step % 3 == 0) ? 2'd2 : 2'd1;
+      counter_increment[CNT_DROP_FLOW] = 1'b1;
+    end
+    @(negedge clk);
+    drop_flow_amount = '0;
+    counter_increment[CNT_DROP_FLOW] = 1'b0;
+    repeat (3) @(posedge clk);
+    read_counter(CNT_DROP_FLOW, value);
+    check("drop-flow counter", value, 10);
 
     // Clear, with an increment in the same cycle
     @(negedge clk);
