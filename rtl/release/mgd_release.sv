@@ -11,39 +11,35 @@
 module mgd_release
   import mgd_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    output logic                                sweep_done,
+    input  logic                             clk,
+    input  logic                             rst_n,
+    output logic                             sweep_done,
     // links and direct verdicts from the dispatcher
-    input  logic                                link_valid,
-    output logic                                link_ready,
-    input  release_link_t                       link,
-    input  logic                                direct_valid,
-    output logic                                direct_ready,
-    input  release_verdict_t                    direct,
+    input  logic                             link_valid,
+    output logic                             link_ready,
+    input  release_link_t                    link,
+    input  logic                             direct_valid,
+    output logic                             direct_ready,
+    input  release_verdict_t                 direct,
     // slice verdicts
-    input  logic             [      SLICES-1:0] slice_verdict_valid,
-    output logic             [      SLICES-1:0] slice_verdict_ready,
-    input  verdict_t                            slice_verdict        [SLICES],
+    input  logic             [   SLICES-1:0] slice_verdict_valid,
+    output logic             [   SLICES-1:0] slice_verdict_ready,
+    input  verdict_t                         slice_verdict        [SLICES],
     // egress jobs and drops
-    output logic                                egress_job_valid,
-    input  logic                                egress_job_ready,
-    output pkt_id_t                             egress_job_id,
-    output logic             [   PKT_LEN_W-1:0] egress_job_len,
-    output egress_user_t                        egress_job_user,
-    output logic                                drop_valid,
-    input  logic                                drop_ready,
-    output pkt_id_t                             drop_id,
-    output logic             [   PKT_LEN_W-1:0] drop_len,
-    output drop_reason_e                        drop_reason,
-    output logic                                release_notice_valid,
-    output pkt_id_t                             release_notice_id,
+    output logic                             egress_job_valid,
+    input  logic                             egress_job_ready,
+    output pkt_id_t                          egress_job_id,
+    output logic             [PKT_LEN_W-1:0] egress_job_len,
+    output egress_user_t                     egress_job_user,
+    output logic                             drop_valid,
+    input  logic                             drop_ready,
+    output pkt_id_t                          drop_id,
+    output logic             [PKT_LEN_W-1:0] drop_len,
+    output drop_reason_e                     drop_reason,
+    output logic                             release_notice_valid,
+    output pkt_id_t                          release_notice_id,
     // counter pulses
-    output logic                                count_verdict_valid,
-    output action_e                             count_verdict_action,
-    output logic                                count_group_valid,
-    output logic             [STAT_GROUP_W-1:0] count_group,
-    output logic                                count_flow_drop_valid
+    output logic                             count_flow_drop_valid
 );
 
   localparam int unsigned SOURCES = SLICES + 1;
@@ -142,9 +138,6 @@ module mgd_release
   decision_t slice_decision[SLICES];
   decision_t direct_decision;
   pkt_id_t chosen_id;
-  action_e chosen_action;
-  logic chosen_matched;
-  logic [STAT_GROUP_W-1:0] chosen_group;
   decision_t chosen_decision;
 
   // Pipeline
@@ -208,12 +201,6 @@ module mgd_release
   logic drop_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [QUEUE_COUNT_W-1:0] drop_count;
-
-  // Counters
-  logic count_verdict_valid_q;
-  action_e count_verdict_action_q;
-  logic count_group_valid_q;
-  logic [STAT_GROUP_W-1:0] count_group_q;
 
   // The sweep clears every descriptor after reset, one a cycle, and no
   // operation enters until it is done.
@@ -286,16 +273,10 @@ module mgd_release
   // Chosen slice verdict
   always_comb begin
     chosen_id = slice_verdict[0].id;
-    chosen_action = slice_verdict[0].action;
-    chosen_matched = slice_verdict[0].matched;
-    chosen_group = slice_verdict[0].stat_group;
     chosen_decision = slice_decision[0];
     for (int unsigned slice = 1; slice < SLICES; slice++) begin
       if (verdict_source == SOURCE_W'(slice)) begin
         chosen_id = slice_verdict[slice].id;
-        chosen_action = slice_verdict[slice].action;
-        chosen_matched = slice_verdict[slice].matched;
-        chosen_group = slice_verdict[slice].stat_group;
         chosen_decision = slice_decision[slice];
       end
     end
@@ -610,14 +591,9 @@ module mgd_release
     if (!rst_n) begin
       release_notice_valid  <= 1'b0;
       count_flow_drop_valid <= 1'b0;
-      count_verdict_valid_q <= 1'b0;
-      count_group_valid_q   <= 1'b0;
     end else begin
-      release_notice_valid <= release_en;
+      release_notice_valid  <= release_en;
       count_flow_drop_valid <= release_en && release_inherit && !release_decision.drop;
-      count_verdict_valid_q <= take_verdict && (32'(verdict_source) != DIRECT_SOURCE);
-      count_group_valid_q <= take_verdict && (32'(verdict_source) != DIRECT_SOURCE)
-          && chosen_matched;
     end
   end
 
@@ -625,15 +601,6 @@ module mgd_release
     if (release_en) begin
       release_notice_id <= release_id;
     end
-    if (take_verdict) begin
-      count_verdict_action_q <= chosen_action;
-      count_group_q <= chosen_group;
-    end
   end
-
-  assign count_verdict_valid = count_verdict_valid_q;
-  assign count_verdict_action = count_verdict_action_q;
-  assign count_group_valid = count_group_valid_q;
-  assign count_group = count_group_q;
 
 endmodule

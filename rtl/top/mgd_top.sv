@@ -274,12 +274,6 @@ module mgd_top
   action_e count_verdict_action;
   logic count_group_valid;
   logic [STAT_GROUP_W-1:0] count_group;
-  /* verilator lint_off UNUSEDSIGNAL */  // scan verdicts are counted at completion
-  logic release_count_verdict_valid;
-  action_e release_count_verdict_action;
-  logic release_count_group_valid;
-  logic [STAT_GROUP_W-1:0] release_count_group;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic count_flow_drop_valid;
   logic egress_link_valid;
   logic [CELL_W-1:0] egress_link_cell;
@@ -684,10 +678,6 @@ module mgd_top
       .drop_reason          (release_drop_reason),
       .release_notice_valid (release_notice_valid),
       .release_notice_id    (release_notice_id),
-      .count_verdict_valid  (release_count_verdict_valid),
-      .count_verdict_action (release_count_verdict_action),
-      .count_group_valid    (release_count_group_valid),
-      .count_group          (release_count_group),
       .count_flow_drop_valid(count_flow_drop_valid)
   );
 

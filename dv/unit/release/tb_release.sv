@@ -46,10 +46,6 @@ module tb_release;
   drop_reason_e drop_reason;
   logic release_notice_valid;
   pkt_id_t release_notice_id;
-  logic count_verdict_valid;
-  action_e count_verdict_action;
-  logic count_group_valid;
-  logic [STAT_GROUP_W-1:0] count_group;
   logic count_flow_drop_valid;
 
   mgd_release dut (
@@ -77,10 +73,6 @@ module tb_release;
       .drop_reason(drop_reason),
       .release_notice_valid(release_notice_valid),
       .release_notice_id(release_notice_id),
-      .count_verdict_valid(count_verdict_valid),
-      .count_verdict_action(count_verdict_action),
-      .count_group_valid(count_group_valid),
-      .count_group(count_group),
       .count_flow_drop_valid(count_flow_drop_valid)
   );
 
@@ -138,10 +130,6 @@ module tb_release;
   int unsigned consumed_count;
 
   // Expected counter pulses
-  int unsigned expect_action[4];
-  int unsigned seen_action[4];
-  int unsigned expect_group[STAT_GROUPS];
-  int unsigned seen_group[STAT_GROUPS];
   int unsigned expect_flow_drops_min;
   int unsigned seen_flow_drops;
   int unsigned ambiguous_links;
@@ -218,8 +206,6 @@ module tb_release;
       pkt[n].reason = pkt[n].drop ? DROP_VERDICT : DROP_NONE;
       pkt[n].status = (action == ACTION_ALERT) ? STATUS_ALERTED : STATUS_SCANNED;
       pkt[n].drop_flow = (action == ACTION_DROP_FLOW);
-      expect_action[action]++;
-      if (pkt[n].matched) expect_group[pkt[n].group]++;
     end
   endtask
 
@@ -471,8 +457,6 @@ module tb_release;
   // Counter pulses
   always @(posedge clk) begin
     if (rst_n) begin
-      if (count_verdict_valid) seen_action[count_verdict_action]++;
-      if (count_group_valid) seen_group[count_group]++;
       if (count_flow_drop_valid) seen_flow_drops++;
     end
   end
@@ -670,15 +654,6 @@ module tb_release;
     end
     repeat (20) @(posedge clk);
 
-    foreach (expect_action[a]) begin
-      if (seen_action[a] != expect_action[a]) begin
-        $fatal(1, "action %0d: %0d verdict pulses, expected %0d", a, seen_action[a],
-               expect_action[a]);
-      end
-    end
-    foreach (expect_group[g]) begin
-      if (seen_group[g] != expect_group[g]) $fatal(1, "stat group %0d pulse count", g);
-    end
     if (seen_flow_drops != inherited_drops || seen_flow_drops < expect_flow_drops_min) begin
       $fatal(1, "flow drop pulses %0d, inherited drops %0d", seen_flow_drops, inherited_drops);
     end
