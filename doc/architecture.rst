@@ -262,6 +262,14 @@ Budgets
    * - Minimum-size packets
      - 148.8 Mpps, one every 2.69 cycles. The parser, dispatcher and
        release scheduler take one packet every two cycles
+   * - Minimum-size packets per slice
+     - about one every 14 cycles (0.072 a cycle), because a slice keeps at
+       most four packets between scan start and verdict, which takes about
+       55 cycles. The two slices of ``make pnr`` take 0.144 packets a cycle
+       (57.6 Mpps), so that build does not carry minimum-size packets at
+       line rate. Ten slices would take about 0.72. The rate was measured
+       with a probe on the two-slice top in ``top_flow_reset_seeds``, and no
+       make target reports it
    * - Packet buffer
      - 512 KB, 42 us at 100 Gb/s
    * - Admission reserve
