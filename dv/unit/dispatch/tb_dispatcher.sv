@@ -893,6 +893,8 @@ module tb_dispatcher;
     sent = 0;
     desc = '0;
     flow_desc = '0;
+    // Generations start known, so no X reaches a descriptor in four-state runs
+    foreach (head_gen[c]) head_gen[c] = '0;
     flows = 24;
     next_flow = 0;
     class_drop = 9'h0E0;
