@@ -143,6 +143,7 @@ module mgd_top
   logic [SLICE_W:0] carry_mismatch_amount;
   logic unrecorded_valid;
   logic [EVENT_COUNT_W+SLICE_W-1:0] unrecorded_amount;
+  logic [1:0] drop_flow_amount;
 
   // Table manager
   logic table_load_busy;
@@ -273,12 +274,6 @@ module mgd_top
   action_e count_verdict_action;
   logic count_group_valid;
   logic [STAT_GROUP_W-1:0] count_group;
-  /* verilator lint_off UNUSEDSIGNAL */  // scan verdicts are counted at completion
-  logic release_count_verdict_valid;
-  action_e release_count_verdict_action;
-  logic release_count_group_valid;
-  logic [STAT_GROUP_W-1:0] release_count_group;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic count_flow_drop_valid;
   logic egress_link_valid;
   logic [CELL_W-1:0] egress_link_cell;
@@ -356,6 +351,7 @@ module mgd_top
       .carry_mismatch_amount(carry_mismatch_amount),
       .unrecorded_valid(unrecorded_valid),
       .unrecorded_amount(unrecorded_amount),
+      .drop_flow_amount(drop_flow_amount),
       .profile_valid(slice_scan_done),
       .profile_value(slice_scan_overhead)
   );
@@ -682,10 +678,6 @@ module mgd_top
       .drop_reason          (release_drop_reason),
       .release_notice_valid (release_notice_valid),
       .release_notice_id    (release_notice_id),
-      .count_verdict_valid  (release_count_verdict_valid),
-      .count_verdict_action (release_count_verdict_action),
-      .count_group_valid    (release_count_group_valid),
-      .count_group          (release_count_group),
       .count_flow_drop_valid(count_flow_drop_valid)
   );
 
@@ -746,7 +738,6 @@ module mgd_top
     counter_increment[CNT_NO_TABLE_FORWARD] = count_no_table_forward;
     counter_increment[CNT_NO_TABLE_DROP] = count_no_table_drop;
     counter_increment[CNT_CLASS_DROP] = count_class_drop;
-    counter_increment[CNT_DROP_FLOW] = count_flow_drop_valid;
     counter_increment[CNT_ALERT_WRITTEN] = alert_count_written;
     counter_increment[CNT_ALERT_DROPPED] = alert_count_ring_drop;
     counter_increment[CNT_ALERT_QUEUE_DROP] = alert_count_queue_drop;
@@ -755,7 +746,12 @@ module mgd_top
       counter_increment[CNT_STAT_GROUP+int'(count_group)] = 1'b1;
     end
     counter_increment = counter_increment | flow_count_pulse;
+    counter_increment[CNT_DROP_FLOW] = 1'b0;
   end
+
+  // The tracker and the release scheduler can both count a drop-flow packet
+  // in one cycle, so the register block takes their sum
+  assign drop_flow_amount = 2'(flow_count_pulse[CNT_DROP_FLOW]) + 2'(count_flow_drop_valid);
 
   // Slices can report in the same cycle, so their amounts are summed
   logic [SLICE_W:0] carry_mismatch_sum;
