@@ -10,6 +10,7 @@ module mgd_dispatcher_chk
     input logic                                flow_desc_ready,
     input flow_desc_t                          flow_desc,
     input logic                                fate_valid,
+    input logic             [      CELL_W-1:0] fate_head,
     input logic             [      SLICES-1:0] job_valid,
     input logic             [      SLICES-1:0] job_ready,
     input scan_job_t                           job,
@@ -57,9 +58,22 @@ module mgd_dispatcher_chk
   a_closed_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) !sweep_done |-> !flow_desc_ready);
 
-  // Every descriptor in the tracker has its fate queued
-  a_fate_with_desc :
-  assert property (@(posedge clk) disable iff (!rst_n) flow_desc_valid |-> fate_valid);
+  // A direct verdict reads a fate the scan policy wrote for its head cell
+  logic [CELLS-1:0] fate_written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fate_written_q <= '0;
+    end else begin
+      if (direct_valid && direct_ready) fate_written_q[direct.id.head] <= 1'b0;
+      if (fate_valid) fate_written_q[fate_head] <= 1'b1;
+    end
+  end
+
+  a_direct_fate_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      direct_valid |-> fate_written_q[direct.id.head]);
+
   a_flow_desc_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       flow_desc_valid && !flow_desc_ready |=> flow_desc_valid && $stable(
@@ -161,6 +175,7 @@ bind mgd_dispatcher mgd_dispatcher_chk u_dispatcher_chk (
     .flow_desc_ready(flow_desc_ready),
     .flow_desc(flow_desc),
     .fate_valid(fate_valid),
+    .fate_head(fate_head),
     .job_valid(job_valid),
     .job_ready(job_ready),
     .job(job),

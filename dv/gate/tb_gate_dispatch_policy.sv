@@ -23,7 +23,7 @@ module tb_gate_dispatch_policy;
   pkt_desc_t tracker_desc;
   logic tracker_desc_scan;
   logic fate_valid;
-  logic fate_ready;
+  logic [CELL_W-1:0] fate_head;
   fate_t fate;
   logic count_class_valid;
   pkt_class_e count_class;
@@ -53,7 +53,7 @@ module tb_gate_dispatch_policy;
       .tracker_desc          (tracker_desc),
       .tracker_desc_scan     (tracker_desc_scan),
       .fate_valid            (fate_valid),
-      .fate_ready            (fate_ready),
+      .fate_head             (fate_head),
       .fate                  (fate),
       .count_class_valid     (count_class_valid),
       .count_class           (count_class),
@@ -101,7 +101,6 @@ module tb_gate_dispatch_policy;
     buffer_cells_used = '0;
     image_valid = 1'b1;
     tracker_desc_ready = 1'b1;
-    fate_ready = 1'b1;
 
     repeat (RESET_CYCLES) @(posedge clk);
     #100 rst_n = 1'b1;

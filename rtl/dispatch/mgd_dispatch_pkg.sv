@@ -15,10 +15,6 @@ package mgd_dispatch_pkg;
   // the packet ID, so two packets in the block never look equally old.
   localparam int unsigned ARRIVAL_W = CELL_W + 2;
 
-  // Descriptors between the policy decision and the dispatcher, so inside
-  // the flow tracker
-  localparam int unsigned FATE_DEPTH = 64;
-
   // Fate of a packet that is not scanned
   typedef struct packed {
     logic drop;
@@ -39,7 +35,7 @@ package mgd_dispatch_pkg;
     ready_entry_t entry;
   } successor_t;
 
-  // Job fields and fate of a packet, kept by head cell
+  // Job fields of a packet, kept by head cell
   typedef struct packed {
     logic [PKT_LEN_W-1:0] payload_offset;
     logic [PKT_LEN_W-1:0] payload_len;
@@ -50,7 +46,7 @@ package mgd_dispatch_pkg;
     flow_handle_t flow;
     logic carry_in_use;
     logic carry_out_en;
-    fate_t fate;
+    logic scan;
   } packet_entry_t;
 
   // Operations on the flow order tables

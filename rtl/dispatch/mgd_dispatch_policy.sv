@@ -2,8 +2,9 @@
 //
 // A descriptor is decided from its class and the policy registers as it goes
 // to the flow tracker, which needs to know whether the packet will be
-// scanned. The fate of an unscanned packet waits in a queue and meets the
-// packet again at the dispatcher, because the tracker keeps descriptor order.
+// scanned. The fate of an unscanned packet is written into the dispatcher's
+// fate table by head cell as the descriptor leaves, because the tracker
+// reorders packets of different flows.
 module mgd_dispatch_policy
   import mgd_pkg::*;
   import mgd_dispatch_pkg::*;
@@ -24,9 +25,9 @@ module mgd_dispatch_policy
     input  logic                     tracker_desc_ready,
     output pkt_desc_t                tracker_desc,
     output logic                     tracker_desc_scan,
-    // to the dispatcher
+    // to the dispatcher's fate table
     output logic                     fate_valid,
-    input  logic                     fate_ready,
+    output logic       [ CELL_W-1:0] fate_head,
     output fate_t                    fate,
     // counter pulses
     output logic                     count_class_valid,
@@ -40,21 +41,14 @@ module mgd_dispatch_policy
     output logic                     count_class_drop
 );
 
-  localparam int unsigned FATE_COUNT_W = $clog2(FATE_DEPTH + 1);
-
-  logic desc_take;
-  logic scanned_class;
-  logic class_drop_bit;
-  logic overloaded;
-  logic decide_no_table;
-  logic decide_overload;
-  logic decide_scan;
+  logic  desc_take;
+  logic  scanned_class;
+  logic  class_drop_bit;
+  logic  overloaded;
+  logic  decide_no_table;
+  logic  decide_overload;
+  logic  decide_scan;
   fate_t decide_fate;
-  logic fate_in_ready;
-  logic [$bits(fate_t)-1:0] fate_out;
-  /* verilator lint_off UNUSEDSIGNAL */  // occupancy, watched by the checker
-  logic [FATE_COUNT_W-1:0] fate_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign scanned_class = (desc.pkt_class == CLASS_TCP) || (desc.pkt_class == CLASS_UDP);
   assign class_drop_bit = (32'(desc.pkt_class) < CLASSES) ? class_drop[desc.pkt_class] : 1'b1;
@@ -81,29 +75,26 @@ module mgd_dispatch_policy
     end
   end
 
-  // The descriptor goes on only with room for its fate
-  assign tracker_desc_valid = desc_valid && fate_in_ready;
+  // Closed in reset
+  logic open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
+
+  assign tracker_desc_valid = desc_valid && open_q;
   assign tracker_desc = desc;
   assign tracker_desc_scan = decide_scan;
-  assign desc_ready = tracker_desc_ready && fate_in_ready;
+  assign desc_ready = tracker_desc_ready && open_q;
   assign desc_take = desc_valid && desc_ready;
 
-  mgd_fifo #(
-      .DEPTH(FATE_DEPTH),
-      .WIDTH($bits(fate_t))
-  ) u_fate_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(desc_take),
-      .in_ready(fate_in_ready),
-      .in_data(decide_fate),
-      .out_valid(fate_valid),
-      .out_ready(fate_ready),
-      .out_data(fate_out),
-      .count(fate_count)
-  );
-
-  assign fate = fate_t'(fate_out);
+  assign fate_valid = desc_take;
+  assign fate_head = desc.id.head;
+  assign fate = decide_fate;
 
   // Counter pulses
   always_ff @(posedge clk or negedge rst_n) begin

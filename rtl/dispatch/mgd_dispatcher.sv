@@ -23,7 +23,7 @@ module mgd_dispatcher
     input  flow_desc_t                    flow_desc,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          fate_valid,
-    output logic                          fate_ready,
+    input  logic             [CELL_W-1:0] fate_head,
     input  fate_t                         fate,
     // jobs
     output logic             [SLICES-1:0] job_valid,
@@ -165,6 +165,8 @@ module mgd_dispatcher
   logic i1_holds_carry_q;
   logic [JOB_PTR_W-1:0] i1_index_q;
   packet_entry_t i1_packet;
+  logic [$bits(fate_t)-1:0] i1_fate_raw;
+  fate_t i1_fate;
   logic i1_continue_flow;
   job_out_t i1_job;
   direct_out_t i1_direct;
@@ -213,13 +215,12 @@ module mgd_dispatcher
   logic [$clog2(FINISH_DEPTH+1)-1:0] direct_finish_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Input: a packet is taken with its fate, and leaves the input queue
-  // when its release link and its order link go in the same cycle.
+  // Input: a packet leaves the input queue when its release link and its
+  // order link go in the same cycle.
   logic order_sweep_done;
 
   assign sweep_done = order_sweep_done;
-  assign flow_desc_ready = input_in_ready && order_sweep_done && fate_valid;
-  assign fate_ready = flow_desc_valid && flow_desc_ready;
+  assign flow_desc_ready = input_in_ready && order_sweep_done;
 
   always_comb begin
     input_new = '0;
@@ -249,7 +250,7 @@ module mgd_dispatcher
     input_new.packet.flow = flow_desc.flow;
     input_new.packet.carry_in_use = flow_desc.scan && flow_desc.carry_in_use;
     input_new.packet.carry_out_en = flow_desc.scan && flow_desc.carry_out_en;
-    input_new.packet.fate = flow_desc.scan ? '0 : fate;
+    input_new.packet.scan = flow_desc.scan;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -266,7 +267,7 @@ module mgd_dispatcher
   ) u_input (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(flow_desc_valid && fate_valid && order_sweep_done),
+      .in_valid(flow_desc_valid && order_sweep_done),
       .in_ready(input_in_ready),
       .in_data(input_new),
       .out_valid(input_valid),
@@ -295,6 +296,24 @@ module mgd_dispatcher
       .write_addr(input_head.link.id.head),
       .write_data(input_head.packet)
   );
+
+  // Fate of an unscanned packet by head cell, written by the scan policy as
+  // the descriptor enters the flow tracker, long before the packet issues
+  mgd_ram_1r1w #(
+      .DEPTH(CELLS),
+      .WIDTH($bits(fate_t))
+  ) u_fate_ram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_en(direct_go || job_go),
+      .read_addr(issue_id.head),
+      .read_data(i1_fate_raw),
+      .write_en(fate_valid),
+      .write_addr(fate_head),
+      .write_data(fate)
+  );
+
+  assign i1_fate = i1_packet.scan ? '0 : fate_t'(i1_fate_raw);
 
   // Flow order
   mgd_dispatch_order u_order (
@@ -533,10 +552,10 @@ module mgd_dispatcher
     i1_direct = '0;
     i1_direct.tracked = i1_tracked_q;
     i1_direct.verdict.id = i1_id_q;
-    i1_direct.verdict.drop = i1_packet.fate.drop;
-    i1_direct.verdict.reason = i1_packet.fate.reason;
+    i1_direct.verdict.drop = i1_fate.drop;
+    i1_direct.verdict.reason = i1_fate.reason;
     i1_direct.verdict.status = STATUS_UNSCANNED;
-    i1_direct.verdict.action = i1_packet.fate.drop ? ACTION_DROP : ACTION_PASS;
+    i1_direct.verdict.action = i1_fate.drop ? ACTION_DROP : ACTION_PASS;
   end
 
   mgd_fifo #(

@@ -176,7 +176,7 @@ module mgd_top
   pkt_desc_t policy_desc;
   logic policy_desc_scan;
   logic fate_valid;
-  logic fate_ready;
+  logic [CELL_W-1:0] fate_head;
   mgd_dispatch_pkg::fate_t fate;
   flow_desc_t flow_desc;
   logic flow_desc_valid;
@@ -462,7 +462,7 @@ module mgd_top
       .tracker_desc          (policy_desc),
       .tracker_desc_scan     (policy_desc_scan),
       .fate_valid            (fate_valid),
-      .fate_ready            (fate_ready),
+      .fate_head             (fate_head),
       .fate                  (fate),
       .count_class_valid     (count_class_valid),
       .count_class           (count_class),
@@ -551,7 +551,7 @@ module mgd_top
       .flow_desc_ready (flow_desc_ready),
       .flow_desc       (flow_desc),
       .fate_valid      (fate_valid),
-      .fate_ready      (fate_ready),
+      .fate_head       (fate_head),
       .fate            (fate),
       .job_valid       (slice_job_valid),
       .job_ready       (slice_job_ready),

@@ -34,7 +34,7 @@ module tb_dispatcher;
   pkt_desc_t tracker_desc;
   logic tracker_desc_scan;
   logic fate_valid;
-  logic fate_ready;
+  logic [CELL_W-1:0] fate_head;
   fate_t fate;
   logic count_class_valid;
   pkt_class_e count_class;
@@ -89,7 +89,7 @@ module tb_dispatcher;
       .tracker_desc(tracker_desc),
       .tracker_desc_scan(tracker_desc_scan),
       .fate_valid(fate_valid),
-      .fate_ready(fate_ready),
+      .fate_head(fate_head),
       .fate(fate),
       .count_class_valid(count_class_valid),
       .count_class(count_class),
@@ -110,7 +110,7 @@ module tb_dispatcher;
       .flow_desc_ready(flow_desc_ready),
       .flow_desc(flow_desc),
       .fate_valid(fate_valid),
-      .fate_ready(fate_ready),
+      .fate_head(fate_head),
       .fate(fate),
       .job_valid(job_valid),
       .job_ready(job_ready),
