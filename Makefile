@@ -15,7 +15,7 @@ ELAB_LISTS := $(if $(wildcard rtl/top/*.sv),rtl/mgd_top.f,$(UNIT_LISTS))
 
 # JOBS is the number of processes that test and mutants keep busy. A build
 # compiles with BUILD_JOBS processes and takes up to that many of them. A
-# mutant build mostly hits the compiler cache, so it compiles with one.
+# mutant takes one, and its build compiles with one.
 NPROC := $(shell nproc)
 JOBS ?= $(NPROC)
 BUILD_JOBS ?= $(shell echo $$(( $(NPROC) < 4 ? $(NPROC) : 4 )))
@@ -50,17 +50,47 @@ done; \
 exit $$status
 endef
 
-.PHONY: ci lint test model mutants clean
+.PHONY: ci lint test coverage coverage-report model mutants clean
 
-# lint and elab run beside test, each on one core, with the output of each
-# target kept together. The mutants run inside the test runner, each once the
-# build of its own test has filled the compiler cache, so they share the
-# cores with the long top-level runs.
+# Every check of CI runs side by side with its lines prefixed by its name and
+# printed at once, so that a log cut off early still shows each failure. Each
+# target's status lands in build/ci/, and the last lines give one verdict a
+# target. The test runner also runs the mutants, each once the build of its
+# own test has filled the compiler cache, and writes the coverage data that
+# coverage-report then merges.
+CI_TARGETS := lint elab test coverage-report
+CI_FAILURE_LINES := ^(FAIL|FAILED|BUILD FAILED|GENERATOR FAILED|MUTANT|error|missing)
+
 ci:
-	@$(MAKE) --no-print-directory -k -j 3 --output-sync=target lint elab test TEST_MUTANTS=1
+	@rm -rf build/ci; mkdir -p build/ci; \
+	$(MAKE) --no-print-directory -k -j $(words $(CI_TARGETS)) $(addprefix ci-,$(CI_TARGETS)) \
+	  TEST_MUTANTS=1 COVERAGE=1; \
+	status=0; \
+	for target in $(CI_TARGETS); do \
+	  read -r code seconds <build/ci/$$target.status 2>/dev/null || { code=missing; seconds=0; }; \
+	  if [ "$$code" = 0 ]; then echo "ci: $$target passed in $$seconds s"; continue; fi; \
+	  status=1; echo "ci: $$target FAILED (exit status $$code) in $$seconds s"; \
+	  grep -E '$(CI_FAILURE_LINES)' build/ci/$$target.log 2>/dev/null | tail -n 8 | sed 's/^/    /'; \
+	done >build/ci/verdicts.txt; \
+	cat build/ci/verdicts.txt; \
+	exit $$status
+
+.PHONY: $(addprefix ci-,$(CI_TARGETS))
+$(addprefix ci-,$(CI_TARGETS)): ci-%:
+	@began=$$SECONDS; \
+	$(MAKE) --no-print-directory $* 2>&1 | tee build/ci/$*.log | sed -u 's/^/[$*] /'; \
+	code=$${PIPESTATUS[0]}; \
+	echo "$$code $$((SECONDS - began))" >build/ci/$*.status; \
+	echo "[$*] ended with exit status $$code after $$((SECONDS - began)) s"
+
+# Coverage merges the data of the test run that ends before it
+ci-coverage-report: ci-test
 
 lint:
 	@$(call for_each_top,$(LINT_LISTS),verilator --lint-only -Wall --quiet $$sources --top-module $$top && slang -q -Werror $$sources --top $$top)
+
+RUN_TESTS = python3 dv/run_tests.py -j $(JOBS) --build-jobs $(BUILD_JOBS) \
+  --generate dv/unit/slice/gen_slice.py $(if $(TEST_FILTER),--filter '$(TEST_FILTER)')
 
 # The reference model's own tests run on one core beside the simulations and
 # print when they end.
@@ -69,17 +99,27 @@ test:
 	if [ -d dv/ref/tests ]; then \
 	  (cd dv/ref && python3 -m pytest -q tests) >build/pytest.log 2>&1 & pytest_pid=$$!; \
 	fi; \
-	MAKEFLAGS= python3 dv/run_tests.py -j $(JOBS) --build-jobs $(BUILD_JOBS) \
-	  --generate dv/unit/slice/gen_slice.py \
-	  $(if $(TEST_FILTER),--filter '$(TEST_FILTER)') \
+	MAKEFLAGS= $(RUN_TESTS) $(if $(COVERAGE),--coverage) \
 	  $(if $(TEST_MUTANTS),--mutants --mutant-build-jobs $(MUTANT_BUILD_JOBS)) \
 	  $(if $(MUTANT_IDS),--mutant-ids '$(MUTANT_IDS)') \
 	  --summary build/sim/summary.txt --save-times build/sim/run_times.txt || status=1; \
 	if [ -n "$${pytest_pid:-}" ]; then \
-	  wait $$pytest_pid || status=1; \
-	  cat build/pytest.log; \
+	  if wait $$pytest_pid; then cat build/pytest.log; \
+	  else status=1; cat build/pytest.log; echo "FAIL reference model tests: $$(tail -n 1 build/pytest.log)"; fi; \
 	fi; \
 	exit $$status
+
+# Line and branch coverage of rtl/ and the checkers' cover points, from every
+# test except the ten-slice top's (see dv/run_tests.py). coverage-report only
+# merges and checks the data of the last coverage run.
+coverage:
+	@mkdir -p build; status=0; \
+	MAKEFLAGS= $(RUN_TESTS) --coverage --measured-only --summary build/sim/summary.txt || status=1; \
+	python3 dv/coverage_report.py || status=1; \
+	exit $$status
+
+coverage-report:
+	@python3 dv/coverage_report.py
 
 model:
 	bash dv/murphi/run.sh

@@ -7,6 +7,7 @@ import importlib.util
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -30,10 +31,25 @@ VERILATOR_FLAGS = [
 LIST_FLAGS = {
     "dv/tb/tb_top_small.f": ["-MAKEFLAGS", "OPT_FAST=-O2"],
 }
+# Line and branch coverage and the checkers' cover properties. Toggle
+# coverage stays off: it is not a requirement and slows the runs most. The
+# counters keep Verilator from splitting some always blocks, which it then
+# reports as circular logic (UNOPTFLAT) in the top level. Such logic is
+# evaluated until it settles, so only speed suffers.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT"]
+# Lists built without coverage in a coverage run. The ten-slice top runs the
+# same RTL lines as the two-slice top and is the longest chain of CI, so its
+# builds and runs are kept as fast as they can be.
+NO_COVERAGE_LISTS = ["dv/tb/tb_top.f"]
+COVERAGE_DIR = ROOT / "build/coverage"
 PASS_LINE = "TEST PASSED"
+# Mutant verdicts that do not fail the run
+MUTANT_GOOD = ("KILLED", "WAIVED", "OPEN")
 TIMES = ROOT / "dv/run_times.txt"
 # Order of work for a build, test or mutant that dv/run_times.txt does not list
 DEFAULT_SECONDS = 60
+# Wall-clock limit of a run, as a multiple of its CPU limit
+WALL_FACTOR = 4
 
 
 class Test:
@@ -125,14 +141,24 @@ def build_cost(filelist):
     return size
 
 
-def build_name(filelist, top, coverage):
+def measured(filelist, args):
+    return args.coverage and filelist not in NO_COVERAGE_LISTS
+
+
+def build_name(filelist, top, args):
     name = f"{top}-{Path(filelist).stem}"
-    return name + "-coverage" if coverage else name
+    return name + "-coverage" if measured(filelist, args) else name
 
 
-def run_command(command, log, timeout=None, **options):
+def run_command(command, log, timeout=None, cpu_limit=None, **options):
     """Exit code of a command, or None after a time-out, and the CPU seconds of
-    the command and every process it waited for. The output goes to log."""
+    the command and every process it waited for. The output goes to log.
+
+    A command with a CPU limit is stopped by the kernel when it has used that
+    many CPU seconds, so that a busy machine does not make a run time out.
+    """
+    if cpu_limit is not None:
+        command = ["sh", "-c", f'ulimit -t {int(cpu_limit)} && exec "$@"', "sh", *command]
     with open(log, "w") as out:
         process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, **options)
         deadline = None if timeout is None else time.monotonic() + timeout
@@ -150,29 +176,30 @@ def run_command(command, log, timeout=None, **options):
     # The status is taken here, so the Popen object must not wait again
     process.returncode = os.waitstatus_to_exitcode(status)
     seconds = usage.ru_utime + usage.ru_stime
+    if cpu_limit is not None and process.returncode in (-signal.SIGXCPU, -signal.SIGKILL) \
+            and seconds >= cpu_limit - 1:
+        timed_out = True
     return (None if timed_out else process.returncode), seconds
 
 
 def build(key, args, compile_jobs, ungrouped):
     """The binary or an error message, and the CPU seconds of the build."""
     filelist, top = key
-    name = build_name(filelist, top, args.coverage)
+    name = build_name(filelist, top, args)
     mdir = ROOT / "build/sim" / name
     mdir.mkdir(parents=True, exist_ok=True)
     command = ["verilator", *VERILATOR_FLAGS, *LIST_FLAGS.get(filelist, []), "-f", filelist,
                "--top-module", top, "--Mdir", str(mdir), "--build-jobs", str(compile_jobs)]
-    if args.coverage:
-        command.append("--coverage")
+    if measured(filelist, args):
+        command += COVERAGE_FLAGS
     # Verilator joins the C++ of all modules into one file per compile job
-    # unless told otherwise. Kept apart, the files of unchanged modules stay
-    # the same under a mutant, so the compiler cache serves them.
+    # unless told otherwise. A mutant build compiles with one job, and one
+    # file of a whole testbench would take the compiler far longer than the
+    # files kept apart.
     if ungrouped:
         command += ["--output-groups", "0"]
-    environment = dict(os.environ)
-    if "OBJCACHE" not in environment and shutil.which("ccache"):
-        environment["OBJCACHE"] = "ccache"
     log = mdir / "build.log"
-    code, seconds = run_command(command, log, cwd=ROOT, env=environment)
+    code, seconds = run_command(command, log, cwd=ROOT)
     binary = mdir / f"V{top}"
     if code != 0 or not binary.exists():
         return (None, f"build failed, see {log.relative_to(ROOT)}"), seconds
@@ -200,15 +227,15 @@ def run(test, binary, args):
     logdir.mkdir(parents=True, exist_ok=True)
     command = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{test.seed}",
                *test.plusargs]
-    if args.coverage:
-        coverage = ROOT / "build/coverage" / f"{test.name}.dat"
-        coverage.parent.mkdir(parents=True, exist_ok=True)
-        command.append(f"+verilator+coverage+file+{coverage}")
+    if measured(test.filelist, args):
+        command.append(f"+verilator+coverage+file+{COVERAGE_DIR / (test.name + '.dat')}")
     log = logdir / f"{test.name}.log"
-    code, seconds = run_command(command, log, timeout=args.timeout, cwd=ROOT)
+    # The wall-clock limit only catches a run that stops using the CPU
+    code, seconds = run_command(command, log, timeout=WALL_FACTOR * args.timeout,
+                                cpu_limit=args.timeout, cwd=ROOT)
     output = log.read_text(errors="replace")
     if code is None:
-        return f"time-out after {args.timeout} s", seconds
+        return f"time-out after {seconds:.0f} CPU seconds (limit {args.timeout})", seconds
     if code != 0:
         detail = first_error(output)
         return f"exit code {code}" + (f": {detail}" if detail else ""), seconds
@@ -233,16 +260,27 @@ def read_times():
     return times
 
 
-def schedule(tests, args, mutant_rows=(), judge=None):
+def classify(test, reason, known):
+    """PASS, XPASS, XFAIL or FAIL, and the text that follows the test name."""
+    # A known failure is listed for a failed check, never for a run that could not finish
+    if test.name in known and reason and (reason.startswith("build failed")
+                                          or reason.startswith("time-out")):
+        return "FAIL", f"{test.name} ({reason}, and it is listed as a known failure for another reason)"
+    if test.name in known:
+        return ("XFAIL", f"{test.name} ({known[test.name]})") if reason else ("XPASS", test.name)
+    return ("FAIL", f"{test.name} ({reason})") if reason else ("PASS", test.name)
+
+
+def schedule(tests, args, mutant_rows=(), judge=None, known=None):
     """Build and run with at most args.jobs processes busy.
 
     A build takes up to --build-jobs slots, and its compiler runs
     --build-jobs processes even when it got fewer slots. A test run and a
-    mutant take one slot each. A test waits for its own build, and a mutant
-    for the build of its test, which fills the compiler cache for it. Of the
-    jobs that may start, the one that leads the longest chain of work starts
-    first: a build counts its own time and that of its longest test or
-    mutant. The times come from dv/run_times.txt, so the ten-slice build and
+    mutant take one slot each. A test waits for its own build, and a mutant,
+    which builds its own copy, may start at once. Of the jobs that may start,
+    the one that leads the longest chain of work starts first: a build
+    counts its own time and that of its longest test, and a mutant its own
+    time. The times come from dv/run_times.txt, so the ten-slice build and
     the long top-level runs start early and the short jobs fill the gaps at
     the end. A job that the file does not list counts a minute, and ties go
     to the larger build. The first build spends its first minutes in
@@ -252,14 +290,7 @@ def schedule(tests, args, mutant_rows=(), judge=None):
     times = read_times()
     keys = list(dict.fromkeys((test.filelist, test.top) for test in tests))
     test_keys = {test.name: (test.filelist, test.top) for test in tests}
-    waiting_mutants = {}
-    ready_mutants = []
-    for row in mutant_rows:
-        key = test_keys.get(row["test"])
-        if key:
-            waiting_mutants.setdefault(key, []).append(row)
-        else:
-            ready_mutants.append(row)
+    ready_mutants = list(mutant_rows)
 
     def test_estimate(test):
         if ("test", test.name) in times:
@@ -273,9 +304,10 @@ def schedule(tests, args, mutant_rows=(), judge=None):
 
     def build_estimate(key):
         after = [test_estimate(test) for test in tests if test_keys[test.name] == key]
-        after += [mutant_estimate(row) for row in waiting_mutants.get(key, [])]
-        name = build_name(key[0], key[1], args.coverage)
-        return times.get(("build", name), DEFAULT_SECONDS) + max(after, default=0)
+        name = build_name(key[0], key[1], args)
+        # A coverage build takes about as long as the plain one
+        seconds = times.get(("build", name), times.get(("build", name.removesuffix("-coverage"))))
+        return (seconds or DEFAULT_SECONDS) + max(after, default=0)
 
     cost = {key: build_cost(key[0]) for key in keys}
     priority = {key: (build_estimate(key), cost[key]) for key in keys}
@@ -323,8 +355,7 @@ def schedule(tests, args, mutant_rows=(), judge=None):
                     compile_jobs = max(args.build_jobs, slots) if first else args.build_jobs
                     used = 1 if first else min(build_slots, free)
                     print(f"{stamp()} build {item[1]} ({item[0]})", flush=True)
-                    future = pool.submit(build, item, args, compile_jobs,
-                                         args.ungrouped or item in waiting_mutants)
+                    future = pool.submit(build, item, args, compile_jobs, args.ungrouped)
                 elif kind == "test":
                     ready_tests.remove(item)
                     used = 1
@@ -346,19 +377,19 @@ def schedule(tests, args, mutant_rows=(), judge=None):
                     timings.append((begun - start, seconds, cpu, kind, Path(item).stem, item))
                     print(f"{stamp()} ran {item} in {seconds:.0f} s", flush=True)
                     if outcome != 0:
-                        print(f"GENERATOR FAILED {item}: see build/sim/{Path(item).stem}.log")
+                        print(f"GENERATOR FAILED {item}: see build/sim/{Path(item).stem}.log",
+                              flush=True)
                         failed_scripts.append(item)
                     generating = any(entry[0] == "generate" for entry in running.values())
                 elif kind == "build":
-                    name = build_name(item[0], item[1], args.coverage)
+                    name = build_name(item[0], item[1], args)
                     timings.append((begun - start, seconds, cpu, kind, name, f"{item[1]} ({item[0]})"))
                     binary, error = outcome
                     print(f"{stamp()} built {item[1]} ({item[0]}) in {seconds:.0f} s"
                           + (f": {error}" if error else ""), flush=True)
                     mine = [test for test in tests if test_keys[test.name] == item]
-                    ready_mutants += waiting_mutants.pop(item, [])
                     if error:
-                        print(f"BUILD FAILED {item[1]} ({item[0]}): {error}")
+                        print(f"BUILD FAILED {item[1]} ({item[0]}): {error}", flush=True)
                         for test in mine:
                             results[test.name] = "build failed"
                     else:
@@ -366,11 +397,17 @@ def schedule(tests, args, mutant_rows=(), judge=None):
                 elif kind == "mutant":
                     timings.append((begun - start, seconds, cpu, kind, item["id"], item["id"]))
                     verdicts[item["id"]] = outcome
-                    print(f"{stamp()} ran mutant {item['id']} in {seconds:.0f} s", flush=True)
+                    print(f"{stamp()} ran mutant {item['id']} in {seconds:.0f} s: {outcome[0]}"
+                          + ("" if outcome[0] in MUTANT_GOOD else f" ({outcome[1]})"), flush=True)
                 else:
                     timings.append((begun - start, seconds, cpu, kind, item.name, item.name))
                     results[item.name] = outcome
-                    print(f"{stamp()} ran {item.name} in {seconds:.0f} s", flush=True)
+                    word, text = classify(item, outcome, known or {})
+                    if word == "FAIL":
+                        print(f"{stamp()} FAIL {text} after {seconds:.0f} s", flush=True)
+                    else:
+                        print(f"{stamp()} ran {item.name} in {seconds:.0f} s"
+                              + (" (known failure)" if word == "XFAIL" else ""), flush=True)
     write_timing(timings, time.monotonic() - start, args)
     return ([results[test.name] for test in tests], [verdicts[row["id"]] for row in mutant_rows],
             failed_scripts)
@@ -427,16 +464,19 @@ def main():
     parser.add_argument("-j", type=int, default=1, dest="jobs",
                         help="processes busy at once, a build counting as --build-jobs")
     parser.add_argument("--coverage", action="store_true",
-                        help="build with --coverage and write data under build/coverage/")
+                        help="build with line, branch and user coverage and write one file a test "
+                             "under build/coverage/")
+    parser.add_argument("--measured-only", action="store_true",
+                        help="with --coverage, leave out the tests whose builds have no coverage")
     parser.add_argument("--build-jobs", type=int, default=min(4, os.cpu_count() or 1))
-    parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per test")
-    parser.add_argument("--summary", help="also write the closing line to this file")
+    parser.add_argument("--timeout", type=int, default=900, help="CPU seconds per test")
+    parser.add_argument("--summary", help="also write the failures and closing lines to this file")
     parser.add_argument("--mutants", action="store_true",
                         help="also run the mutants of dv/mutants/enabled.txt, as dv/mutants/run.py does")
     parser.add_argument("--mutant-ids", help="comma-separated mutant ids to run")
     parser.add_argument("--mutant-build-jobs", type=int, default=1)
     parser.add_argument("--ungrouped", action="store_true",
-                        help="compile the C++ of each module on its own, as builds that mutants reuse do")
+                        help="compile the C++ of each module on its own, as mutant builds do")
     parser.add_argument("--save-times", help="write the seconds of every job to this file")
     parser.add_argument("--generate", action="append", metavar="SCRIPT",
                         help="Python script that writes test inputs, run before any test starts")
@@ -451,6 +491,8 @@ def main():
             print(f"note: dv/known_failures.txt names {name}, which no tests.txt defines")
     if args.filter:
         tests = [test for test in tests if re.search(args.filter, test.name)]
+    if args.measured_only:
+        tests = [test for test in tests if measured(test.filelist, args)]
     if args.list:
         for test in tests:
             print(f"{test.name} {test.filelist} {test.top} {' '.join(test.plusargs)}".rstrip())
@@ -473,43 +515,49 @@ def main():
                                          build_jobs=args.mutant_build_jobs)
 
         def judge(row):
-            verdict = mutant_run.judge(row, mutant_args)
+            verdict = mutant_run.settle(row, *mutant_run.judge(row, mutant_args))
             return verdict, mutant_run.CPU_SECONDS.get(row["id"], 0.0)
 
-    reasons, verdicts, failed_scripts = schedule(tests, args, mutant_rows, judge)
-    if mutant_rows:
-        mutant_failed |= mutant_run.report(mutant_rows, verdicts)
+    if args.coverage:
+        shutil.rmtree(COVERAGE_DIR, ignore_errors=True)
+        COVERAGE_DIR.mkdir(parents=True)
+    reasons, verdicts, failed_scripts = schedule(tests, args, mutant_rows, judge, known)
 
-    passed = failed = expected = 0
+    counts = {"PASS": 0, "XPASS": 0, "XFAIL": 0, "FAIL": 0}
+    failures = []
+    manifest = []
     for test, reason in zip(tests, reasons):
-        # A known failure is listed for a failed check, never for a run that could not finish
-        if test.name in known and reason and (reason == "build failed" or reason.startswith("time-out")):
-            failed += 1
-            print(f"FAIL {test.name} ({reason}, and it is listed as a known failure for another reason)")
-        elif test.name in known:
-            if reason:
-                expected += 1
-                print(f"XFAIL {test.name} ({known[test.name]})")
-            else:
-                passed += 1
-                print(f"XPASS {test.name}")
-        elif reason:
-            failed += 1
-            print(f"FAIL {test.name} ({reason})")
-        else:
-            passed += 1
-            print(f"PASS {test.name}")
-
+        word, text = classify(test, reason, known)
+        counts[word] += 1
+        print(f"{word} {text}")
+        if word == "FAIL":
+            failures.append(f"FAIL {text}")
+        if args.coverage:
+            state = {"PASS": "passed", "XPASS": "passed", "XFAIL": "known-failure",
+                     "FAIL": "failed"}[word]
+            manifest.append(f"{test.name} {state if measured(test.filelist, args) else 'not-measured'}")
     for script in failed_scripts:
-        failed += 1
-        print(f"FAIL {script} (exit code not 0, so the tests that read its output are not valid)")
-    print(f"known failures: {expected}")
-    closing = f"{passed} passed, {failed} failed"
-    print(closing)
+        failures.append(f"FAIL {script} (exit code not 0, so the tests that read its output are not valid)")
+    if args.coverage:
+        (COVERAGE_DIR / "tests.txt").write_text("\n".join(manifest) + "\n")
+
+    # Failures and verdicts come last, so that the end of a log shows them
+    closing = [f"tests: {counts['PASS'] + counts['XPASS']} passed, {len(failures)} failed, "
+               f"{counts['XFAIL']} known failures"]
+    if mutant_rows:
+        mutant_failed |= mutant_run.report(mutant_rows, verdicts, closing=False)
+        failures += [f"MUTANT {verdict} {row['id']} ({row['test']}): {detail}"
+                     for row, (verdict, detail) in zip(mutant_rows, verdicts)
+                     if verdict not in MUTANT_GOOD]
+        closing.append(mutant_run.totals(mutant_rows, verdicts))
+    elif mutant_failed:
+        failures.append("MUTANT table not usable, see the error above")
+    for line in failures + closing:
+        print(line)
     if args.summary:
         Path(args.summary).parent.mkdir(parents=True, exist_ok=True)
-        Path(args.summary).write_text(closing + "\n")
-    return 1 if failed or mutant_failed else 0
+        Path(args.summary).write_text("\n".join(failures + closing) + "\n")
+    return 1 if failures or mutant_failed else 0
 
 
 if __name__ == "__main__":

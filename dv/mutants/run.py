@@ -102,25 +102,36 @@ def select(table, units_text=None, ids_text=None):
     return selected, None
 
 
-def report(selected, verdicts):
-    """Print one line a row and the totals; True when a row failed."""
+def settle(row, verdict, detail):
+    """The verdict after the row's own status: a waived or open survivor."""
+    if verdict == "SURVIVED" and row["status"].startswith("waived:"):
+        return "WAIVED", row["status"]
+    # A survivor still waiting for its test is a listed known issue
+    if verdict == "SURVIVED" and row["status"].startswith("open:"):
+        return "OPEN", row["status"]
+    return verdict, detail
+
+
+def totals(selected, verdicts):
     counts = {}
+    for row, (verdict, detail) in zip(selected, verdicts):
+        verdict = settle(row, verdict, detail)[0]
+        counts[verdict] = counts.get(verdict, 0) + 1
+    order = ["KILLED", "SURVIVED", "WAIVED", "OPEN", "DOES NOT BUILD", "TIMED OUT", "LINE GONE",
+             "NO VERDICT"]
+    return "mutants: " + ", ".join(f"{counts.get(name, 0)} {name.lower()}" for name in order)
+
+
+def report(selected, verdicts, closing=True):
+    """Print one line a row, and the totals unless the caller prints them; True when a row failed."""
     failed = False
     for row, (verdict, detail) in zip(selected, verdicts):
-        if verdict == "SURVIVED" and row["status"].startswith("waived:"):
-            verdict = "WAIVED"
-            detail = row["status"]
-        # A survivor still waiting for its test is a listed known issue
-        elif verdict == "SURVIVED" and row["status"].startswith("open:"):
-            verdict = "OPEN"
-            detail = row["status"]
-        counts[verdict] = counts.get(verdict, 0) + 1
+        verdict, detail = settle(row, verdict, detail)
         failed |= verdict not in ("KILLED", "WAIVED", "OPEN")
         where = f"{row['unit']} {row['file']}:{row['line']}"
         print(f"{verdict} {row['id']} ({where}) {detail}")
-    order = ["KILLED", "SURVIVED", "WAIVED", "OPEN", "DOES NOT BUILD", "TIMED OUT", "LINE GONE",
-             "NO VERDICT"]
-    print("mutants: " + ", ".join(f"{counts.get(name, 0)} {name.lower()}" for name in order))
+    if closing:
+        print(totals(selected, verdicts))
     return failed
 
 
@@ -143,26 +154,19 @@ def main():
         print("mutants: no unit is enabled in dv/mutants/enabled.txt, so none ran")
         return 0
 
-    # The mutants of one test run one after the other, so that the first
-    # fills the compiler cache for the rest. The chains of the largest builds
-    # start first, so that they do not run alone at the end.
+    # Every mutant builds its own copy in full, so the largest builds start
+    # first and do not run alone at the end
     lists = {test.name: test.filelist for test in run_tests.read_tests()}
-    chains = {}
-    for row in selected:
-        chains.setdefault(row["test"], []).append(row)
 
-    def chain_cost(rows):
-        filelist = lists.get(rows[0]["test"])
-        return (run_tests.build_cost(filelist) if filelist else 0) * len(rows)
+    def cost(row):
+        filelist = lists.get(row["test"])
+        return run_tests.build_cost(filelist) if filelist else 0
 
-    def run_chain(rows):
-        return [(row["id"], judge(row, args)) for row in rows]
-
-    order = sorted(chains.values(), key=chain_cost, reverse=True)
+    order = sorted(selected, key=cost, reverse=True)
     found = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for results in pool.map(run_chain, order):
-            found.update(results)
+        for row, verdict in zip(order, pool.map(lambda row: judge(row, args), order)):
+            found[row["id"]] = verdict
     verdicts = [found[row["id"]] for row in selected]
     return 1 if report(selected, verdicts) else 0
 
