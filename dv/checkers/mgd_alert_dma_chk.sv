@@ -39,6 +39,10 @@ module mgd_alert_dma_chk
   assert property (@(posedge clk) !rst_n ##1 !rst_n |->
     !count_written && !count_ring_drop && !count_queue_drop && !irq_dropped);
 
+  // Test plan cover points
+  c_ring_full_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) count_ring_drop);
+
 endmodule
 
 bind mgd_alert_dma mgd_alert_dma_chk #(.SOURCES(SOURCES)) u_mgd_alert_dma_chk (.*);

@@ -42,6 +42,13 @@ module mgd_buffer_writer_chk
   a_cells_used_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(cells_used) <= CELLS);
 
+  // Test plan cover points
+  c_ingress_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) ingress_tvalid && !ingress_tready);
+  // Sampled without disable, so that the cycle that enters reset is seen
+  c_reset_mid_frame :
+  cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(in_frame_q));
+
 endmodule
 
 bind mgd_buffer_writer mgd_buffer_writer_chk u_buffer_writer_chk (

@@ -98,6 +98,10 @@ module mgd_egress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       egress_tvalid |-> egress_tuser.status != 2'd3);
 
+  // Test plan cover points
+  c_egress_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) egress_tvalid && !egress_tready);
+
 endmodule
 
 bind mgd_egress mgd_egress_chk u_egress_chk (

@@ -56,6 +56,12 @@ module mgd_engine_slice_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       verdict_valid && verdict_ready |-> epoch_busy[verdict.epoch]);
 
+  // Test plan cover points
+  c_carry_mismatch :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_valid && verdict.carry_mismatch);
+  c_both_epochs_in_slice :
+  cover property (@(posedge clk) disable iff (!rst_n) epoch_count_0 != '0 && epoch_count_1 != '0);
+
 endmodule
 
 bind mgd_engine_slice mgd_engine_slice_chk #(

@@ -78,6 +78,12 @@ module mgd_flow_cache_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       mismatch && reject_count == 2'(REJECTS) |-> !rematch_push && out_push && !out_tracked);
 
+  // Test plan cover points
+  c_evict :
+  cover property (@(posedge clk) disable iff (!rst_n) evict);
+  c_false_match_return :
+  cover property (@(posedge clk) disable iff (!rst_n) rematch_push);
+
 endmodule
 
 bind mgd_flow_cache mgd_flow_cache_chk u_flow_cache_chk (

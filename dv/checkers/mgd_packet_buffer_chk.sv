@@ -221,6 +221,10 @@ module mgd_packet_buffer_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       take && last_take_valid_q |-> take_bank != last_take_bank_q || others_empty);
 
+  // Test plan cover points
+  c_urgent_read_beside_egress :
+  cover property (@(posedge clk) disable iff (!rst_n) |(read_valid & read_urgent) && egress_read_valid);
+
 endmodule
 
 bind mgd_packet_buffer mgd_packet_buffer_chk u_packet_buffer_chk (

@@ -144,6 +144,23 @@ module mgd_parser_chk
   c_desc_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) desc_valid && !desc_ready);
 
+  // Test plan cover points
+  c_class_truncated :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && desc_ready && desc.pkt_class == CLASS_TRUNCATED);
+  c_class_bad_length :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && desc_ready && desc.pkt_class == CLASS_BAD_LENGTH);
+  c_class_too_deep :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && desc_ready && desc.pkt_class == CLASS_TOO_DEEP);
+  c_class_fragment :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && desc_ready && desc.pkt_class == CLASS_FRAGMENT);
+  c_class_mac_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && desc_ready && desc.pkt_class == CLASS_MAC_ERROR);
+
 endmodule
 
 bind mgd_parser mgd_parser_chk #(

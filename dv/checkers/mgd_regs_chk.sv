@@ -44,6 +44,10 @@ module mgd_regs_chk
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !csr_awready && !csr_arready && !csr_bvalid && !csr_rvalid);
 
+  // Test plan cover points
+  c_read_beside_write :
+  cover property (@(posedge clk) disable iff (!rst_n) csr_arvalid && csr_awvalid && csr_wvalid);
+
 endmodule
 
 bind mgd_regs mgd_regs_chk u_mgd_regs_chk (.*);

@@ -127,6 +127,12 @@ module mgd_release_chk
   a_one_release :
   assert property (@(posedge clk) disable iff (!rst_n) !(egress_push && drop_push));
 
+  // Test plan cover points
+  c_released_after_predecessor :
+  cover property (@(posedge clk) disable iff (!rst_n) op_valid_s1 && op_kind_s1 == 2'd2);
+  c_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) drop_valid && drop_ready);
+
 endmodule
 
 bind mgd_release mgd_release_chk u_release_chk (

@@ -130,6 +130,12 @@ module mgd_table_manager_chk
   a_error_single :
   assert property (@(posedge clk) disable iff (!rst_n) load_error_pulse |=> !load_error_pulse);
 
+  // Test plan cover points
+  c_image_rejected :
+  cover property (@(posedge clk) disable iff (!rst_n) load_error_pulse);
+  c_load_while_scanning :
+  cover property (@(posedge clk) disable iff (!rst_n) load_busy && slice_epoch_busy[0][active_epoch]);
+
 endmodule
 
 bind mgd_table_manager mgd_table_manager_chk #(

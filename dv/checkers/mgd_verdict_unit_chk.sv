@@ -82,6 +82,14 @@ module mgd_verdict_unit_chk
       verdict_valid && verdict.qualifying > EVENT_COUNT_W'(RECORD_EVENTS)
       |-> verdict_unrecorded_valid);
 
+  // Test plan cover points
+  c_events_past_record :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      verdict_unrecorded_valid && verdict_unrecorded != '0);
+  c_drop_flow_verdict :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict.action == ACTION_DROP_FLOW);
+
 endmodule
 
 bind mgd_verdict_unit mgd_verdict_unit_chk #(

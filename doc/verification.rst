@@ -1,0 +1,160 @@
+Verification
+============
+
+Every test is a line of a ``tests.txt`` file under ``dv/``: its name, the
+file list of its testbench, the top module and its plusargs, with a fixed
+seed. ``dv/run_tests.py`` builds each testbench once with Verilator and runs
+every test of it. A test passes when the simulator exits cleanly and its last
+line is ``TEST PASSED``. Assertions are on in every build, and the bound
+checkers in ``dv/checkers/`` carry the concurrent assertions and the cover
+points below. A test that fails for a known reason is listed in
+``dv/known_failures.txt`` with that reason. It is still run, and it fails the
+run again if it stops failing in that way (time-out or build failure).
+
+The runner limits each test to 900 CPU seconds (``--timeout``) and stops a
+run that has used four times that in wall-clock time. The CPU limit does not
+move with the load of the machine, and the testbenches have their own cycle
+watchdogs, so the limit only catches a simulator that never ends.
+
+Checks
+------
+
+``make ci`` runs these targets side by side:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Target
+     - Check
+   * - ``lint``
+     - Verilator ``-Wall`` and slang on each shipped build.
+   * - ``elab``
+     - The whole design read by synthesis, with no latch, loop, undriven or
+       multiply driven net.
+   * - ``test``
+     - Every registered test, the reference model's own tests, and the
+       mutants of ``dv/mutants/mutants.csv``.
+   * - ``coverage-report``
+     - Line and branch coverage of ``rtl/`` and the cover points, from the
+       data that ``test`` wrote.
+
+Each line of the log starts with the name of its target, and the runner
+prints each failure when it happens. The last lines of ``make ci`` give one
+verdict a target, with the failure lines of each target that failed. They
+are also kept in ``build/ci/verdicts.txt``, and each target's own output in
+``build/ci/``.
+
+Coverage
+--------
+
+We measure line and branch coverage with Verilator (``--coverage-line``) and
+count the cover points with ``--coverage-user``. Toggle coverage is off
+because nothing asks for it and it slows the runs most. ``make coverage``
+builds every testbench with coverage, except the ten-slice top
+(``dv/tb/tb_top.f``), runs its tests and merges the data. In ``make ci`` the
+same coverage builds give both the test verdicts and the coverage data, so
+nothing is built twice. The ten-slice top-level tests are built and run
+without coverage, because they are the longest chain of CI and run the same
+RTL lines as the two-slice top. So coverage comes from every unit test, the
+testbench model tests and every two-slice top-level test.
+
+``dv/coverage_report.py`` keeps the points of files under ``rtl/`` and the
+cover points of ``dv/checkers/``. It counts a line or branch once however
+many instances or testbenches ran it, merges the tests with
+``verilator_coverage``, and takes the line and branch totals of each unit
+from ``verilator_coverage --report summary``. The report goes to
+``build/coverage/report.txt`` and the annotated sources to
+``build/coverage/merged/annotated/``. Verilator counts statements of
+procedural blocks (lines) and the arms of ``if`` and ``else`` (branches).
+Continuous assignments carry no point.
+
+The goal is 90% of lines and 90% of branches over ``rtl/``, and every cover
+point hit. The target fails below either figure, when a cover point is never
+hit, when a test that feeds coverage fails, wrote no data or wrote a line that
+does not parse, and when an RTL file with procedural code has no point in any
+build. A known failure's data are not counted. No line is excluded.
+
+Cover points
+------------
+
+A cover point is a labelled ``cover property`` in a bound checker. Points in a
+``generate`` loop are counted once for all of its iterations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Point
+     - Checker
+     - Case
+   * - ``c_class``
+     - parser
+     - a descriptor of any packet class
+   * - ``c_class_truncated``, ``c_class_bad_length``, ``c_class_too_deep``, ``c_class_fragment``, ``c_class_mac_error``
+     - parser
+     - a descriptor of each error class
+   * - ``c_credit_exhausted``
+     - parser
+     - the parser holds off the buffer writer
+   * - ``c_frames_back_to_back``
+     - parser
+     - two frame starts in consecutive cycles
+   * - ``c_desc_stalled``
+     - parser
+     - a descriptor waits for the scan policy
+   * - ``c_ingress_backpressure``
+     - buffer writer
+     - ingress beat held off
+   * - ``c_reset_mid_frame``
+     - buffer writer
+     - reset while a frame is being written
+   * - ``c_urgent_read_beside_egress``
+     - packet buffer
+     - an urgent engine read in the same cycle as an egress read
+   * - ``c_list_near_capacity``, ``c_append_while_pop``, ``c_append_to_emptying_list``
+     - dispatcher ready list
+     - a ready list within two cells of full, and appends that meet a pop
+   * - ``c_continued``, ``c_carry_read``, ``c_job_with_choice``, ``c_reason``
+     - dispatcher
+     - a job that continues the slice's flow, a job that reads its carry,
+       a job that more than one slice can take, and each hold reason
+   * - ``c_carry_mismatch``
+     - engine slice
+     - a carry-in whose tags do not match, so the scan starts at the root
+   * - ``c_both_epochs_in_slice``
+     - engine slice
+     - packets of both epochs in one slice after a switch
+   * - ``c_events_past_record``
+     - verdict unit
+     - more qualifying events than the record holds
+   * - ``c_drop_flow_verdict``
+     - verdict unit
+     - a drop-flow verdict
+   * - ``c_released_after_predecessor``
+     - release scheduler
+     - a packet released when its flow predecessor has gone
+   * - ``c_drop``
+     - release scheduler
+     - a dropped packet's cells freed without egress
+   * - ``c_egress_backpressure``
+     - egress
+     - egress beat held off
+   * - ``c_image_rejected``
+     - table manager
+     - a table image rejected by its header, length or CRC check
+   * - ``c_load_while_scanning``
+     - table manager
+     - an image load while slice 0 scans under the active epoch
+   * - ``c_evict``
+     - flow cache
+     - a context evicted
+   * - ``c_false_match_return``
+     - flow cache
+     - a lookup returned after a fingerprint false match
+   * - ``c_ring_full_drop``
+     - alert DMA
+     - an alert record dropped on a full ring
+   * - ``c_read_beside_write``
+     - registers
+     - a register read and write in the same cycle

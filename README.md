@@ -93,15 +93,24 @@ detectors and an output detector keyed by state.
 
 ## Running the checks
 
-The test command is `make ci`, which runs `lint`, `elab` and `test` side by
-side, with the mutants of `dv/mutants/mutants.csv` run by the test runner.
-`.ci/run` installs what they need (perl, tshark and ccache from Debian,
-scapy and pytest from PyPI) and then runs it. `make model` runs the Murphi
-models (rumur from Debian), and `make synth` synthesizes the units and both
-tops. Neither is part of CI. Functional top-level tests run the `make pnr`
-build with its two slices (`dv/tb/tb_top_small.f`), and the tests that
+The test command is `make ci`. It runs `lint`, `elab`, `test` and
+`coverage-report` side by side, with the mutants of
+`dv/mutants/mutants.csv` run by the test runner, and ends with one verdict
+line per target. `.ci/run` installs what they need (perl and tshark from
+Debian, scapy and pytest from PyPI) and then runs it. `make model` runs the
+Murphi models (rumur from Debian), and `make synth` synthesizes the units and
+both tops. Neither is part of CI. Functional top-level tests run the `make
+pnr` build with its two slices (`dv/tb/tb_top_small.f`), and the tests that
 measure the targets run all ten slices (`dv/tb/tb_top.f`). The commands of
 the synthesis and simulation tools stand in `tools/`.
+
+In CI every testbench except the ten-slice top is built once with line,
+branch and user coverage, and those builds give both the test verdicts and
+the coverage data. So coverage comes from every unit test, every testbench
+model test and every two-slice top-level test that passes, and not from the
+ten-slice runs. `make coverage` runs the same tests on their own. The
+verification document (`doc/verification.rst`) describes the checks, the
+coverage goals and the cover points.
 
 ## Measured results
 
