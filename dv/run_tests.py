@@ -511,7 +511,7 @@ def main():
             mutant_rows = []
         elif not mutant_rows:
             print("mutants: no unit is enabled in dv/mutants/enabled.txt, so none ran")
-        mutant_args = argparse.Namespace(work=mutant_run.WORK, timeout=600,
+        mutant_args = argparse.Namespace(work=mutant_run.WORK, timeout=args.timeout,
                                          build_jobs=args.mutant_build_jobs)
 
         def judge(row):

@@ -143,7 +143,7 @@ def main():
     parser.add_argument("-j", type=int, default=1, dest="jobs", help="mutants run in parallel")
     parser.add_argument("--build-jobs", type=int, default=min(4, os.cpu_count() or 1))
     parser.add_argument("--work", type=Path, default=WORK, help="where the copies go")
-    parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per test")
+    parser.add_argument("--timeout", type=int, default=900, help="CPU seconds per test")
     args = parser.parse_args()
 
     selected, error = select(args.table, args.units, args.ids)
