@@ -12,9 +12,13 @@ points below. A test that fails for a known reason is listed in
 run again if it stops failing in that way (time-out or build failure).
 
 The runner limits each test to 900 CPU seconds (``--timeout``) and stops a
-run that has used four times that in wall-clock time. The CPU limit does not
-move with the load of the machine, and the testbenches have their own cycle
-watchdogs, so the limit only catches a simulator that never ends.
+run that has taken twenty times that in wall-clock time. The CPU limit does
+not move with the load of the machine, and the testbenches have their own
+cycle watchdogs, so the limit only catches a simulator that never ends. A
+time-out fails the test, and it never kills a mutant. For example the mutant
+that stops the slice's verdict queue (M019) is caught by the cycle watchdog
+of ``engine_slice_smoke`` after 400,000 cycles and 65 CPU seconds, which took
+222 s of wall-clock time under a load of about 30 on 8 cores.
 
 Checks
 ------

@@ -48,8 +48,9 @@ MUTANT_GOOD = ("KILLED", "WAIVED", "OPEN")
 TIMES = ROOT / "dv/run_times.txt"
 # Order of work for a build, test or mutant that dv/run_times.txt does not list
 DEFAULT_SECONDS = 60
-# Wall-clock limit of a run, as a multiple of its CPU limit
-WALL_FACTOR = 4
+# Wall-clock limit of a run, as a multiple of its CPU limit. A mutant's test
+# under a load of about 35 on 8 cores got one ninth of a core.
+WALL_FACTOR = 20
 
 
 class Test:
