@@ -65,7 +65,7 @@ testbench model tests and every two-slice top-level test.
 
 ``dv/coverage_report.py`` keeps the points of files under ``rtl/`` and the
 cover points of ``dv/checkers/``. It counts a line or branch once however
-many instances or testbenches ran it, merges the tests with
+many instances, parameter sets or testbenches ran it, merges the tests with
 ``verilator_coverage``, and takes the line and branch totals of each unit
 from ``verilator_coverage --report summary``. The report goes to
 ``build/coverage/report.txt`` and the annotated sources to

@@ -137,9 +137,10 @@ def main():
     counted, notes, problems = read_manifest()
     excluded = read_exclusions()
 
-    # Keep the RTL's points and the checkers' cover points. The hierarchy
-    # field is set to the module, so that a line run in a unit testbench and
-    # in the top level is one point.
+    # Keep the RTL's points and the checkers' cover points. The page and
+    # hierarchy fields are set to the module's own name, without the suffix
+    # that Verilator gives each parameter set, so that a line run in any
+    # instance, parameter set or testbench is one point.
     normalized = []
     for name in counted:
         path = DATA / f"{name}.dat"
@@ -152,7 +153,10 @@ def main():
             user = point["f"].startswith("dv/checkers/") and point["t"] == "user"
             if not (rtl or user):
                 continue
-            point["h"] = point["page"].split("/", 1)[-1]
+            kind, _, module = point["page"].partition("/")
+            module = module.split("__")[0]
+            point["page"] = f"{kind}/{module}"
+            point["h"] = module
             kept.append(f"C '{join(point)}' {count}")
         target = out / f"{name}.dat"
         target.write_text(HEADER + "\n" + "\n".join(kept) + "\n")
