@@ -59,6 +59,7 @@ endef
 # own test has filled the compiler cache, and writes the coverage data that
 # coverage-report then merges.
 CI_TARGETS := lint elab test coverage-report
+CI_TARGETS += formal
 CI_FAILURE_LINES := ^(FAIL|FAILED|BUILD FAILED|GENERATOR FAILED|MUTANT|error|missing)
 
 ci:
