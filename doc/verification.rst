@@ -162,3 +162,72 @@ A cover point is a labelled ``cover property`` in a bound checker. Points in a
    * - ``c_read_beside_write``
      - registers
      - a register read and write in the same cycle
+
+Measured coverage
+-----------------
+
+A full ``make coverage`` has not run to the end yet. The figures below come
+from the coverage builds of every unit and testbench model test (117 passed,
+``buffer_thin_bank`` left out as a known failure) and five two-slice
+top-level tests (``top_flow_reset_mid``, ``top_flow_split_slices``,
+``top_flow_timeout``, ``top_flow_truncated_options``, ``top_flow_unscanned``),
+merged by ``dv/coverage_report.py``. The other two-slice top-level tests were
+not in this measurement. Counts are Verilator's points, not source lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - alert
+     - 100.0% (52 of 52)
+     - 100.0% (78 of 78)
+   * - buffer
+     - 100.0% (52 of 52)
+     - 98.2% (108 of 110)
+   * - common
+     - 100.0% (16 of 16)
+     - 100.0% (42 of 42)
+   * - dispatch
+     - 100.0% (53 of 53)
+     - 100.0% (108 of 108)
+   * - engine
+     - 99.3% (150 of 151)
+     - 100.0% (248 of 248)
+   * - flow
+     - 100.0% (206 of 206)
+     - 99.1% (432 of 436)
+   * - parser
+     - 96.9% (63 of 65)
+     - 95.2% (59 of 62)
+   * - regs
+     - 96.6% (85 of 88)
+     - 97.0% (64 of 66)
+   * - release
+     - 100.0% (54 of 54)
+     - 97.6% (123 of 126)
+   * - table
+     - 98.0% (48 of 49)
+     - 100.0% (70 of 70)
+   * - top
+     - 100.0% (7 of 7)
+     - 94.4% (17 of 18)
+   * - verdict
+     - 100.0% (29 of 29)
+     - 100.0% (56 of 56)
+   * - total
+     - 99.1% (815 of 822)
+     - 98.9% (1405 of 1420)
+
+29 of the 32 cover points were hit. ``c_list_near_capacity`` (dispatcher
+ready list), ``c_frames_back_to_back`` (parser) and ``c_load_while_scanning``
+(table manager) were not, so the target fails on this data. The points not
+reached are in ``mgd_parser_ip.sv`` (lines 85, 86 and 93), ``mgd_parser_capture.sv``
+(77 and 86), ``mgd_regs.sv`` (127, 131, 200, 349 and 479),
+``mgd_buffer_writer.sv`` (214 and 226), ``mgd_flow_cache.sv`` (520, 531 and
+1074), ``mgd_flow_dram.sv`` (357), ``mgd_egress.sv`` (122),
+``mgd_egress_queue.sv`` (72 and 75), ``mgd_scan_feeder.sv`` (301),
+``mgd_table_manager.sv`` (287) and ``mgd_top.sv`` (769). Some of them may be
+reached by the two-slice top-level tests that were not in this measurement.
