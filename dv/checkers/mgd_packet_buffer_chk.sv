@@ -254,6 +254,10 @@ module mgd_packet_buffer_chk
     assert property (@(posedge clk) disable iff (!rst_n) 32'(free_wait_q) <= URGENT_FREE_WAIT_MAX);
   end
 
+  // Test plan cover points
+  c_urgent_read_beside_egress :
+  cover property (@(posedge clk) disable iff (!rst_n) |(read_valid & read_urgent) && egress_read_valid);
+
 endmodule
 
 bind mgd_packet_buffer mgd_packet_buffer_chk u_packet_buffer_chk (
