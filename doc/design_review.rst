@@ -124,7 +124,7 @@ responses.
        read stale DRAM data.
      - high
      - The miss waits for the write response.
-     - ``make model`` (both models), ``flow_evict_remiss`` (delayed write responses), ``top_flow_evict_remiss`` (known failure, new flows paced by the 32 write-back slots when write responses are 1,000 cycles late)
+     - ``make model`` (both models), ``flow_evict_remiss`` (delayed write responses), ``top_flow_evict_remiss`` (known failure, new flows paced by the DRAM model's 64 outstanding writes when write responses are up to 1,000 cycles late)
    * - DR-14
      - An epoch switch while a jumbo is mid-scan and its flow's next packet
        waits.

@@ -342,7 +342,7 @@ displacements of the row can not be in I2 while the row is written, so
 none of them writes back an old copy of the row over the freed entry, and
 a displacement in C0 never meets an entry that the sweep freed.
 
-The sweep asks the write-back slots for its record through a query port of
+The sweep asks the pending-write table for its record through a query port of
 its own, beside the one that displacement uses, and looks the record up in
 the cache's tags and valid and open-miss bits, one set a cycle. Both
 answers are registered, so the check stays off C0 and the tag stage. A
@@ -950,6 +950,12 @@ clock when its estimated slack is negative.
      - 28
      - -400
      - 428
+   * - as built (both changes above)
+     - 1,354,405
+     - 207,772
+     - -83
+     - -98
+     - 364
 
 All rows were measured on the same machine with the same tools. The last
 three ran while the machine was loaded far past its cores, so their run
@@ -1051,7 +1057,11 @@ the tag stage copy, and 148 start at C1's entry register
 generations). No listed path passes through the sweep. The change moves no
 path we know of, so we take the gap to the sweep's first run as the
 run-to-run spread noted above and have not checked it further. The merged
-design of both changes has its own row below when it has been run.
+design of both changes (the last row of the table) misses by the estimate,
+-83 ps, from I1's first flag (``u_index.i1_first_q``) through the candidate
+search into the tag stage copy (``u_cache.way_idle_q``), and by 98 ps with
+ideal clocks. It was run once, so how much of the gap to the two changes is
+the run-to-run spread is not known.
 
 Tests
 -----

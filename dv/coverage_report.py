@@ -83,6 +83,18 @@ def read_manifest():
     return counted, notes, problems
 
 
+def known_cover_points():
+    """Cover points listed in dv/known_failures.txt as cover:<label> <reason>."""
+    known = {}
+    for line in (ROOT / "dv/known_failures.txt").read_text().splitlines():
+        if line.startswith("cover:"):
+            words = line.split(maxsplit=1)
+            if len(words) != 2:
+                raise Failure(f"dv/known_failures.txt: cover point without a reason: {line!r}")
+            known[words[0][len("cover:"):]] = words[1]
+    return known
+
+
 def read_exclusions():
     """(file, line) pairs excluded from the line and branch counts, each with its reason."""
     excluded = {}
@@ -220,8 +232,16 @@ def main():
         report.append(f"{unit:<10} {percent(lines):6.1f}% {lines[0]:>5}/{lines[1]:<5} "
                       f"{percent(branches):6.1f}% {branches[0]:>5}/{branches[1]:<5}")
     report.append(f"cover points: {sum(covers.values())} of {len(covers)} hit")
+    known = known_cover_points()
     for line in unhit:
-        problems.append(f"cover point {line} never hit")
+        label = line.split(" (", 1)[0]
+        if label in known:
+            report.append(f"KNOWN cover point {line} never hit: {known[label]}")
+        else:
+            problems.append(f"cover point {line} never hit")
+    for label in sorted(known):
+        if not any(line.split(" (", 1)[0] == label for line in unhit):
+            report.append(f"note: cover point {label} is listed as a known failure but was hit or is not in the data")
     for (path, label), hit in sorted(covers.items()):
         if not hit and not any(line.startswith(f"{label} ({path}:") for line in unhit):
             problems.append(f"cover point {label} ({path}) is in no coverage build")

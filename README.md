@@ -52,7 +52,9 @@ detectors and an output detector keyed by state.
   while at least three banks hold free cells.
 - Scan policy (class, no-image and overload policies with their counters)
   and a dispatcher with per-flow order, flow holds until the carry write is
-  acknowledged, and late binding of packets to the least-loaded slice.
+  acknowledged, and late binding of packets to the least-loaded slice. The
+  fate of an unscanned packet is kept by head cell, so it stays with its
+  packet when the flow tracker reorders packets of different flows.
 - Engine slices (10 at full size) on the rebuilt matching tables: four
   positions a cycle, TriBiCa chunk, short, pair, suffix and output
   detectors, the one-cycle chain step with its continuation RAM and 16
@@ -77,10 +79,12 @@ detectors and an output detector keyed by state.
 - AXI4-Lite registers, 64-bit counters per port, per action, per statistics
   group and for every drop, scan profile register and a level interrupt.
 - Flow tracker between the scan policy and the dispatcher: flow index of two
-  banks of rows of eight with a 64-entry stash and a record pool, cleared
-  after reset before ingress opens, 4,096-entry write-back context cache
-  with an aging sweep, 32 outstanding DRAM misses with reordered responses,
-  joined misses and write-back ordering, DRAM error responses counted and
+  banks of rows of eight with a 64-entry stash and a record pool, refilled
+  by a table sweep that frees flows idle past `FLOW_TIMEOUT` and moves stash
+  entries into freed row entries, cleared after reset before ingress opens,
+  4,096-entry write-back context cache with an aging sweep, 32 outstanding
+  DRAM misses with reordered responses, joined misses, 64 write-backs in
+  flight with a re-miss of the same record waiting for its response, DRAM error responses counted and
   the flow restarted, TCP sequence cases, carry, drop-flow and dropped range
   at completion, per-flow order kept through fingerprint false matches. The
   DRAM master carries every record read and write-back.
@@ -124,77 +128,92 @@ model at 150 ns (60 cycles) with reordered responses.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Latency, last byte in to first byte out, 99.9th percentile, IMIX at 100 Gb/s, 1,200 frames over 1,024 flows | 1,200 cycles | 587 cycles (p50 234, max 616), no frame lost | `make test` (`top_imix_1024_latency`) |
-| The same over 8 flows | reported beside it | 1,886 cycles (p50 406), no frame lost | `make test` (`top_imix_8_latency`) |
-| Loss at 100 Gb/s, eight flows, 64- to 9,216-byte frames | no loss | 640 of 640 frames out | `make test` (`top_flow_eight_flows`) |
-| 4,096 new flows of 64-byte frames back to back (148.8 Mpps) | no loss | 4,096 of 4,096 frames out, p99.9 148 cycles | `make test` (`top_flow_new_4096`) |
-| Twelve jumbo flows over ten slices | no loss | 96 of 96 frames out | `make test` (`top_flow_twelve_jumbos`) |
+| Latency, last byte in to first byte out, 99.9th percentile, IMIX at 100 Gb/s, 1,200 frames over 1,024 flows | 1,200 cycles | @IMIX1024@ | `make test` (`top_imix_1024_latency`) |
+| The same over 8 flows | reported beside it | @IMIX8@ | `make test` (`top_imix_8_latency`) |
+| Loss at 100 Gb/s, eight flows, 64- to 9,216-byte frames | no loss | @EIGHT@ | `make test` (`top_flow_eight_flows`) |
+| 4,096 new flows of 64-byte frames back to back (148.8 Mpps) | no loss | @NEW4096@ | `make test` (`top_flow_new_4096`) |
+| Twelve jumbo flows over ten slices | no loss | @JUMBO@ | `make test` (`top_flow_twelve_jumbos`) |
 | Scan cycles less `max(1, ceil(L/4))`, over every packet of a run | constant | 43 cycles for every packet | `make test` (`top_*`, `slice_*`, `engine_*`) |
 | Linked minimum-size packets through the release scheduler | 148.8 Mpps | 200 Mpps, one every two cycles | `make test` (`release_rate`) |
-| 4,096 new flows of minimum-size packets, flow tracker alone | 2.69 cycles a packet (148.8 Mpps) | 1.97 cycles on an empty index, 2.57 with the record pool empty | `make test` (`flow_new_flows`, `flow_new_flows_full`) |
+| 4,096 new flows of minimum-size packets, flow tracker alone | 2.69 cycles a packet (148.8 Mpps) | 1.95 cycles on an empty index, 2.55 with the record pool empty | `make test` (`flow_new_flows`, `flow_new_flows_full`) |
 | Flow index placement, 1,000,000 live flows, five seeds | no displacement | no stash use, no displacement, fullest row 6 of 8 | `make test` (`test_placement.py`) |
 | Chain step alone at full size (continuation RAM, compare, 16 ranges, select), ASAP7 slow corner, 2.5 ns | no negative slack | +445 ps by the estimate, +597 ps with ideal clocks | `make synth` (`chain_step`) |
-| Units, synthesis estimate | no negative slack | 0 ps (chain resolver) to +895 ps (scan policy); the flow tracker misses, -114 ps | `make synth` |
-| Full top before the flow tracker was wired in, ten slices | no negative slack | +42 ps by the estimate, -447 ps with ideal clocks, 3,915,250 cells | `make synth` (`top`) |
-| `make pnr` top with the flow tracker, two slices | no negative slack | -858 ps by the estimate (parser header walk) | `make synth` (`top_pnr`) |
+| Units, synthesis estimate | no negative slack | 0 ps (chain resolver) to +895 ps (scan policy); the flow tracker misses, -83 ps | `make synth` |
+| Full top with the flow tracker, ten slices, engine slice kept | no negative slack | -28 ps by the estimate on the kept slice's data input, -160 ps with ideal clocks, 5,535,527 cells, 4.7 GB | `make synth` (`top`) |
+| `make pnr` top with the flow tracker, two slices | no negative slack | +12 ps by the estimate, -323 ps with ideal clocks (flow tracker) | `make synth` (`top_pnr`) |
+| Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 9 of 13 units meet; no DRC violation and no unrouted net in any; hold misses in the alert DMA (-42 ps), TriBiCa lookup `ADDR_W` 14 (-8 ps), scan lane (-222 ps, and setup -21 ps) and chain step (-517 ps) | `make pnr` |
+| Routed netlists against their RTL | equivalent | 13 of 13 equivalent | `make pnr` |
+| Routed units started from X, control outputs after reset | every control output known | scan policy yes; egress no (`egress_tlast`) | `make pnr` |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
-| Mutants killed | all but at most 2 waived | 32 killed, 2 waived as equivalent, 3 open | `make mutants` |
+| Formal proofs | proved | 6 of 6 pass: 4 full proofs, release and dispatch order bounded at 17 and 16 cycles; 13 of 15 deliberate faults caught | `make formal` |
+| Line and branch coverage of `rtl/` | 90% | @COVERAGE@ | `make ci` (`coverage-report`) |
+| Mutants killed | all but at most 2 waived | @MUTANTS@ | `make ci` (`test`) |
 | Murphi message and pipeline models | no error | no error, 3,249,680 and 533,180 states | `make model` |
-| CI run on 8 cores, before coverage | half an hour | 19 min 28 s at a load average below 1 | `.ci/run` |
-| Simulation time with coverage builds, `top_headers` | reported | 1.46 times the CPU time of the plain build (77.8 s against 53.4 s) | `make coverage` build, run by hand |
+| CI run on 8 cores | half an hour | @CITIME@ | `.ci/run` |
 
-The synthesis estimate is not sign-off: hold, the fast corner, `make pnr`
-and the equivalence check have not been run.
+The synthesis estimate is not sign-off, and the layout figures are those of
+single units, not of the block (see `syn/results.rst`).
 
 ## Known issues
 
-- The flow tracker meets the 2.5 ns clock at full size by the synthesis
-  estimate only narrowly (+8 ps), and misses by 270 ps with ideal clocks.
-  The failing paths run from the index's registered patch select through
-  the candidate search into the cache's tag stage copy, and from the DRAM
-  write queue into the write address. The next steps are written in the
-  flow-tracking specification, section Synthesis (`make synth`, run
-  `flow_tracker`).
-- The `make pnr` top with the flow tracker misses by the synthesis estimate,
-  -858 ps, on the parser's header walk (`u_ip.walk_state_s1` to
-  `walk_state`), which meets in the parser's own run; the flow tracker
-  follows at about -830 ps. Not fixed yet (`make synth`, run `top_pnr`).
-- The full-size top with the flow tracker was not synthesized to the end:
-  two runs stopped out of memory at 12.6 GB on the shared machine. The last
-  full top that finished is the design before the tracker was wired in and
-  before the buffer, dispatcher and slice changes that came with it. It met
-  by the estimate (+42 ps).
-- The flow tracker lacks the table sweep that frees records idle past
-  `FLOW_TIMEOUT` back to the pool (`FLOW_SWEEP_INTERVAL` is unused), and
-  stash entries never move back to a row. Without the sweep the pool runs
-  dry after 1,048,576 new flows (8,192 in `make pnr`), and every later new
-  flow displaces an idle one. FT-15, FT-16 and FT-25 are not run.
+- The flow tracker misses the 2.5 ns clock at full size by the synthesis
+  estimate, -83 ps (-98 ps with ideal clocks), from I1's first flag through
+  the candidate search into the cache's tag stage copy. Its cache and index
+  changes each met the clock when run alone (+8 ps and +28 ps). After two
+  restructures of this path the next step is written in the flow-tracking
+  specification, section Synthesis (`make synth`, run `flow_tracker`).
+- The full top with the flow tracker misses by the estimate, -28 ps, from
+  the packet buffer's read return registers into the kept engine slices,
+  and was run before the table sweep, the pending-write table and the
+  dispatcher's fate table. It keeps the engine slice as one module, so the
+  paths across the slice's border are not timed whole (`make synth`, run
+  `top`). A flat run needs about 15 GB and was not made.
+- Layout (`make pnr`, unit by unit): units with large RAM macros get large
+  dies, their clock tree arrives 280 to 860 ps after the clock port, and the
+  50 ps minimum input delay then leaves hold misses at input ports in the
+  alert DMA, the TriBiCa lookup at `ADDR_W` 14, the scan lane (with a setup
+  miss caused by its hold buffers) and the chain step. The fix is in the
+  port budgets of the constraints, which were not changed. The RAM macros
+  are abstracts scaled from the ASAP7 fakeram. The whole block, the flow
+  tracker, the engine slice, the chain resolver, the verdict unit, the scan
+  engine, the chain lane and the packet buffer (45,000 to 3.9 million cells)
+  are not laid out, and no top-level test has run on a synthesized netlist.
+- `tb_gate_egress`: in the routed egress started from X, `egress_tlast`
+  stays unknown after reset while `egress_tvalid` is 0, because it is read
+  straight from the beat queue's storage, which has no reset.
+- The table sweep frees at most one index entry every `FLOW_SWEEP_INTERVAL`
+  cycles (plus about five), only records the context cache has let go of,
+  and none while its 128-entry free list is full, so after many flows go
+  idle at once a new flow can still displace an idle one. Idle flows in the
+  stash are freed only after moving to a row. The last-seen times are an
+  on-chip array of 1,048,576 by 24 bits.
+- `top_flow_pool_recycle`: every frame is tracked and no flow is displaced,
+  but 15 flows that come back after `FLOW_TIMEOUT` and before the sweep
+  reaches them restart in place (`FLOW_TIMEOUTS` 15, `FLOW_NEW` 10,057),
+  which the specification allows and the flow model does not expect (0 and
+  10,072).
 - Flow tracker limits found by reasoning or by the Murphi models, not seen
-  in tests: a lookup waiting in I2 holds every later lookup; false matches
-  return through a four-entry queue that can stop lookups when it fills
-  while the index stage is full; a packet passes untracked after a fourth
-  false match (seen only with equal flow seeds); order through false
+  in tests: a lookup waiting in I2 holds every later lookup, and a sweep's
+  row lock can hold a lookup in I1 while the install ahead waits for a way;
+  false matches return through a four-entry queue that can stop lookups when
+  it fills while the index stage is full; a packet passes untracked after a
+  fourth false match (seen only with equal flow seeds); order through false
   matches holds only while one of eight return slots is free, and the FT-27
   test passed on the RTL before the return slots too, so it has not shown
   the fault; a write-back answered with an error leaves a stale record that
   a later miss trusts. The entry state is about 160,000 flops.
-- With the tracker in the top level, the two-slice build loses frames at
-  the MAC source under thousands of new flows of minimum-size frames at
-  line rate (`top_flow_set_in_flight` 1,541 of 5,003, `top_flow_reset_resume`
-  about 1,540, `top_flow_reset_seeds` 972 of 4,096). The ten-slice
-  `top_flow_new_4096` loses none. The cause is not established; a fifth new
-  flow on a context-cache set whose four ways all have packets in flight
-  holding every later lookup is the suspected one.
+- The two-slice (`make pnr`) build scans minimum-size packets at 0.144 a
+  cycle (57.6 Mpps), because each slice keeps four packets between scan
+  start and verdict, so under thousands of new flows of minimum-size frames
+  at line rate it fills the context cache with packets in flight and the MAC
+  source loses frames (`top_flow_set_in_flight` 1,541 of 5,003,
+  `top_flow_reset_resume` 1,540, `top_flow_reset_seeds` 972 of 4,096). The
+  ten-slice `top_flow_new_4096` loses none.
 - `top_flow_evict_remiss`: every one of its 5,000 new flows evicts a dirty
   record, and with write responses up to 1,000 cycles late the DRAM model,
   which takes at most 64 writes outstanding, answers about one write per 9
-  cycles. New flows arrive every 2.69 cycles, so the MAC source still loses
-  2,319 of 5,003 frames although the tracker keeps 64 write-backs in flight.
-- The drop-flow counter (38) ORs the tracker's pulse and the release
-  scheduler's, so two pulses in one cycle count once (found by reasoning).
-- The engine delay rings still reset their pointers to the slice index, so
-  synthesis may merge low pointer bits across slices as it did the scan
-  timing counter (found by reasoning).
+  cycles. New flows arrive every 2.69 cycles, so the MAC source loses 2,319
+  of 5,003 frames although the tracker keeps 64 write-backs in flight.
 - `buffer_thin_bank`: a jumbo frame admitted with three banks holding free
   cells, two of them nearly empty, then writes alternately into the other
   two, and ten urgent engines on one of them wait past the 11-cycle bound.
@@ -211,16 +230,27 @@ and the equivalence check have not been run.
   output or suffix keys exceed the detectors (for example `EVIL` in every
   second chunk of 8,191 signatures of 128 bytes needs 131,057 output keys).
 - The scan pipeline's fixed part is 43 cycles. The verdict queue is 4 deep,
-  and a slice's throughput on minimum-size packets was not measured alone.
+  which limits a slice to about 0.07 minimum-size packets a cycle.
 - The Murphi message model leaves out drop-flow, the dropped range,
   generations and liveness, so that it finishes within five minutes, and
-  the pipeline model has no index. Its cases FT-25 to FT-27 are written;
-  FT-26 and FT-27 have unit tests, FT-25 waits for the table sweep.
+  the pipeline model has no index. Its table sweep reads the record from
+  DRAM, while the RTL takes the idle time from an on-chip last-seen array.
+  Its cases FT-25 to FT-27 have unit tests.
+- `make formal` proves release and dispatch order only to a bounded depth,
+  the carry-acknowledge bound at two slices only, and the buffer's 11-cycle
+  urgent-read bound not at all. Two of its 15 deliberate faults are not
+  caught (an aging sweep that frees an in-flight entry, undecided after 600
+  s; carry writes drained in a fixed order).
+- @COVERISSUE@
 - Mutants M034, M038 and M043 survive and are open in
   `dv/mutants/mutants.csv`, each with its reason (M034 is equivalent by a
-  written argument, not by a tool, and at most two rows may be waived).
-  Rows were not drawn for the code added since the last landing.
+  written argument, not by a tool, and at most two rows may be waived). No
+  rows were drawn for the table sweep, the pending-write table, the fate
+  table or the other code added with them.
 - Alerts: one record takes about 10 cycles to write, and a longer run of
   alerts than the 64-record queue absorbs is dropped and counted (counter
   54). A write response left from before a reset is ignored only if no new
   record is in flight.
+- The drop-flow counter's adder at the top is not hit with two pulses in one
+  cycle by any test; the register block's input is (`regs_*`).
+- @CIISSUE@
