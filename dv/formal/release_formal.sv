@@ -33,10 +33,6 @@ module release_formal
   drop_reason_e drop_reason;
   logic release_notice_valid;
   pkt_id_t release_notice_id;
-  logic count_verdict_valid;
-  action_e count_verdict_action;
-  logic count_group_valid;
-  logic [STAT_GROUP_W-1:0] count_group;
   logic count_flow_drop_valid;
 
   mgd_release u_release (
@@ -64,10 +60,6 @@ module release_formal
       .drop_reason(drop_reason),
       .release_notice_valid(release_notice_valid),
       .release_notice_id(release_notice_id),
-      .count_verdict_valid(count_verdict_valid),
-      .count_verdict_action(count_verdict_action),
-      .count_group_valid(count_group_valid),
-      .count_group(count_group),
       .count_flow_drop_valid(count_flow_drop_valid)
   );
 
