@@ -128,11 +128,11 @@ model at 150 ns (60 cycles) with reordered responses.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Latency, last byte in to first byte out, 99.9th percentile, IMIX at 100 Gb/s, 1,200 frames over 1,024 flows | 1,200 cycles | @IMIX1024@ | `make test` (`top_imix_1024_latency`) |
-| The same over 8 flows | reported beside it | @IMIX8@ | `make test` (`top_imix_8_latency`) |
-| Loss at 100 Gb/s, eight flows, 64- to 9,216-byte frames | no loss | @EIGHT@ | `make test` (`top_flow_eight_flows`) |
-| 4,096 new flows of 64-byte frames back to back (148.8 Mpps) | no loss | @NEW4096@ | `make test` (`top_flow_new_4096`) |
-| Twelve jumbo flows over ten slices | no loss | @JUMBO@ | `make test` (`top_flow_twelve_jumbos`) |
+| Latency, last byte in to first byte out, 99.9th percentile, IMIX at 100 Gb/s, 1,200 frames over 1,024 flows | 1,200 cycles | 587 cycles (p50 234, max 616), no frame lost | `make test` (`top_imix_1024_latency`) |
+| The same over 8 flows | reported beside it | 1,886 cycles (p50 406), no frame lost | `make test` (`top_imix_8_latency`) |
+| Loss at 100 Gb/s, eight flows, 64- to 9,216-byte frames | no loss | 640 of 640 frames out | `make test` (`top_flow_eight_flows`) |
+| 4,096 new flows of 64-byte frames back to back (148.8 Mpps) | no loss | 4,096 of 4,096 frames out, p99.9 98 cycles | `make test` (`top_flow_new_4096`) |
+| Twelve jumbo flows over ten slices | no loss | 96 of 96 frames out | `make test` (`top_flow_twelve_jumbos`) |
 | Scan cycles less `max(1, ceil(L/4))`, over every packet of a run | constant | 43 cycles for every packet | `make test` (`top_*`, `slice_*`, `engine_*`) |
 | Linked minimum-size packets through the release scheduler | 148.8 Mpps | 200 Mpps, one every two cycles | `make test` (`release_rate`) |
 | 4,096 new flows of minimum-size packets, flow tracker alone | 2.69 cycles a packet (148.8 Mpps) | 1.95 cycles on an empty index, 2.55 with the record pool empty | `make test` (`flow_new_flows`, `flow_new_flows_full`) |
