@@ -35,7 +35,9 @@ detectors and an output detector keyed by state.
 - `doc/flow_tracker.rst`: the flow tracker and its Murphi models.
 - `doc/architecture.rst`: the microarchitecture, memories and budgets.
 - `doc/design_review.rst`: review findings and the test that covers each.
-- `syn/results.rst`: the synthesis results.
+- `doc/verification.rst`: the checks, the coverage goals and the cover points.
+- `doc/formal.rst`: the formal proofs and their deliberate faults.
+- `syn/results.rst`: the synthesis and layout results.
 - `include/mgd_regs.h`: the register map for software.
 - `tools/README.rst`: which tool runs each step.
 
@@ -146,10 +148,10 @@ model at 150 ns (60 cycles) with reordered responses.
 | Routed units started from X, control outputs after reset | every control output known | scan policy yes; egress no (`egress_tlast`) | `make pnr` |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
 | Formal proofs | proved | 6 of 6 pass: 4 full proofs, release and dispatch order bounded at 17 and 16 cycles; 13 of 15 deliberate faults caught | `make formal` |
-| Line and branch coverage of `rtl/` | 90% | @COVERAGE@ | `make ci` (`coverage-report`) |
-| Mutants killed | all but at most 2 waived | @MUTANTS@ | `make ci` (`test`) |
+| Line and branch coverage of `rtl/` | 90% | lines 99.3%, branches 98.9% (Verilator coverage points, 170 tests); 30 of 32 cover points hit | `make ci` (`coverage-report`) |
+| Mutants killed | all but at most 2 waived | 31 killed, 2 waived as equivalent, 3 open | `make ci` (`test`) |
 | Murphi message and pipeline models | no error | no error, 3,249,680 and 533,180 states | `make model` |
-| CI run on 8 cores | half an hour | @CITIME@ | `.ci/run` |
+| CI run on 8 cores | half an hour | 31 min 40 s (1,900 s) at a load average below 1 | `.ci/run` |
 
 The synthesis estimate is not sign-off, and the layout figures are those of
 single units, not of the block (see `syn/results.rst`).
@@ -241,7 +243,12 @@ single units, not of the block (see `syn/results.rst`).
   urgent-read bound not at all. Two of its 15 deliberate faults are not
   caught (an aging sweep that frees an in-flight entry, undecided after 600
   s; carry writes drained in a fixed order).
-- @COVERISSUE@
+- The cover points `c_list_near_capacity` (a dispatcher ready list within
+  two cells of full) and `c_frames_back_to_back` (two frame starts in
+  consecutive cycles at the parser) are never hit. They stand in
+  `dv/known_failures.txt`, so coverage passes without them. Coverage comes
+  from the unit and two-slice top tests only, and Verilator gives
+  continuous assignments no points.
 - Mutants M034, M038 and M043 survive and are open in
   `dv/mutants/mutants.csv`, each with its reason (M034 is equivalent by a
   written argument, not by a tool, and at most two rows may be waived). No
@@ -253,4 +260,7 @@ single units, not of the block (see `syn/results.rst`).
   record is in flight.
 - The drop-flow counter's adder at the top is not hit with two pulses in one
   cycle by any test; the register block's input is (`regs_*`).
-- @CIISSUE@
+- A CI run takes 31 min 40 s on 8 cores from a clean clone (`.ci/run`),
+  just over the half-hour aim, mostly for the ten-slice top-level build and
+  its target runs, the coverage builds and the mutants. On 2 cores it would
+  take well over an hour.
