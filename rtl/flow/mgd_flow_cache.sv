@@ -955,6 +955,8 @@ module mgd_flow_cache
   always_comb begin
     logic [RETURN_SLOTS-1:0] same_replay;
     logic [RETURN_SLOTS-1:0] same_index;
+    logic [RETURN_SLOTS-1:0] replay_waits;
+    logic [RETURN_SLOTS-1:0] index_waits;
     for (int slot = 0; slot < RETURN_SLOTS; slot++) begin
       if (take_if_back && return_free_slot == RETURN_SLOT_W'(slot)) begin
         same_replay[slot] = c1_op_q.left_row == replay_q.op.left_row &&
@@ -968,18 +970,11 @@ module mgd_flow_cache
             return_fingerprint_q[slot] == in_op.fingerprint;
       end
     end
-    held_replay[0] = replay_q.op.returning ?
-        |(return_after_q[replay_q.op.return_slot] & return_valid_finish) :
-        |(same_replay & return_valid_finish);
-    held_replay[1] = replay_q.op.returning ?
-        |(return_after_q[replay_q.op.return_slot] & return_valid_back) :
-        |(same_replay & return_valid_back);
-    held_index[0] = in_op.returning ?
-        |(return_after_q[in_op.return_slot] & return_valid_finish) :
-        |(same_index & return_valid_finish);
-    held_index[1] = in_op.returning ?
-        |(return_after_q[in_op.return_slot] & return_valid_back) :
-        |(same_index & return_valid_back);
+    // Slots each candidate waits for, then held under either outcome of C1
+    replay_waits = replay_q.op.returning ? return_after_q[replay_q.op.return_slot] : same_replay;
+    index_waits  = in_op.returning ? return_after_q[in_op.return_slot] : same_index;
+    held_replay  = {|(replay_waits & return_valid_back), |(replay_waits & return_valid_finish)};
+    held_index   = {|(index_waits & return_valid_back), |(index_waits & return_valid_finish)};
   end
 
   always_ff @(posedge clk) begin
