@@ -140,11 +140,13 @@ module mgd_flow_dram
     end
   end
 
-  // Record being written back, for displacement and new misses
+  // Record being written back, for new misses, displacement and the table
+  // sweep
   logic [PENDING-1:0] pending_match_alloc;
 
   always_comb begin
     busy_result = 1'b0;
+    sweep_busy  = 1'b0;
     for (int entry = 0; entry < PENDING; entry++) begin
       pending_match_alloc[entry] = pending_valid_q[entry] &&
           pending_record_q[entry] == miss_alloc_record &&
@@ -152,13 +154,6 @@ module mgd_flow_dram
       if (pending_valid_q[entry] && pending_record_q[entry] == busy_query) begin
         busy_result = 1'b1;
       end
-    end
-  end
-
-  // Record with an unanswered write-back, for the table sweep
-  always_comb begin
-    sweep_busy = 1'b0;
-    for (int entry = 0; entry < PENDING; entry++) begin
       if (pending_valid_q[entry] && pending_record_q[entry] == sweep_query) begin
         sweep_busy = 1'b1;
       end
