@@ -819,6 +819,12 @@ gets two events in one cycle.
      - record write-backs answered with an error response
    * - ``FLOW_AGED`` (58)
      - idle entries freed by the aging sweep
+   * - ``FLOW_OVERLOAD_FORWARD`` (59), ``FLOW_OVERLOAD_DROP`` (60)
+     - lookups that missed the cache while the buffer was past its threshold
+       and took the overload policy, forwarded unscanned or dropped
+   * - ``FLOW_STALE_RESTART`` (61)
+     - misses on a record whose last write-back was answered with an error,
+       each restarted as a new flow
 
 Not built and known limits
 --------------------------

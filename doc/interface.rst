@@ -1216,6 +1216,13 @@ range (37). Alert records have their own drop counters (32 and 54).
      - flow record write-backs answered with an error response
    * - 58
      - flow context cache entries freed by the aging sweep
+   * - 59, 60
+     - packets that missed the flow context cache while the buffer was past
+       ``OVERLOAD_THRESHOLD`` and took the overload policy at the flow
+       tracker, forwarded unscanned (59) or dropped (60)
+   * - 61
+     - flows restarted because their record's last write-back was answered
+       with an error response
    * - 64 to 95
      - packets decided by each statistics group
 

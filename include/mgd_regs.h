@@ -106,6 +106,9 @@ enum mgd_class {
 #define MGD_CNT_FLOW_READ_ERROR     56u
 #define MGD_CNT_FLOW_WRITE_ERROR    57u
 #define MGD_CNT_FLOW_AGED           58u
+#define MGD_CNT_FLOW_OVERLOAD_FWD   59u
+#define MGD_CNT_FLOW_OVERLOAD_DROP  60u
+#define MGD_CNT_FLOW_STALE_RESTART  61u
 #define MGD_CNT_STAT_GROUP(g)       (64u + (g))
 #define MGD_COUNTERS                96u
 

@@ -524,6 +524,10 @@ package mgd_pkg;
     logic carry_out_en;
     pkt_id_t pred;
     logic pred_valid;
+    // Missed the cache while the buffer was past its threshold: the policy
+    // fate applies (scan is 0), a drop when overload_drop is set
+    logic overload;
+    logic overload_drop;
   } flow_desc_t;
 
   // Completion of one packet, and what the flow made of it
@@ -558,6 +562,9 @@ package mgd_pkg;
   localparam int unsigned CNT_FLOW_READ_ERRORS = 56;
   localparam int unsigned CNT_FLOW_WRITE_ERRORS = 57;
   localparam int unsigned CNT_FLOW_AGED = 58;
+  localparam int unsigned CNT_FLOW_OVERLOAD_FORWARD = 59;
+  localparam int unsigned CNT_FLOW_OVERLOAD_DROP = 60;
+  localparam int unsigned CNT_FLOW_STALE_RESTART = 61;
 
   // Register map byte offsets
   localparam logic [CSR_ADDR_W-1:0] REG_ID = 16'h0000;
