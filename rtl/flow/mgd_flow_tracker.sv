@@ -20,6 +20,12 @@ module mgd_flow_tracker
     input  logic [           63:0] time_ns,
     output logic                   index_ready,
 
+    // Overload policy at the tracker's head
+    /* verilator lint_off UNUSEDSIGNAL */  // taken by the cache stage once it applies the policy
+    input logic overload_active,
+    input logic fail_closed,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Parser descriptors
     input  logic      desc_valid,
     output logic      desc_ready,

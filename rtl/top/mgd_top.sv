@@ -204,6 +204,7 @@ module mgd_top
   logic result_valid;
   flow_result_t result;
   logic [COUNTERS-1:0] flow_count_pulse;
+  logic flow_overload_q;
 
   // Engine slices
   logic [SLICES-1:0] slice_job_valid;
@@ -475,6 +476,15 @@ module mgd_top
       .count_class_drop      (count_class_drop)
   );
 
+  // The tracker's head applies the overload policy to lookups that miss
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      flow_overload_q <= 1'b0;
+    end else begin
+      flow_overload_q <= buffer_cells_used > regs_overload_threshold;
+    end
+  end
+
   mgd_flow_tracker u_flow_tracker (
       .clk(clk),
       .rst_n(core_rst_n),
@@ -484,6 +494,8 @@ module mgd_top
       .flow_sweep_interval(regs_flow_sweep_interval),
       .time_ns(time_ns),
       .index_ready(flow_index_ready),
+      .overload_active(flow_overload_q),
+      .fail_closed(regs_fail_closed),
       .desc_valid(policy_desc_valid),
       .desc_ready(policy_desc_ready),
       .desc(policy_desc),

@@ -18,6 +18,9 @@ module tb_flow_tracker;
   logic [31:0] flow_sweep_interval;
   logic [63:0] time_ns;
   logic index_ready;
+  // Overload at the tracker's head, off unless a case sets it
+  logic overload_active = 1'b0;
+  logic fail_closed = 1'b0;
   logic desc_valid;
   logic desc_ready;
   pkt_desc_t desc;
@@ -90,6 +93,8 @@ module tb_flow_tracker;
       .flow_sweep_interval(flow_sweep_interval),
       .time_ns            (time_ns),
       .index_ready        (index_ready),
+      .overload_active    (overload_active),
+      .fail_closed        (fail_closed),
       .desc_valid         (desc_valid),
       .desc_ready         (desc_ready),
       .desc               (desc),
