@@ -15,11 +15,10 @@ ELAB_LISTS := $(if $(wildcard rtl/top/*.sv),rtl/mgd_top.f,$(UNIT_LISTS))
 
 # JOBS is the number of processes that test and mutants keep busy. A build
 # compiles with BUILD_JOBS processes and takes up to that many of them. A
-# mutant takes one, and its build compiles with one.
+# mutant takes one, and compiles only the files it changes in its test's build.
 NPROC := $(shell nproc)
 JOBS ?= $(NPROC)
 BUILD_JOBS ?= $(shell echo $$(( $(NPROC) < 4 ? $(NPROC) : 4 )))
-MUTANT_BUILD_JOBS ?= 1
 
 # A subset for a quick run, for example make test TEST_FILTER='^parser_'
 TEST_FILTER ?=
@@ -100,7 +99,7 @@ test:
 	  (cd dv/ref && python3 -m pytest -q tests) >build/pytest.log 2>&1 & pytest_pid=$$!; \
 	fi; \
 	MAKEFLAGS= $(RUN_TESTS) $(if $(COVERAGE),--coverage) \
-	  $(if $(TEST_MUTANTS),--mutants --mutant-build-jobs $(MUTANT_BUILD_JOBS)) \
+	  $(if $(TEST_MUTANTS),--mutants) \
 	  $(if $(MUTANT_IDS),--mutant-ids '$(MUTANT_IDS)') \
 	  --summary build/sim/summary.txt --save-times build/sim/run_times.txt || status=1; \
 	if [ -n "$${pytest_pid:-}" ]; then \
@@ -146,7 +145,7 @@ formal:
 	exit $$status
 
 mutants:
-	MAKEFLAGS= python3 dv/mutants/run.py -j $(JOBS) --build-jobs $(MUTANT_BUILD_JOBS) \
+	MAKEFLAGS= python3 dv/mutants/run.py -j $(JOBS) --build-jobs $(BUILD_JOBS) \
 	  $(if $(MUTANT_IDS),--ids '$(MUTANT_IDS)')
 
 clean:

@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import filecmp
 import importlib.util
 import os
 import re
@@ -15,14 +16,14 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "--x-assign", "unique", "--x-initial", "unique",
+    "--timing", "--assert", "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-DECLFILENAME", "-Wno-UNUSEDSIGNAL", "-Wno-UNUSEDPARAM",
     # Checkers look back over a whole lookup latency with $past
     "-Wno-TICKCOUNT",
     # Split evaluation functions and keep modules apart, so that the large
     # testbenches compile in minutes rather than tens of minutes. Modules kept
     # apart also keep their C++ files unchanged under a one-line mutant, so
-    # the compiler cache serves them.
+    # a mutant's build compiles only the files it changes.
     "--output-split-cfuncs", "400", "-fno-inline",
 ]
 # Simulation code at -O2 for the two-slice top: its functional cases then take
@@ -151,23 +152,35 @@ def build_name(filelist, top, args):
     return name + "-coverage" if measured(filelist, args) else name
 
 
-def run_command(command, log, timeout=None, cpu_limit=None, **options):
-    """Exit code of a command, or None after a time-out, and the CPU seconds of
-    the command and every process it waited for. The output goes to log.
+def run_command(command, log, timeout=None, cpu_limit=None, stop=None, **options):
+    """Exit code of a command, or None after a time-out, the CPU seconds of the
+    command and every process it waited for, and the output line that stopped
+    it early. The output goes to log.
 
     A command with a CPU limit is stopped by the kernel when it has used that
-    many CPU seconds, so that a busy machine does not make a run time out.
+    many CPU seconds, so that a busy machine does not make a run time out. A
+    command with a stop pattern is ended at the first output line that matches.
     """
     if cpu_limit is not None:
         command = ["sh", "-c", f'ulimit -t {int(cpu_limit)} && exec "$@"', "sh", *command]
-    with open(log, "w") as out:
+    stopped = None
+    with open(log, "w") as out, open(log, errors="replace") as reader:
         process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, **options)
         deadline = None if timeout is None else time.monotonic() + timeout
         timed_out = False
+        pending = ""
         while True:
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
             if pid:
                 break
+            if stop is not None:
+                pending += reader.read()
+                *lines, pending = pending.split("\n")
+                stopped = next((line.strip() for line in lines if stop.match(line)), None)
+                if stopped:
+                    process.kill()
+                    pid, status, usage = os.wait4(process.pid, 0)
+                    break
             if deadline is not None and time.monotonic() > deadline:
                 process.kill()
                 pid, status, usage = os.wait4(process.pid, 0)
@@ -178,33 +191,75 @@ def run_command(command, log, timeout=None, cpu_limit=None, **options):
     process.returncode = os.waitstatus_to_exitcode(status)
     seconds = usage.ru_utime + usage.ru_stime
     if cpu_limit is not None and process.returncode in (-signal.SIGXCPU, -signal.SIGKILL) \
-            and seconds >= cpu_limit - 1:
+            and seconds >= cpu_limit - 1 and not stopped:
         timed_out = True
-    return (None if timed_out else process.returncode), seconds
+    return (None if timed_out else process.returncode), seconds, stopped
 
 
-def build(key, args, compile_jobs, ungrouped):
-    """The binary or an error message, and the CPU seconds of the build."""
+def ungrouped(key, args):
+    """True for a build whose C++ stays one file a module and function group,
+    as the base of a mutant's build must be."""
+    return args.ungrouped or key in args.mutant_bases
+
+
+def verilator_command(key, args, mdir, compile_jobs, binary=True):
     filelist, top = key
-    name = build_name(filelist, top, args)
-    mdir = ROOT / "build/sim" / name
-    mdir.mkdir(parents=True, exist_ok=True)
-    command = ["verilator", *VERILATOR_FLAGS, *LIST_FLAGS.get(filelist, []), "-f", filelist,
+    mode = ["--binary"] if binary else ["--cc", "--exe", "--main"]
+    command = ["verilator", *mode, *VERILATOR_FLAGS, *LIST_FLAGS.get(filelist, []), "-f", filelist,
                "--top-module", top, "--Mdir", str(mdir), "--build-jobs", str(compile_jobs)]
     if measured(filelist, args):
         command += COVERAGE_FLAGS
     # Verilator joins the C++ of all modules into one file per compile job
-    # unless told otherwise. A mutant build compiles with one job, and one
-    # file of a whole testbench would take the compiler far longer than the
-    # files kept apart.
-    if ungrouped:
+    # unless told otherwise. A mutant's build changes one small file of its
+    # base build only when the base was not joined.
+    if ungrouped(key, args):
         command += ["--output-groups", "0"]
+    return command
+
+
+def build(key, args, compile_jobs):
+    """The binary or an error message, and the CPU seconds of the build."""
+    filelist, top = key
+    mdir = ROOT / "build/sim" / build_name(filelist, top, args)
+    mdir.mkdir(parents=True, exist_ok=True)
     log = mdir / "build.log"
-    code, seconds = run_command(command, log, cwd=ROOT)
+    code, seconds, _ = run_command(verilator_command(key, args, mdir, compile_jobs), log, cwd=ROOT)
     binary = mdir / f"V{top}"
     if code != 0 or not binary.exists():
         return (None, f"build failed, see {log.relative_to(ROOT)}"), seconds
     return (binary, None), seconds
+
+
+def build_mutant(key, args, copy, base):
+    """The binary of a mutant's copy of the tree, or an error message, and the
+    CPU seconds it took.
+
+    The copy is verilated on its own, and its C++ files are laid over a copy
+    of the base build of the same testbench. Files that the mutant leaves
+    unchanged keep their old times, so make compiles only the changed ones
+    and links again.
+    """
+    filelist, top = key
+    mdir = copy / "build/sim" / base.name
+    fresh = copy / "build/sim" / f"{base.name}.verilated"
+    shutil.copytree(base, mdir, symlinks=True)
+    log = copy / "build.log"
+    command = verilator_command(key, args, fresh, 1, binary=False)
+    code, seconds, _ = run_command(command, log, cwd=copy)
+    if code != 0:
+        return (None, f"verilation failed, see {log}"), seconds
+    for path in fresh.iterdir():
+        old = mdir / path.name
+        if not (old.exists() and filecmp.cmp(path, old, shallow=False)):
+            shutil.copyfile(path, old)
+    flags = LIST_FLAGS.get(filelist, [])
+    make_flags = [flags[i + 1] for i, flag in enumerate(flags[:-1]) if flag == "-MAKEFLAGS"]
+    make = ["make", "-C", str(mdir), "-f", f"V{top}.mk", *make_flags, f"V{top}"]
+    code, more, _ = run_command(make, copy / "make.log")
+    binary = mdir / f"V{top}"
+    if code != 0 or not binary.exists():
+        return (None, f"compile failed, see {copy / 'make.log'}"), seconds + more
+    return (binary, None), seconds + more
 
 
 def last_line(text):
@@ -222,19 +277,24 @@ def first_error(text):
     return ""
 
 
-def run(test, binary, args):
+def run(test, binary, args, log=None, coverage_file=None, stop=None):
     """Why the test failed, or None, and the CPU seconds of the run."""
-    logdir = ROOT / "build/sim/logs"
-    logdir.mkdir(parents=True, exist_ok=True)
+    if log is None:
+        logdir = ROOT / "build/sim/logs"
+        logdir.mkdir(parents=True, exist_ok=True)
+        log = logdir / f"{test.name}.log"
+    if coverage_file is None and measured(test.filelist, args):
+        coverage_file = COVERAGE_DIR / f"{test.name}.dat"
     command = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{test.seed}",
                *test.plusargs]
-    if measured(test.filelist, args):
-        command.append(f"+verilator+coverage+file+{COVERAGE_DIR / (test.name + '.dat')}")
-    log = logdir / f"{test.name}.log"
+    if coverage_file is not None:
+        command.append(f"+verilator+coverage+file+{coverage_file}")
     # The wall-clock limit only catches a run that stops using the CPU
-    code, seconds = run_command(command, log, timeout=WALL_FACTOR * args.timeout,
-                                cpu_limit=args.timeout, cwd=ROOT)
+    code, seconds, stopped = run_command(command, log, timeout=WALL_FACTOR * args.timeout,
+                                         cpu_limit=args.timeout, stop=stop, cwd=ROOT)
     output = log.read_text(errors="replace")
+    if stopped:
+        return f"stopped at its first failure: {stopped[:160]}", seconds
     if code is None:
         return f"time-out after {seconds:.0f} CPU seconds (limit {args.timeout})", seconds
     if code != 0:
@@ -272,54 +332,110 @@ def classify(test, reason, known):
     return ("FAIL", f"{test.name} ({reason})") if reason else ("PASS", test.name)
 
 
-def schedule(tests, args, mutant_rows=(), judge=None, known=None):
-    """Build and run with at most args.jobs processes busy.
+class Plan:
+    """Which build, test or mutant starts next, for a run and for its estimate.
 
     A build takes up to --build-jobs slots, and its compiler runs
     --build-jobs processes even when it got fewer slots. A test run and a
-    mutant take one slot each. A test waits for its own build, and a mutant,
-    which builds its own copy, may start at once. Of the jobs that may start,
-    the one that leads the longest chain of work starts first: a build
-    counts its own time and that of its longest test, and a mutant its own
-    time. The times come from dv/run_times.txt, so the ten-slice build and
-    the long top-level runs start early and the short jobs fill the gaps at
-    the end. A job that the file does not list counts a minute, and ties go
-    to the larger build. The first build spends its first minutes in
-    Verilator on one core, so it takes one slot, and its compiler may then
-    use every slot.
+    mutant take one slot each. A test, and a mutant built on top of it, wait
+    for their build. Of the jobs that may start, the one that leads the
+    longest chain of work starts first: a build counts its own time and that
+    of its longest test, a test and a mutant their own time. The times come
+    from dv/run_times.txt, so the ten-slice build and the long top-level runs
+    start early and the short jobs fill the gaps at the end. A job that the
+    file does not list counts a minute, and ties go to the larger build. The
+    first build spends its first minutes in Verilator on one core, so it
+    takes one slot, and its compiler may then use every slot.
     """
-    times = read_times()
-    keys = list(dict.fromkeys((test.filelist, test.top) for test in tests))
-    test_keys = {test.name: (test.filelist, test.top) for test in tests}
-    ready_mutants = list(mutant_rows)
 
-    def test_estimate(test):
-        if ("test", test.name) in times:
-            return times[("test", test.name)]
-        same = [times[("test", other.name)] for other in tests
-                if test_keys[other.name] == test_keys[test.name] and ("test", other.name) in times]
+    def __init__(self, tests, args, mutant_rows, times):
+        self.args = args
+        self.times = times
+        self.tests = tests
+        self.keys = list(dict.fromkeys((test.filelist, test.top) for test in tests))
+        self.test_keys = {test.name: (test.filelist, test.top) for test in tests}
+        self.cost = {key: build_cost(key[0]) for key in self.keys}
+        self.priority = {key: (self.build_estimate(key), self.cost[key]) for key in self.keys}
+        self.pending_builds = sorted(self.keys, key=lambda key: self.priority[key], reverse=True)
+        self.first_build = self.pending_builds[0] if self.pending_builds else None
+        self.ready_tests = []
+        self.waiting_mutants = {}
+        for row in mutant_rows:
+            self.waiting_mutants.setdefault(self.test_keys[row["test"]], []).append(row)
+        self.ready_mutants = []
+        self.slots = max(1, args.jobs)
+        self.build_slots = min(self.slots, max(1, args.build_jobs))
+        self.free = self.slots
+        self.generating = 0
+
+    def test_estimate(self, test):
+        if ("test", test.name) in self.times:
+            return self.times[("test", test.name)]
+        same = [self.times[("test", other.name)] for other in self.tests
+                if self.test_keys[other.name] == self.test_keys[test.name]
+                and ("test", other.name) in self.times]
         return max(same, default=DEFAULT_SECONDS)
 
-    def mutant_estimate(row):
-        return times.get(("mutant", row["id"]), DEFAULT_SECONDS)
+    def mutant_estimate(self, row):
+        return self.times.get(("mutant", row["id"]), DEFAULT_SECONDS)
 
-    def build_estimate(key):
-        after = [test_estimate(test) for test in tests if test_keys[test.name] == key]
-        name = build_name(key[0], key[1], args)
+    def build_seconds(self, key):
+        name = build_name(key[0], key[1], self.args)
         # A coverage build takes about as long as the plain one
-        seconds = times.get(("build", name), times.get(("build", name.removesuffix("-coverage"))))
-        return (seconds or DEFAULT_SECONDS) + max(after, default=0)
+        seconds = self.times.get(("build", name),
+                                 self.times.get(("build", name.removesuffix("-coverage"))))
+        return seconds or DEFAULT_SECONDS
 
-    cost = {key: build_cost(key[0]) for key in keys}
-    priority = {key: (build_estimate(key), cost[key]) for key in keys}
-    pending_builds = sorted(keys, key=lambda key: priority[key], reverse=True)
-    first_build = pending_builds[0] if pending_builds else None
-    ready_tests = []
+    def build_estimate(self, key):
+        after = [self.test_estimate(test) for test in self.tests if self.test_keys[test.name] == key]
+        return self.build_seconds(key) + max(after, default=0)
+
+    def busy(self):
+        return bool(self.pending_builds or self.ready_tests or self.ready_mutants
+                    or self.waiting_mutants)
+
+    def start(self):
+        """Jobs to start now, as (kind, item, slots used, compile jobs)."""
+        jobs = [(self.priority[key], "build", key) for key in self.pending_builds]
+        if not self.generating:
+            jobs += [((self.test_estimate(test), self.cost[self.test_keys[test.name]]), "test", test)
+                     for test in self.ready_tests]
+        jobs += [((self.mutant_estimate(row), 0), "mutant", row) for row in self.ready_mutants]
+        started = []
+        for _, kind, item in sorted(jobs, key=lambda job: job[0], reverse=True):
+            if self.free < 1:
+                break
+            compile_jobs = 1
+            used = 1
+            if kind == "build":
+                self.pending_builds.remove(item)
+                first = item == self.first_build
+                compile_jobs = max(self.args.build_jobs, self.slots) if first else self.args.build_jobs
+                used = 1 if first else min(self.build_slots, self.free)
+            elif kind == "test":
+                self.ready_tests.remove(item)
+            else:
+                self.ready_mutants.remove(item)
+            self.free -= used
+            started.append((kind, item, used, compile_jobs))
+        return started
+
+    def built(self, key, ok):
+        """The tests and mutant rows of a finished build, which start now if it built."""
+        mine = [test for test in self.tests if self.test_keys[test.name] == key]
+        rows = self.waiting_mutants.pop(key, [])
+        if ok:
+            self.ready_tests += mine
+            self.ready_mutants += rows
+        return mine, rows
+
+
+def schedule(tests, args, mutant_rows=(), judge=None, known=None):
+    """Build and run with at most args.jobs processes busy, as Plan orders it."""
+    plan = Plan(tests, args, mutant_rows, read_times())
+    binaries = {}
     results = {}
     verdicts = {}
-    slots = max(1, args.jobs)
-    build_slots = min(slots, max(1, args.build_jobs))
-    free = slots
     running = {}
     timings = []
     start = time.monotonic()
@@ -327,53 +443,33 @@ def schedule(tests, args, mutant_rows=(), judge=None, known=None):
     def stamp():
         return f"{time.monotonic() - start:7.1f}s"
 
-    def candidates():
-        jobs = [(priority[key], "build", key) for key in pending_builds]
-        if not generating:
-            jobs += [((test_estimate(test), cost[test_keys[test.name]]), "test", (test, binary))
-                     for test, binary in ready_tests]
-        jobs += [((mutant_estimate(row), 0), "mutant", row) for row in ready_mutants]
-        return sorted(jobs, key=lambda job: job[0], reverse=True)
-
-    generating = False
     failed_scripts = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=slots) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=plan.slots) as pool:
         # Test inputs are written while the first builds run, and no test starts before they are
         for script in args.generate or []:
             log = ROOT / "build/sim" / f"{Path(script).stem}.log"
             log.parent.mkdir(parents=True, exist_ok=True)
             future = pool.submit(run_command, [sys.executable, script], log, cwd=ROOT)
             running[future] = ("generate", script, 1, time.monotonic())
-            free -= 1
-            generating = True
-        while pending_builds or ready_tests or ready_mutants or running:
-            for _, kind, item in candidates():
-                if free < 1:
-                    break
+            plan.free -= 1
+            plan.generating += 1
+        while plan.busy() or running:
+            for kind, item, used, compile_jobs in plan.start():
                 if kind == "build":
-                    pending_builds.remove(item)
-                    first = item == first_build
-                    compile_jobs = max(args.build_jobs, slots) if first else args.build_jobs
-                    used = 1 if first else min(build_slots, free)
                     print(f"{stamp()} build {item[1]} ({item[0]})", flush=True)
-                    future = pool.submit(build, item, args, compile_jobs, args.ungrouped)
+                    future = pool.submit(build, item, args, compile_jobs)
                 elif kind == "test":
-                    ready_tests.remove(item)
-                    used = 1
-                    future = pool.submit(run, item[0], item[1], args)
-                    item = item[0]
+                    future = pool.submit(run, item, binaries[plan.test_keys[item.name]], args)
                 else:
-                    ready_mutants.remove(item)
-                    used = 1
-                    future = pool.submit(judge, item)
-                free -= used
+                    key = plan.test_keys[item["test"]]
+                    future = pool.submit(judge, item, key, binaries[key].parent)
                 running[future] = (kind, item, used, time.monotonic())
             done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
                 kind, item, used, begun = running.pop(future)
-                free += used
+                plan.free += used
                 seconds = time.monotonic() - begun
-                (outcome, cpu) = future.result()
+                outcome, cpu = future.result()[:2]
                 if kind == "generate":
                     timings.append((begun - start, seconds, cpu, kind, Path(item).stem, item))
                     print(f"{stamp()} ran {item} in {seconds:.0f} s", flush=True)
@@ -381,20 +477,21 @@ def schedule(tests, args, mutant_rows=(), judge=None, known=None):
                         print(f"GENERATOR FAILED {item}: see build/sim/{Path(item).stem}.log",
                               flush=True)
                         failed_scripts.append(item)
-                    generating = any(entry[0] == "generate" for entry in running.values())
+                    plan.generating -= 1
                 elif kind == "build":
                     name = build_name(item[0], item[1], args)
                     timings.append((begun - start, seconds, cpu, kind, name, f"{item[1]} ({item[0]})"))
                     binary, error = outcome
                     print(f"{stamp()} built {item[1]} ({item[0]}) in {seconds:.0f} s"
                           + (f": {error}" if error else ""), flush=True)
-                    mine = [test for test in tests if test_keys[test.name] == item]
+                    binaries[item] = binary
+                    mine, rows = plan.built(item, not error)
                     if error:
                         print(f"BUILD FAILED {item[1]} ({item[0]}): {error}", flush=True)
                         for test in mine:
                             results[test.name] = "build failed"
-                    else:
-                        ready_tests += [(test, binary) for test in mine]
+                        for row in rows:
+                            verdicts[row["id"]] = ("NO VERDICT", f"the build of {row['test']} failed")
                 elif kind == "mutant":
                     timings.append((begun - start, seconds, cpu, kind, item["id"], item["id"]))
                     verdicts[item["id"]] = outcome
@@ -412,6 +509,52 @@ def schedule(tests, args, mutant_rows=(), judge=None, known=None):
     write_timing(timings, time.monotonic() - start, args)
     return ([results[test.name] for test in tests], [verdicts[row["id"]] for row in mutant_rows],
             failed_scripts)
+
+
+def estimate(tests, args, mutant_rows=()):
+    """Wall-clock seconds of a run as Plan would order it with the times of
+    dv/run_times.txt, and the chain of jobs that ends last."""
+    plan = Plan(tests, args, mutant_rows, read_times())
+    now = 0.0
+    events = []
+    chain = {}
+    totals = {}
+
+    def finish(seconds, kind, item, used, label, after):
+        index = len(chain)
+        events.append((now + seconds, index, kind, item, used))
+        chain[index] = after + [(round(now), label, round(seconds))]
+        totals[kind] = totals.get(kind, 0.0) + seconds
+
+    for script in args.generate or []:
+        stem = Path(script).stem
+        finish(plan.times.get(("generate", stem), DEFAULT_SECONDS), "generate", script, 1, stem, [])
+        plan.free -= 1
+        plan.generating += 1
+    origin = {}
+    last = []
+    while plan.busy() or events:
+        for kind, item, used, _ in plan.start():
+            if kind == "build":
+                finish(plan.build_seconds(item), kind, item, used, f"build {item[1]} ({item[0]})", [])
+            elif kind == "test":
+                before = origin[plan.test_keys[item.name]]
+                finish(plan.test_estimate(item), kind, item, used, f"test {item.name}", before)
+            else:
+                before = origin[plan.test_keys[item["test"]]]
+                finish(plan.mutant_estimate(item), kind, item, used, f"mutant {item['id']}", before)
+        if not events:
+            break
+        events.sort(key=lambda event: event[:2])
+        now, index, kind, item, used = events.pop(0)
+        plan.free += used
+        last = chain[index]
+        if kind == "generate":
+            plan.generating -= 1
+        elif kind == "build":
+            origin[item] = chain[index]
+            plan.built(item, True)
+    return now, last, totals
 
 
 def load_average():
@@ -439,22 +582,46 @@ def write_timing(timings, total, args):
                      + ", ".join(f"{kind} {seconds:.0f}" for kind, seconds in sorted(busy.items())))
     path.write_text("\n".join(lines) + "\n")
     if args.save_times:
-        table = ["# Seconds that each build, test and mutant took in one run, written by",
-                 "# dv/run_tests.py --save-times. The runner reads them only to start the",
-                 "# longest chains of work first.",
-                 f"# {args.jobs} jobs, {args.build_jobs} build jobs, {os.cpu_count()} cores, "
-                 f"load average {args.load_at_start} at the start"]
-        for _, seconds, _, kind, name, _ in sorted(timings, key=lambda entry: (entry[3], entry[4])):
-            table.append(f"{kind} {name} {seconds:.0f}")
-        Path(args.save_times).write_text("\n".join(table) + "\n")
+        save_times(Path(args.save_times), timings, args)
 
 
-def load_mutants(ids):
+def save_times(path, timings, args):
+    """Write the seconds of this run's jobs into the table at path, keeping
+    the lines of the jobs that did not run, each with the run it came from."""
+    entries = {}
+    if path.exists():
+        source = ""
+        for line in path.read_text().splitlines():
+            words = line.split()
+            if line.startswith("# run:"):
+                source = line
+            elif len(words) == 3 and not line.startswith("#"):
+                entries[(words[0], words[1])] = (words[2], source)
+    source = (f"# run: {args.jobs} jobs, {args.build_jobs} build jobs, {os.cpu_count()} cores, "
+              f"load average {args.load_at_start} at the start, "
+              f"{'coverage' if args.coverage else 'no coverage'}")
+    for _, seconds, _, kind, name, _ in timings:
+        entries[(kind, name)] = (f"{seconds:.0f}", source)
+    table = ["# Wall-clock seconds that each build, test and mutant took, written by",
+             "# dv/run_tests.py --save-times, which replaces the lines of the jobs it ran",
+             "# and keeps the others. The runner reads them to start the longest chains",
+             "# of work first, and --estimate to foresee a whole run. Each line follows",
+             "# the description of the run that measured it."]
+    previous = None
+    for (kind, name), (seconds, origin) in sorted(entries.items(), key=lambda item: (item[1][1], item[0])):
+        if origin != previous:
+            table.append(origin or "# run: not recorded")
+            previous = origin
+        table.append(f"{kind} {name} {seconds}")
+    path.write_text("\n".join(table) + "\n")
+
+
+def load_mutants(units, ids):
     """The mutant runner and the rows to run, or an error message."""
     spec = importlib.util.spec_from_file_location("mutant_run", ROOT / "dv/mutants/run.py")
     mutant_run = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(mutant_run)
-    rows, error = mutant_run.select(mutant_run.TABLE, None, ids)
+    rows, error = mutant_run.select(mutant_run.TABLE, units, ids)
     return mutant_run, rows, error
 
 
@@ -475,10 +642,17 @@ def main():
     parser.add_argument("--mutants", action="store_true",
                         help="also run the mutants of dv/mutants/enabled.txt, as dv/mutants/run.py does")
     parser.add_argument("--mutant-ids", help="comma-separated mutant ids to run")
-    parser.add_argument("--mutant-build-jobs", type=int, default=1)
+    parser.add_argument("--mutant-units",
+                        help="comma-separated units whose mutants run (default: dv/mutants/enabled.txt)")
     parser.add_argument("--ungrouped", action="store_true",
-                        help="compile the C++ of each module on its own, as mutant builds do")
-    parser.add_argument("--save-times", help="write the seconds of every job to this file")
+                        help="keep the C++ of each module apart in every build, as the builds "
+                             "that mutants are built on are kept")
+    parser.add_argument("--save-times",
+                        help="write the seconds of every job into this table, keeping the lines "
+                             "of the jobs that did not run")
+    parser.add_argument("--estimate", action="store_true",
+                        help="run nothing, and print how long the run would take with the times "
+                             "of dv/run_times.txt")
     parser.add_argument("--generate", action="append", metavar="SCRIPT",
                         help="Python script that writes test inputs, run before any test starts")
     args = parser.parse_args()
@@ -504,25 +678,53 @@ def main():
     mutant_rows = []
     mutant_failed = False
     judge = None
+    args.mutant_bases = set()
     if args.mutants:
-        mutant_run, mutant_rows, error = load_mutants(args.mutant_ids)
+        mutant_run, mutant_rows, error = load_mutants(args.mutant_units, args.mutant_ids)
         if error:
             print(error)
             mutant_failed = True
             mutant_rows = []
         elif not mutant_rows:
             print("mutants: no unit is enabled in dv/mutants/enabled.txt, so none ran")
-        mutant_args = argparse.Namespace(work=mutant_run.WORK, timeout=args.timeout,
-                                         build_jobs=args.mutant_build_jobs)
+        # A mutant counts only against a test that passes without it, so its
+        # test runs too, and its build is the base of the mutant's build
+        every_test = {test.name: test for test in read_tests()}
+        for row in list(mutant_rows):
+            if row["test"] not in every_test:
+                print(f"MUTANT NO VERDICT {row['id']}: no tests.txt defines its test {row['test']}")
+                mutant_failed = True
+                mutant_rows.remove(row)
+            elif all(test.name != row["test"] for test in tests):
+                tests.append(every_test[row["test"]])
+        args.mutant_bases = {(every_test[row["test"]].filelist, every_test[row["test"]].top)
+                             for row in mutant_rows}
 
-        def judge(row):
-            verdict = mutant_run.settle(row, *mutant_run.judge(row, mutant_args))
+        def judge(row, key, base):
+            test = every_test[row["test"]]
+            verdict = mutant_run.settle(row, *mutant_run.judge(row, test, key, base, args))
             return verdict, mutant_run.CPU_SECONDS.get(row["id"], 0.0)
+
+    if args.estimate:
+        seconds, chain, totals = estimate(tests, args, mutant_rows)
+        print(f"estimate: {seconds:.0f} s ({seconds / 60:.1f} min) with {args.jobs} jobs and "
+              f"{args.build_jobs} build jobs, from {TIMES.relative_to(ROOT)}")
+        print("job seconds summed by kind: "
+              + ", ".join(f"{kind} {value:.0f}" for kind, value in sorted(totals.items())))
+        print("chain that ends last (start, job, seconds):")
+        for begun, label, length in chain:
+            print(f"  {begun:6d} {label} {length}")
+        return 0
 
     if args.coverage:
         shutil.rmtree(COVERAGE_DIR, ignore_errors=True)
         COVERAGE_DIR.mkdir(parents=True)
     reasons, verdicts, failed_scripts = schedule(tests, args, mutant_rows, judge, known)
+    # A kill by a test that fails without the mutant is no kill
+    passed = {test.name for test, reason in zip(tests, reasons) if reason is None}
+    verdicts = [("NO VERDICT", f"{row['test']} does not pass without the mutant")
+                if verdict[0] == "KILLED" and row["test"] not in passed else verdict
+                for row, verdict in zip(mutant_rows, verdicts)]
 
     counts = {"PASS": 0, "XPASS": 0, "XFAIL": 0, "FAIL": 0}
     failures = []

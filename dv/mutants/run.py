@@ -2,11 +2,11 @@
 """Apply each mutant of the enabled units to a copy of the tree and run its test."""
 
 import argparse
-import concurrent.futures
 import csv
 import os
 import re
 import shutil
+import subprocess
 import sys
 from pathlib import Path
 
@@ -19,6 +19,10 @@ WORK = ROOT / "build/mutants"
 MAX_WAIVED = 2
 # CPU seconds of each mutant's build and run, for the runner's timing
 CPU_SECONDS = {}
+# Lines that the testbenches print only on their way to failing: Verilator's
+# own $error and $fatal lines, and the scoreboards' ERROR and FAIL lines. A
+# mutant's run ends at the first of them.
+FAILURE_LINE = re.compile(r"^(%Error|%Fatal|ERROR\b|FAIL: )")
 
 
 def read_rows(table):
@@ -34,13 +38,14 @@ def read_enabled():
     return units
 
 
-def prepare(row, args):
-    """Copy rtl/ and dv/ to build/mutants/<id>/ and apply the row there."""
-    copy = args.work / row["id"]
+def prepare(row, work):
+    """Copy the sources of rtl/ and dv/ to <work>/<id>/ and apply the row there."""
+    copy = work / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
-    ignore = shutil.ignore_patterns("__pycache__", "*.pyc")
+    # Test inputs stay out of the copy, since its test runs from the tree
+    ignore = shutil.ignore_patterns("__pycache__", "*.pyc", "tests", "ref", "murphi")
     for folder in ("rtl", "dv"):
         shutil.copytree(ROOT / folder, copy / folder, ignore=ignore)
     target = copy / row["file"]
@@ -55,30 +60,24 @@ def prepare(row, args):
     return copy, None
 
 
-def judge(row, args):
-    copy, problem = prepare(row, args)
+def judge(row, test, key, base, args):
+    """Build the mutant on top of base, the build directory of its test, and
+    run the test until its first failure."""
+    copy, problem = prepare(row, WORK)
     if problem:
         return "LINE GONE", problem
-    test = row["test"]
-    command = [sys.executable, "dv/run_tests.py", "--filter", f"^{re.escape(test)}$",
-               "--build-jobs", str(args.build_jobs), "--timeout", str(args.timeout), "--ungrouped"]
-    _, CPU_SECONDS[row["id"]] = run_tests.run_command(command, copy / "run.log", cwd=copy)
-    output = (copy / "run.log").read_text(errors="replace")
-    for line in output.splitlines():
-        words = line.split(None, 2)
-        if len(words) < 2 or words[1] != test:
-            continue
-        reason = words[2].strip("()") if len(words) > 2 else ""
-        if words[0] in ("PASS", "XPASS"):
-            return "SURVIVED", f"{test} passed"
-        if words[0] == "XFAIL":
-            return "NO VERDICT", f"{test} is a known failure without the mutant"
-        if reason.startswith("build failed"):
-            return "DOES NOT BUILD", f"see {copy}/build/sim"
-        if reason.startswith("time-out"):
-            return "TIMED OUT", f"{test}: {reason}, which is no kill"
-        return "KILLED", f"{test}: {reason}"
-    return "NO VERDICT", f"no result for {test}, see {copy}/run.log"
+    (binary, error), seconds = run_tests.build_mutant(key, args, copy, base)
+    CPU_SECONDS[row["id"]] = seconds
+    if error:
+        return "DOES NOT BUILD", error
+    reason, more = run_tests.run(test, binary, args, log=copy / "run.log",
+                                 coverage_file=copy / "coverage.dat", stop=FAILURE_LINE)
+    CPU_SECONDS[row["id"]] += more
+    if reason is None:
+        return "SURVIVED", f"{test.name} passed"
+    if reason.startswith("time-out"):
+        return "TIMED OUT", f"{test.name}: {reason}, which is no kill"
+    return "KILLED", f"{test.name}: {reason}"
 
 
 def select(table, units_text=None, ids_text=None):
@@ -137,16 +136,14 @@ def report(selected, verdicts, closing=True):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--units", help="comma-separated units (default: dv/mutants/enabled.txt)")
     parser.add_argument("--ids", help="comma-separated row ids to run")
-    parser.add_argument("-j", type=int, default=1, dest="jobs", help="mutants run in parallel")
+    parser.add_argument("-j", type=int, default=1, dest="jobs", help="processes busy at once")
     parser.add_argument("--build-jobs", type=int, default=min(4, os.cpu_count() or 1))
-    parser.add_argument("--work", type=Path, default=WORK, help="where the copies go")
     parser.add_argument("--timeout", type=int, default=900, help="CPU seconds per test")
     args = parser.parse_args()
 
-    selected, error = select(args.table, args.units, args.ids)
+    selected, error = select(TABLE, args.units, args.ids)
     if error:
         print(error)
         return 1
@@ -154,21 +151,16 @@ def main():
         print("mutants: no unit is enabled in dv/mutants/enabled.txt, so none ran")
         return 0
 
-    # Every mutant builds its own copy in full, so the largest builds start
-    # first and do not run alone at the end
-    lists = {test.name: test.filelist for test in run_tests.read_tests()}
-
-    def cost(row):
-        filelist = lists.get(row["test"])
-        return run_tests.build_cost(filelist) if filelist else 0
-
-    order = sorted(selected, key=cost, reverse=True)
-    found = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for row, verdict in zip(order, pool.map(lambda row: judge(row, args), order)):
-            found[row["id"]] = verdict
-    verdicts = [found[row["id"]] for row in selected]
-    return 1 if report(selected, verdicts) else 0
+    # The test runner builds each mutant's testbench once without it, runs the
+    # test there, and builds the mutants on top of that build
+    tests = sorted({row["test"] for row in selected})
+    command = [sys.executable, str(ROOT / "dv/run_tests.py"), "-j", str(args.jobs),
+               "--build-jobs", str(args.build_jobs), "--timeout", str(args.timeout),
+               "--filter", "^(" + "|".join(re.escape(test) for test in tests) + ")$",
+               "--mutants", "--mutant-ids", ",".join(row["id"] for row in selected)]
+    if args.units:
+        command += ["--mutant-units", args.units]
+    return subprocess.run(command, cwd=ROOT).returncode
 
 
 if __name__ == "__main__":
