@@ -202,10 +202,13 @@ def split_comment(text):
     return (text, "") if index < 0 else (text[:index].rstrip(), text[index:])
 
 
-def candidates(unit):
-    """Lines of the unit's RTL as (file, number, text, kind, digest)."""
+def candidates(unit, files=(), match=None):
+    """Lines of the unit's RTL as (file, number, text, kind, digest), of the
+    named files only if any are given, and only lines matching match."""
     found = []
     for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+        if files and path.name not in files and str(path.relative_to(ROOT)) not in files:
+            continue
         in_block = False
         for number, text in enumerate(path.read_text().splitlines(), 1):
             code, _ = split_comment(text)
@@ -217,7 +220,7 @@ def candidates(unit):
                 in_block = "*/" not in stripped
                 continue
             if (not stripped or DECLARATION.match(code) or "rst_n" in code or "$" in code
-                    or constant_only(code)):
+                    or constant_only(code) or (match and not match.search(code))):
                 continue
             digest = hashlib.sha256(f"{path.name}:{number}:{text}".encode()).digest()
             control = [op for op in CONTROL_OPERATORS if apply(op, code, digest)]
@@ -269,7 +272,14 @@ def main():
                         help="the test that should catch these mutants, or FILE.sv:TEST "
                         "for the lines of one file (may repeat)")
     parser.add_argument("--count", type=int, help="rows to draw (default: the unit's share)")
-    parser.add_argument("--control", type=int, help="rows of control logic among them")
+    parser.add_argument("--control", type=int,
+                        help="rows of control logic among them (default: the unit's share, or "
+                             "half of --count)")
+    parser.add_argument("--file", action="append", default=[],
+                        help="draw from this file of the unit only, as rtl/<unit>/name.sv or "
+                             "name.sv (may repeat)")
+    parser.add_argument("--match", help="draw only lines whose code matches this regular expression")
+    parser.add_argument("--dry-run", action="store_true", help="print the rows and leave the table")
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--write-seed", action="store_true", help="write seed.txt and exit")
     args = parser.parse_args()
@@ -280,12 +290,18 @@ def main():
     if not args.unit or not args.test:
         parser.error("a unit and --test are needed")
     count, control = SHARES.get(args.unit, (None, None))
-    count = args.count if args.count is not None else count
+    if args.count is not None:
+        count, control = args.count, args.count // 2
     control = args.control if args.control is not None else control
-    if count is None or control is None:
-        parser.error(f"{args.unit} has no share in the plan: give --count and --control")
+    if count is None:
+        parser.error(f"{args.unit} has no share in the plan: give --count")
     if control > count:
         parser.error("--control exceeds --count")
+    unit_files = {path.name for path in (ROOT / "rtl" / args.unit).glob("*.sv")}
+    for file in args.file:
+        if Path(file).name not in unit_files or (Path(file).parent.name not in ("", args.unit)):
+            parser.error(f"{file} is not a file of rtl/{args.unit}/")
+    match = re.compile(args.match) if args.match else None
 
     tests = {}
     for entry in args.test:
@@ -294,30 +310,46 @@ def main():
     rows = read_rows(args.table)
     taken = {(row["file"], int(row["line"])) for row in rows}
     pool = {}
-    for file, number, text, kind, digest in candidates(args.unit):
+    for file, number, text, kind, digest in candidates(args.unit, args.file, match):
         if (file, number) not in taken:
             pool[f"{file}:{number}"] = (file, number, text, kind, digest)
+    records = {kind: [key for key, entry in pool.items() if entry[3] == kind]
+               for kind in ("control", "data")}
+    if len(pool) < count:
+        print(f"error: {args.unit} has {len(pool)} lines left to draw from, {count} wanted")
+        return 1
+    # A narrow choice of lines may hold too few of one kind, and the other
+    # kind then makes up the count
+    wanted = {"control": min(control, len(records["control"]))}
+    wanted["data"] = min(count - wanted["control"], len(records["data"]))
+    wanted["control"] = count - wanted["data"]
+    if wanted["control"] != control:
+        print(f"note: {wanted['control']} control and {wanted['data']} data lines drawn, "
+              f"since only {len(records['control'])} control and {len(records['data'])} data "
+              "lines are left", file=sys.stderr)
     picks = []
-    for kind, wanted in (("control", control), ("data", count - control)):
-        records = [key for key, entry in pool.items() if entry[3] == kind]
-        if len(records) < wanted:
-            print(f"error: {args.unit} has {len(records)} {kind} lines left, {wanted} wanted")
-            return 1
-        picks += [pool[key] for key in shuf(records, wanted)]
+    for kind in ("control", "data"):
+        picks += [pool[key] for key in shuf(records[kind], wanted[kind])]
 
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    drawn = []
+    for offset, (file, number, text, kind, digest) in enumerate(picks):
+        operator, new = mutate(text, kind, digest)
+        test = tests.get(Path(file).name, tests.get(None))
+        if test is None:
+            print(f"error: no --test given for {file}")
+            return 1
+        drawn.append([f"M{next_id + offset:03d}", args.unit, file, number, text, new, test,
+                      f"drawn, {kind}, {operator}"])
+    if args.dry_run:
+        writer = csv.writer(sys.stdout, lineterminator="\n")
+        writer.writerows(drawn)
+        return 0
     with open(args.table, "a", newline="") as out:
         writer = csv.writer(out, lineterminator="\n")
-        for offset, (file, number, text, kind, digest) in enumerate(picks):
-            operator, new = mutate(text, kind, digest)
-            test = tests.get(Path(file).name, tests.get(None))
-            if test is None:
-                print(f"error: no --test given for {file}")
-                return 1
-            row = [f"M{next_id + offset:03d}", args.unit, file, number, text, new, test,
-                   f"drawn, {kind}, {operator}"]
+        for row in drawn:
             writer.writerow(row)
-            print(",".join(str(value) for value in row[:4]) + f" {operator}")
+            print(",".join(str(value) for value in row[:4]) + f" {row[7].split(', ')[-1]}")
     return 0
 
 
