@@ -49,6 +49,9 @@ MUTANT_GOOD = ("KILLED", "WAIVED", "OPEN")
 TIMES = ROOT / "dv/run_times.txt"
 # Order of work for a build, test or mutant that dv/run_times.txt does not list
 DEFAULT_SECONDS = 60
+# Part of a build's time that Verilator takes, where dv/run_times.txt gives
+# the whole build only
+VERILATE_SHARE = 0.2
 # Wall-clock limit of a run, as a multiple of its CPU limit. A mutant's test
 # under a load of about 35 on 8 cores got one ninth of a core.
 WALL_FACTOR = 20
@@ -217,14 +220,29 @@ def verilator_command(key, args, mdir, compile_jobs, binary=True):
     return command
 
 
-def build(key, args, compile_jobs):
-    """The binary or an error message, and the CPU seconds of the build."""
+def make_command(key, mdir, jobs):
     filelist, top = key
-    mdir = ROOT / "build/sim" / build_name(filelist, top, args)
+    flags = LIST_FLAGS.get(filelist, [])
+    make_flags = [flags[i + 1] for i, flag in enumerate(flags[:-1]) if flag == "-MAKEFLAGS"]
+    return ["make", "-C", str(mdir), "-f", f"V{top}.mk", "-j", str(jobs), *make_flags, f"V{top}"]
+
+
+def verilate(key, args, compile_jobs):
+    """An error message or None, and the CPU seconds of Verilator."""
+    mdir = ROOT / "build/sim" / build_name(*key, args)
     mdir.mkdir(parents=True, exist_ok=True)
+    log = mdir / "verilate.log"
+    command = verilator_command(key, args, mdir, compile_jobs, binary=False)
+    code, seconds, _ = run_command(command, log, cwd=ROOT)
+    return (f"build failed, see {log.relative_to(ROOT)}" if code != 0 else None), seconds
+
+
+def compile_build(key, args, compile_jobs):
+    """The binary or an error message, and the CPU seconds of the compiler."""
+    mdir = ROOT / "build/sim" / build_name(*key, args)
     log = mdir / "build.log"
-    code, seconds, _ = run_command(verilator_command(key, args, mdir, compile_jobs), log, cwd=ROOT)
-    binary = mdir / f"V{top}"
+    code, seconds, _ = run_command(make_command(key, mdir, compile_jobs), log, cwd=ROOT)
+    binary = mdir / f"V{key[1]}"
     if code != 0 or not binary.exists():
         return (None, f"build failed, see {log.relative_to(ROOT)}"), seconds
     return (binary, None), seconds
@@ -252,10 +270,7 @@ def build_mutant(key, args, copy, base):
         old = mdir / path.name
         if not (old.exists() and filecmp.cmp(path, old, shallow=False)):
             shutil.copyfile(path, old)
-    flags = LIST_FLAGS.get(filelist, [])
-    make_flags = [flags[i + 1] for i, flag in enumerate(flags[:-1]) if flag == "-MAKEFLAGS"]
-    make = ["make", "-C", str(mdir), "-f", f"V{top}.mk", *make_flags, f"V{top}"]
-    code, more, _ = run_command(make, copy / "make.log")
+    code, more, _ = run_command(make_command(key, mdir, 1), copy / "make.log")
     binary = mdir / f"V{top}"
     if code != 0 or not binary.exists():
         return (None, f"compile failed, see {copy / 'make.log'}"), seconds + more
@@ -335,17 +350,18 @@ def classify(test, reason, known):
 class Plan:
     """Which build, test or mutant starts next, for a run and for its estimate.
 
-    A build takes up to --build-jobs slots, and its compiler runs
-    --build-jobs processes even when it got fewer slots. A test run and a
-    mutant take one slot each. A test, and a mutant built on top of it, wait
-    for their build. Of the jobs that may start, the one that leads the
-    longest chain of work starts first: a build counts its own time and that
-    of its longest test, a test and a mutant their own time. The times come
-    from dv/run_times.txt, so the ten-slice build and the long top-level runs
+    A build is two jobs. Verilator runs on one core and takes one slot, and
+    the compiler then takes up to --build-jobs slots and runs --build-jobs
+    processes even when it got fewer slots. A test run and a mutant take one
+    slot each. A test, and a mutant built on top of it, wait for their
+    build. Of the jobs that may start, the one that leads the longest chain
+    of work starts first: a build counts its own time and that of its
+    longest test, a test and a mutant their own time. The times come from
+    dv/run_times.txt, so the ten-slice build and the long top-level runs
     start early and the short jobs fill the gaps at the end. A job that the
     file does not list counts a minute, and ties go to the larger build. The
-    first build spends its first minutes in Verilator on one core, so it
-    takes one slot, and its compiler may then use every slot.
+    first build, which leads the longest chain, compiles with one process a
+    slot.
     """
 
     def __init__(self, tests, args, mutant_rows, times):
@@ -358,6 +374,7 @@ class Plan:
         self.priority = {key: (self.build_estimate(key), self.cost[key]) for key in self.keys}
         self.pending_builds = sorted(self.keys, key=lambda key: self.priority[key], reverse=True)
         self.first_build = self.pending_builds[0] if self.pending_builds else None
+        self.ready_compiles = []
         self.ready_tests = []
         self.waiting_mutants = {}
         for row in mutant_rows:
@@ -379,24 +396,37 @@ class Plan:
     def mutant_estimate(self, row):
         return self.times.get(("mutant", row["id"]), DEFAULT_SECONDS)
 
-    def build_seconds(self, key):
+    def build_seconds(self, key, kind="build"):
+        """Seconds of a whole build, or of its verilate or compile job."""
         name = build_name(key[0], key[1], self.args)
-        # A coverage build takes about as long as the plain one
-        seconds = self.times.get(("build", name),
-                                 self.times.get(("build", name.removesuffix("-coverage"))))
-        return seconds or DEFAULT_SECONDS
+
+        def look(kind):
+            # A coverage build takes about as long as the plain one
+            return self.times.get((kind, name), self.times.get((kind, name.removesuffix("-coverage"))))
+
+        whole = look("build") or DEFAULT_SECONDS
+        if kind == "build":
+            return whole
+        part = look(kind)
+        if part is None:
+            part = VERILATE_SHARE * whole if kind == "verilate" else (1 - VERILATE_SHARE) * whole
+        return part
 
     def build_estimate(self, key):
         after = [self.test_estimate(test) for test in self.tests if self.test_keys[test.name] == key]
         return self.build_seconds(key) + max(after, default=0)
 
     def busy(self):
-        return bool(self.pending_builds or self.ready_tests or self.ready_mutants
-                    or self.waiting_mutants)
+        return bool(self.pending_builds or self.ready_compiles or self.ready_tests
+                    or self.ready_mutants or self.waiting_mutants)
+
+    def compile_jobs(self, key):
+        return max(self.args.build_jobs, self.slots) if key == self.first_build else self.args.build_jobs
 
     def start(self):
         """Jobs to start now, as (kind, item, slots used, compile jobs)."""
-        jobs = [(self.priority[key], "build", key) for key in self.pending_builds]
+        jobs = [(self.priority[key], "verilate", key) for key in self.pending_builds]
+        jobs += [(self.priority[key], "compile", key) for key in self.ready_compiles]
         if not self.generating:
             jobs += [((self.test_estimate(test), self.cost[self.test_keys[test.name]]), "test", test)
                      for test in self.ready_tests]
@@ -407,11 +437,13 @@ class Plan:
                 break
             compile_jobs = 1
             used = 1
-            if kind == "build":
+            if kind == "verilate":
                 self.pending_builds.remove(item)
-                first = item == self.first_build
-                compile_jobs = max(self.args.build_jobs, self.slots) if first else self.args.build_jobs
-                used = 1 if first else min(self.build_slots, self.free)
+                compile_jobs = self.compile_jobs(item)
+            elif kind == "compile":
+                self.ready_compiles.remove(item)
+                compile_jobs = self.compile_jobs(item)
+                used = min(self.build_slots, self.free)
             elif kind == "test":
                 self.ready_tests.remove(item)
             else:
@@ -419,6 +451,11 @@ class Plan:
             self.free -= used
             started.append((kind, item, used, compile_jobs))
         return started
+
+    def verilated(self, key, ok):
+        if ok:
+            self.ready_compiles.append(key)
+        return self.built(key, ok) if not ok else ([], [])
 
     def built(self, key, ok):
         """The tests and mutant rows of a finished build, which start now if it built."""
@@ -434,6 +471,8 @@ def schedule(tests, args, mutant_rows=(), judge=None, known=None):
     """Build and run with at most args.jobs processes busy, as Plan orders it."""
     plan = Plan(tests, args, mutant_rows, read_times())
     binaries = {}
+    begun_build = {}
+    cpu_build = {}
     results = {}
     verdicts = {}
     running = {}
@@ -455,9 +494,12 @@ def schedule(tests, args, mutant_rows=(), judge=None, known=None):
             plan.generating += 1
         while plan.busy() or running:
             for kind, item, used, compile_jobs in plan.start():
-                if kind == "build":
+                if kind == "verilate":
                     print(f"{stamp()} build {item[1]} ({item[0]})", flush=True)
-                    future = pool.submit(build, item, args, compile_jobs)
+                    begun_build[item] = time.monotonic()
+                    future = pool.submit(verilate, item, args, compile_jobs)
+                elif kind == "compile":
+                    future = pool.submit(compile_build, item, args, compile_jobs)
                 elif kind == "test":
                     future = pool.submit(run, item, binaries[plan.test_keys[item.name]], args)
                 else:
@@ -478,14 +520,22 @@ def schedule(tests, args, mutant_rows=(), judge=None, known=None):
                               flush=True)
                         failed_scripts.append(item)
                     plan.generating -= 1
-                elif kind == "build":
+                elif kind in ("verilate", "compile"):
                     name = build_name(item[0], item[1], args)
                     timings.append((begun - start, seconds, cpu, kind, name, f"{item[1]} ({item[0]})"))
-                    binary, error = outcome
-                    print(f"{stamp()} built {item[1]} ({item[0]}) in {seconds:.0f} s"
-                          + (f": {error}" if error else ""), flush=True)
-                    binaries[item] = binary
-                    mine, rows = plan.built(item, not error)
+                    if kind == "verilate":
+                        cpu_build[item] = cpu
+                        error = outcome
+                        mine, rows = plan.verilated(item, not error)
+                    else:
+                        binary, error = outcome
+                        whole = time.monotonic() - begun_build[item]
+                        timings.append((begun_build[item] - start, whole, cpu + cpu_build[item],
+                                        "build", name, f"{item[1]} ({item[0]})"))
+                        print(f"{stamp()} built {item[1]} ({item[0]}) in {whole:.0f} s"
+                              + (f": {error}" if error else ""), flush=True)
+                        binaries[item] = binary
+                        mine, rows = plan.built(item, not error)
                     if error:
                         print(f"BUILD FAILED {item[1]} ({item[0]}): {error}", flush=True)
                         for test in mine:
@@ -535,8 +585,12 @@ def estimate(tests, args, mutant_rows=()):
     last = []
     while plan.busy() or events:
         for kind, item, used, _ in plan.start():
-            if kind == "build":
-                finish(plan.build_seconds(item), kind, item, used, f"build {item[1]} ({item[0]})", [])
+            if kind == "verilate":
+                finish(plan.build_seconds(item, kind), kind, item, used,
+                       f"verilate {item[1]} ({item[0]})", [])
+            elif kind == "compile":
+                finish(plan.build_seconds(item, kind), kind, item, used,
+                       f"compile {item[1]} ({item[0]})", origin[item])
             elif kind == "test":
                 before = origin[plan.test_keys[item.name]]
                 finish(plan.test_estimate(item), kind, item, used, f"test {item.name}", before)
@@ -551,7 +605,10 @@ def estimate(tests, args, mutant_rows=()):
         last = chain[index]
         if kind == "generate":
             plan.generating -= 1
-        elif kind == "build":
+        elif kind == "verilate":
+            origin[item] = chain[index]
+            plan.verilated(item, True)
+        elif kind == "compile":
             origin[item] = chain[index]
             plan.built(item, True)
     return now, last, totals
