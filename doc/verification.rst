@@ -47,7 +47,106 @@ Each line of the log starts with the name of its target, and the runner
 prints each failure when it happens. The last lines of ``make ci`` give one
 verdict a target, with the failure lines of each target that failed. They
 are also kept in ``build/ci/verdicts.txt``, and each target's own output in
-``build/ci/``.
+``build/ci/``. The test runner closes with ``tests: N passed, N failed, N
+known failures`` and, in CI, the totals of the mutants.
+
+The ``test`` target fails on any failed test or generator, any mutant verdict
+other than killed, waived or open, and a mutant table with more than two
+waived rows. ``coverage-report`` fails as described under Coverage.
+
+Order of the work
+-----------------
+
+``dv/run_tests.py`` keeps ``JOBS`` processes busy. Each build is two jobs:
+Verilator, which runs on one core and holds one slot, and then the C++
+compiler, which holds up to ``BUILD_JOBS`` slots. Tests run one a slot, each
+after its own build. Whatever may start next, the job at the head of the
+longest remaining chain goes first, where a build counts its own time and
+that of its longest test. The times come from ``dv/run_times.txt``, so the
+ten-slice top is built first, its compiler gets one process a slot, and its
+long runs start as soon as it is built, while the short unit builds and
+tests fill the other slots.
+
+``dv/run_times.txt`` holds the wall-clock seconds of every build, Verilator
+and compiler job, test and mutant, each under the description of the run
+that measured it. ``--save-times FILE`` replaces the lines of the jobs that
+ran and keeps the others, so a partial run can bring part of the table up to
+date. ``dv/run_tests.py --estimate`` runs nothing and plays the same order
+with those times, printing the seconds the run would take and the chain of
+jobs that ends last. For example the test target of CI is estimated with::
+
+    python3 dv/run_tests.py --estimate -j 8 --build-jobs 4 --coverage --mutants \
+        --generate dv/unit/slice/gen_slice.py
+
+A job that the table does not list counts as its longest sibling on the same
+build, or a minute, and a build given as a whole is taken as a fifth
+Verilator and four fifths compiler. The estimate is only as good as the
+table, whose times change with the load of the machine.
+
+Mutants
+-------
+
+The rows of ``dv/mutants/mutants.csv`` are deliberate test bugs. Each names a
+line of ``rtl/``, its replacement and the test that should catch it. In CI
+the test runner runs every row of the units listed in
+``dv/mutants/enabled.txt`` (``make test TEST_MUTANTS=1``), and ``make
+mutants`` runs them alone, with ``MUTANT_IDS`` for a subset.
+
+A mutant never touches the tree. Its line is changed in a copy of ``rtl/``
+and ``dv/`` under ``build/mutants/<id>/``. The copy is verilated with the
+options of its test's build, and the C++ files that come out the same as in
+that build keep the build's objects, so the compiler runs only on the files
+the mutant changes, and then links. In CI the builds are the coverage builds,
+so one build serves the coverage runs, the plain test verdicts and the
+mutants. Those builds keep the C++ of each module in files of their own,
+because a joined file would be compiled again whole.
+
+The mutant's test then runs from the tree and ends at the first line that
+the testbenches print only on their way to failing: a Verilator ``%Error``
+or ``%Fatal`` line, or a scoreboard's ``ERROR`` or ``FAIL:`` line. The
+verdicts are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Verdict
+     - Meaning
+   * - killed
+     - The test failed with the mutant and passes without it. A failure line,
+       a failed assertion and the testbench's cycle watchdog all count.
+   * - waived
+     - The test passed, and the row's status starts with ``waived:`` and
+       gives the reason. At most two rows may be waived.
+   * - open
+     - The test passed, and the row's status starts with ``open:`` with its
+       reason. The row stands in the README's known issues.
+   * - survived
+     - The test passed and the row is neither waived nor open. This fails CI.
+   * - does not build, timed out, line gone, no verdict
+     - The copy did not build, the test reached its CPU limit, the line no
+       longer holds the old text, or the test does not pass without the
+       mutant. Each fails CI and none is a kill.
+
+A survivor that may be equivalent can be proved so with eqy, outside CI:
+``python3 dv/mutants/prove_equivalent.py M034`` builds the mutant copy of the
+files it needs under ``build/mutants/equivalence/`` and compares both
+designs from reset. ``dv/mutants/mgd_verdict_framed.sv`` wraps the verdict
+unit so that every input sequence frames its packets as the scan feeder
+does. Its proof holds for legal framing only, which the bound checker
+asserts in every simulation.
+
+New rows come from ``dv/mutants/draw.py``, which draws lines at random with
+``shuf`` from the fixed source ``dv/mutants/seed.txt`` and appends one row a
+line. ``--file`` limits the draw to files of the unit, ``--match`` to lines
+whose code matches a pattern, and ``--dry-run`` prints the rows without
+writing them. Half the rows are control logic unless ``--control`` says
+otherwise. For example four rows of the table sweep and two of the
+dispatcher's fate table::
+
+    python3 dv/mutants/draw.py flow --file mgd_flow_sweep.sv --count 4 --test flow_sweep_free
+    python3 dv/mutants/draw.py dispatch --file mgd_dispatcher.sv --match fate --count 2 \
+        --test dispatch_random
 
 Coverage
 --------
@@ -57,8 +156,8 @@ count the cover points with ``--coverage-user``. Toggle coverage is off
 because nothing asks for it and it slows the runs most. ``make coverage``
 builds every testbench with coverage, except the ten-slice top
 (``dv/tb/tb_top.f``), runs its tests and merges the data. In ``make ci`` the
-same coverage builds give both the test verdicts and the coverage data, so
-nothing is built twice. The ten-slice top-level tests are built and run
+same coverage builds give the test verdicts, the coverage data and the bases
+of the mutants' builds, so nothing is built twice. The ten-slice top-level tests are built and run
 without coverage, because they are the longest chain of CI and run the same
 RTL lines as the two-slice top. So coverage comes from every unit test, the
 testbench model tests and every two-slice top-level test.

@@ -227,14 +227,31 @@ def make_command(key, mdir, jobs):
     return ["make", "-C", str(mdir), "-f", f"V{top}.mk", "-j", str(jobs), *make_flags, f"V{top}"]
 
 
+def lay_over(fresh, mdir):
+    """Move Verilator's output from fresh into mdir, keeping the files that
+    came out the same with their old times, so that make compiles only the
+    files that changed since the build in mdir."""
+    mdir.mkdir(parents=True, exist_ok=True)
+    for path in fresh.iterdir():
+        old = mdir / path.name
+        if not (old.exists() and filecmp.cmp(path, old, shallow=False)):
+            shutil.copyfile(path, old)
+    shutil.rmtree(fresh)
+
+
 def verilate(key, args, compile_jobs):
     """An error message or None, and the CPU seconds of Verilator."""
     mdir = ROOT / "build/sim" / build_name(*key, args)
-    mdir.mkdir(parents=True, exist_ok=True)
-    log = mdir / "verilate.log"
-    command = verilator_command(key, args, mdir, compile_jobs, binary=False)
+    fresh = mdir.with_name(mdir.name + ".verilated")
+    shutil.rmtree(fresh, ignore_errors=True)
+    fresh.mkdir(parents=True)
+    log = mdir.with_name(mdir.name + ".verilate.log")
+    command = verilator_command(key, args, fresh, compile_jobs, binary=False)
     code, seconds, _ = run_command(command, log, cwd=ROOT)
-    return (f"build failed, see {log.relative_to(ROOT)}" if code != 0 else None), seconds
+    if code != 0:
+        return f"build failed, see {log.relative_to(ROOT)}", seconds
+    lay_over(fresh, mdir)
+    return None, seconds
 
 
 def compile_build(key, args, compile_jobs):
@@ -253,11 +270,10 @@ def build_mutant(key, args, copy, base):
     CPU seconds it took.
 
     The copy is verilated on its own, and its C++ files are laid over a copy
-    of the base build of the same testbench. Files that the mutant leaves
-    unchanged keep their old times, so make compiles only the changed ones
-    and links again.
+    of the base build of the same testbench, so make compiles only the files
+    that the mutant changes and links again.
     """
-    filelist, top = key
+    top = key[1]
     mdir = copy / "build/sim" / base.name
     fresh = copy / "build/sim" / f"{base.name}.verilated"
     shutil.copytree(base, mdir, symlinks=True)
@@ -266,10 +282,7 @@ def build_mutant(key, args, copy, base):
     code, seconds, _ = run_command(command, log, cwd=copy)
     if code != 0:
         return (None, f"verilation failed, see {log}"), seconds
-    for path in fresh.iterdir():
-        old = mdir / path.name
-        if not (old.exists() and filecmp.cmp(path, old, shallow=False)):
-            shutil.copyfile(path, old)
+    lay_over(fresh, mdir)
     code, more, _ = run_command(make_command(key, mdir, 1), copy / "make.log")
     binary = mdir / f"V{top}"
     if code != 0 or not binary.exists():

@@ -1,0 +1,101 @@
+#!/usr/bin/env python3
+"""Prove a mutant of dv/mutants/mutants.csv equivalent to the RTL with eqy."""
+
+import argparse
+import csv
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+TABLE = ROOT / "dv/mutants/mutants.csv"
+WORK = ROOT / "build/mutants/equivalence"
+
+# For each mutant: the top compared in both designs, the files read for it,
+# and the nets left unmatched. Every other net of the same name in both
+# designs cuts the proof into parts. The unmatched ones are the flags that
+# frame a packet through the unit and the tags they capture, whose logic is
+# proved as one sequential circuit from reset.
+PROOFS = {
+    "M034": {
+        "top": "mgd_verdict_framed",
+        "files": ["rtl/mgd_pkg.sv", "rtl/verdict/mgd_verdict_pkg.sv",
+                  "rtl/verdict/mgd_verdict_tree.sv", "rtl/verdict/mgd_verdict_unit.sv",
+                  "dv/mutants/mgd_verdict_framed.sv"],
+        "unmatched": ["started_q", "unit_rst_n", "in_packet_q", "u_unit.rst_n", "u_unit.scan_first",
+                      "u_unit.take_packet", "u_unit.in_valid_s*", "u_unit.in_first_s*",
+                      "u_unit.in_last_s*", "u_unit.tree_first_q", "u_unit.tree_last_q",
+                      "u_unit.tree_packet_q", "u_unit.cycle_valid", "u_unit.fold_first",
+                      "u_unit.fold_last", "u_unit.u_tree.rst_n", "u_unit.u_tree.leaf_valid",
+                      "u_unit.u_tree.depth_valid", "u_unit.u_tree.root_valid"],
+    },
+}
+
+
+def read_row(mutant):
+    lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
+    return next((row for row in csv.DictReader(lines) if row["id"] == mutant), None)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("mutant", choices=sorted(PROOFS))
+    parser.add_argument("-j", type=int, default=1, dest="jobs", help="partitions proved at once")
+    args = parser.parse_args()
+    proof = PROOFS[args.mutant]
+    row = read_row(args.mutant)
+    if row is None:
+        print(f"FAIL {args.mutant}: no such row in {TABLE.relative_to(ROOT)}")
+        return 1
+
+    # The gate design is a copy of the sources with the row applied
+    work = WORK / args.mutant
+    shutil.rmtree(work, ignore_errors=True)
+    gate = work / "gate"
+    for name in proof["files"]:
+        (gate / name).parent.mkdir(parents=True, exist_ok=True)
+        shutil.copyfile(ROOT / name, gate / name)
+    target = gate / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].rstrip("\n") != row["old"]:
+        print(f"FAIL {args.mutant}: {row['file']}:{number} no longer holds the old text")
+        return 1
+    lines[number - 1] = row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    def design(base):
+        sources = " ".join(str(base / name) for name in proof["files"])
+        return (f"plugin -i slang\nread_slang {sources} --top {proof['top']}\n"
+                f"prep -top {proof['top']}\n")
+
+    config = [f"[gold]\n{design(ROOT)}", f"[gate]\n{design(gate)}", "[match *]"]
+    for net in proof["unmatched"]:
+        config += [f"gold-nomatch {net}", f"gate-nomatch {net}"]
+    # One partition for the whole unit: abc folds the logic that both designs
+    # share, and pdr then searches the unmatched state alone
+    config += ["", "[collect *]", "group *", "", "[strategy pdr]", "use sby", "engine abc pdr",
+               "xprop off", ""]
+    config_path = work / f"{args.mutant}.eqy"
+    config_path.write_text("\n".join(config))
+    log = work / "eqy.log"
+    with open(log, "w") as out:
+        code = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", str(work / "eqy"),
+                               str(config_path)], stdout=out, stderr=subprocess.STDOUT,
+                              cwd=work).returncode
+    text = log.read_text(errors="replace")
+    if code == 0 and re.search(r"Successfully proved designs equivalent", text):
+        print(f"PASS {args.mutant}: eqy proved {row['file']}:{row['line']} with the mutant "
+              f"equivalent to the RTL at the outputs of {proof['top']}")
+        return 0
+    failed = [line.strip() for line in text.splitlines() if "Failed to prove" in line]
+    print(f"FAIL {args.mutant}: eqy exit status {code}, see {log.relative_to(ROOT)}")
+    for line in failed[:10]:
+        print(f"  {line}")
+    return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
