@@ -333,12 +333,12 @@ def run(test, binary, args, log=None, coverage_file=None, stop=None):
     return None, seconds
 
 
-def read_times():
-    """Seconds that builds, tests and mutants took in an earlier full run."""
+def read_times(path=TIMES):
+    """Seconds that builds, tests and mutants took in earlier runs."""
     times = {}
-    if not TIMES.exists():
+    if not path.exists():
         return times
-    for line in TIMES.read_text().splitlines():
+    for line in path.read_text().splitlines():
         words = line.split()
         if len(words) != 3 or words[0].startswith("#"):
             continue
@@ -482,7 +482,7 @@ class Plan:
 
 def schedule(tests, args, mutant_rows=(), judge=None, known=None):
     """Build and run with at most args.jobs processes busy, as Plan orders it."""
-    plan = Plan(tests, args, mutant_rows, read_times())
+    plan = Plan(tests, args, mutant_rows, read_times(args.times))
     binaries = {}
     begun_build = {}
     cpu_build = {}
@@ -577,7 +577,7 @@ def schedule(tests, args, mutant_rows=(), judge=None, known=None):
 def estimate(tests, args, mutant_rows=()):
     """Wall-clock seconds of a run as Plan would order it with the times of
     dv/run_times.txt, and the chain of jobs that ends last."""
-    plan = Plan(tests, args, mutant_rows, read_times())
+    plan = Plan(tests, args, mutant_rows, read_times(args.times))
     now = 0.0
     events = []
     chain = {}
@@ -722,7 +722,9 @@ def main():
                              "of the jobs that did not run")
     parser.add_argument("--estimate", action="store_true",
                         help="run nothing, and print how long the run would take with the times "
-                             "of dv/run_times.txt")
+                             "of --times")
+    parser.add_argument("--times", type=Path, default=TIMES,
+                        help="table of job times that orders the work (default: dv/run_times.txt)")
     parser.add_argument("--generate", action="append", metavar="SCRIPT",
                         help="Python script that writes test inputs, run before any test starts")
     args = parser.parse_args()
@@ -778,7 +780,7 @@ def main():
     if args.estimate:
         seconds, chain, totals = estimate(tests, args, mutant_rows)
         print(f"estimate: {seconds:.0f} s ({seconds / 60:.1f} min) with {args.jobs} jobs and "
-              f"{args.build_jobs} build jobs, from {TIMES.relative_to(ROOT)}")
+              f"{args.build_jobs} build jobs, from {args.times}")
         print("job seconds summed by kind: "
               + ", ".join(f"{kind} {value:.0f}" for kind, value in sorted(totals.items())))
         print("chain that ends last (start, job, seconds):")
