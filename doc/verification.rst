@@ -79,8 +79,8 @@ jobs that ends last. For example the test target of CI is estimated with::
         --generate dv/unit/slice/gen_slice.py
 
 A job that the table does not list counts as its longest sibling on the same
-build, or a minute, and a build given as a whole is taken as a fifth
-Verilator and four fifths compiler. The estimate is only as good as the
+build, or a minute, and a build given as a whole is taken as one tenth
+Verilator and nine tenths compiler. The estimate is only as good as the
 table, whose times change with the load of the machine.
 
 Mutants
@@ -128,13 +128,25 @@ verdicts are:
        longer holds the old text, or the test does not pass without the
        mutant. Each fails CI and none is a kill.
 
-A survivor that may be equivalent can be proved so with eqy, outside CI:
-``python3 dv/mutants/prove_equivalent.py M034`` builds the mutant copy of the
-files it needs under ``build/mutants/equivalence/`` and compares both
-designs from reset. ``dv/mutants/mgd_verdict_framed.sv`` wraps the verdict
-unit so that every input sequence frames its packets as the scan feeder
-does. Its proof holds for legal framing only, which the bound checker
-asserts in every simulation.
+A survivor that may be equivalent can be proved so with eqy, outside CI, for
+the units that ``dv/mutants/prove_equivalent.py`` has a setup for (the
+verdict unit so far). For example ``python3 dv/mutants/prove_equivalent.py
+M034`` copies the files it needs twice under ``build/mutants/equivalence/``,
+applies the row to one copy and compares both from reset. Nets of the same
+name are matched and cut the designs into parts, except the packet framing
+flags, the tags they capture and the sums that read them, which are proved
+together as one sequential circuit with pdr. A register that the RTL leaves
+without reset is unknown at the start, and the mutant must agree wherever
+the RTL's value is known.
+
+The verdict setup has two limits. ``dv/mutants/mgd_verdict_framed.sv`` wraps
+the unit so that a scan cycle opens a packet exactly when none is open, as
+the scan feeder sends them and the bound checker asserts, so the proof holds
+for legal framing only. And the full unit takes more memory than the machine
+can spare, so both copies have 20 events a cycle in groups of two, 4
+recorded events and 4 port ranges. The tree then has 16 leaves and 4 levels
+as at full size, and the framing logic has one stage a level whatever the
+sizes.
 
 New rows come from ``dv/mutants/draw.py``, which draws lines at random with
 ``shuf`` from the fixed source ``dv/mutants/seed.txt`` and appends one row a

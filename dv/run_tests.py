@@ -51,7 +51,7 @@ TIMES = ROOT / "dv/run_times.txt"
 DEFAULT_SECONDS = 60
 # Part of a build's time that Verilator takes, where dv/run_times.txt gives
 # the whole build only
-VERILATE_SHARE = 0.2
+VERILATE_SHARE = 0.1
 # Wall-clock limit of a run, as a multiple of its CPU limit. A mutant's test
 # under a load of about 35 on 8 cores got one ninth of a core.
 WALL_FACTOR = 20

@@ -13,23 +13,39 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv/mutants/mutants.csv"
 WORK = ROOT / "build/mutants/equivalence"
 
-# For each mutant: the top compared in both designs, the files read for it,
-# and the nets left unmatched. Every other net of the same name in both
-# designs cuts the proof into parts. The unmatched ones are the flags that
-# frame a packet through the unit and the tags they capture, whose logic is
-# proved as one sequential circuit from reset.
-PROOFS = {
-    "M034": {
+# For each unit: the top compared in both designs, the files read for it,
+# the sizes reduced in both copies, and the nets left unmatched. Every other
+# net of the same name in both designs cuts the proof into parts. The
+# unmatched ones are the flags that frame a packet through the unit and the
+# tags they capture, whose logic is proved as one sequential circuit from
+# reset.
+#
+# The full verdict unit takes more memory than the machine can spare, so both
+# copies take 20 events a cycle in groups of 2, 4 recorded events and 4 port
+# ranges. The tree then has 16 leaves and 4 levels, as at full size, and the
+# framing logic that M025 and M034 change has one stage a level whatever the
+# sizes.
+SETUPS = {
+    "verdict": {
         "top": "mgd_verdict_framed",
         "files": ["rtl/mgd_pkg.sv", "rtl/verdict/mgd_verdict_pkg.sv",
                   "rtl/verdict/mgd_verdict_tree.sv", "rtl/verdict/mgd_verdict_unit.sv",
                   "dv/mutants/mgd_verdict_framed.sv"],
+        "reduce": [
+            ("rtl/mgd_pkg.sv", "EVENTS_PER_LANE = 3 + 3 * SUFFIX_LIST_MAX + STATE_LIST_MAX;",
+             "EVENTS_PER_LANE = 5;"),
+            ("rtl/mgd_pkg.sv", "RECORD_EVENTS = 16;", "RECORD_EVENTS = 4;"),
+            ("rtl/mgd_pkg.sv", "PORT_RANGES = 32;", "PORT_RANGES = 4;"),
+            ("rtl/verdict/mgd_verdict_pkg.sv", "GROUP_EVENTS = 8;", "GROUP_EVENTS = 2;"),
+        ],
         "unmatched": ["started_q", "unit_rst_n", "in_packet_q", "u_unit.rst_n", "u_unit.scan_first",
                       "u_unit.take_packet", "u_unit.in_valid_s*", "u_unit.in_first_s*",
                       "u_unit.in_last_s*", "u_unit.tree_first_q", "u_unit.tree_last_q",
                       "u_unit.tree_packet_q", "u_unit.cycle_valid", "u_unit.fold_first",
                       "u_unit.fold_last", "u_unit.u_tree.rst_n", "u_unit.u_tree.leaf_valid",
-                      "u_unit.u_tree.depth_valid", "u_unit.u_tree.root_valid"],
+                      "u_unit.u_tree.depth_valid", "u_unit.u_tree.root_valid",
+                      "u_unit.record_next", "u_unit.best_next", "u_unit.occurrences_next",
+                      "u_unit.qualifying_next"],
     },
 }
 
@@ -41,22 +57,34 @@ def read_row(mutant):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("mutant", choices=sorted(PROOFS))
+    parser.add_argument("mutant", help="row id, of a unit in " + ", ".join(sorted(SETUPS)))
     parser.add_argument("-j", type=int, default=1, dest="jobs", help="partitions proved at once")
     args = parser.parse_args()
-    proof = PROOFS[args.mutant]
     row = read_row(args.mutant)
     if row is None:
         print(f"FAIL {args.mutant}: no such row in {TABLE.relative_to(ROOT)}")
         return 1
+    if row["unit"] not in SETUPS:
+        print(f"FAIL {args.mutant}: no proof setup for the {row['unit']} unit")
+        return 1
+    proof = SETUPS[row["unit"]]
 
-    # The gate design is a copy of the sources with the row applied
+    # Both designs are copies of the sources at the reduced sizes, and the
+    # gate design has the row applied
     work = WORK / args.mutant
     shutil.rmtree(work, ignore_errors=True)
+    gold = work / "gold"
     gate = work / "gate"
-    for name in proof["files"]:
-        (gate / name).parent.mkdir(parents=True, exist_ok=True)
-        shutil.copyfile(ROOT / name, gate / name)
+    for base in (gold, gate):
+        for name in proof["files"]:
+            (base / name).parent.mkdir(parents=True, exist_ok=True)
+            shutil.copyfile(ROOT / name, base / name)
+        for name, old, new in proof["reduce"]:
+            text = (base / name).read_text()
+            if text.count(old) != 1:
+                print(f"FAIL {args.mutant}: {name} does not hold '{old}' exactly once")
+                return 1
+            (base / name).write_text(text.replace(old, new))
     target = gate / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
@@ -71,13 +99,16 @@ def main():
         return (f"plugin -i slang\nread_slang {sources} --top {proof['top']}\n"
                 f"prep -top {proof['top']}\n")
 
-    config = [f"[gold]\n{design(ROOT)}", f"[gate]\n{design(gate)}", "[match *]"]
+    config = [f"[gold]\n{design(gold)}", f"[gate]\n{design(gate)}", "[match *]"]
     for net in proof["unmatched"]:
         config += [f"gold-nomatch {net}", f"gate-nomatch {net}"]
-    # One partition for the whole unit: abc folds the logic that both designs
-    # share, and pdr then searches the unmatched state alone
-    config += ["", "[collect *]", "group *", "", "[strategy pdr]", "use sby", "engine abc pdr",
-               "xprop off", ""]
+    # One partition a matched net. Most are combinational between registers
+    # that both designs share and pass a one-step induction. The ones that
+    # hold unmatched state go on to pdr, which searches it from reset. A
+    # register that the RTL leaves unset is unknown there, and the mutant
+    # must agree wherever the RTL's value is known.
+    config += ["", "[collect *]", "join *", "", "[strategy simple]", "use sat", "depth 1", "",
+               "[strategy pdr]", "use sby", "engine abc pdr", ""]
     config_path = work / f"{args.mutant}.eqy"
     config_path.write_text("\n".join(config))
     log = work / "eqy.log"
@@ -88,7 +119,7 @@ def main():
     text = log.read_text(errors="replace")
     if code == 0 and re.search(r"Successfully proved designs equivalent", text):
         print(f"PASS {args.mutant}: eqy proved {row['file']}:{row['line']} with the mutant "
-              f"equivalent to the RTL at the outputs of {proof['top']}")
+              f"equivalent to the RTL at the outputs of {proof['top']}, at the reduced sizes")
         return 0
     failed = [line.strip() for line in text.splitlines() if "Failed to prove" in line]
     print(f"FAIL {args.mutant}: eqy exit status {code}, see {log.relative_to(ROOT)}")
