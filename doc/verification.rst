@@ -96,10 +96,17 @@ A mutant never touches the tree. Its line is changed in a copy of ``rtl/``
 and ``dv/`` under ``build/mutants/<id>/``. The copy is verilated with the
 options of its test's build, and the C++ files that come out the same as in
 that build keep the build's objects, so the compiler runs only on the files
-the mutant changes, and then links. In CI the builds are the coverage builds,
-so one build serves the coverage runs, the plain test verdicts and the
-mutants. Those builds keep the C++ of each module in files of their own,
+the mutant changes, and then links. In CI the builds are the coverage
+builds, so one build serves the coverage runs, the plain test verdicts and
+the mutants. Those builds keep the C++ of each module in files of their own,
 because a joined file would be compiled again whole.
+
+Note that Verilator numbers the temporaries of its DFG optimizer across the
+whole design and declares them in the modules' headers, so one changed line
+can change a header that most files include. M034 changed one of the 24 C++
+files of ``tb_verdict``, but M019, which stops the engine slice's verdict
+queue, changed 65 of the 519 files of ``tb_engine`` with headers among them,
+and make compiled nearly all of them again.
 
 The mutant's test then runs from the tree and ends at the first line that
 the testbenches print only on their way to failing: a Verilator ``%Error``
@@ -169,8 +176,9 @@ because nothing asks for it and it slows the runs most. ``make coverage``
 builds every testbench with coverage, except the ten-slice top
 (``dv/tb/tb_top.f``), runs its tests and merges the data. In ``make ci`` the
 same coverage builds give the test verdicts, the coverage data and the bases
-of the mutants' builds, so nothing is built twice. The ten-slice top-level tests are built and run
-without coverage, because they are the longest chain of CI and run the same
+of the mutants' builds, so nothing is built twice. The ten-slice top-level
+tests are built and run without coverage, because they are the longest
+chain of CI and run the same
 RTL lines as the two-slice top. So coverage comes from every unit test, the
 testbench model tests and every two-slice top-level test.
 

@@ -73,8 +73,6 @@ def judge(row, test, key, base, args):
     reason, more = run_tests.run(test, binary, args, log=copy / "run.log",
                                  coverage_file=copy / "coverage.dat", stop=FAILURE_LINE)
     CPU_SECONDS[row["id"]] += more
-    # The copy's build is as large as its base, and only the logs are kept
-    shutil.rmtree(copy / "build", ignore_errors=True)
     if reason is None:
         return "SURVIVED", f"{test.name} passed"
     if reason.startswith("time-out"):
