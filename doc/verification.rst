@@ -178,9 +178,9 @@ builds every testbench with coverage, except the ten-slice top
 same coverage builds give the test verdicts, the coverage data and the bases
 of the mutants' builds, so nothing is built twice. The ten-slice top-level
 tests are built and run without coverage, because they are the longest
-chain of CI and run the same
-RTL lines as the two-slice top. So coverage comes from every unit test, the
-testbench model tests and every two-slice top-level test.
+chain of CI and run the same RTL lines as the two-slice top. So coverage
+comes from every unit test, the testbench model tests and every two-slice
+top-level test.
 
 ``dv/coverage_report.py`` keeps the points of files under ``rtl/`` and the
 cover points of ``dv/checkers/``. It counts a line or branch once however
