@@ -58,6 +58,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("mutant", help="row id, of a unit in " + ", ".join(sorted(SETUPS)))
     parser.add_argument("-j", type=int, default=1, dest="jobs", help="partitions proved at once")
+    parser.add_argument("--resume", action="store_true",
+                        help="keep the partitions that an earlier run of the same mutant proved")
     args = parser.parse_args()
     row = read_row(args.mutant)
     if row is None:
@@ -71,7 +73,8 @@ def main():
     # Both designs are copies of the sources at the reduced sizes, and the
     # gate design has the row applied
     work = WORK / args.mutant
-    shutil.rmtree(work, ignore_errors=True)
+    if not args.resume:
+        shutil.rmtree(work, ignore_errors=True)
     gold = work / "gold"
     gate = work / "gate"
     for base in (gold, gate):
@@ -109,10 +112,14 @@ def main():
     config += ["", "[collect *]", "join *", "", "[strategy simple]", "use sat", "depth 1", "",
                "[strategy pdr]", "use sby", "engine abc pdr", ""]
     config_path = work / f"{args.mutant}.eqy"
+    if args.resume and config_path.exists() and config_path.read_text() != "\n".join(config):
+        print(f"FAIL {args.mutant}: the setup changed since the earlier run, so it cannot be resumed")
+        return 1
     config_path.write_text("\n".join(config))
     log = work / "eqy.log"
-    with open(log, "w") as out:
-        code = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", str(work / "eqy"),
+    mode = "-c" if args.resume and (work / "eqy").exists() else "-f"
+    with open(log, "a" if mode == "-c" else "w") as out:
+        code = subprocess.run(["eqy", mode, "-j", str(args.jobs), "-d", str(work / "eqy"),
                                str(config_path)], stdout=out, stderr=subprocess.STDOUT,
                               cwd=work).returncode
     text = log.read_text(errors="replace")
