@@ -1362,7 +1362,8 @@ Reset
 
 ``rst_n`` resets the whole block. While it is low and for the two cycles the
 synchronizer needs after it rises, every ``ready`` and ``valid`` output is
-low and no transfer is accepted. After reset the registers hold their reset
+low and no transfer is accepted. Egress ``tlast`` is low whenever
+``tvalid`` is low, in reset and after it. After reset the registers hold their reset
 values, counters are zero, no image is valid, the packet buffer is empty and
 the flow index sweep runs. Packets in the block are lost, and the MAC source
 and sink models must expect that. Nothing is assumed about DRAM contents at

@@ -94,6 +94,8 @@ module mgd_egress_chk
   a_keep_full_inside :
   assert property (@(posedge clk) disable iff (!rst_n)
       egress_tvalid && !egress_tlast |-> &egress_tkeep);
+  a_last_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !egress_tvalid |-> !egress_tlast);
   a_status_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       egress_tvalid |-> egress_tuser.status != 2'd3);

@@ -234,7 +234,9 @@ module mgd_egress
 
   assign egress_tdata = beat_out.data;
   assign egress_tkeep = beat_out.keep;
-  assign egress_tlast = beat_out.last;
+  // The beat queue's storage has no reset, so the last flag is gated with
+  // valid to keep it known while the queue is empty.
+  assign egress_tlast = egress_tvalid && beat_out.last;
   assign egress_tuser = beat_out.user;
   assign beat_fire = egress_tvalid && egress_tready;
 
