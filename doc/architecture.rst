@@ -195,44 +195,72 @@ flow-tracking specification.
 Every cycle the writer takes one bank and the readers (the ten engines and
 egress) share the other seven, one read per bank and cycle. The writer
 chooses the bank of the next cell a cycle ahead. It never chooses the bank
-of the previous cell, it prefers the banks with the fewest urgent engine
-reads (an engine is urgent when it is down to its last cell of look-ahead),
-and among equal banks it goes round-robin from the bank after the last one.
-An urgent read wins its bank over egress, and urgent reads of one bank are
-served round-robin. The bank of a cell is chosen two cycles before the cell
-is written, so a new urgent read can still meet one write to its bank (two
-writes in a row never share a bank). After that the writer goes elsewhere as
-long as some other bank has fewer urgent reads, and at most nine other
-engines are served ahead of the read. The buffer checker asserts the
-11-cycle bound of the architecture on every urgent read. The bound is not
-proven for every spread of urgent reads over the banks, because when every
-writable bank has as many urgent reads the writer still has to pick one of
-them. The largest wait that ``make test`` sees is 10 cycles
-(``buffer_contend``, ``buffer_two_banks`` and ``buffer_three_banks``).
+of the previous cell. It first spares the banks whose urgent engine reads
+have waited longest (an engine is urgent when it is down to its last cell of
+look-ahead), in three steps of 8, 4 and 2 cycles. Among the banks left it
+prefers those with the fewest urgent reads, and among equal banks it goes
+round-robin from the bank after the last one. An urgent read wins its bank
+over egress, and urgent reads of one bank are served round-robin. The bank
+of a cell is chosen two cycles before the cell is written, so a new urgent
+read can still meet one write to its bank (two writes in a row never share a
+bank). After that the writer goes elsewhere as long as some other bank can
+take the write, and at most nine other engines are served ahead of the
+read.
 
-A frame start is taken only when the buffer has room for a 9,216-byte frame
-(145 cells) and at least three banks hold free cells. The write never waits
-inside a frame, so we hold the frame start instead. With free cells in only
-two banks the writer has to alternate between them, each of them serves
-reads only every other cycle, and the last of ten urgent engines that start
-on the same cell is served only after about 19 cycles. With one bank, consecutive cells of a frame would
-share it. In normal traffic every packet is spread over the banks, so the
-free cells stay spread too, and the rule only acts when the packets still
-held leave all free cells in one or two banks. ``buffer_two_banks`` builds
-that case by freeing only the packets that lie wholly in banks 0 and 1.
+The wait comes first because the count alone is not enough when the urgent
+reads are spread over two of three banks. For example, with four engines
+waiting since eight cycles on bank 0 and five new ones on bank 1, a count
+would write bank 0 every other cycle and its last engine would be served
+after 12 cycles. The buffer checker asserts the 11-cycle bound of the
+architecture on every urgent read. The bound is not proven for every spread
+of urgent reads over the banks, because when every writable bank has reads
+as old the writer still has to pick one of them. The largest wait that
+``make test`` sees is 10 cycles (``buffer_contend``, ``buffer_two_banks``,
+``buffer_three_banks`` and ``buffer_thin_bank``).
 
-The bank count is looked at only at the frame start. A frame can still use
-up a bank that had few free cells, and its remaining cells then alternate
-between two banks, or stay in one, where the 11-cycle bound and the bank
-rotation can be missed. ``buffer_thin_bank`` builds this case by returning
-one cell at a time to bank 2 while banks 0 and 1 hold the other free cells,
-and ten urgent engines then wait past the bound. It is a listed known
-failure.
+A frame start is taken only when the six banks with the fewest free cells
+have room for a maximum-size frame and three cells more between them, the
+admission rule of the interface specification (section Streams). The write
+never waits inside a frame, so we hold the frame start instead. A frame
+takes at most 145 cells, the head cell of the next frame included. To leave
+free cells in only two banks it would have to empty the other six, which
+hold more than that, so three banks keep free cells until the frame ends,
+whatever banks its cells come from. At every choice the writer can then pass
+over both the previous bank and the bank that the urgent reads wait on, and
+the argument for the bound above applies to the whole frame. The rule takes
+two cycles (each half of the banks is reduced to its two largest counts and
+its total, then the halves are merged), so it misses the takes of the two
+cycles before the frame start. The three cells above 145 cover those two and
+leave a cell in the third bank at the frame's end. The buffer checker
+asserts the rule at every frame start and three banks with free cells while
+a frame is written.
+
+With free cells in only two banks the writer would have to alternate
+between them, each of them would serve reads only every other cycle, and
+the last of ten urgent engines that start on the same cell would be served
+only after about 19 cycles. Counting the banks that hold free cells at the
+frame start is not enough, because a frame can use up a bank that had only
+a few. ``buffer_thin_bank`` builds that case: banks 0 and 1 hold many free
+cells and bank 2 only some, and a jumbo frame started there would write its
+last cells alternately into banks 0 and 1. The rule holds such starts until
+bank 2 has enough cells, and then ten urgent engines read every frame.
+
+In normal traffic every packet is spread over the banks, so the free cells
+stay spread too, and the rule costs little more than room for one frame.
+With the free cells spread evenly it holds starts below about 197 free
+cells, where room for the frame alone would need 145. It acts on its own
+only when the packets still held leave most free cells in one or two banks.
+``buffer_two_banks`` and ``buffer_one_bank`` build that case by freeing only
+the packets that lie wholly in banks 0 and 1, or in bank 0. The writer also
+holds a start while fewer than three banks have a cell ready in their
+prefetch queues, and while fewer than 145 cells are free in the whole
+buffer, on the count of the current cycle, so that the room a started frame
+needs does not rest on the registered counts.
 
 When a head cell could only come from the bank of the previous cell while
 another bank has freed cells still in its fetch pipeline, the writer waits
 the few cycles for that bank rather than repeat the bank. Inside a frame it
-cannot wait, so it repeats the bank. With the three-bank rule this wait is
+cannot wait, so it repeats the bank. With the admission rule this wait is
 rare, and no test reaches it.
 
 Capacities
@@ -273,7 +301,8 @@ Budgets
    * - Packet buffer
      - 512 KB, 42 us at 100 Gb/s
    * - Admission reserve
-     - 145 cells, one 9,216-byte frame
+     - one 9,216-byte frame (145 cells) and three cells, outside the two
+       banks with the most free cells
    * - DRAM misses
      - 148.8 Mpps x 150 ns needs 23, 32 provided (flow tracker)
    * - Latency target

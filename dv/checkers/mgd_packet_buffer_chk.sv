@@ -217,6 +217,35 @@ module mgd_packet_buffer_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       ingress_tvalid && ingress_tready && !frame_open_q |-> 32'(banks_with_free) >= ADMIT_BANKS);
 
+  // The banks other than the two fullest have room for a maximum-size frame
+  // at its start, so three banks keep free cells until it ends
+  int unsigned free_outside_fullest;
+
+  always_comb begin
+    int unsigned first;
+    int unsigned second;
+    first = 0;
+    second = 0;
+    free_outside_fullest = 0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      free_outside_fullest += 32'(list_free_count[bank]);
+      if (32'(list_free_count[bank]) > first) begin
+        second = first;
+        first  = 32'(list_free_count[bank]);
+      end else if (32'(list_free_count[bank]) > second) begin
+        second = 32'(list_free_count[bank]);
+      end
+    end
+    free_outside_fullest -= first + second;
+  end
+
+  a_frame_start_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_tvalid && ingress_tready && !frame_open_q |-> free_outside_fullest > MAX_PKT_CELLS);
+  a_frame_banks_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_open_q |-> 32'(banks_with_free) >= ADMIT_BANKS);
+
   a_bank_rotates :
   assert property (@(posedge clk) disable iff (!rst_n)
       take && last_take_valid_q |-> take_bank != last_take_bank_q || others_empty);

@@ -3,18 +3,19 @@
 // The writer always holds the cell for the next ingress beat, taken ahead
 // from a bank free list, so a beat is written the cycle it arrives and the
 // stored next-cell pointer is the cell taken in that same cycle. Each new cell
-// comes from a different bank than the previous one, preferring the banks
-// with the fewest urgent engine reads and going round-robin among them from
-// the bank after it. The choice is made one cycle ahead from the lists' state
-// as it will be after this cycle, so the take itself only muxes registered
-// values. A frame is admitted at its first beat only when every beat of a
-// maximum-size frame can be given a cell and at least three banks hold
-// cells, so that the writer can always pass over one bank.
+// comes from a different bank than the previous one, sparing the banks whose
+// urgent engine reads have waited longest, then preferring the fewest urgent
+// reads and going round-robin from the bank after it. The choice is made one
+// cycle ahead from the lists' state as it will be after this cycle, so the
+// take itself only muxes registered values. A frame is admitted at its first
+// beat only when the banks other than the two fullest could hold a
+// maximum-size frame, so that three banks keep free cells to its end.
 module mgd_buffer_writer
   import mgd_pkg::*;
 #(
     localparam int unsigned CELL_COUNT_W   = $clog2(MAX_PKT_CELLS + 1),
-    localparam int unsigned URGENT_COUNT_W = $clog2(SLICES + 1)
+    localparam int unsigned URGENT_COUNT_W = $clog2(SLICES + 1),
+    localparam int unsigned LATE_LEVELS    = 3
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -24,12 +25,14 @@ module mgd_buffer_writer
     input  logic                         admit_enable,
     input  logic    [         BANKS-1:0] list_writer_kept,
     input  logic    [         BANKS-1:0] list_writer_spare,
-    input  logic    [   BANK_CELL_W-1:0] list_writer_index       [BANKS],
-    input  logic    [     PKT_GEN_W-1:0] list_writer_gen         [BANKS],
+    input  logic    [   BANK_CELL_W-1:0] list_writer_index       [      BANKS],
+    input  logic    [     PKT_GEN_W-1:0] list_writer_gen         [      BANKS],
     input  logic    [         BANKS-1:0] list_writer_free,
+    input  logic    [     BANK_CELL_W:0] list_free_count         [      BANKS],
     output logic    [         BANKS-1:0] writer_list_take,
     input  logic                         walker_writer_freed,
-    input  logic    [URGENT_COUNT_W-1:0] reader_writer_urgent    [BANKS],
+    input  logic    [URGENT_COUNT_W-1:0] reader_writer_urgent    [      BANKS],
+    input  logic    [         BANKS-1:0] reader_writer_late      [LATE_LEVELS],
     output logic                         writer_bank_write_en,
     output logic    [        CELL_W-1:0] writer_bank_write_cell,
     output logic    [        CELL_W-1:0] writer_bank_write_next,
@@ -45,6 +48,19 @@ module mgd_buffer_writer
   localparam logic [CELL_COUNT_W-1:0] FRAME_CELLS_MAX = CELL_COUNT_W'(MAX_PKT_CELLS);
   localparam int unsigned QUIET_LEVELS = 5;
   localparam int unsigned ADMIT_BANKS = 3;
+  localparam int unsigned FREE_W = BANK_CELL_W + 1;
+  localparam int unsigned FREE_SUM_W = FREE_W + BANK_W;
+  localparam int unsigned HALF_BANKS = BANKS / 2;
+  // A frame takes at most MAX_PKT_CELLS cells, the next head included. The
+  // two register stages below miss the takes of the two cycles before the
+  // frame start, and one more cell keeps a third bank holding a cell to the
+  // end.
+  localparam logic [FREE_SUM_W-1:0] SPREAD_CELLS = FREE_SUM_W'(MAX_PKT_CELLS + 3);
+
+  typedef struct packed {
+    logic [FREE_W-1:0] first;
+    logic [FREE_W-1:0] second;
+  } fullest_t;
 
   logic [CELL_W-1:0] write_cell_q;
   logic [PKT_GEN_W-1:0] write_gen_q;
@@ -58,6 +74,9 @@ module mgd_buffer_writer
   pkt_id_t head_id_q;
   logic [CELL_W:0] cells_used_q;
   logic banks_spread_q;
+  fullest_t half_fullest_q[2];
+  logic [FREE_SUM_W-1:0] half_free_q[2];
+  logic room_spread_q;
 
   logic beat_accept;
   logic beat_store;
@@ -83,10 +102,30 @@ module mgd_buffer_writer
   logic [BANK_W:0] banks_held_count;
   pkt_id_t write_id;
   logic [BANKS-1:0] quiet[QUIET_LEVELS];
+  fullest_t half_tree[2][2*HALF_BANKS-1];
+  logic [FREE_SUM_W-1:0] half_free[2];
+  fullest_t fullest;
+  logic [FREE_SUM_W-1:0] free_total;
+  logic [FREE_SUM_W-1:0] free_fullest;
+
+  // Two largest of two pairs of free counts
+  function automatic fullest_t merge_fullest(fullest_t left, fullest_t right);
+    fullest_t merged;
+    if (left.first >= right.first) begin
+      merged.first  = left.first;
+      merged.second = (left.second >= right.first) ? left.second : right.first;
+    end else begin
+      merged.first  = right.first;
+      merged.second = (right.second >= left.first) ? right.second : left.first;
+    end
+    return merged;
+  endfunction
 
   // Beat acceptance
-  assign ingress_tready = in_frame_q
-      || (admit_enable && write_valid_q && banks_spread_q && (cells_used_q <= ADMIT_LIMIT));
+  // The total count is also tested on its own, current to the cycle, so the
+  // reserve that keeps the write from waiting does not rest on the spread.
+  assign ingress_tready = in_frame_q || (admit_enable && write_valid_q && banks_spread_q
+      && room_spread_q && (cells_used_q <= ADMIT_LIMIT));
   assign beat_accept = ingress_tvalid && ingress_tready;
   // Beats past a maximum-size frame are taken from the stream but not
   // stored, so the admission reserve always covers the frame.
@@ -127,24 +166,32 @@ module mgd_buffer_writer
   end
 
   // Next choice, worked out for every possible last bank
-  // The choice goes to the banks with the fewest urgent reads, and among
+  // The choice first spares the banks whose urgent reads have waited
+  // longest, then goes to the banks with the fewest urgent reads, and among
   // them round-robin from the bank after the last one. Every urgent read on
-  // the written bank waits one more cycle, so the write goes where the fewest
-  // engines are delayed. The last bank itself is taken only when no other
-  // list holds a cell. Which lists hold a cell next cycle is known now:
-  // list_writer_kept for a list not taken from, list_writer_spare for the
-  // one taken from.
+  // the written bank waits one more cycle. Counting the reads alone would
+  // keep writing a bank whose few reads are old whenever another bank has
+  // more new ones, and its last reads would then wait past the bound. The
+  // last bank itself is taken only when no other list holds a cell. Which
+  // lists hold a cell next cycle is known now: list_writer_kept for a list
+  // not taken from, list_writer_spare for the one taken from.
   for (genvar last = 0; last < BANKS; last++) begin : g_last
     logic [BANKS-1:0] others;
+    logic [BANKS-1:0] spared;
     logic [BANKS-1:0] preferred;
     logic [BANKS-1:0] first_preferred;
 
     assign others = list_writer_kept & ~(BANKS'(1) << last);
 
     always_comb begin
-      preferred = others;
+      spared = others;
+      for (int level = LATE_LEVELS - 1; level >= 0; level--) begin
+        if ((others & ~reader_writer_late[level]) != '0)
+          spared = others & ~reader_writer_late[level];
+      end
+      preferred = spared;
       for (int level = QUIET_LEVELS - 1; level >= 0; level--) begin
-        if ((others & quiet[level]) != '0) preferred = others & quiet[level];
+        if ((spared & quiet[level]) != '0) preferred = spared & quiet[level];
       end
     end
 
@@ -188,6 +235,41 @@ module mgd_buffer_writer
     banks_held_count = '0;
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       banks_held_count += (BANK_W + 1)'(banks_held_next[bank]);
+    end
+  end
+
+  // Free cells outside the two fullest banks
+  // Each half of the banks is reduced to its two fullest counts and its
+  // total in one cycle, and the halves are merged in the next.
+  always_comb begin
+    for (int unsigned half = 0; half < 2; half++) begin
+      half_free[half] = '0;
+      for (int unsigned bank = 0; bank < HALF_BANKS; bank++) begin
+        half_tree[half][HALF_BANKS-1+bank].first  = list_free_count[half*HALF_BANKS+bank];
+        half_tree[half][HALF_BANKS-1+bank].second = '0;
+        half_free[half] += FREE_SUM_W'(list_free_count[half*HALF_BANKS+bank]);
+      end
+      for (int node = HALF_BANKS - 2; node >= 0; node--) begin
+        half_tree[half][node] = merge_fullest(half_tree[half][2*node+1], half_tree[half][2*node+2]);
+      end
+    end
+  end
+
+  assign fullest = merge_fullest(half_fullest_q[0], half_fullest_q[1]);
+  assign free_total = half_free_q[0] + half_free_q[1];
+  assign free_fullest = FREE_SUM_W'(fullest.first) + FREE_SUM_W'(fullest.second);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_fullest_q <= '{default: '0};
+      half_free_q <= '{default: '0};
+      room_spread_q <= 1'b0;
+    end else begin
+      for (int unsigned half = 0; half < 2; half++) begin
+        half_fullest_q[half] <= half_tree[half][0];
+        half_free_q[half] <= half_free[half];
+      end
+      room_spread_q <= (free_total - free_fullest) >= SPREAD_CELLS;
     end
   end
 

@@ -60,6 +60,8 @@ module mgd_packet_buffer
   localparam int unsigned CELL_COUNT_W = $clog2(MAX_PKT_CELLS + 1);
   localparam int unsigned WORD_W = DATA_W + CELL_W;
   localparam int unsigned URGENT_COUNT_W = $clog2(SLICES + 1);
+  localparam int unsigned LATE_LEVELS = 3;
+  localparam int unsigned WAIT_W = 4;
 
   typedef struct packed {
     logic [CELL_W-1:0] next;
@@ -86,6 +88,8 @@ module mgd_packet_buffer
   logic [CELL_COUNT_W-1:0] writer_count_write_cells;
   logic [BANKS-1:0] writer_arbiter_hold;
   logic [URGENT_COUNT_W-1:0] reader_writer_urgent[BANKS];
+  logic [BANKS-1:0] reader_writer_late_q[LATE_LEVELS];
+  logic [WAIT_W-1:0] urgent_wait_q[SLICES];
 
   // Readers
   logic [READERS-1:0] reader_arbiter_valid;
@@ -144,6 +148,40 @@ module mgd_packet_buffer
     end
   end
 
+  // Cycles each urgent engine read has waited, saturating
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned slice = 0; slice < SLICES; slice++) urgent_wait_q[slice] <= '0;
+    end else begin
+      for (int unsigned slice = 0; slice < SLICES; slice++) begin
+        if (!(read_valid[slice] && read_urgent[slice]) || read_ready[slice]) begin
+          urgent_wait_q[slice] <= '0;
+        end else if (urgent_wait_q[slice] != '1) begin
+          urgent_wait_q[slice] <= urgent_wait_q[slice] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Banks with an urgent read that has waited 2, 4 or 8 cycles and more
+  // A read that is not granted keeps its request, so the banks are known a
+  // cycle ahead and reach the writer's choice from flops.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reader_writer_late_q <= '{default: '0};
+    end else begin
+      for (int unsigned level = 0; level < LATE_LEVELS; level++) begin
+        reader_writer_late_q[level] <= '0;
+        for (int unsigned slice = 0; slice < SLICES; slice++) begin
+          if (read_valid[slice] && read_urgent[slice] && !read_ready[slice]
+              && (32'(urgent_wait_q[slice]) + 1 >= (2 << level))) begin
+            reader_writer_late_q[level][read_cell[slice][CELL_W-1-:BANK_W]] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // Writer
   mgd_buffer_writer u_writer (
       .clk(clk),
@@ -157,9 +195,11 @@ module mgd_packet_buffer
       .list_writer_index(list_writer_index),
       .list_writer_gen(list_writer_gen),
       .list_writer_free(list_writer_free),
+      .list_free_count(list_free_count),
       .writer_list_take(writer_list_take),
       .walker_writer_freed(walker_list_push),
       .reader_writer_urgent(reader_writer_urgent),
+      .reader_writer_late(reader_writer_late_q),
       .writer_bank_write_en(writer_bank_write_en),
       .writer_bank_write_cell(writer_bank_write_cell),
       .writer_bank_write_next(writer_bank_write_next),

@@ -11,6 +11,7 @@ module tb_buffer;
   localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam int unsigned READ_LATENCY_EDGES = BUFFER_READ_LATENCY;
   localparam int unsigned ADMIT_BANKS = 3;
+  localparam int unsigned SPREAD_CELLS = MAX_PKT_CELLS + 3;
 
   `include "mgd_tb_harness.svh"
 
@@ -142,6 +143,47 @@ module tb_buffer;
   bit hold_frees;
   bit reset_offer;
 
+  // Admission state from the free lists
+  // These tests steer by the free counts of the banks, which only the
+  // free lists hold. The counts choose the phase and tell a rightful hold
+  // of a frame start from a wrong one, and are never expected values.
+  function automatic int unsigned bank_free(int unsigned bank);
+    return 32'(dut.list_free_count[bank]);
+  endfunction
+
+  function automatic int unsigned banks_with_free();
+    int unsigned count;
+    count = 0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) if (bank_free(bank) != 0) count++;
+    return count;
+  endfunction
+
+  function automatic int unsigned free_outside_fullest();
+    int unsigned total;
+    int unsigned first;
+    int unsigned second;
+    total  = 0;
+    first  = 0;
+    second = 0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      total += bank_free(bank);
+      if (bank_free(bank) > first) begin
+        second = first;
+        first  = bank_free(bank);
+      end else if (bank_free(bank) > second) begin
+        second = bank_free(bank);
+      end
+    end
+    return total - first - second;
+  endfunction
+
+  // A frame start may wait only while the buffer lacks room for a
+  // maximum-size frame outside its two fullest banks
+  function automatic bit start_allowed();
+    return (free_outside_fullest() >= SPREAD_CELLS) && (banks_with_free() >= ADMIT_BANKS)
+        && (cells_used <= (CELL_W + 1)'(CELLS - MAX_PKT_CELLS));
+  endfunction
+
   // Compare a returned cell with the frame, valid bytes only
   task automatic check_cell(string who, int unsigned number, int unsigned index,
                             logic [DATA_W-1:0] data, logic [CELL_W-1:0] next);
@@ -220,10 +262,12 @@ module tb_buffer;
 
       // Admission check in the fill test
       if (hold_frees && in_waiting > 100) begin
-        if (cells_used <= (CELL_W + 1)'(CELLS - MAX_PKT_CELLS)) begin
-          $fatal(1, "frame held at %0d cells used, room remains", cells_used);
+        if (start_allowed()) begin
+          $fatal(1, "frame held at %0d cells used, %0d free cells outside the two fullest banks",
+                 cells_used, free_outside_fullest());
         end
-        $display("fill: frame start held with %0d cells used", cells_used);
+        $display("fill: frame start held with %0d cells used, %0d outside the two fullest banks",
+                 cells_used, free_outside_fullest());
         hold_frees = 1'b0;
       end
 
@@ -501,17 +545,11 @@ module tb_buffer;
   end
 
   // Bank phases
-  // These tests steer by the free counts of the banks, which only the
-  // free lists hold. The counts choose the phase and are never expected
-  // values.
-  function automatic int unsigned bank_free(int unsigned bank);
-    return 32'(dut.list_free_count[bank]);
-  endfunction
-
   task automatic wait_until_held();
     while (in_waiting <= 100) @(posedge clk);
-    if (cells_used <= (CELL_W + 1)'(CELLS - MAX_PKT_CELLS)) begin
-      $fatal(1, "frame held at %0d cells used, room remains", cells_used);
+    if (start_allowed()) begin
+      $fatal(1, "frame held at %0d cells used, %0d free cells outside the two fullest banks",
+             cells_used, free_outside_fullest());
     end
   endtask
 
@@ -527,35 +565,29 @@ module tb_buffer;
     end while (!empty);
   endtask
 
-  // Frame starts wait while fewer than ADMIT_BANKS banks have free cells,
-  // even with room for a maximum-size frame. The test waits for such a hold,
-  // then checks that no frame goes in for hold_cycles.
-  function automatic int unsigned banks_with_free();
-    int unsigned count;
-    count = 0;
-    for (int unsigned bank = 0; bank < BANKS; bank++) if (bank_free(bank) != 0) count++;
-    return count;
-  endfunction
+  // A held start must go in within 20 cycles of the admission rule letting it
+  task automatic check_rightful_hold(inout int unsigned allowed_cycles);
+    if (in_waiting > 100 && start_allowed()) allowed_cycles++;
+    else allowed_cycles = 0;
+    if (allowed_cycles > 20) begin
+      $fatal(1, "frame held at %0d cells used with %0d free cells outside the two fullest banks",
+             cells_used, free_outside_fullest());
+    end
+  endtask
 
+  // Frame starts wait while the banks other than the two fullest have too
+  // few free cells, even with room for a maximum-size frame in the buffer.
+  // The test waits for such a hold, then checks that no frame goes in for
+  // hold_cycles.
   task automatic check_bank_hold(int unsigned hold_cycles);
     int unsigned first;
-    int unsigned spread_held;
-    spread_held = 0;
+    int unsigned allowed_cycles;
+    allowed_cycles = 0;
     while (in_waiting <= 100 || cells_used > (CELL_W + 1)'(CELLS - MAX_PKT_CELLS)
-           || banks_with_free() >= ADMIT_BANKS) begin
+           || free_outside_fullest() >= SPREAD_CELLS) begin
       @(posedge clk);
       if (in_number + 10 >= packets) $fatal(1, "out of packet records before the bank hold");
-      // Room and three banks with free cells for 20 cycles of a held start
-      if (in_waiting > 100 && cells_used <= (CELL_W + 1)'(CELLS - MAX_PKT_CELLS)
-          && banks_with_free() >= ADMIT_BANKS) begin
-        spread_held++;
-      end else begin
-        spread_held = 0;
-      end
-      if (spread_held > 20) begin
-        $fatal(1, "frame held at %0d cells used with free cells in %0d banks", cells_used,
-               banks_with_free());
-      end
+      check_rightful_hold(allowed_cycles);
     end
     $display("bank hold: frame start held from cycle %0d, %0d cells used, free cells in %0d banks",
              cycle - in_waiting, cells_used, banks_with_free());
@@ -563,29 +595,32 @@ module tb_buffer;
     repeat (hold_cycles) begin
       @(posedge clk);
       if (in_number != first) begin
-        $fatal(1, "frame admitted with free cells in only %0d banks", banks_with_free());
+        $fatal(1, "frame admitted with %0d free cells outside the two fullest banks",
+               free_outside_fullest());
       end
     end
   endtask
 
   // Only banks below low_banks keep free cells while ten urgent engines and
-  // egress read every jumbo frame and ingress writes at full rate. Below
-  // ADMIT_BANKS such banks the frame starts are held first, and the contended
-  // phase then runs with the third bank freed as well.
+  // egress read every jumbo frame and ingress writes at full rate. With two
+  // such banks the other six keep the few free cells they had when the
+  // buffer filled, too few for a frame, so frame starts are held at once.
+  // The contended phase then runs with the third bank freed as well, once
+  // the frames have used up the cells of the other banks.
   task automatic low_bank_phases();
     int unsigned first;
     free_policy = FREE_NONE;
     wait_until_held();
     $display("bank test: buffer full at cycle %0d, %0d cells used", cycle, cells_used);
     set_free_policy(FREE_LOW_BANKS);
-    wait_banks_empty(low_banks, BANKS - 1);
-    $display("bank test: only banks below %0d have free cells from cycle %0d", low_banks, cycle);
     if (low_banks < ADMIT_BANKS) begin
       check_bank_hold(recycle_cycles);
       low_banks = ADMIT_BANKS;
       set_free_policy(FREE_LOW_BANKS);
       $display("bank test: banks below %0d free again from cycle %0d", low_banks, cycle);
     end
+    wait_banks_empty(low_banks, BANKS - 1);
+    $display("bank test: only banks below %0d have free cells from cycle %0d", low_banks, cycle);
     len_min = MAX_PKT_BYTES;
     len_max = MAX_PKT_BYTES;
     contend_phase = 1'b1;
@@ -600,39 +635,80 @@ module tb_buffer;
     set_free_policy(FREE_ALL);
   endtask
 
-  // As in the two-bank test, but bank 2 gets back one cell whenever it has
-  // none, so every jumbo frame is admitted with three banks and writes all
-  // but at most one of its cells into banks 0 and 1.
+  // Frees one parked single-cell packet of bank 2
+  task automatic return_thin_cell();
+    foreach (parked[k]) begin
+      if (!packet_free_forced[parked[k]] && packet_cells[parked[k]].size() == 1
+          && packet_cells[parked[k]][0] / BANK_CELLS == 2) begin
+        packet_free_forced[parked[k]] = 1'b1;
+        free_queue.push_back(parked[k]);
+        parked.delete(k);
+        return;
+      end
+    end
+    $fatal(1, "thin bank: no parked cell of bank 2 left at cycle %0d", cycle);
+  endtask
+
+  task automatic check_thin_banks();
+    for (int unsigned bank = 3; bank < BANKS; bank++) begin
+      if (bank_free(bank) != 0) $fatal(1, "bank %0d got free cells in the thin phase", bank);
+    end
+  endtask
+
+  // Banks 0 to 2 are freed until the frames have used up the others, then
+  // bank 2 is freed no more. Frames drain it until their starts are held
+  // with free cells still in three banks, where a jumbo frame would write
+  // nearly all its cells alternately into banks 0 and 1. Then bank 2 gets a
+  // cell back every THIN_RETURN_CYCLES, each jumbo frame starts once bank 2
+  // holds enough cells and drains it again, and ten urgent engines read
+  // every one of them.
+  localparam int unsigned THIN_RETURN_CYCLES = 6;
+  localparam int unsigned THIN_FRAMES = 8;
+
   task automatic thin_bank_phases();
     int unsigned first;
+    int unsigned allowed_cycles;
+    int unsigned fewest_at_start;
     free_policy = FREE_NONE;
     wait_until_held();
+    low_banks = ADMIT_BANKS;
     set_free_policy(FREE_LOW_BANKS);
-    wait_banks_empty(low_banks, BANKS - 1);
-    $display("thin bank: only banks below %0d have free cells from cycle %0d", low_banks, cycle);
-    check_bank_hold(100);
+    wait_banks_empty(ADMIT_BANKS, BANKS - 1);
+    low_banks = 2;
+    set_free_policy(FREE_LOW_BANKS);
+    $display("thin bank: only banks 0 to 2 have free cells, bank 2 freed no more from cycle %0d",
+             cycle);
+    check_bank_hold(recycle_cycles);
+    check_thin_banks();
+    if (bank_free(2) == 0) $fatal(1, "thin bank: bank 2 ran dry");
+    $display("thin bank: no frame start in %0d cycles with %0d free cells in bank 2",
+             recycle_cycles, bank_free(2));
     len_min = MAX_PKT_BYTES;
     len_max = MAX_PKT_BYTES;
     contend_phase = 1'b1;
     first = in_number;
-    while (in_number < first + contended_frames) begin
+
+    allowed_cycles = 0;
+    fewest_at_start = BANK_CELLS;
+    while (in_number < first + THIN_FRAMES) begin
       @(posedge clk);
-      if (bank_free(2) == 0) begin
-        foreach (parked[k]) begin
-          if (!packet_free_forced[parked[k]] && packet_cells[parked[k]].size() == 1
-              && packet_cells[parked[k]][0] / BANK_CELLS == 2) begin
-            packet_free_forced[parked[k]] = 1'b1;
-            free_queue.push_back(parked[k]);
-            parked.delete(k);
-            break;
-          end
-        end
-        while (bank_free(2) == 0 && in_number < first + contended_frames) @(posedge clk);
+      if (cycle % THIN_RETURN_CYCLES == 0) return_thin_cell();
+      if (ingress_tvalid && ingress_tready && !dut.u_writer.in_frame_q && bank_free(
+              2
+          ) < fewest_at_start) begin
+        fewest_at_start = bank_free(2);
       end
-      for (int unsigned bank = 3; bank < BANKS; bank++) begin
-        if (bank_free(bank) != 0) $fatal(1, "bank %0d got free cells in the thin phase", bank);
-      end
+      check_rightful_hold(allowed_cycles);
+      check_thin_banks();
     end
+    // The frames must have started near the rule's limit, or the phase
+    // tested nothing that the three-bank test does not
+    if (fewest_at_start > SPREAD_CELLS + 20) begin
+      $fatal(1, "thin bank: every frame started with at least %0d free cells in bank 2",
+             fewest_at_start);
+    end
+    $display("thin bank: %0d frames, the fewest free cells of bank 2 at a frame start %0d",
+             in_number - first, fewest_at_start);
     offered_limit = in_number + 1;
     set_free_policy(FREE_ALL);
   endtask
@@ -787,7 +863,8 @@ module tb_buffer;
         $fatal(1, "watchdog: %0d of %0d packets freed", freed, offered_limit);
       end
     end
-    repeat (400) @(posedge clk);
+    // The walker may still hold four queued frees and walk a fifth
+    repeat (400 + 5 * MAX_PKT_CELLS) @(posedge clk);
 
     // Every cell_index back, the held cell_index aside
     foreach (cell_live[c]) if (cell_live[c]) $fatal(1, "cell_index %0d still live", c);
