@@ -14,9 +14,7 @@ module tb_completion;
   localparam int unsigned PACKETS = 6000;
   localparam int DIRECT = SLICES;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = !clk;
+  `include "mgd_tb_harness.svh"
 
   logic [SLICES-1:0] slice_verdict_valid;
   logic [SLICES-1:0] slice_verdict_ready;
@@ -77,7 +75,6 @@ module tb_completion;
   } packet_t;
 
   packet_t pkt[PACKETS];
-  int unsigned cycle;
   int unsigned offered;
   int unsigned outs;
   int unsigned flow_drops;
@@ -173,9 +170,6 @@ module tb_completion;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      cycle <= cycle + 1;
-      if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d of %0d out", outs, PACKETS);
-
       // Sources
       for (int s = 0; s <= SLICES; s++) begin
         bit taken;
@@ -271,10 +265,8 @@ module tb_completion;
     result_valid = 1'b0;
     result = '0;
     completion_ready = 1'b0;
-    cycle = 0;
     for (int n = 0; n < PACKETS; n++) make_packet(n);
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
+    harness_release_reset(4);
     while (outs < PACKETS) @(posedge clk);
     repeat (20) @(posedge clk);
     if (action_counted != action_expected || group_counted != group_expected) begin
