@@ -103,9 +103,11 @@ A cover point is a labelled ``cover property`` in a bound checker. Points in a
    * - ``c_credit_exhausted``
      - parser
      - the parser holds off the buffer writer
-   * - ``c_frames_back_to_back``
+   * - ``c_frames_two_apart``
      - parser
-     - two frame starts in consecutive cycles
+     - two frame starts exactly two cycles apart, the closest the parser
+       allows (``a_start_spacing`` asserts that no two start in consecutive
+       cycles)
    * - ``c_desc_stalled``
      - parser
      - a descriptor waits for the scan policy
@@ -222,7 +224,16 @@ Counts are Verilator's points, not source lines.
 
 30 of the 32 cover points were hit. ``c_list_near_capacity`` (a dispatcher
 ready list within two cells of full) and ``c_frames_back_to_back`` (two frame
-starts in consecutive cycles at the parser) were not. Both stand in
-``dv/known_failures.txt`` as ``cover:`` lines with their reason, and the
-report lists them as known instead of failing. A listed point that is hit
-is reported in a note, so its line can go.
+starts in consecutive cycles at the parser) were not. The parser never
+starts two frames in consecutive cycles, so the second point has since been
+replaced by ``c_frames_two_apart``. Every dispatcher test now also fills the
+ready list with every slice closed, to 8,190 packets with two more in its
+staging queue. A coverage build of the five parser and dispatcher tests
+alone (``dv/run_tests.py --coverage``) hit ``c_list_near_capacity`` in each
+dispatcher test and ``c_frames_two_apart`` in each parser test, so neither
+stands in ``dv/known_failures.txt`` any more. The full coverage run has not
+been repeated since.
+
+A cover point listed in ``dv/known_failures.txt`` as a ``cover:`` line is
+reported as known instead of failing, and a listed point that is hit is
+reported in a note, so its line can go.

@@ -139,8 +139,11 @@ module mgd_parser_chk
   end
   c_credit_exhausted :
   cover property (@(posedge clk) disable iff (!rst_n) !parser_ready);
-  c_frames_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) capture_start ##1 capture_start);
+  // Starts are at least two cycles apart (a_start_spacing), so this is the
+  // closest pair
+  c_frames_two_apart :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      capture_start ##1 !capture_start ##1 capture_start);
   c_desc_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) desc_valid && !desc_ready);
 

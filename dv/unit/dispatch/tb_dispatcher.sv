@@ -237,6 +237,7 @@ module tb_dispatcher;
   int unsigned ack_latency;
   int unsigned verdict_latency;
   bit slices_stalled;
+  bit slices_closed;
 
   // Clock and watchdog
   initial begin
@@ -454,7 +455,7 @@ module tb_dispatcher;
     int unsigned pick;
     int chosen;
     for (int k = 0; k < SLICES; k++) begin
-      job_ready[k] <= rst_n && (slice_queue[k].size() < SLICE_QUEUE);
+      job_ready[k] <= rst_n && !slices_closed && (slice_queue[k].size() < SLICE_QUEUE);
     end
     chosen = NONE;
     pick   = $urandom % SLICES;
@@ -878,6 +879,7 @@ module tb_dispatcher;
     ack_latency = 4;
     verdict_latency = 2;
     slices_stalled = 1'b0;
+    slices_closed = 1'b0;
     new_flow_each = 1'b0;
   endtask
 
@@ -973,6 +975,36 @@ module tb_dispatcher;
     end
     slices_stalled = 1'b0;
     drain("ready list filled");
+    driving = 1'b0;
+
+    // The same with every slice closed from the start, as when each one is
+    // busy with a jumbo frame, so the ready list takes every packet the
+    // buffer can hold, less the two in its staging queue
+    quiet_defaults();
+    scan_percent = 100;
+    flows = CELLS;
+    new_flow_each = 1'b1;
+    clear_model();
+    slices_closed = 1'b1;
+    send_limit = sent + CELLS;
+    driving = 1'b1;
+    phase_cycles = cycles;
+    phase_jobs = jobs;
+    while (32'(dut.u_ready_list.list_count_q) + 32'(dut.u_ready_list.staging_count) < CELLS) begin
+      @(posedge clk);
+      if (cycles - phase_cycles > 4 * CELLS) begin
+        $fatal(1, "ready list holds only %0d of %0d packets with every slice closed",
+               dut.u_ready_list.list_count_q, CELLS);
+      end
+    end
+    $display("ready list full: %0d packets in the list, %0d in staging, after %0d cycles",
+             dut.u_ready_list.list_count_q, dut.u_ready_list.staging_count, cycles - phase_cycles);
+    repeat (50) @(posedge clk);
+    if (jobs != phase_jobs) begin
+      $fatal(1, "a job left while every slice was closed");
+    end
+    slices_closed = 1'b0;
+    drain("ready list full");
     driving = 1'b0;
 
     // Reset in mid-traffic, then traffic again from the first cycle after it
