@@ -669,6 +669,7 @@ module tb_buffer;
     int unsigned first;
     int unsigned allowed_cycles;
     int unsigned fewest_at_start;
+    int unsigned thin_free;
     free_policy = FREE_NONE;
     wait_until_held();
     low_banks = ADMIT_BANKS;
@@ -693,10 +694,10 @@ module tb_buffer;
     while (in_number < first + THIN_FRAMES) begin
       @(posedge clk);
       if (cycle % THIN_RETURN_CYCLES == 0) return_thin_cell();
-      if (ingress_tvalid && ingress_tready && !dut.u_writer.in_frame_q && bank_free(
-              2
-          ) < fewest_at_start) begin
-        fewest_at_start = bank_free(2);
+      thin_free = bank_free(2);
+      if (ingress_tvalid && ingress_tready && !dut.u_writer.in_frame_q
+          && thin_free < fewest_at_start) begin
+        fewest_at_start = thin_free;
       end
       check_rightful_hold(allowed_cycles);
       check_thin_banks();
