@@ -109,21 +109,20 @@ preamble and minimum gap).
      - status: 0 scanned and clean, 1 scanned and alerted, 2 not scanned
 
 Ingress ``tready`` is low during reset, during the flow index sweep after
-reset, and while the six banks of the packet buffer with the fewest free
-cells hold fewer than 148 free cells between them. That is room for a
-9,216-byte frame (145 cells of 64 bytes) and three cells more outside the two
-banks with the most free cells, so the buffer always has room for a frame
-that it starts. For example, with free cells in banks 0 and 1 only, a frame
-start waits however many cells those two banks hold. This room is looked at
-only before the first beat of a frame, and a frame once started is never
-held. ``tready`` is also low in the cycle after the first beat of every
-frame, because the parser starts frames at most every two cycles, and while
-the parser's descriptor queue is full. The MAC source is expected to hold a frame while
-``tready`` is low. Egress follows
-``tready`` on every beat, and a frame's beats are sent back to back whenever
-``tready`` allows. Frames of different flows can leave in a different order
-from the one they arrived in. Frames of one flow always leave in arrival
-order.
+reset, and while the six banks of the packet buffer with the fewest free cells
+held fewer than 148 free cells between them two cycles before. That is room
+for a 9,216-byte frame (145 cells of 64 bytes) and three cells more outside
+the two banks with the most free cells, so the buffer always has room for a
+frame that it starts. For example, with free cells in banks 0 and 1 only, a
+frame start waits however many cells those two banks hold. This room is looked
+at only before the first beat of a frame, and a frame once started is never
+held. ``tready`` is also low in the cycle after the first beat of every frame,
+because the parser starts frames at most every two cycles, and while the
+parser's descriptor queue is full. The MAC source is expected to hold a frame
+while ``tready`` is low. Egress follows ``tready`` on every beat, and a
+frame's beats are sent back to back whenever ``tready`` allows. Frames of
+different flows can leave in a different order from the one they arrived in.
+Frames of one flow always leave in arrival order.
 
 Until the flow tracker is part of the top level, each packet is its own
 flow, so no order is kept between any two packets (see the README's known
