@@ -3,38 +3,72 @@ module mgd_flow_cache_chk
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   evict,
-    input logic                                   takeover,
-    input logic [   ENTRY_W-1:0]                  victim_entry,
-    input logic [   ENTRY_W-1:0]                  hit_entry,
-    input logic [   ENTRIES-1:0]                  valid_q,
-    input logic [   ENTRIES-1:0]                  pending_q,
-    input logic [   ENTRIES-1:0][IN_FLIGHT_W-1:0] in_flight_q,
-    input logic                                   notice_dec,
-    input logic [   ENTRY_W-1:0]                  notice_entry,
-    input logic                                   c1_update,
-    input logic [   ENTRY_W-1:0]                  c1_entry,
-    input logic                                   rematch_push,
-    input logic                                   held,
-    input logic [           1:0]                  rematch_reject_count,
-    input logic [           1:0]                  reject_count,
-    input logic                                   age_free,
-    input logic [   ENTRY_W-1:0]                  age_entry,
-    input logic                                   mismatch,
-    input logic                                   out_push,
-    input logic                                   out_tracked,
-    input logic                                   tag_ready,
-    input logic [FLOW_SET_W-1:0]                  tag_set,
-    input logic [ FLOW_WAYS-1:0]                  way_valid,
-    input logic [ FLOW_WAYS-1:0]                  way_dirty,
-    input logic [ FLOW_WAYS-1:0]                  way_pending,
-    input logic [ FLOW_WAYS-1:0][      TAG_W-1:0] way_tag,
-    input logic [ FLOW_WAYS-1:0]                  way_idle,
-    input logic [   ENTRIES-1:0]                  dirty_q,
-    input logic [   ENTRIES-1:0][      TAG_W-1:0] tag_q
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       evict,
+    input logic                                       takeover,
+    input logic     [   ENTRY_W-1:0]                  victim_entry,
+    input logic     [   ENTRY_W-1:0]                  hit_entry,
+    input logic                                       ready,
+    input logic                                       tag_write,
+    input logic     [FLOW_SET_W-1:0]                  tag_write_set,
+    input tag_row_t                                   tag_write_row,
+    input logic     [   ENTRIES-1:0]                  pending_q,
+    input logic     [   ENTRIES-1:0][IN_FLIGHT_W-1:0] in_flight_q,
+    input logic                                       notice_dec,
+    input logic     [   ENTRY_W-1:0]                  notice_entry,
+    input logic                                       c1_update,
+    input logic     [   ENTRY_W-1:0]                  c1_entry,
+    input logic                                       rematch_push,
+    input logic                                       held,
+    input logic     [           1:0]                  rematch_reject_count,
+    input logic     [           1:0]                  reject_count,
+    input logic                                       age_free,
+    input logic     [   ENTRY_W-1:0]                  age_entry,
+    input logic                                       mismatch,
+    input logic                                       out_push,
+    input logic                                       out_tracked,
+    input logic                                       tag_ready,
+    input logic     [FLOW_SET_W-1:0]                  tag_set,
+    input logic     [ FLOW_WAYS-1:0]                  way_valid,
+    input logic     [ FLOW_WAYS-1:0]                  way_dirty,
+    input logic     [ FLOW_WAYS-1:0]                  way_pending,
+    input logic     [ FLOW_WAYS-1:0][      TAG_W-1:0] way_tag,
+    input logic     [ FLOW_WAYS-1:0]                  way_idle,
+    input logic     [   ENTRIES-1:0]                  dirty_q
 );
+
+  // Valid bits and tags as the tag rows hold them, from their write port
+  logic [ENTRIES-1:0] valid_q;
+  logic [ENTRIES-1:0][TAG_W-1:0] tag_q;
+
+  always_ff @(posedge clk) begin
+    if (tag_write) begin
+      for (int unsigned way = 0; way < FLOW_WAYS; way++) begin
+        valid_q[{tag_write_set, 2'(way)}] <= tag_write_row[way].valid;
+        tag_q[{tag_write_set, 2'(way)}]   <= tag_write_row[way].tag;
+      end
+    end
+  end
+
+  // Lookups start only after every row is written invalid, with no miss
+  // open and nothing in flight
+  logic ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= ready;
+    end
+  end
+
+  a_cleared_at_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ready && !ready_q |-> valid_q == '0 && pending_q == '0);
+  a_no_write_before_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ready |-> tag_write_row == '0 && !evict && !takeover);
 
   // An entry with packets in flight or an open miss is never given away
   a_no_evict_in_flight :
@@ -122,7 +156,10 @@ bind mgd_flow_cache mgd_flow_cache_chk u_flow_cache_chk (
     .takeover(in_take && decision == ACT_TAKEOVER),
     .victim_entry(c0_victim_entry),
     .hit_entry(c0_hit_entry),
-    .valid_q(valid_q),
+    .ready(ready),
+    .tag_write(tag_write),
+    .tag_write_set(tag_write_set),
+    .tag_write_row(tag_write_row),
     .pending_q(pending_q),
     .in_flight_q(in_flight_q),
     .notice_dec(notice_dec),
@@ -140,11 +177,10 @@ bind mgd_flow_cache mgd_flow_cache_chk u_flow_cache_chk (
     .out_tracked(out_desc.tracked),
     .tag_ready(tag_valid_q),
     .tag_set(tag_set_q),
-    .way_valid(way_valid_q),
-    .way_dirty(way_dirty_q),
-    .way_pending(way_pending_q),
-    .way_tag(way_tag_q),
-    .way_idle(way_idle_q),
-    .dirty_q(dirty_q),
-    .tag_q(tag_q)
+    .way_valid(head_q.valid),
+    .way_dirty(head_q.dirty),
+    .way_pending(head_q.pending),
+    .way_tag(head_q.tag),
+    .way_idle(head_q.idle),
+    .dirty_q(dirty_q)
 );

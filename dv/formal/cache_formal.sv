@@ -41,7 +41,11 @@ module cache_formal
     input logic carry_write,
     input logic side_carry_write,
     input logic [ENTRY_W-1:0] carry_write_entry,
-    input carry_t carry_write_data
+    input carry_t carry_write_data,
+    input logic [FLOW_SET_W-1:0] carry_lookahead_set,
+    input logic [FLOW_RECORD_W-1:0] sweep_query,
+    input logic overload_active,
+    input logic fail_closed
 );
 
   logic rst_n;
@@ -79,9 +83,8 @@ module cache_formal
   carry_t carry_read_data;
   logic carry_read_ok;
   logic [COUNTERS-1:0] count_pulse;
-  logic [ENTRIES-1:0] entry_valid;
-  logic [ENTRIES-1:0] entry_pending;
-  logic [ENTRIES-1:0][IN_FLIGHT_W-1:0] entry_in_flight;
+  logic sweep_cached;
+  logic ready;
 
   mgd_flow_cache u_cache (
       .clk(clk),
@@ -152,11 +155,27 @@ module cache_formal
       .carry_lookup_entry(carry_lookup_entry),
       .carry_read_data(carry_read_data),
       .carry_read_ok(carry_read_ok),
-      .count_pulse(count_pulse),
-      .entry_valid(entry_valid),
-      .entry_pending(entry_pending),
-      .entry_in_flight(entry_in_flight)
+      .carry_lookahead_set(carry_lookahead_set),
+      .sweep_query(sweep_query),
+      .sweep_cached(sweep_cached),
+      .overload_active(overload_active),
+      .fail_closed(fail_closed),
+      .ready(ready),
+      .count_pulse(count_pulse)
   );
+
+  // Valid bits and tags as the tag rows hold them, from their write port
+  logic [ENTRIES-1:0] valid_q;
+  logic [ENTRIES-1:0][TAG_W-1:0] tag_q;
+
+  always_ff @(posedge clk) begin
+    if (u_cache.tag_write) begin
+      for (int unsigned way = 0; way < FLOW_WAYS; way++) begin
+        valid_q[{u_cache.tag_write_set, 2'(way)}] <= u_cache.tag_write_row[way].valid;
+        tag_q[{u_cache.tag_write_set, 2'(way)}]   <= u_cache.tag_write_row[way].tag;
+      end
+    end
+  end
 
   // An entry with packets in flight keeps its record until they are gone
   logic [ENTRIES-1:0] owned_q;
@@ -167,18 +186,18 @@ module cache_formal
       owned_q <= '0;
     end else begin
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        owned_q[entry] <= u_cache.valid_q[entry] && (u_cache.in_flight_q[entry] != '0);
+        owned_q[entry] <= valid_q[entry] && (u_cache.in_flight_q[entry] != '0);
       end
     end
   end
 
-  always_ff @(posedge clk) owned_tag_q <= u_cache.tag_q;
+  always_ff @(posedge clk) owned_tag_q <= tag_q;
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
     always_ff @(posedge clk) begin
       if (rst_n && owned_q[entry]) begin
         a_owned_kept :
-        assert (u_cache.valid_q[entry] && u_cache.tag_q[entry] == owned_tag_q[entry]);
+        assert (valid_q[entry] && tag_q[entry] == owned_tag_q[entry]);
       end
     end
   end

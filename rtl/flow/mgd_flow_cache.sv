@@ -9,90 +9,95 @@ module mgd_flow_cache
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
 (
-    input  logic                                               clk,
-    input  logic                                               rst_n,
+    input  logic                              clk,
+    input  logic                              rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // last-seen times keep bits 43:20 only
-    input  logic          [             63:0]                  time_ns,
-    input  logic          [             31:0]                  flow_timeout,
+    input  logic          [             63:0] time_ns,
+    input  logic          [             31:0] flow_timeout,
     /* verilator lint_on UNUSEDSIGNAL */
     // Index results
-    input  logic                                               in_valid,
-    input  flow_op_t                                           in_op,
-    input  index_result_t                                      in_result,
-    input  logic          [   FLOW_SET_W-1:0]                  in_next_set,
-    output logic                                               in_take,
-    output index_write_t                                       index_write,
+    input  logic                              in_valid,
+    input  flow_op_t                          in_op,
+    input  index_result_t                     in_result,
+    input  logic          [   FLOW_SET_W-1:0] in_next_set,
+    output logic                              in_take,
+    output index_write_t                      index_write,
     // Miss table and write-backs
-    input  logic                                               miss_free,
-    input  logic          [       MISS_W-1:0]                  miss_free_index,
-    input  logic          [       MISS_W-1:0]                  miss_of_record,
-    output logic                                               miss_alloc,
-    output logic          [FLOW_RECORD_W-1:0]                  miss_alloc_record,
-    output logic          [      ENTRY_W-1:0]                  miss_alloc_entry,
-    output logic                                               miss_release,
-    output logic          [       MISS_W-1:0]                  miss_release_index,
-    input  logic                                               fill_valid,
-    input  logic                                               fill_error,
-    input  logic          [       MISS_W-1:0]                  fill_miss,
-    input  logic          [      ENTRY_W-1:0]                  fill_entry,
+    input  logic                              miss_free,
+    input  logic          [       MISS_W-1:0] miss_free_index,
+    input  logic          [       MISS_W-1:0] miss_of_record,
+    output logic                              miss_alloc,
+    output logic          [FLOW_RECORD_W-1:0] miss_alloc_record,
+    output logic          [      ENTRY_W-1:0] miss_alloc_entry,
+    output logic                              miss_release,
+    output logic          [       MISS_W-1:0] miss_release_index,
+    input  logic                              fill_valid,
+    input  logic                              fill_error,
+    input  logic          [       MISS_W-1:0] fill_miss,
+    input  logic          [      ENTRY_W-1:0] fill_entry,
     /* verilator lint_off UNUSEDSIGNAL */  // padding bits
-    input  flow_record_t                                       fill_record,
+    input  flow_record_t                      fill_record,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                               fill_take,
-    input  logic                                               writeback_free,
-    output logic                                               writeback_reserve,
-    output logic          [FLOW_RECORD_W-1:0]                  writeback_record,
-    output logic                                               writeback_data_valid,
-    output flow_record_t                                       writeback_data,
-    output logic          [FLOW_RECORD_W-1:0]                  busy_query,
-    input  logic                                               busy_result,
+    output logic                              fill_take,
+    input  logic                              writeback_free,
+    output logic                              writeback_reserve,
+    output logic          [FLOW_RECORD_W-1:0] writeback_record,
+    output logic                              writeback_data_valid,
+    output flow_record_t                      writeback_data,
+    output logic          [FLOW_RECORD_W-1:0] busy_query,
+    input  logic                              busy_result,
     // Finished lookups
-    input  logic                                               out_room,
-    output logic                                               out_push,
-    output flow_desc_t                                         out_desc,
-    input  logic                                               rematch_room,
-    output logic                                               rematch_push,
-    output flow_op_t                                           rematch_op,
-    output logic                                               packet_write,
-    output logic          [       CELL_W-1:0]                  packet_write_index,
-    output packet_entry_t                                      packet_write_data,
+    input  logic                              out_room,
+    output logic                              out_push,
+    output flow_desc_t                        out_desc,
+    input  logic                              rematch_room,
+    output logic                              rematch_push,
+    output flow_op_t                          rematch_op,
+    output logic                              packet_write,
+    output logic          [       CELL_W-1:0] packet_write_index,
+    output packet_entry_t                     packet_write_data,
     // Side path: release notices
-    input  logic                                               notice_dec,
-    input  logic          [      ENTRY_W-1:0]                  notice_entry,
-    input  pkt_id_t                                            notice_id,
+    input  logic                              notice_dec,
+    input  logic          [      ENTRY_W-1:0] notice_entry,
+    input  pkt_id_t                           notice_id,
     // Side path: completions
-    input  logic          [      ENTRY_W-1:0]                  completion_entry,
-    output logic                                               completion_drop_flow,
-    output logic                                               completion_range_valid,
-    output logic          [   FLOW_GEN_W-1:0]                  completion_generation,
-    input  logic                                               range_read,
-    input  logic                                               side_range_read,
-    input  logic          [      ENTRY_W-1:0]                  range_read_entry,
-    output flow_range_t                                        range_read_data,
-    input  logic                                               set_drop_flow,
-    input  logic                                               set_range,
-    input  logic                                               side_range_write,
-    input  logic          [      ENTRY_W-1:0]                  set_entry,
-    input  flow_range_t                                        set_range_data,
+    input  logic          [      ENTRY_W-1:0] completion_entry,
+    output logic                              completion_drop_flow,
+    output logic                              completion_range_valid,
+    output logic          [   FLOW_GEN_W-1:0] completion_generation,
+    input  logic                              range_read,
+    input  logic                              side_range_read,
+    input  logic          [      ENTRY_W-1:0] range_read_entry,
+    output flow_range_t                       range_read_data,
+    input  logic                              set_drop_flow,
+    input  logic                              set_range,
+    input  logic                              side_range_write,
+    input  logic          [      ENTRY_W-1:0] set_entry,
+    input  flow_range_t                       set_range_data,
     // Side path: carry
-    input  logic          [FLOW_RECORD_W-1:0]                  carry_lookup_record,
-    output logic                                               carry_lookup_hit,
-    output logic          [      ENTRY_W-1:0]                  carry_lookup_entry,
-    input  logic                                               carry_read,
-    input  logic                                               side_carry_read,
-    input  logic          [      ENTRY_W-1:0]                  carry_read_entry,
-    output carry_t                                             carry_read_data,
-    output logic                                               carry_read_ok,
-    input  logic                                               carry_write,
-    input  logic                                               side_carry_write,
-    input  logic          [      ENTRY_W-1:0]                  carry_write_entry,
-    input  carry_t                                             carry_write_data,
-    // Counter pulses and checker view
-    output logic          [     COUNTERS-1:0]                  count_pulse,
-    output logic          [      ENTRIES-1:0]                  entry_valid,
-    output logic          [      ENTRIES-1:0]                  entry_pending,
-    output logic          [      ENTRIES-1:0][IN_FLIGHT_W-1:0] entry_in_flight,
-    output logic          [      ENTRIES-1:0][      TAG_W-1:0] entry_tag
+    input  logic          [FLOW_RECORD_W-1:0] carry_lookup_record,
+    output logic                              carry_lookup_hit,
+    output logic          [      ENTRY_W-1:0] carry_lookup_entry,
+    input  logic                              carry_read,
+    input  logic                              side_carry_read,
+    input  logic          [      ENTRY_W-1:0] carry_read_entry,
+    output carry_t                            carry_read_data,
+    output logic                              carry_read_ok,
+    input  logic                              carry_write,
+    input  logic                              side_carry_write,
+    input  logic          [      ENTRY_W-1:0] carry_write_entry,
+    input  carry_t                            carry_write_data,
+    // Tag reads of the carry lookup and the table sweep, a cycle ahead
+    input  logic          [   FLOW_SET_W-1:0] carry_lookahead_set,
+    input  logic          [FLOW_RECORD_W-1:0] sweep_query,
+    output logic                              sweep_cached,
+    // Overload policy at the tracker's head
+    input  logic                              overload_active,
+    input  logic                              fail_closed,
+    // Tag rows cleared after reset
+    output logic                              ready,
+    // Counter pulses
+    output logic          [     COUNTERS-1:0] count_pulse
 );
 
   typedef enum logic [1:0] {
@@ -110,9 +115,8 @@ module mgd_flow_cache
 
   localparam int unsigned PARKED_W = $bits(parked_t);
 
-  // Entry state held in flops, read in parallel by C0 and the side path
-  logic [ENTRIES-1:0][TAG_W-1:0] tag_q;
-  logic [ENTRIES-1:0] valid_q;
+  // Per-entry state that the side path and C1 update by entry number. The
+  // tags and valid bits sit in the tag rows below.
   logic [ENTRIES-1:0] dirty_q;
   logic [ENTRIES-1:0] pending_q;
   logic [ENTRIES-1:0][IN_FLIGHT_W-1:0] in_flight_q;
@@ -123,11 +127,6 @@ module mgd_flow_cache
   logic [ENTRIES-1:0] last_valid_q;
   logic [ENTRIES-1:0] untrusted_q;
   logic [FLOW_GEN_W-1:0] next_generation_q;
-
-  assign entry_valid = valid_q;
-  assign entry_pending = pending_q;
-  assign entry_in_flight = in_flight_q;
-  assign entry_tag = tag_q;
 
   function automatic logic [FLOW_RECORD_W-1:0] record_of(input logic [FLOW_SET_W-1:0] set,
                                                          input logic [TAG_W-1:0] tag);
@@ -145,6 +144,91 @@ module mgd_flow_cache
   logic c1_writeback_q;
   logic [FLOW_WAYS-1:0][FLOW_GEN_W-1:0] c1_set_generation_q;
   logic [FLOW_WAYS-1:0][3:0] c1_set_flags_q;
+
+  logic c1_shed_q;
+  logic c1_shed_drop_q;
+
+  // Tag rows are written invalid after reset, one set a cycle, and lookups
+  // wait until every row is written
+  logic clear_active_q;
+  logic [FLOW_SET_W-1:0] clear_set_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_active_q <= 1'b1;
+      clear_set_q <= '0;
+    end else if (clear_active_q) begin
+      clear_set_q <= clear_set_q + 1'b1;
+      if (clear_set_q == FLOW_SET_W'(FLOW_SETS - 1)) begin
+        clear_active_q <= 1'b0;
+      end
+    end
+  end
+
+  assign ready = !clear_active_q;
+
+  // Tag rows, one row of four ways per set. Four copies take the same
+  // writes, one for each reader: the tag stage, the carry lookup, the aging
+  // sweep and the table sweep. A write replaces the whole row. A read in the
+  // cycle of a write returns the old row, so the row written in the cycle
+  // before is forwarded into every read.
+  localparam int unsigned TAG_ROW_W = $bits(tag_row_t);
+  localparam int unsigned TAG_READERS = 4;
+  localparam int unsigned READ_TAG_STAGE = 0;
+  localparam int unsigned READ_CARRY = 1;
+  localparam int unsigned READ_AGE = 2;
+  localparam int unsigned READ_SWEEP = 3;
+
+  logic tag_write;
+  logic [FLOW_SET_W-1:0] tag_write_set;
+  tag_row_t tag_write_row;
+  logic tag_last_q;
+  logic [FLOW_SET_W-1:0] tag_last_set_q;
+  tag_row_t tag_last_row_q;
+  logic [FLOW_SET_W-1:0] tag_read_set[TAG_READERS];
+  logic [FLOW_SET_W-1:0] tag_read_set_q[TAG_READERS];
+  tag_row_t tag_read_row[TAG_READERS];
+
+  for (genvar reader = 0; reader < TAG_READERS; reader++) begin : g_tag_rows
+    logic [TAG_ROW_W-1:0] read_raw;
+
+    mgd_ram_1r1w #(
+        .DEPTH(FLOW_SETS),
+        .WIDTH(TAG_ROW_W)
+    ) u_rows (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .read_en   (1'b1),
+        .read_addr (tag_read_set[reader]),
+        .read_data (read_raw),
+        .write_en  (tag_write),
+        .write_addr(tag_write_set),
+        .write_data(tag_write_row)
+    );
+
+    always_ff @(posedge clk) begin
+      tag_read_set_q[reader] <= tag_read_set[reader];
+    end
+
+    assign tag_read_row[reader] = (tag_last_q && tag_last_set_q == tag_read_set_q[reader]) ?
+        tag_last_row_q : tag_row_t'(read_raw);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_last_q <= 1'b0;
+    end else begin
+      tag_last_q <= tag_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_last_set_q <= tag_write_set;
+    tag_last_row_q <= tag_write_row;
+  end
+
+  assign tag_read_set[READ_CARRY] = carry_lookahead_set;
+  assign tag_read_set[READ_SWEEP] = sweep_query[FLOW_SET_W-1:0];
 
   // Late write of C0, declared early for the aging sweep
   logic late_valid_q;
@@ -274,8 +358,9 @@ module mgd_flow_cache
       (set_range_last_q && set_entry_last_q == completion_entry);
   assign completion_generation = completion_generation_q;
 
-  // The carry-written bit is read for all four ways beside the tag compare,
-  // because the side path reads the array at the entry it finds
+  // The carry lookup's row was read a cycle ahead from the request. The
+  // carry-written bit is read for all four ways beside the tag compare,
+  // because the side path reads the array at the entry it finds.
   always_comb begin
     carry_lookup_hit   = 1'b0;
     carry_lookup_entry = {carry_lookup_record[FLOW_SET_W-1:0], 2'd0};
@@ -283,10 +368,29 @@ module mgd_flow_cache
     for (int way = 0; way < FLOW_WAYS; way++) begin
       logic [ENTRY_W-1:0] entry;
       entry = {carry_lookup_record[FLOW_SET_W-1:0], 2'(way)};
-      if (valid_q[entry] && tag_q[entry] == carry_lookup_record[FLOW_RECORD_W-1:FLOW_SET_W]) begin
+      if (tag_read_row[READ_CARRY][way].valid &&
+          tag_read_row[READ_CARRY][way].tag == carry_lookup_record[FLOW_RECORD_W-1:FLOW_SET_W]) begin
         carry_lookup_hit   = 1'b1;
         carry_lookup_entry = entry;
         carry_read_ok      = carry_ok_q[entry];
+      end
+    end
+  end
+
+  // Table sweep: is its record cached, by set and tag
+  logic [FLOW_RECORD_W-1:0] sweep_query_q;
+
+  always_ff @(posedge clk) begin
+    sweep_query_q <= sweep_query;
+  end
+
+  always_comb begin
+    sweep_cached = 1'b0;
+    for (int way = 0; way < FLOW_WAYS; way++) begin
+      if ((tag_read_row[READ_SWEEP][way].valid ||
+           pending_q[{sweep_query_q[FLOW_SET_W-1:0], 2'(way)}]) &&
+          tag_read_row[READ_SWEEP][way].tag == sweep_query_q[FLOW_RECORD_W-1:FLOW_SET_W]) begin
+        sweep_cached = 1'b1;
       end
     end
   end
@@ -381,7 +485,7 @@ module mgd_flow_cache
   end
 
   // C0: decision for the index lane
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ACT_WAIT,
     ACT_PASS,
     ACT_HIT,
@@ -389,7 +493,8 @@ module mgd_flow_cache
     ACT_MISS,
     ACT_INSTALL,
     ACT_TAKEOVER,
-    ACT_ROTATE
+    ACT_ROTATE,
+    ACT_SHED
   } decision_e;
 
   decision_e decision;
@@ -441,25 +546,23 @@ module mgd_flow_cache
   assign c0_set = c0_record[FLOW_SET_W-1:0];
   assign busy_query = displace_record;
 
-  // Tag stage. We copy the four ways of two sets into registers every cycle,
-  // with this cycle's updates of those sets applied: the set the head op
-  // uses if it stays (or that of an op arriving at an empty head), and the
-  // set of the op behind it. C0 decides from the copy, which keeps the read of
-  // the entry flops by set number off the decision path. An op whose set is
-  // in neither copy waits a cycle.
+  // Tag stage. C0 decides from a register that holds the four ways of the
+  // head op's set, kept exact by applying every update of that set. The row
+  // of the next op is read from the tag rows a cycle ahead, as soon as the
+  // index has chosen its record, and the per-entry bits of that set are read
+  // by the registered set number in the cycle after. An op whose row is not
+  // in a register yet waits a cycle.
+  typedef struct packed {
+    logic [FLOW_WAYS-1:0] valid;
+    logic [FLOW_WAYS-1:0] dirty;
+    logic [FLOW_WAYS-1:0] pending;
+    logic [FLOW_WAYS-1:0] idle;
+    logic [FLOW_WAYS-1:0][TAG_W-1:0] tag;
+  } ways_t;
+
   logic tag_valid_q;
   logic [FLOW_SET_W-1:0] tag_set_q;
-  logic [FLOW_WAYS-1:0] way_valid_q;
-  logic [FLOW_WAYS-1:0] way_dirty_q;
-  logic [FLOW_WAYS-1:0] way_pending_q;
-  logic [FLOW_WAYS-1:0][TAG_W-1:0] way_tag_q;
-  logic [FLOW_WAYS-1:0] way_idle_q;
-  logic [FLOW_SET_W-1:0] copy_set[2];
-  logic [1:0][FLOW_WAYS-1:0] copy_valid;
-  logic [1:0][FLOW_WAYS-1:0] copy_dirty;
-  logic [1:0][FLOW_WAYS-1:0] copy_pending;
-  logic [1:0][FLOW_WAYS-1:0][TAG_W-1:0] copy_tag;
-  logic [1:0][FLOW_WAYS-1:0] copy_idle;
+  ways_t head_q;
   logic tag_ready;
 
   assign tag_ready = tag_valid_q && tag_set_q == c0_set;
@@ -474,30 +577,30 @@ module mgd_flow_cache
     found_invalid = 1'b0;
     found_clean = 1'b0;
     for (int way = FLOW_WAYS - 1; way >= 0; way--) begin
-      if (way_valid_q[way] && way_tag_q[way] == c0_record[FLOW_RECORD_W-1:FLOW_SET_W]) begin
+      if (head_q.valid[way] && head_q.tag[way] == c0_record[FLOW_RECORD_W-1:FLOW_SET_W]) begin
         c0_hit = 1'b1;
         c0_hit_way = 2'(way);
       end
     end
     // Invalid ways first, then clean idle ones, then dirty idle ones
     for (int way = FLOW_WAYS - 1; way >= 0; way--) begin
-      if (!way_valid_q[way]) begin
+      if (!head_q.valid[way]) begin
         found_invalid = 1'b1;
         c0_victim_any = 1'b1;
         c0_victim_way = 2'(way);
-      end else if (!found_invalid && !way_pending_q[way] && way_idle_q[way] && !c1_holds(
+      end else if (!found_invalid && !head_q.pending[way] && head_q.idle[way] && !c1_holds(
               {c0_set, 2'(way)}, c1_valid_q, c1_kind_q, c1_entry_q
-          ) && !(found_clean && way_dirty_q[way])) begin
+          ) && !(found_clean && head_q.dirty[way])) begin
         c0_victim_any = 1'b1;
         c0_victim_way = 2'(way);
-        found_clean   = !way_dirty_q[way];
+        found_clean   = !head_q.dirty[way];
       end
     end
   end
 
   assign c0_hit_entry = {c0_set, c0_hit_way};
   assign c0_victim_entry = {c0_set, c0_victim_way};
-  assign c0_victim_dirty = way_valid_q[c0_victim_way] && way_dirty_q[c0_victim_way];
+  assign c0_victim_dirty = head_q.valid[c0_victim_way] && head_q.dirty[c0_victim_way];
 
   logic writeback_ok;
   logic room_ok;
@@ -508,24 +611,33 @@ module mgd_flow_cache
       (writeback_free && !side_carry_read && !side_range_read);
   // Only a key compare can send an op back to the index
   assign room_ok = out_room && rematch_room;
-  assign displace_busy = busy_result || (c0_hit && (way_pending_q[c0_hit_way] ||
-      !way_idle_q[c0_hit_way] || c1_holds(
+  assign displace_busy = busy_result || (c0_hit && (head_q.pending[c0_hit_way] ||
+      !head_q.idle[c0_hit_way] || c1_holds(
       c0_hit_entry, c1_valid_q, c1_kind_q, c1_entry_q
   )));
 
+  // While the buffer is past its overload threshold, a lookup that would
+  // read its record from DRAM or install a new flow is shed: it leaves
+  // untracked with the overload policy's fate and takes no way. Hits and
+  // joins go on. A flow with a packet in flight always holds its way, so a
+  // shed packet can not pass an earlier packet of its flow.
   always_comb begin
     decision = ACT_WAIT;
     set_full = 1'b0;
     if (in_valid) begin
       if (!in_op.tracked || (!in_result.found && in_result.place == PLACE_NONE)) begin
         decision = out_room ? ACT_PASS : ACT_WAIT;
+      end else if (overload_active && !in_result.found) begin
+        decision = out_room ? ACT_SHED : ACT_WAIT;
       end else if (!tag_ready) begin
         decision = ACT_WAIT;
       end else if (in_result.found) begin
-        if (c0_hit && !way_pending_q[c0_hit_way]) begin
+        if (c0_hit && !head_q.pending[c0_hit_way]) begin
           decision = room_ok ? ACT_HIT : ACT_WAIT;
         end else if (c0_hit) begin
           decision = park_free ? ACT_JOIN : ACT_WAIT;
+        end else if (overload_active) begin
+          decision = out_room ? ACT_SHED : ACT_WAIT;
         end else begin
           set_full = !c0_victim_any;
           decision = (c0_victim_any && miss_free && park_free && writeback_ok) ? ACT_MISS : ACT_WAIT;
@@ -572,9 +684,15 @@ module mgd_flow_cache
   logic age_free;
   logic age_writeback;
 
-  assign age_slot = age_timer_q == 0 && !in_valid && !fill_valid && !replay_valid_q &&
-      !replay_loading_q && !side_carry_read && !side_range_read;
-  assign age_idle = valid_q[age_entry_q] && !pending_q[age_entry_q] &&
+  // The aging sweep's row is read at its entry in every cycle, and the timer
+  // keeps it from stepping again before the row of a new entry is out
+  tag_row_t age_row;
+
+  assign tag_read_set[READ_AGE] = age_entry_q[ENTRY_W-1:2];
+  assign age_row = tag_read_row[READ_AGE];
+  assign age_slot = age_timer_q == 0 && !clear_active_q && !in_valid && !fill_valid &&
+      !replay_valid_q && !replay_loading_q && !side_carry_read && !side_range_read;
+  assign age_idle = age_row[age_entry_q[1:0]].valid && !pending_q[age_entry_q] &&
       in_flight_q[age_entry_q] == 0 && !(c1_valid_q && c1_entry_q == age_entry_q) &&
       !(late_valid_q && late_entry_q == age_entry_q);
   assign age_step = age_slot && !(age_idle && !used_q[age_entry_q] && dirty_q[age_entry_q] &&
@@ -621,9 +739,9 @@ module mgd_flow_cache
   assign miss_alloc_entry = c0_victim_entry;
   assign writeback_reserve = eviction || age_writeback;
   assign writeback_record = age_writeback ? record_of(
-      age_entry_q[ENTRY_W-1:2], tag_q[age_entry_q]
+      age_entry_q[ENTRY_W-1:2], age_row[age_entry_q[1:0]].tag
   ) : record_of(
-      c0_set, way_tag_q[c0_victim_way]
+      c0_set, head_q.tag[c0_victim_way]
   );
   flow_op_t parked_op;
 
@@ -795,10 +913,13 @@ module mgd_flow_cache
       c1_op_q <= replay_q.op;
       c1_record_q <= replay_q.record;
     end else begin
-      c1_kind_q <= (decision == ACT_PASS) ? KIND_PASS : (decision == ACT_HIT) ? KIND_HIT : KIND_INSTALL;
+      c1_kind_q <= (decision == ACT_PASS || decision == ACT_SHED) ? KIND_PASS :
+          (decision == ACT_HIT) ? KIND_HIT : KIND_INSTALL;
       c1_op_q <= in_op;
       c1_record_q <= c0_record;
     end
+    c1_shed_q <= !take_fill && !take_replay && decision == ACT_SHED;
+    c1_shed_drop_q <= fail_closed;
     c1_entry_q <= c1_entry_next;
     // The four ways of the set are captured before the victim is known and
     // the victim's way is picked in C1, to keep the victim choice off this path
@@ -1190,7 +1311,10 @@ module mgd_flow_cache
   always_comb begin
     out_desc = '0;
     out_desc.desc = c1_op_q.desc;
-    out_desc.scan = c1_op_q.scan;
+    out_desc.scan = c1_op_q.scan && !c1_shed_q;
+    // A packet the scan policy already left unscanned keeps its own fate
+    out_desc.overload = c1_shed_q && c1_op_q.scan;
+    out_desc.overload_drop = c1_shed_q && c1_op_q.scan && c1_shed_drop_q;
     if (c1_update) begin
       out_desc.tracked = 1'b1;
       out_desc.flow = c1_record_q;
@@ -1223,8 +1347,11 @@ module mgd_flow_cache
     };
   end
 
-  // Tag stage copies, with the updates below applied in the same order
+  // Tag stage rows. The head op's set if it stays (for a displacement, the
+  // set of the entry at the rotating position), and the set of the op
+  // behind it, which becomes the head's when the head is taken.
   logic [FLOW_SET_W-1:0] stay_set;
+  logic [FLOW_SET_W-1:0] copy_set [2];
 
   assign stay_set = (!in_result.found && in_result.place == PLACE_DISPLACE) ? (
       displace_pointer_q[3] ? in_result.right[displace_pointer_q[2:0]].record[FLOW_SET_W-1:0] :
@@ -1233,74 +1360,164 @@ module mgd_flow_cache
   assign copy_set[0] = in_valid ? stay_set : in_next_set;
   assign copy_set[1] = in_next_set;
 
+  // This cycle's updates of one set, in the order the flops take them
+  logic c0_allocate;
+  logic c1_idle_after;
+  logic notice_idle_after;
+
+  assign c0_allocate = in_take && (decision == ACT_MISS || decision == ACT_INSTALL);
+  assign c1_idle_after = in_flight_q[c1_entry_q] == 0 && notice_dec && notice_entry == c1_entry_q;
+  assign notice_idle_after = in_flight_q[notice_entry] == 1;
+
+  function automatic ways_t ways_updated(input logic [FLOW_SET_W-1:0] set, input ways_t ways);
+    ways_t next;
+    next = ways;
+    for (int way = 0; way < FLOW_WAYS; way++) begin
+      logic [ENTRY_W-1:0] entry;
+      entry = {set, 2'(way)};
+      if (c0_allocate && c0_victim_entry == entry) begin
+        next.valid[way] = 1'b1;
+        next.pending[way] = decision == ACT_MISS;
+        next.dirty[way] = decision == ACT_INSTALL;
+        next.tag[way] = c0_record[FLOW_RECORD_W-1:FLOW_SET_W];
+      end
+      if (in_take && (decision == ACT_INSTALL || decision == ACT_TAKEOVER) &&
+          lane_entry == entry) begin
+        next.dirty[way] = 1'b1;
+      end
+      if (take_fill && fill_entry == entry) begin
+        next.dirty[way] = 1'b0;
+      end
+      if (drain_done && drain_entry_q[drain_head_q] == entry) begin
+        next.pending[way] = 1'b0;
+      end
+      if (age_free && age_entry_q == entry) begin
+        next.valid[way] = 1'b0;
+      end
+      if (c1_update && c1_entry_q == entry) begin
+        next.dirty[way] = 1'b1;
+        next.idle[way]  = c1_idle_after;
+      end else if (notice_dec && notice_entry == entry) begin
+        next.idle[way] = notice_idle_after;
+      end
+      if ((set_drop_flow || set_range) && set_entry == entry) begin
+        next.dirty[way] = 1'b1;
+      end
+      if (carry_write && carry_write_entry == entry) begin
+        next.dirty[way] = 1'b1;
+      end
+    end
+    return next;
+  endfunction
+
+  // Row read a cycle ahead. The head op takes the read port when its row
+  // is in no register, as after a displacement moves on to another entry.
+  logic read_valid_q;
+  logic read_for_head_q;
+  logic head_needs_row;
+  logic head_reread;
+  ways_t read_ways;
+  logic behind_valid_q;
+  logic [FLOW_SET_W-1:0] behind_set_q;
+  ways_t behind_q;
+
+  assign head_needs_row = in_valid && in_op.tracked &&
+      (in_result.found || in_result.place != PLACE_NONE);
+  assign head_reread = head_needs_row && !(tag_valid_q && tag_set_q == stay_set) &&
+      !(behind_valid_q && behind_set_q == stay_set) &&
+      !(read_valid_q && tag_read_set_q[READ_TAG_STAGE] == stay_set);
+  assign tag_read_set[READ_TAG_STAGE] = head_reread ? stay_set : in_next_set;
+
+  always_comb begin
+    for (int way = 0; way < FLOW_WAYS; way++) begin
+      logic [ENTRY_W-1:0] entry;
+      entry = {tag_read_set_q[READ_TAG_STAGE], 2'(way)};
+      read_ways.valid[way] = tag_read_row[READ_TAG_STAGE][way].valid;
+      read_ways.tag[way] = tag_read_row[READ_TAG_STAGE][way].tag;
+      read_ways.dirty[way] = dirty_q[entry];
+      read_ways.pending[way] = pending_q[entry];
+      read_ways.idle[way] = in_flight_q[entry] == 0;
+    end
+  end
+
+  // Candidates for the head register, for each of the two sets
+  ways_t head_kept;
+  ways_t behind_kept;
+  ways_t read_kept;
+  ways_t copy_ways[2];
+  logic [1:0] copy_ready;
+
+  assign head_kept   = ways_updated(tag_set_q, head_q);
+  assign behind_kept = ways_updated(behind_set_q, behind_q);
+  assign read_kept   = ways_updated(tag_read_set_q[READ_TAG_STAGE], read_ways);
+
   always_comb begin
     for (int copy = 0; copy < 2; copy++) begin
-      for (int way = 0; way < FLOW_WAYS; way++) begin
-        logic [ENTRY_W-1:0] entry;
-        entry = {copy_set[copy], 2'(way)};
-        copy_valid[copy][way] = valid_q[entry];
-        copy_dirty[copy][way] = dirty_q[entry];
-        copy_pending[copy][way] = pending_q[entry];
-        copy_tag[copy][way] = tag_q[entry];
-        copy_idle[copy][way] = in_flight_q[entry] == 0;
-        if (in_take && (decision == ACT_MISS || decision == ACT_INSTALL) &&
-            c0_victim_entry == entry) begin
-          copy_valid[copy][way] = 1'b1;
-          copy_pending[copy][way] = decision == ACT_MISS;
-          copy_dirty[copy][way] = decision == ACT_INSTALL;
-          copy_tag[copy][way] = c0_record[FLOW_RECORD_W-1:FLOW_SET_W];
-        end
-        if (in_take && (decision == ACT_INSTALL || decision == ACT_TAKEOVER) &&
-            lane_entry == entry) begin
-          copy_dirty[copy][way] = 1'b1;
-        end
-        if (take_fill && fill_entry == entry) begin
-          copy_dirty[copy][way] = 1'b0;
-        end
-        if (drain_done && drain_entry_q[drain_head_q] == entry) begin
-          copy_pending[copy][way] = 1'b0;
-        end
-        if (age_free && age_entry_q == entry) begin
-          copy_valid[copy][way] = 1'b0;
-        end
-        if (c1_update && c1_entry_q == entry) begin
-          copy_dirty[copy][way] = 1'b1;
-          copy_idle[copy][way]  = in_flight_q[entry] == 0 && notice_dec && notice_entry == entry;
-        end else if (notice_dec && notice_entry == entry) begin
-          copy_idle[copy][way] = in_flight_q[entry] == 1;
-        end
-        if ((set_drop_flow || set_range) && set_entry == entry) begin
-          copy_dirty[copy][way] = 1'b1;
-        end
-        if (carry_write && carry_write_entry == entry) begin
-          copy_dirty[copy][way] = 1'b1;
-        end
+      copy_ready[copy] = 1'b1;
+      if (tag_valid_q && tag_set_q == copy_set[copy]) begin
+        copy_ways[copy] = head_kept;
+      end else if (behind_valid_q && behind_set_q == copy_set[copy]) begin
+        copy_ways[copy] = behind_kept;
+      end else begin
+        copy_ways[copy]  = read_kept;
+        copy_ready[copy] = read_valid_q && tag_read_set_q[READ_TAG_STAGE] == copy_set[copy];
       end
     end
   end
 
-  // The copy of the op behind is kept when the head is taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      read_for_head_q <= 1'b0;
       tag_valid_q <= 1'b0;
+      behind_valid_q <= 1'b0;
     end else begin
-      tag_valid_q <= 1'b1;
+      read_valid_q <= !clear_active_q;
+      read_for_head_q <= head_reread;
+      tag_valid_q <= copy_ready[in_take];
+      if (read_valid_q && !read_for_head_q) begin
+        behind_valid_q <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     tag_set_q <= copy_set[in_take];
-    way_valid_q <= copy_valid[in_take];
-    way_dirty_q <= copy_dirty[in_take];
-    way_pending_q <= copy_pending[in_take];
-    way_tag_q <= copy_tag[in_take];
-    way_idle_q <= copy_idle[in_take];
+    head_q <= copy_ways[in_take];
+    if (read_valid_q && !read_for_head_q) begin
+      behind_set_q <= tag_read_set_q[READ_TAG_STAGE];
+      behind_q <= read_kept;
+    end else begin
+      behind_q <= behind_kept;
+    end
+  end
+
+  // Tag row writes: the clear after reset, C0's allocation from the head
+  // row, or the aging sweep's free from its own row. C0 and the aging sweep
+  // never write in the same cycle.
+  always_comb begin
+    tag_write = 1'b1;
+    tag_write_set = clear_set_q;
+    tag_write_row = '0;
+    if (!clear_active_q) begin
+      tag_write = c0_allocate || age_free;
+      if (age_free) begin
+        tag_write_set = age_entry_q[ENTRY_W-1:2];
+        tag_write_row = age_row;
+        tag_write_row[age_entry_q[1:0]].valid = 1'b0;
+      end else begin
+        tag_write_set = c0_set;
+        for (int way = 0; way < FLOW_WAYS; way++) begin
+          tag_write_row[way] = '{valid: head_q.valid[way], tag: head_q.tag[way]};
+        end
+        tag_write_row[c0_victim_way] = '{valid: 1'b1, tag: c0_record[FLOW_RECORD_W-1:FLOW_SET_W]};
+      end
+    end
   end
 
   // Entry flops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q <= '0;
       dirty_q <= '0;
       pending_q <= '0;
       drop_flow_q <= '0;
@@ -1324,8 +1541,7 @@ module mgd_flow_cache
         range_valid_q[late_entry_q] <= 1'b0;
         carry_ok_q[late_entry_q] <= 1'b0;
       end
-      if (in_take && (decision == ACT_MISS || decision == ACT_INSTALL)) begin
-        valid_q[c0_victim_entry]   <= 1'b1;
+      if (c0_allocate) begin
         pending_q[c0_victim_entry] <= decision == ACT_MISS;
         dirty_q[c0_victim_entry]   <= decision == ACT_INSTALL;
       end
@@ -1342,9 +1558,6 @@ module mgd_flow_cache
       end
       if (drain_done) begin
         pending_q[drain_entry_q[drain_head_q]] <= 1'b0;
-      end
-      if (age_free) begin
-        valid_q[age_entry_q] <= 1'b0;
       end
 
       // Use marks for the aging sweep
@@ -1393,9 +1606,6 @@ module mgd_flow_cache
   end
 
   always_ff @(posedge clk) begin
-    if (in_take && (decision == ACT_MISS || decision == ACT_INSTALL)) begin
-      tag_q[c0_victim_entry] <= c0_record[FLOW_RECORD_W-1:FLOW_SET_W];
-    end
     if (late_valid_q && late_fresh_q) begin
       generation_q[late_entry_q] <= late_generation_q;
     end
@@ -1453,6 +1663,9 @@ module mgd_flow_cache
     count_pulse[CNT_FLOW_TIMEOUTS] = c1_update && timed_out;
     count_pulse[CNT_FLOW_READ_ERRORS] = take_fill && fill_error;
     count_pulse[CNT_FLOW_LOOKUPS] = c1_finish && c1_op_q.tracked;
+    count_pulse[CNT_FLOW_OVERLOAD_FORWARD] = c1_finish && c1_shed_q && c1_op_q.scan &&
+        !c1_shed_drop_q;
+    count_pulse[CNT_FLOW_OVERLOAD_DROP] = c1_finish && c1_shed_q && c1_op_q.scan && c1_shed_drop_q;
     count_pulse[CNT_FLOW_TCP_INIT] = c1_update && tcp_case == TCP_CASE_INIT;
     count_pulse[CNT_FLOW_TCP_IN_ORDER] = c1_update && tcp_case == TCP_CASE_IN_ORDER;
     count_pulse[CNT_TCP_GAP] = c1_update && tcp_case == TCP_CASE_GAP;

@@ -130,6 +130,14 @@ package mgd_flow_pkg;
     stash_entry_t stash;
   } index_write_t;
 
+  // Tag row of the context cache: valid bit and tag of each way of a set
+  typedef struct packed {
+    logic valid;
+    logic [TAG_W-1:0] tag;
+  } way_tag_t;
+
+  typedef way_tag_t [FLOW_WAYS-1:0] tag_row_t;
+
   // Packet table: what the side path needs to find a packet's entry
   typedef struct packed {
     logic tracked;

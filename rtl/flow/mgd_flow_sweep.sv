@@ -8,35 +8,33 @@ module mgd_flow_sweep
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
 (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic                                        ready,
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             ready,
     /* verilator lint_off UNUSEDSIGNAL */  // last-seen times and timeouts keep 24 bits
-    input  logic         [             31:0]            flow_timeout,
-    input  logic         [             31:0]            flow_sweep_interval,
-    input  logic         [             63:0]            time_ns,
+    input  logic         [             31:0] flow_timeout,
+    input  logic         [             31:0] flow_sweep_interval,
+    input  logic         [             63:0] time_ns,
     /* verilator lint_on UNUSEDSIGNAL */
     // Tracked packets leaving the tracker
-    input  logic                                        seen_valid,
-    input  logic         [FLOW_RECORD_W-1:0]            seen_record,
+    input  logic                             seen_valid,
+    input  logic         [FLOW_RECORD_W-1:0] seen_record,
     // Cache and write-back view
-    input  logic         [      ENTRIES-1:0]            entry_valid,
-    input  logic         [      ENTRIES-1:0]            entry_pending,
-    input  logic         [      ENTRIES-1:0][TAG_W-1:0] entry_tag,
-    output logic         [FLOW_RECORD_W-1:0]            writeback_query,
-    input  logic                                        writeback_busy,
+    input  logic                             cached,
+    output logic         [FLOW_RECORD_W-1:0] writeback_query,
+    input  logic                             writeback_busy,
     // Index
-    output logic                                        probe,
-    output logic                                        free,
-    output logic                                        right,
-    output logic         [   FLOW_ROW_W-1:0]            row,
-    output logic         [              2:0]            slot,
-    output logic                                        busy,
-    input  logic                                        probe_done,
+    output logic                             probe,
+    output logic                             free,
+    output logic                             right,
+    output logic         [   FLOW_ROW_W-1:0] row,
+    output logic         [              2:0] slot,
+    output logic                             busy,
+    input  logic                             probe_done,
     /* verilator lint_off UNUSEDSIGNAL */  // the index compares the fingerprint
-    input  index_entry_t                                entry,
+    input  index_entry_t                     entry,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                        free_done
+    input  logic                             free_done
 );
 
   typedef enum logic [2:0] {
@@ -145,14 +143,7 @@ module mgd_flow_sweep
     if (!rst_n) begin
       cached_q <= 1'b0;
     end else begin
-      cached_q <= 1'b0;
-      for (int way = 0; way < FLOW_WAYS; way++) begin
-        if ((entry_valid[{record_q[FLOW_SET_W-1:0], 2'(way)}] ||
-             entry_pending[{record_q[FLOW_SET_W-1:0], 2'(way)}]) &&
-            entry_tag[{record_q[FLOW_SET_W-1:0], 2'(way)}] == record_q[FLOW_RECORD_W-1:FLOW_SET_W]) begin
-          cached_q <= 1'b1;
-        end
-      end
+      cached_q <= cached;
     end
   end
 

@@ -21,10 +21,8 @@ module mgd_flow_tracker
     output logic                   index_ready,
 
     // Overload policy at the tracker's head
-    /* verilator lint_off UNUSEDSIGNAL */  // taken by the cache stage once it applies the policy
     input logic overload_active,
     input logic fail_closed,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Parser descriptors
     input  logic      desc_valid,
@@ -214,10 +212,16 @@ module mgd_flow_tracker
   logic [FLOW_RECORD_W-1:0] sweep_writeback_query;
   logic sweep_writeback_busy;
 
+  // Ingress opens once the index rows and the cache's tag rows are cleared
+  logic index_cleared;
+  logic cache_ready;
+
+  assign index_ready = index_cleared && cache_ready;
+
   mgd_flow_index u_index (
       .clk             (clk),
       .rst_n           (rst_n),
-      .ready           (index_ready),
+      .ready           (index_cleared),
       .in_valid        (index_in_valid),
       .in_ready        (index_in_ready),
       .in_op           (index_in_op),
@@ -386,12 +390,9 @@ module mgd_flow_tracker
   logic [COUNTERS-1:0] cache_count;
   logic [COUNTERS-1:0] side_count;
   /* verilator lint_off UNUSEDSIGNAL */  // watched by the checker
-  logic [ENTRIES-1:0] entry_valid;
-  logic [ENTRIES-1:0] entry_pending;
-  logic [ENTRIES-1:0][IN_FLIGHT_W-1:0] entry_in_flight;
   logic [SLICES-1:0] carry_overrun;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [ENTRIES-1:0][TAG_W-1:0] entry_tag;
+  logic sweep_cached;
 
   mgd_flow_cache u_cache (
       .clk                   (clk),
@@ -462,11 +463,13 @@ module mgd_flow_tracker
       .side_range_write      (side_range_write),
       .carry_write_entry     (carry_write_entry),
       .carry_write_data      (carry_write_data),
-      .count_pulse           (cache_count),
-      .entry_valid           (entry_valid),
-      .entry_pending         (entry_pending),
-      .entry_in_flight       (entry_in_flight),
-      .entry_tag             (entry_tag)
+      .carry_lookahead_set   (carry_read_flow[FLOW_SET_W-1:0]),
+      .sweep_query           (sweep_writeback_query),
+      .sweep_cached          (sweep_cached),
+      .overload_active       (overload_active),
+      .fail_closed           (fail_closed),
+      .ready                 (cache_ready),
+      .count_pulse           (cache_count)
   );
 
   mgd_flow_sweep u_sweep (
@@ -478,9 +481,7 @@ module mgd_flow_tracker
       .time_ns            (time_ns),
       .seen_valid         (out_push && out_desc.tracked),
       .seen_record        (out_desc.flow),
-      .entry_valid        (entry_valid),
-      .entry_pending      (entry_pending),
-      .entry_tag          (entry_tag),
+      .cached             (sweep_cached),
       .writeback_query    (sweep_writeback_query),
       .writeback_busy     (sweep_writeback_busy),
       .probe              (sweep_probe),

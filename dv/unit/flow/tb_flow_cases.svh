@@ -434,7 +434,7 @@ function automatic bit record_cached(int record);
   for (int way = 0; way < FLOW_WAYS; way++) begin
     int entry;
     entry = (record % FLOW_SETS) * FLOW_WAYS + way;
-    if (dut.u_cache.valid_q[entry] && int'(dut.u_cache.tag_q[entry]) == record / FLOW_SETS) begin
+    if (dut.u_cache.u_flow_cache_chk.valid_q[entry] && int'(dut.u_cache.u_flow_cache_chk.tag_q[entry]) == record / FLOW_SETS) begin
       return 1;
     end
   end
@@ -886,7 +886,7 @@ task automatic case_aging();
   stopped = 0;
   last_progress = tb_cycle;
   cached = 0;
-  for (int entry = 0; entry < FLOW_SETS * FLOW_WAYS; entry++) cached += int'(dut.u_cache.valid_q[entry]);
+  for (int entry = 0; entry < FLOW_SETS * FLOW_WAYS; entry++) cached += int'(dut.u_cache.u_flow_cache_chk.valid_q[entry]);
   $display("aging: %0d entries left, %0d freed, %0d written back", cached, counts[CNT_FLOW_AGED],
            counts[CNT_FLOW_WRITEBACKS] - writebacks);
   if (cached != 0) fail($sformatf("%0d idle entries still cached after three passes", cached));

@@ -965,8 +965,8 @@ module tb_flow_tracker;
         for (int way = 0; way < FLOW_WAYS; way++) begin
           int entry;
           entry = (record % FLOW_SETS) * FLOW_WAYS + way;
-          if (dut.u_cache.valid_q[entry] &&
-              int'(dut.u_cache.tag_q[entry]) == record / FLOW_SETS) begin
+          if (dut.u_cache.u_flow_cache_chk.valid_q[entry] &&
+              int'(dut.u_cache.u_flow_cache_chk.tag_q[entry]) == record / FLOW_SETS) begin
             fail($sformatf("record %0d freed while cached", record));
           end
         end
