@@ -28,6 +28,7 @@ dv/checkers/mgd_alert_queue_chk.sv
 dv/checkers/mgd_alert_dma_chk.sv
 dv/checkers/mgd_alert_writer_chk.sv
 dv/checkers/mgd_flow_cache_chk.sv
+dv/checkers/mgd_flow_tags_chk.sv
 dv/checkers/mgd_flow_index_chk.sv
 dv/checkers/mgd_flow_tracker_chk.sv
 dv/checkers/mgd_carry_pacer_chk.sv

@@ -85,6 +85,7 @@ module cache_formal
   logic [COUNTERS-1:0] count_pulse;
   logic sweep_cached;
   logic ready;
+  logic [3:0] displace_slot;
 
   mgd_flow_cache u_cache (
       .clk(clk),
@@ -161,18 +162,28 @@ module cache_formal
       .overload_active(overload_active),
       .fail_closed(fail_closed),
       .ready(ready),
+      .displace_slot(displace_slot),
       .count_pulse(count_pulse)
   );
+
+  // Nothing reaches the cache before its tag rows are cleared, as the
+  // tracker keeps ingress closed until then
+  always_comb begin
+    if (!ready) begin
+      assume (!in_valid && !fill_valid && !notice_dec && !set_drop_flow && !set_range &&
+              !carry_write && !carry_read && !range_read);
+    end
+  end
 
   // Valid bits and tags as the tag rows hold them, from their write port
   logic [ENTRIES-1:0] valid_q;
   logic [ENTRIES-1:0][TAG_W-1:0] tag_q;
 
   always_ff @(posedge clk) begin
-    if (u_cache.tag_write) begin
+    if (u_cache.u_tags.tag_write) begin
       for (int unsigned way = 0; way < FLOW_WAYS; way++) begin
-        valid_q[{u_cache.tag_write_set, 2'(way)}] <= u_cache.tag_write_row[way].valid;
-        tag_q[{u_cache.tag_write_set, 2'(way)}]   <= u_cache.tag_write_row[way].tag;
+        valid_q[{u_cache.u_tags.tag_write_set, 2'(way)}] <= u_cache.u_tags.tag_write_row[way].valid;
+        tag_q[{u_cache.u_tags.tag_write_set, 2'(way)}]   <= u_cache.u_tags.tag_write_row[way].tag;
       end
     end
   end

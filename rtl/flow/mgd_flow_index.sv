@@ -25,6 +25,7 @@ module mgd_flow_index
     input  logic                           out_take,
     // Set of the op that follows the head, for the cache's tag stage
     output logic          [FLOW_SET_W-1:0] next_set,
+    input  logic          [           3:0] displace_slot,
     // Index write from the cache stage, in the cycle it takes an op
     input  index_write_t                   write,
     // Stash contents for the displacement and checker
@@ -632,8 +633,21 @@ module mgd_flow_index
     end
   end
 
-  assign next_set = i2_valid_q[1] ? i2_result_q[1].record[FLOW_SET_W-1:0] :
-      i1_out_result.record[FLOW_SET_W-1:0];
+  // The set whose tag row the cache reads ahead for the op behind the head.
+  // A displacement reads the set of the entry at the cache's rotating
+  // position.
+  logic next_displace;
+  index_row_t next_rows[2];
+
+  assign next_displace = i2_valid_q[1] ?
+      !i2_result_q[1].found && i2_result_q[1].place == PLACE_DISPLACE :
+      !i1_out_result.found && i1_out_result.place == PLACE_DISPLACE;
+  assign next_rows[0] = i2_valid_q[1] ? i2_result_q[1].left : i1_out_result.left;
+  assign next_rows[1] = i2_valid_q[1] ? i2_result_q[1].right : i1_out_result.right;
+  assign next_set = next_displace ?
+      next_rows[displace_slot[3]][displace_slot[2:0]].record[FLOW_SET_W-1:0] :
+      (i2_valid_q[1] ? i2_result_q[1].record[FLOW_SET_W-1:0] :
+       i1_out_result.record[FLOW_SET_W-1:0]);
 
   assign out_valid = i2_valid_q[0];
   assign out_op = i2_op_q[0];

@@ -138,6 +138,30 @@ package mgd_flow_pkg;
 
   typedef way_tag_t [FLOW_WAYS-1:0] tag_row_t;
 
+  // Four ways of one set as the miss decision reads them
+  typedef struct packed {
+    logic [FLOW_WAYS-1:0] valid;
+    logic [FLOW_WAYS-1:0] dirty;
+    logic [FLOW_WAYS-1:0] pending;
+    logic [FLOW_WAYS-1:0] idle;
+    logic [FLOW_WAYS-1:0][TAG_W-1:0] tag;
+  } set_ways_t;
+
+  // What an op in the cache's C1 stage does
+  typedef enum logic [1:0] {
+    KIND_PASS,
+    KIND_HIT,
+    KIND_INSTALL,
+    KIND_FILL
+  } kind_e;
+
+  // A lookup parked on an open miss
+  typedef struct packed {
+    flow_op_t op;
+    logic [FLOW_RECORD_W-1:0] record;
+    logic [ENTRY_W-1:0] entry;
+  } parked_t;
+
   // Packet table: what the side path needs to find a packet's entry
   typedef struct packed {
     logic tracked;

@@ -192,6 +192,7 @@ module mgd_flow_tracker
   flow_op_t index_out_op;
   index_result_t index_out_result;
   logic [FLOW_SET_W-1:0] index_next_set;
+  logic [3:0] displace_slot;
   logic index_take;
   index_write_t index_write;
   /* verilator lint_off UNUSEDSIGNAL */  // watched by the checker
@@ -230,6 +231,7 @@ module mgd_flow_tracker
       .out_result      (index_out_result),
       .out_take        (index_take),
       .next_set        (index_next_set),
+      .displace_slot   (displace_slot),
       .write           (index_write),
       .stash_used      (stash_used),
       .sweep_probe     (sweep_probe),
@@ -405,6 +407,7 @@ module mgd_flow_tracker
       .in_next_set           (index_next_set),
       .in_take               (index_take),
       .index_write           (index_write),
+      .displace_slot         (displace_slot),
       .miss_free             (miss_free),
       .miss_free_index       (miss_free_index),
       .miss_of_record        (miss_of_record),

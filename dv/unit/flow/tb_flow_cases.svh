@@ -194,6 +194,118 @@ task automatic case_reset_dram();
   if (dram_model.reads != reads) fail("a record was read from DRAM after reset without an install");
 endtask
 
+// Reset while misses wait for DRAM and dirty records sit in the cache, then
+// new flows take the same records from the pool. Every tag row must have
+// been written invalid, so each new flow installs without a DRAM read and
+// without the old flow's key, TCP state or carry.
+task automatic case_reset_pending();
+  longint reads;
+  longint closed;
+  int open_at_reset;
+  int dirty_at_reset;
+  for (int flow = 0; flow < 1500; flow++) void'(add_next(flow, 10));
+  wait_done();
+  if (dram_model.writes == 0) fail("no record reached DRAM before the reset");
+  // Evicted flows miss again, among new flows that evict dirty records, with
+  // reads slow enough that misses are still open at the reset
+  dram_model.read_latency = 400;
+  for (int flow = 0; flow < 60; flow++) begin
+    void'(add_next(flow, 10));
+    void'(add_next(flow + 5000, 10));
+  end
+  open_at_reset = 0;
+  for (int cycle = 0; cycle < 2000 && open_at_reset < 4; cycle++) begin
+    @(posedge clk);
+    open_at_reset = int'(dut.misses_open);
+  end
+  dirty_at_reset = $countones(dut.u_cache.dirty_q);
+  $display("reset_pending: reset with %0d misses open and %0d dirty entries", open_at_reset,
+           dirty_at_reset);
+  if (open_at_reset < 4) fail("fewer than four misses open at the reset");
+  if (dirty_at_reset == 0) fail("no dirty entry at the reset");
+  in_reset = 1;
+  rst_n <= 1'b0;
+  dram_model.flush();
+  repeat (3) @(posedge clk);
+  clear_model();
+  rst_n <= 1'b1;
+  in_reset = 0;
+  closed = 0;
+  @(posedge clk);
+  while (!index_ready) begin
+    closed++;
+    if (desc_ready) fail("descriptors taken before the clear ended");
+    @(posedge clk);
+  end
+  if (closed < FLOW_SETS) fail($sformatf("ready after %0d cycles, before every tag row", closed));
+  last_progress = tb_cycle;
+  reads = dram_model.reads;
+  // Other keys on the same records, two packets each back to back, few
+  // enough that nothing is evicted: the second packet must hit
+  for (int flow = 20000; flow < 21000; flow++) begin
+    void'(add_next(flow, 10));
+    void'(add_next(flow, 10));
+  end
+  wait_done();
+  if (dram_model.reads != reads) fail("a record was read from DRAM after reset without an install");
+  if (dut.misses_open != 0) fail("a miss from before the reset is still open");
+endtask
+
+// Overload at the tracker's head: lookups that would read DRAM or install a
+// new flow leave untracked with the policy's fate, hits go on
+function automatic int add_shed(int flow, bit scan, bit drop);
+  int number;
+  number = add_packet(-1, stream_seq(flow), 40, 0, 0, ACTION_PASS, 0, 0);
+  packets[number].pass_flow = flow;
+  packets[number].shed = scan;
+  packets[number].shed_drop = scan && drop;
+  expected_counts[CNT_FLOW_LOOKUPS]++;
+  if (scan) expected_counts[drop ? CNT_FLOW_OVERLOAD_DROP : CNT_FLOW_OVERLOAD_FORWARD]++;
+  return number;
+endfunction
+
+task automatic case_overload();
+  longint reads;
+  // Cached flows, and flows 0 to 7 pushed out of the cache to DRAM
+  for (int flow = 0; flow < 8; flow++) void'(add_next(flow, 30));
+  for (int flow = 1000; flow < 2400; flow++) void'(add_next(flow, 10));
+  for (int flow = 2400; flow < 2408; flow++) void'(add_next(flow, 30));
+  wait_done();
+  reads = dram_model.reads;
+  overload_active <= 1'b1;
+  fail_closed <= 1'b0;
+  repeat (2) @(posedge clk);
+  // Hits go on, misses and new flows are forwarded unscanned
+  for (int flow = 2400; flow < 2408; flow++) void'(add_next(flow, 30));
+  for (int flow = 0; flow < 8; flow++) void'(add_shed(flow, 1, 0));
+  for (int flow = 3000; flow < 3008; flow++) void'(add_shed(flow, 1, 0));
+  // An unscanned packet keeps its own fate
+  void'(add_shed(3100, 0, 0));
+  void'(add_shed(3101, 0, 0));
+  wait_done();
+  // Fail closed: dropped instead
+  fail_closed <= 1'b1;
+  repeat (2) @(posedge clk);
+  for (int flow = 3200; flow < 3204; flow++) void'(add_shed(flow, 1, 1));
+  void'(add_shed(4, 1, 1));
+  for (int flow = 2400; flow < 2404; flow++) void'(add_next(flow, 30));
+  wait_done();
+  if (dram_model.reads != reads) fail("a DRAM read while overloaded");
+  overload_active <= 1'b0;
+  fail_closed <= 1'b0;
+  repeat (2) @(posedge clk);
+  // Afterwards the same flows are read back or installed as usual
+  for (int flow = 0; flow < 8; flow++) void'(add_next(flow, 30));
+  for (int flow = 3000; flow < 3008; flow++) void'(add_next(flow, 30));
+  wait_done();
+  if (dram_model.reads == reads) fail("no flow read back after the overload");
+  check_counter(CNT_FLOW_OVERLOAD_FORWARD, "FLOW_OVERLOAD_FORWARD");
+  check_counter(CNT_FLOW_OVERLOAD_DROP, "FLOW_OVERLOAD_DROP");
+  if (counts[CNT_FLOW_OVERLOAD_FORWARD] != 16 || counts[CNT_FLOW_OVERLOAD_DROP] != 5) begin
+    fail("overload counters differ from the sixteen forwards and five drops sent");
+  end
+endtask
+
 task automatic case_new_flows(int preload, bit check_rate = 1);
   longint start;
   longint reads;
@@ -434,7 +546,7 @@ function automatic bit record_cached(int record);
   for (int way = 0; way < FLOW_WAYS; way++) begin
     int entry;
     entry = (record % FLOW_SETS) * FLOW_WAYS + way;
-    if (dut.u_cache.u_flow_cache_chk.valid_q[entry] && int'(dut.u_cache.u_flow_cache_chk.tag_q[entry]) == record / FLOW_SETS) begin
+    if (dut.u_cache.u_tags.u_flow_tags_chk.valid_q[entry] && int'(dut.u_cache.u_tags.u_flow_tags_chk.tag_q[entry]) == record / FLOW_SETS) begin
       return 1;
     end
   end
@@ -454,7 +566,7 @@ always @(posedge clk) begin
         dut.u_cache.notice_entry == dut.u_cache.c1_entry_q) begin
       notice_same_cycle++;
     end
-    if (dut.u_cache.notice_last_q && dut.u_cache.c1_update &&
+    if (dut.u_cache.u_c1.notice_last_q && dut.u_cache.c1_update &&
         dut.u_cache.notice_last_entry_q == dut.u_cache.c1_entry_q) begin
       notice_cycle_before++;
     end
@@ -510,7 +622,7 @@ task automatic case_drain_backlog();
   peak = 0;
   repeat (3000) begin
     @(posedge clk);
-    if (int'(dut.u_cache.drain_count_q) > peak) peak = int'(dut.u_cache.drain_count_q);
+    if (int'(dut.u_cache.u_park.drain_count_q) > peak) peak = int'(dut.u_cache.u_park.drain_count_q);
   end
   if (peak != FLOW_MISSES) fail($sformatf("%0d filled misses waited at most, expected %0d", peak,
                                           FLOW_MISSES));
@@ -886,7 +998,7 @@ task automatic case_aging();
   stopped = 0;
   last_progress = tb_cycle;
   cached = 0;
-  for (int entry = 0; entry < FLOW_SETS * FLOW_WAYS; entry++) cached += int'(dut.u_cache.u_flow_cache_chk.valid_q[entry]);
+  for (int entry = 0; entry < FLOW_SETS * FLOW_WAYS; entry++) cached += int'(dut.u_cache.u_tags.u_flow_tags_chk.valid_q[entry]);
   $display("aging: %0d entries left, %0d freed, %0d written back", cached, counts[CNT_FLOW_AGED],
            counts[CNT_FLOW_WRITEBACKS] - writebacks);
   if (cached != 0) fail($sformatf("%0d idle entries still cached after three passes", cached));
@@ -1352,6 +1464,8 @@ task automatic run_case(string name);
       case_mac_error_unscanned();
     end
     "reset_dram": case_reset_dram();
+    "reset_pending": case_reset_pending();
+    "overload": case_overload();
     "new_flows": case_new_flows(0);
     "new_flows_full": case_new_flows(FLOW_RECORDS - 100);
     "timeout": case_timeout();

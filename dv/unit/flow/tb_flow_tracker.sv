@@ -176,6 +176,8 @@ module tb_flow_tracker;
     bit mac_error;
     int tuple_flow;
     int pass_flow;
+    bit shed;
+    bit shed_drop;
     bit scan;
     bit tcp;
     bit tracked;
@@ -323,6 +325,8 @@ module tb_flow_tracker;
     packet.step = STEP_OUT;
     packet.previous = -1;
     packet.pass_flow = -1;
+    packet.shed = 0;
+    packet.shed_drop = 0;
     packets[serial] = packet;
     send_queue.push_back(serial);
     serial++;
@@ -528,6 +532,10 @@ module tb_flow_tracker;
                      packet.tracked));
     end
     if (flow_desc.scan !== packet.scan) fail($sformatf("packet %0d scan flag lost", number));
+    if (flow_desc.overload !== packet.shed || flow_desc.overload_drop !== packet.shed_drop) begin
+      fail($sformatf("packet %0d overload %0d drop %0d, expected %0d %0d", number,
+                     flow_desc.overload, flow_desc.overload_drop, packet.shed, packet.shed_drop));
+    end
     // A displaced flow restarts as new: accepted only for a flow with nothing in flight and
     // nothing sent behind this packet, and the model restarts with it
     if (packet.tracked && allow_displaced && !packet.fresh &&
@@ -731,7 +739,7 @@ module tb_flow_tracker;
           model_lookup(number);
           desc_valid <= 1'b1;
           desc <= make_desc(number);
-          desc_scan <= packets[number].scan;
+          desc_scan <= packets[number].scan || packets[number].shed;
         end else begin
           desc_valid <= 1'b0;
         end
@@ -965,8 +973,8 @@ module tb_flow_tracker;
         for (int way = 0; way < FLOW_WAYS; way++) begin
           int entry;
           entry = (record % FLOW_SETS) * FLOW_WAYS + way;
-          if (dut.u_cache.u_flow_cache_chk.valid_q[entry] &&
-              int'(dut.u_cache.u_flow_cache_chk.tag_q[entry]) == record / FLOW_SETS) begin
+          if (dut.u_cache.u_tags.u_flow_tags_chk.valid_q[entry] &&
+              int'(dut.u_cache.u_tags.u_flow_tags_chk.tag_q[entry]) == record / FLOW_SETS) begin
             fail($sformatf("record %0d freed while cached", record));
           end
         end

@@ -1,0 +1,386 @@
+// Tag rows and tag stage of the context cache. The valid bit and tag of
+// every way sit in a RAM of one row per set, with a copy of the RAM for each
+// reader. The tag stage reads the row of the next op a cycle ahead and keeps
+// the head op's four ways in a register that takes every update of its set,
+// so C0 decides from registers only. The rows have no reset and are written
+// invalid after reset, one set a cycle, before ready rises.
+module mgd_flow_tags
+  import mgd_pkg::*;
+  import mgd_flow_pkg::*;
+(
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    output logic                                           ready,
+    // Head op and the op behind it
+    input  logic                                           in_valid,
+    input  logic                                           head_needs_row,
+    input  logic      [   FLOW_SET_W-1:0]                  stay_set,
+    input  logic      [   FLOW_SET_W-1:0]                  in_next_set,
+    input  logic                                           in_take,
+    output logic                                           tag_valid_q,
+    output logic      [   FLOW_SET_W-1:0]                  tag_set_q,
+    output set_ways_t                                      head_q,
+    // C0 allocation and install
+    input  logic                                           allocate,
+    input  logic                                           allocate_miss,
+    input  logic      [      ENTRY_W-1:0]                  allocate_entry,
+    input  logic      [        TAG_W-1:0]                  allocate_tag,
+    input  logic                                           install,
+    input  logic      [      ENTRY_W-1:0]                  install_entry,
+    // Other updates of the per-way bits
+    input  logic                                           take_fill,
+    input  logic      [      ENTRY_W-1:0]                  fill_entry,
+    input  logic                                           drain_done,
+    input  logic      [      ENTRY_W-1:0]                  drain_entry,
+    input  logic                                           c1_update,
+    input  logic      [      ENTRY_W-1:0]                  c1_entry,
+    input  logic                                           notice_dec,
+    input  logic      [      ENTRY_W-1:0]                  notice_entry,
+    input  logic                                           set_flag,
+    input  logic      [      ENTRY_W-1:0]                  set_entry,
+    input  logic                                           carry_write,
+    input  logic      [      ENTRY_W-1:0]                  carry_write_entry,
+    // Per-entry state
+    input  logic      [      ENTRIES-1:0]                  dirty_q,
+    input  logic      [      ENTRIES-1:0]                  pending_q,
+    input  logic      [      ENTRIES-1:0]                  carry_ok_q,
+    /* verilator lint_off UNUSEDSIGNAL */  // only zero and one are told apart
+    input  logic      [      ENTRIES-1:0][IN_FLIGHT_W-1:0] in_flight_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Aging sweep
+    input  logic      [      ENTRY_W-1:0]                  age_entry,
+    input  logic                                           age_free,
+    output tag_row_t                                       age_row,
+    // Carry lookup, requested a cycle ahead
+    input  logic      [   FLOW_SET_W-1:0]                  carry_lookahead_set,
+    input  logic      [FLOW_RECORD_W-1:0]                  carry_lookup_record,
+    output logic                                           carry_lookup_hit,
+    output logic      [      ENTRY_W-1:0]                  carry_lookup_entry,
+    output logic                                           carry_read_ok,
+    // Table sweep
+    input  logic      [FLOW_RECORD_W-1:0]                  sweep_query,
+    output logic                                           sweep_cached
+);
+
+  localparam int unsigned TAG_ROW_W = $bits(tag_row_t);
+  localparam int unsigned TAG_READERS = 4;
+  localparam int unsigned READ_TAG_STAGE = 0;
+  localparam int unsigned READ_CARRY = 1;
+  localparam int unsigned READ_AGE = 2;
+  localparam int unsigned READ_SWEEP = 3;
+
+  // Clear after reset
+  logic clear_active_q;
+  logic [FLOW_SET_W-1:0] clear_set_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_active_q <= 1'b1;
+      clear_set_q <= '0;
+    end else if (clear_active_q) begin
+      clear_set_q <= clear_set_q + 1'b1;
+      if (clear_set_q == FLOW_SET_W'(FLOW_SETS - 1)) begin
+        clear_active_q <= 1'b0;
+      end
+    end
+  end
+
+  assign ready = !clear_active_q;
+
+  // Row RAMs, one copy per reader with the same writes. A write replaces the
+  // whole row. A read in the cycle of a write returns the old row, so the
+  // row written in the cycle before is forwarded into every read.
+  logic tag_write;
+  logic [FLOW_SET_W-1:0] tag_write_set;
+  tag_row_t tag_write_row;
+  logic tag_last_q;
+  logic [FLOW_SET_W-1:0] tag_last_set_q;
+  tag_row_t tag_last_row_q;
+  logic [FLOW_SET_W-1:0] tag_read_set[TAG_READERS];
+  logic [FLOW_SET_W-1:0] tag_read_set_q[TAG_READERS];
+  tag_row_t tag_read_row[TAG_READERS];
+
+  for (genvar reader = 0; reader < TAG_READERS; reader++) begin : g_rows
+    logic [TAG_ROW_W-1:0] read_raw;
+
+    mgd_ram_1r1w #(
+        .DEPTH(FLOW_SETS),
+        .WIDTH(TAG_ROW_W)
+    ) u_rows (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .read_en   (1'b1),
+        .read_addr (tag_read_set[reader]),
+        .read_data (read_raw),
+        .write_en  (tag_write),
+        .write_addr(tag_write_set),
+        .write_data(tag_write_row)
+    );
+
+    always_ff @(posedge clk) begin
+      tag_read_set_q[reader] <= tag_read_set[reader];
+    end
+
+    assign tag_read_row[reader] = (tag_last_q && tag_last_set_q == tag_read_set_q[reader]) ?
+        tag_last_row_q : tag_row_t'(read_raw);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_last_q <= 1'b0;
+    end else begin
+      tag_last_q <= tag_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_last_set_q <= tag_write_set;
+    tag_last_row_q <= tag_write_row;
+  end
+
+  // Row writes: the clear, C0's allocation from the head row, or the aging
+  // sweep's free from its own row. C0 and the aging sweep never write in the
+  // same cycle.
+  always_comb begin
+    tag_write = 1'b1;
+    tag_write_set = clear_set_q;
+    tag_write_row = '0;
+    if (!clear_active_q) begin
+      tag_write = allocate || age_free;
+      if (age_free) begin
+        tag_write_set = age_entry[ENTRY_W-1:2];
+        tag_write_row = age_row;
+        tag_write_row[age_entry[1:0]].valid = 1'b0;
+      end else begin
+        tag_write_set = allocate_entry[ENTRY_W-1:2];
+        for (int way = 0; way < FLOW_WAYS; way++) begin
+          tag_write_row[way] = '{valid: head_q.valid[way], tag: head_q.tag[way]};
+        end
+        tag_write_row[allocate_entry[1:0]] = '{valid: 1'b1, tag: allocate_tag};
+      end
+    end
+  end
+
+  // Aging sweep, carry lookup and table sweep
+  assign tag_read_set[READ_AGE] = age_entry[ENTRY_W-1:2];
+  assign tag_read_set[READ_CARRY] = carry_lookahead_set;
+  assign tag_read_set[READ_SWEEP] = sweep_query[FLOW_SET_W-1:0];
+  assign age_row = tag_read_row[READ_AGE];
+
+  // The carry-written bit is read for all four ways beside the tag compare,
+  // because the side path reads the array at the entry it finds
+  always_comb begin
+    carry_lookup_hit   = 1'b0;
+    carry_lookup_entry = {carry_lookup_record[FLOW_SET_W-1:0], 2'd0};
+    carry_read_ok      = 1'b0;
+    for (int way = 0; way < FLOW_WAYS; way++) begin
+      logic [ENTRY_W-1:0] entry;
+      entry = {carry_lookup_record[FLOW_SET_W-1:0], 2'(way)};
+      if (tag_read_row[READ_CARRY][way].valid &&
+          tag_read_row[READ_CARRY][way].tag == carry_lookup_record[FLOW_RECORD_W-1:FLOW_SET_W]) begin
+        carry_lookup_hit   = 1'b1;
+        carry_lookup_entry = entry;
+        carry_read_ok      = carry_ok_q[entry];
+      end
+    end
+  end
+
+  logic [FLOW_RECORD_W-1:0] sweep_query_q;
+
+  always_ff @(posedge clk) begin
+    sweep_query_q <= sweep_query;
+  end
+
+  always_comb begin
+    sweep_cached = 1'b0;
+    for (int way = 0; way < FLOW_WAYS; way++) begin
+      if ((tag_read_row[READ_SWEEP][way].valid ||
+           pending_q[{sweep_query_q[FLOW_SET_W-1:0], 2'(way)}]) &&
+          tag_read_row[READ_SWEEP][way].tag == sweep_query_q[FLOW_RECORD_W-1:FLOW_SET_W]) begin
+        sweep_cached = 1'b1;
+      end
+    end
+  end
+
+  // This cycle's updates, applied to a set in the order the flops take them
+  typedef struct packed {
+    logic allocate;
+    logic allocate_miss;
+    logic [ENTRY_W-1:0] allocate_entry;
+    logic [TAG_W-1:0] allocate_tag;
+    logic install;
+    logic [ENTRY_W-1:0] install_entry;
+    logic fill;
+    logic [ENTRY_W-1:0] fill_entry;
+    logic drain;
+    logic [ENTRY_W-1:0] drain_entry;
+    logic age_free;
+    logic [ENTRY_W-1:0] age_entry;
+    logic c1_update;
+    logic c1_idle_after;
+    logic [ENTRY_W-1:0] c1_entry;
+    logic notice;
+    logic notice_idle_after;
+    logic [ENTRY_W-1:0] notice_entry;
+    logic set_flag;
+    logic [ENTRY_W-1:0] set_entry;
+    logic carry_write;
+    logic [ENTRY_W-1:0] carry_write_entry;
+  } updates_t;
+
+  updates_t updates;
+
+  always_comb begin
+    updates = '{
+        allocate: allocate,
+        allocate_miss: allocate_miss,
+        allocate_entry: allocate_entry,
+        allocate_tag: allocate_tag,
+        install: install,
+        install_entry: install_entry,
+        fill: take_fill,
+        fill_entry: fill_entry,
+        drain: drain_done,
+        drain_entry: drain_entry,
+        age_free: age_free,
+        age_entry: age_entry,
+        c1_update: c1_update,
+        c1_idle_after: in_flight_q[c1_entry] == 0 && notice_dec && notice_entry == c1_entry,
+        c1_entry: c1_entry,
+        notice: notice_dec,
+        notice_idle_after: in_flight_q[notice_entry] == 1,
+        notice_entry: notice_entry,
+        set_flag: set_flag,
+        set_entry: set_entry,
+        carry_write: carry_write,
+        carry_write_entry: carry_write_entry
+    };
+  end
+
+  function automatic set_ways_t ways_updated(input logic [FLOW_SET_W-1:0] set,
+                                             input set_ways_t ways, input updates_t update);
+    set_ways_t next;
+    next = ways;
+    for (int way = 0; way < FLOW_WAYS; way++) begin
+      logic [ENTRY_W-1:0] entry;
+      entry = {set, 2'(way)};
+      if (update.allocate && update.allocate_entry == entry) begin
+        next.valid[way] = 1'b1;
+        next.pending[way] = update.allocate_miss;
+        next.dirty[way] = !update.allocate_miss;
+        next.tag[way] = update.allocate_tag;
+      end
+      if (update.install && update.install_entry == entry) begin
+        next.dirty[way] = 1'b1;
+      end
+      if (update.fill && update.fill_entry == entry) begin
+        next.dirty[way] = 1'b0;
+      end
+      if (update.drain && update.drain_entry == entry) begin
+        next.pending[way] = 1'b0;
+      end
+      if (update.age_free && update.age_entry == entry) begin
+        next.valid[way] = 1'b0;
+      end
+      if (update.c1_update && update.c1_entry == entry) begin
+        next.dirty[way] = 1'b1;
+        next.idle[way]  = update.c1_idle_after;
+      end else if (update.notice && update.notice_entry == entry) begin
+        next.idle[way] = update.notice_idle_after;
+      end
+      if (update.set_flag && update.set_entry == entry) begin
+        next.dirty[way] = 1'b1;
+      end
+      if (update.carry_write && update.carry_write_entry == entry) begin
+        next.dirty[way] = 1'b1;
+      end
+    end
+    return next;
+  endfunction
+
+  // Tag stage. The read port normally reads the set of the op behind the
+  // head. The head op takes the port when its row is in no register, as
+  // after a displacement moves on to another entry.
+  logic read_valid_q;
+  logic read_for_head_q;
+  logic head_reread;
+  set_ways_t read_ways;
+  logic behind_valid_q;
+  logic [FLOW_SET_W-1:0] behind_set_q;
+  set_ways_t behind_q;
+
+  assign head_reread = head_needs_row && !(tag_valid_q && tag_set_q == stay_set) &&
+      !(behind_valid_q && behind_set_q == stay_set) &&
+      !(read_valid_q && tag_read_set_q[READ_TAG_STAGE] == stay_set);
+  assign tag_read_set[READ_TAG_STAGE] = head_reread ? stay_set : in_next_set;
+
+  // The per-entry bits are read by the registered set number
+  always_comb begin
+    for (int way = 0; way < FLOW_WAYS; way++) begin
+      logic [ENTRY_W-1:0] entry;
+      entry = {tag_read_set_q[READ_TAG_STAGE], 2'(way)};
+      read_ways.valid[way] = tag_read_row[READ_TAG_STAGE][way].valid;
+      read_ways.tag[way] = tag_read_row[READ_TAG_STAGE][way].tag;
+      read_ways.dirty[way] = dirty_q[entry];
+      read_ways.pending[way] = pending_q[entry];
+      read_ways.idle[way] = in_flight_q[entry] == 0;
+    end
+  end
+
+  // Candidates for the head register: the head's own set if it stays, and
+  // the set of the op behind, which becomes the head's when the head is taken
+  logic [FLOW_SET_W-1:0] copy_set[2];
+  set_ways_t head_kept;
+  set_ways_t behind_kept;
+  set_ways_t read_kept;
+  set_ways_t copy_ways[2];
+  logic [1:0] copy_ready;
+
+  assign copy_set[0] = in_valid ? stay_set : in_next_set;
+  assign copy_set[1] = in_next_set;
+  assign head_kept   = ways_updated(tag_set_q, head_q, updates);
+  assign behind_kept = ways_updated(behind_set_q, behind_q, updates);
+  assign read_kept   = ways_updated(tag_read_set_q[READ_TAG_STAGE], read_ways, updates);
+
+  always_comb begin
+    for (int copy = 0; copy < 2; copy++) begin
+      copy_ready[copy] = 1'b1;
+      if (tag_valid_q && tag_set_q == copy_set[copy]) begin
+        copy_ways[copy] = head_kept;
+      end else if (behind_valid_q && behind_set_q == copy_set[copy]) begin
+        copy_ways[copy] = behind_kept;
+      end else begin
+        copy_ways[copy]  = read_kept;
+        copy_ready[copy] = read_valid_q && tag_read_set_q[READ_TAG_STAGE] == copy_set[copy];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      read_for_head_q <= 1'b0;
+      tag_valid_q <= 1'b0;
+      behind_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= !clear_active_q;
+      read_for_head_q <= head_reread;
+      tag_valid_q <= copy_ready[in_take];
+      if (read_valid_q && !read_for_head_q) begin
+        behind_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_set_q <= copy_set[in_take];
+    head_q <= copy_ways[in_take];
+    if (read_valid_q && !read_for_head_q) begin
+      behind_set_q <= tag_read_set_q[READ_TAG_STAGE];
+      behind_q <= read_kept;
+    end else begin
+      behind_q <= behind_kept;
+    end
+  end
+
+endmodule
