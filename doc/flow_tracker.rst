@@ -76,9 +76,16 @@ asserted.
    * - ``index_ready``
      - out
      - 1 bit
-     - set once the index clear after reset has ended. Ingress admission
-       must stay closed while it is low. It drives ``STATUS.ready`` together
-       with the release scheduler's own sweep
+     - set once the index clear and the clear of the cache's tag rows after
+       reset have ended. Ingress admission must stay closed while it is low.
+       It drives ``STATUS.ready`` together with the release scheduler's own
+       sweep
+   * - ``overload_active``, ``fail_closed``
+     - in
+     - 1 bit each
+     - the packet buffer is past ``OVERLOAD_THRESHOLD``, and the fail-closed
+       bit of the control register, both registered at the top (see
+       `Overload`_)
    * - ``desc_valid``, ``desc_ready``, ``desc``
      - in
      - ``pkt_desc_t``
@@ -151,7 +158,8 @@ asserted.
    * - ``desc``
      - the parser descriptor, unchanged
    * - ``scan``
-     - ``desc_scan`` as given with the descriptor
+     - ``desc_scan`` as given with the descriptor, cleared for a packet that
+       takes the overload fate
    * - ``tracked``
      - the packet was looked up and has a flow. The fields below are zero
        when it is clear
@@ -169,6 +177,10 @@ asserted.
    * - ``pred``, ``pred_valid``
      - the flow's previous packet that had no release notice when this one
        was looked up, for the release link
+   * - ``overload``, ``overload_drop``
+     - the packet missed the cache while the buffer was overloaded and takes
+       the overload policy's fate: forwarded unscanned, or dropped when
+       ``overload_drop`` is set
 
 ``flow_completion_t`` holds the packet ID, the verdict action, ``dropped``
 (the packet is dropped for a reason other than its verdict, so it records no
@@ -344,8 +356,10 @@ a displacement in C0 never meets an entry that the sweep freed.
 
 The sweep asks the pending-write table for its record through a query port of
 its own, beside the one that displacement uses, and looks the record up in
-the cache's tags and valid and open-miss bits, one set a cycle. Both
-answers are registered, so the check stays off C0 and the tag stage. A
+its own copy of the cache's tag rows (see `Context cache`_) and in the
+open-miss bits. The row is read in the cycle after the sweep registers its
+record and compared in the next, and both answers are registered, so the
+check stays off C0 and the tag stage. A
 write-back is reserved in the cycle in which the cache lets go of the
 entry, so one of the two answers covers the record in every cycle.
 
@@ -363,9 +377,16 @@ Reset
 ~~~~~
 
 After reset both banks are cleared one row per cycle, which takes 131,072
-cycles (328 us), 1,024 in the ``make pnr`` build. ``index_ready`` stays low
-until then, and it must hold ingress closed. The stash, the cache state, the
-miss table, the pool, its free list and the sweep are reset with the flops.
+cycles (328 us), 1,024 in the ``make pnr`` build. The cache's tag rows have
+no reset either, and they are written invalid one set per cycle at the same
+time (1,024 cycles, 256 in the ``make pnr`` build and 64 in the tiny
+testbench build, where the index has only four rows and the tag rows take
+longer). ``index_ready`` stays low until both clears have ended, and it must
+hold ingress closed. The stash, the cache's per-entry state (open-miss bits,
+in-flight counts and the other ownership fields), the miss table, the pool,
+its free list and the sweep are reset with the flops. So no lookup after a
+reset finds a way left valid, with an open miss or owned from before the
+reset or from the RAM's power-up contents.
 The last-seen array is not cleared. It is read only for records of valid
 entries, and a record is cached from its install until its first packet
 has written its time, so the sweep never frees on a stale word. DRAM contents are never
@@ -431,12 +452,18 @@ split across these arrays:
      - Fields
      - Read by
      - Written by
+   * - Tag rows
+     - four 1R1W RAMs of one row per set, four ways of valid and tag (44
+       bits)
+     - valid, tag
+     - tag stage, carry read, aging sweep, table sweep (one copy each)
+     - C0 allocation, aging sweep, clear after reset
    * - Entry state
      - flops
-     - tag, valid, dirty, miss open, in-flight count (14 bits), last packet
-       valid, drop-flow, dropped range valid, carry written, read error,
-       generation
-     - C0, C1, side path
+     - dirty, miss open, in-flight count (14 bits), last packet valid,
+       drop-flow, dropped range valid, carry written, read error,
+       generation, use mark
+     - tag stage (by registered set), C1, side path
      - C0, C1, side path
    * - Last packet
      - two 1R1W RAMs, 21 bits
@@ -459,9 +486,21 @@ split across these arrays:
      - completion, eviction
      - completion, fill
 
-The entry state is about 40 bits for each of the 4,096 entries, held in
-flops because C0 and the side path read all four ways of a set in the cycle
-they decide. The last packet is read at one entry a cycle by C1 and at one by
+The valid bits and tags of a set sit in one row of a RAM, with no reset.
+Each of the four readers has its own copy of the RAM, and every copy takes
+the same writes. A write replaces the whole row: C0 writes the row of the
+head op's set from the tag stage register with the victim way replaced, and
+the aging sweep writes its own row with the freed way cleared. The two never
+write in the same cycle, because the aging sweep only steps in a cycle with
+no op in I2. A read in the cycle of a write returns the old row, so the row
+written in the cycle before is forwarded into every read.
+
+The rest of the entry state, about 30 bits for each of the 4,096 entries,
+stays in flops, because C1 and the side path update it by entry number in
+the same cycle as other writers. The miss decision reads the dirty, miss
+and in-flight bits of a set only through the tag stage register, which
+takes them by a registered set number (see `Lookup pipeline`_). The last
+packet is read at one entry a cycle by C1 and at one by
 release notices, so it sits in two copies of a 1R1W RAM that take the same
 writes. C1's copy is read in C0 with the entry that goes into C1, and a write
 from the cycle before is forwarded. A release notice reads its copy when it
@@ -485,19 +524,32 @@ three lanes, in this priority:
 3. The op in I2.
 
 Every tag, miss and ownership decision is made in C0. For the op from I2 it
-is made against a registered copy of the four ways of its set (valid, tag,
-dirty, open miss and in-flight count), so the read of the entry flops by set
-number sits in the cycle before. Every cycle we copy two sets: the one the
-head op in I2 will use if it stays (for a displacement, the set of the entry
-at the rotating position), and the one of the op behind it, which is kept
-when the head is taken. Each copy takes the updates that the flops take at
-the same edge (C0 allocation, C1, fills, drained misses, the aging sweep,
-release notices and side-path flag writes), so it is exact in the next
-cycle. An op whose set is in neither copy, such as the first op after the
-index stage ran empty, waits one cycle. For example, two new flows of one
-set back to back see each other's install, because the first one's
-allocation is forwarded into the copy that the second one uses. For the op
-from I2 the outcomes are:
+is made against the tag stage's register of the four ways of its set
+(valid, tag, dirty, open miss and idle, meaning no packet in flight), so no
+decision reads a RAM or an array of flops by a set number computed in the
+same cycle. The tag stage works as follows:
+
+1. In every cycle the tag rows are read at the set of the op behind the
+   head in I2 (the op in I2's second slot, or the op that I1 is about to
+   move on), as soon as the index has chosen its record.
+2. In the next cycle the row comes out of the RAM, the row written in the
+   cycle before is forwarded into it, and the dirty, miss and in-flight
+   bits of the set are read from the entry flops by the registered set
+   number.
+3. The head register is loaded at the end of that cycle, with the updates
+   of the cycle applied, when the op becomes the head. A second register
+   keeps the last row read, so an op that waits behind the head keeps its
+   row when the read port moves on.
+
+Every register takes the updates that the flops and rows take at the same
+edge (C0 allocation, C1, fills, drained misses, the aging sweep, release
+notices and side-path flag writes), so it is exact in every cycle. An op
+whose set is in no register, such as the first op after I2 ran empty, waits
+a cycle. When the head's set changes while it waits, as a displacement
+moves on to the next entry, the head takes the read port for its own set.
+For example, two new flows of one set back to back see each other's
+install, because the first one's allocation is applied to the register
+that the second one uses. For the op from I2 the outcomes are:
 
 .. list-table:: Cache stage outcomes
    :header-rows: 1
@@ -514,6 +566,8 @@ from I2 the outcomes are:
    * - New flow
      - a way is taken and the record is installed without a DRAM read
        (``FLOW_NEW``), and the index is written
+   * - Candidate not cached, or new flow, while the buffer is overloaded
+     - no way is taken and the packet leaves untracked (see `Overload`_)
    * - No way free, no miss entry, no parking slot or no free entry in the
        pending-write table
      - the op waits in I2 (``FLOW_SET_FULL`` once per op when no way is free)
@@ -577,6 +631,29 @@ A lookup that waits in I2 holds the lookups behind it, but fills, replays and
 the whole side path go on, so a set whose ways are all in flight drains and
 the waiting lookup then proceeds.
 
+Overload
+~~~~~~~~
+
+While ``overload_active`` is set, a lookup that misses the cache sheds its
+lookup instead of opening a DRAM read or installing a new flow. It leaves C1
+in its turn with ``tracked`` and ``scan`` clear, ``overload`` set and
+``overload_drop`` equal to ``fail_closed``, takes no way, no miss entry and
+no index entry, and is counted in ``FLOW_OVERLOAD_FORWARD`` or
+``FLOW_OVERLOAD_DROP``. This covers a found record that is not cached and a
+new flow of any placement (row, stash or displacement). Hits and joins of an
+open miss go on as usual, so a flow that is cached keeps being tracked.
+
+Per-flow order holds, because a flow with a packet that has not had its
+release notice always holds its cache entry, so a packet that misses has no
+earlier packet of its flow in flight. A packet that the scan policy already
+left unscanned (``desc_scan`` clear) and that misses while overloaded also
+leaves untracked, but with its own fate: ``overload`` stays clear and it is
+counted in neither counter. A shed lookup that held a return slot frees it.
+For example, with ``fail_closed`` set, the first packet of a new TCP flow
+that arrives while the buffer is past its threshold leaves with
+``overload_drop`` set, and the flow's next packet after the overload ends
+installs the flow as new.
+
 Aging
 ~~~~~
 
@@ -587,6 +664,9 @@ I2, no fill or replay and no side-path read, so it only uses array ports that
 lookups leave free. Each entry has a used bit, set when the entry is
 allocated or taken over and by every C1 update. An idle entry (valid, no open
 miss, nothing in flight and not in C1) that is marked used is only unmarked.
+The sweep reads the row of its entry from its own copy of the tag rows in
+every cycle, and waits at least three cycles after a step, so the row of a
+new entry is out before it is used.
 An idle entry that is not marked is freed, and a dirty one is first read out
 of the three arrays and written back like an eviction (``FLOW_WRITEBACKS``),
 waiting for a free entry in the pending-write table. The conditions come
@@ -685,7 +765,10 @@ Carry reads, carry writes, completions and release notices each have their
 own short pipeline, and none waits for a lookup or for another. Each finds
 its entry through its own copy of the packet table (8,192 entries of entry,
 generation, TCP flag, sequence and length, written by C1), except the carry
-read, which compares the flow handle with the tags of its set. An entry with
+read, which compares the flow handle with the tags of its set. The carry
+read's copy of the tag rows is read at the request's set in the cycle the
+request is taken, so the compare sees the row as it stands a cycle later,
+as a read of flops would. An entry with
 packets in flight is never evicted, so the entry a packet was given stays its
 entry until its release notice.
 
@@ -869,7 +952,9 @@ These limits of the built design are known:
   slot is free. With more than eight lookups on their way back at once, a
   later packet can leave ahead of an earlier one of its flow (see `Order
   through false matches`_).
-* The entry state is held in flops, about 160,000 of them at full size.
+* The per-entry state other than valid and tag stays in flops (dirty, open
+  miss, in-flight count, flags, generation and use mark), about 120,000 of
+  them at full size.
 * A write-back answered with an error leaves the record in DRAM as it was,
   and a later miss trusts it.
 * New flows that evict dirty records are paced by the DRAM's write
@@ -956,12 +1041,19 @@ clock when its estimated slack is negative.
      - 28
      - -400
      - 428
-   * - as built (both changes above)
+   * - both changes above, entry state in flops
      - 1,354,405
      - 207,772
      - -83
      - -98
      - 364
+   * - tags and valid bits in the row RAM read a cycle ahead, C0 against
+       registers only (before the split into modules)
+     - 1,009,598
+     - 162,904
+     - +37
+     - -482
+     - 927 (stopped while writing the path reports)
 
 All rows were measured on the same machine with the same tools. The last
 three ran while the machine was loaded far past its cores, so their run
@@ -1069,6 +1161,22 @@ search into the tag stage copy (``u_cache.way_idle_q``), and by 98 ps with
 ideal clocks. It was run once, so how much of the gap to the two changes is
 the run-to-run spread is not known.
 
+With the valid bits and tags in the tag rows (see `Context cache`_) the
+registers drop from 207,772 to 162,904 and the cells from 1,354,405 to
+1,009,598. The RAM bits grow by the four copies of the tag rows, 4 x 45,056
+bits. The run meets the clock by the estimate (+37 ps). Its latest path
+runs from the side path's completion stage (``u_side.packet_2_q``) through
+the sequence adders into a counter register, and the next ones from the
+aging sweep's entry register into the carry array's read address (+44 ps)
+and from the op in I2 through C0's decision into the tag stage's head
+register (+51 ps). I1's search no longer reaches the tag stage through a
+read of flops by set number. It only drives the read address of the tag
+rows and three set compares. With ideal clocks the worst slack is -482 ps.
+The machine ran out of memory while the run wrote its path reports, so the
+path behind that figure was not reported. A second run of the RTL split into
+modules was stopped the same way before it had results, so the split design
+has no synthesis figures. No timing exception is used.
+
 Tests
 -----
 
@@ -1081,7 +1189,10 @@ links and one flow handle per live flow are checked on every packet, and
 every carry read must return the flow's last carry write. The bound checkers
 assert that an entry with packets in flight or an open miss is never evicted
 or taken over, that every release notice finds its packet counted, that the
-tag stage copy equals the entry flops of its set, that a packet with a full
+tag stage register equals the tag rows and entry flops of its set, that
+every tag row is invalid and no miss open or packet counted when
+``index_ready`` rises, that no miss is opened and no flow installed while
+overloaded, that a packet with a full
 rejected list passes untracked, that a lookup held behind another of its
 rows goes back with its rejected list unchanged, that at most 32 reads are
 outstanding, that the AXI and output handshakes hold, and that nothing is
@@ -1121,6 +1232,18 @@ row in I2 and no install writing a row in the same cycle.
    * - ``flow_reset_dram``
      - reset with records in DRAM: ``index_ready`` low for every row, every
        flow new, no DRAM read without an install (FT-21, DR-21)
+   * - ``flow_reset_pending``
+     - reset with at least four misses open (reads 400 cycles late) and
+       dirty entries in the cache, then 1,000 new flows with other keys that
+       take the same records, two packets each: every flow new with no
+       carry-in and no DRAM read, the second packets hit, no miss left open
+       (DR-27)
+   * - ``flow_overload``
+     - overload on, then off: hits of cached flows go on, misses and new
+       flows leave untracked with the overload fate (forwarded, then dropped
+       with ``fail_closed``), unscanned packets keep their own fate, no DRAM
+       read while overloaded, and the same flows are read back or installed
+       after it (DR-28)
    * - ``flow_new_flows``
      - 4,096 new flows back to back on an empty index (FT-22, DR-25)
    * - ``flow_reject_limit``

@@ -84,7 +84,10 @@ detectors and an output detector keyed by state.
   banks of rows of eight with a 64-entry stash and a record pool, refilled
   by a table sweep that frees flows idle past `FLOW_TIMEOUT` and moves stash
   entries into freed row entries, cleared after reset before ingress opens,
-  4,096-entry write-back context cache with an aging sweep, 32 outstanding
+  4,096-entry write-back context cache with its tags in a set-indexed row
+  RAM read a cycle ahead (cleared after reset with the index) and an aging
+  sweep, overload at the tracker's head (a miss or new flow leaves untracked
+  with the overload fate while the buffer is past its threshold), 32 outstanding
   DRAM misses with reordered responses, joined misses, 64 write-backs in
   flight with a re-miss of the same record waiting for its response, DRAM error responses counted and
   the flow restarted, TCP sequence cases, carry, drop-flow and dropped range
@@ -140,7 +143,7 @@ model at 150 ns (60 cycles) with reordered responses.
 | 4,096 new flows of minimum-size packets, flow tracker alone | 2.69 cycles a packet (148.8 Mpps) | 1.95 cycles on an empty index, 2.55 with the record pool empty | `make test` (`flow_new_flows`, `flow_new_flows_full`) |
 | Flow index placement, 1,000,000 live flows, five seeds | no displacement | no stash use, no displacement, fullest row 6 of 8 | `make test` (`test_placement.py`) |
 | Chain step alone at full size (continuation RAM, compare, 16 ranges, select), ASAP7 slow corner, 2.5 ns | no negative slack | +445 ps by the estimate, +597 ps with ideal clocks | `make synth` (`chain_step`) |
-| Units, synthesis estimate | no negative slack | 0 ps (chain resolver) to +895 ps (scan policy); the flow tracker misses, -83 ps | `make synth` |
+| Units, synthesis estimate | no negative slack | 0 ps (chain resolver) to +895 ps (scan policy); the flow tracker +37 ps (-482 ps with ideal clocks) | `make synth` |
 | Full top with the flow tracker, ten slices, engine slice kept | no negative slack | -28 ps by the estimate on the kept slice's data input, -160 ps with ideal clocks, 5,535,527 cells, 4.7 GB | `make synth` (`top`) |
 | `make pnr` top with the flow tracker, two slices | no negative slack | +12 ps by the estimate, -323 ps with ideal clocks (flow tracker) | `make synth` (`top_pnr`) |
 | Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 9 of 13 units meet; no DRC violation and no unrouted net in any; hold misses in the alert DMA (-42 ps), TriBiCa lookup `ADDR_W` 14 (-8 ps), scan lane (-222 ps, and setup -21 ps) and chain step (-517 ps) | `make pnr` |
@@ -158,12 +161,12 @@ single units, not of the block (see `syn/results.rst`).
 
 ## Known issues
 
-- The flow tracker misses the 2.5 ns clock at full size by the synthesis
-  estimate, -83 ps (-98 ps with ideal clocks), from I1's first flag through
-  the candidate search into the cache's tag stage copy. Its cache and index
-  changes each met the clock when run alone (+8 ps and +28 ps). After two
-  restructures of this path the next step is written in the flow-tracking
-  specification, section Synthesis (`make synth`, run `flow_tracker`).
+- The flow tracker meets the 2.5 ns clock at full size by the synthesis
+  estimate (+37 ps) but misses by 482 ps with ideal clocks. That run, of
+  the cache before its split into modules, was stopped by the machine
+  running out of memory while it wrote its path reports, so the failing
+  paths are not known, and the split design has no synthesis result
+  (`make synth`, run `flow_tracker`).
 - The full top with the flow tracker misses by the estimate, -28 ps, from
   the packet buffer's read return registers into the kept engine slices,
   and was run before the table sweep, the pending-write table and the
@@ -203,7 +206,8 @@ single units, not of the block (see `syn/results.rst`).
   matches holds only while one of eight return slots is free, and the FT-27
   test passed on the RTL before the return slots too, so it has not shown
   the fault; a write-back answered with an error leaves a stale record that
-  a later miss trusts. The entry state is about 160,000 flops.
+  a later miss trusts. The per-entry state other than valid bits and tags
+  (in-flight counts, flags, generations) is about 120,000 flops.
 - The two-slice (`make pnr`) build scans minimum-size packets at 0.144 a
   cycle (57.6 Mpps), because each slice keeps four packets between scan
   start and verdict, so under thousands of new flows of minimum-size frames
