@@ -6,9 +6,9 @@ module mgd_flow_tags_chk
     input logic                                        clk,
     input logic                                        rst_n,
     input logic                                        ready,
-    input logic                                        tag_write,
+    input logic      [ FLOW_WAYS-1:0]                  tag_write,
     input logic      [FLOW_SET_W-1:0]                  tag_write_set,
-    input tag_row_t                                    tag_write_row,
+    input way_tag_t                                    tag_write_data,
     input logic                                        tag_valid_q,
     input logic      [FLOW_SET_W-1:0]                  tag_set_q,
     input set_ways_t                                   head_q,
@@ -28,10 +28,10 @@ module mgd_flow_tags_chk
   logic [ENTRIES-1:0][TAG_W-1:0] tag_q;
 
   always_ff @(posedge clk) begin
-    if (tag_write) begin
-      for (int unsigned way = 0; way < FLOW_WAYS; way++) begin
-        valid_q[{tag_write_set, 2'(way)}] <= tag_write_row[way].valid;
-        tag_q[{tag_write_set, 2'(way)}]   <= tag_write_row[way].tag;
+    for (int unsigned way = 0; way < FLOW_WAYS; way++) begin
+      if (tag_write[way]) begin
+        valid_q[{tag_write_set, 2'(way)}] <= tag_write_data.valid;
+        tag_q[{tag_write_set, 2'(way)}]   <= tag_write_data.tag;
       end
     end
   end
@@ -62,7 +62,7 @@ module mgd_flow_tags_chk
       ready && !ready_q |-> valid_q == '0 && pending_q == '0 && nothing_in_flight);
   a_clear_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !ready |-> tag_write && tag_write_row == '0 && !allocate && !age_free && !tag_valid_q);
+      !ready |-> tag_write == '1 && tag_write_data == '0 && !allocate && !age_free && !tag_valid_q);
 
   // The head register equals the rows and flops of its set in every cycle
   for (genvar way = 0; way < FLOW_WAYS; way++) begin : g_copy
@@ -121,7 +121,7 @@ bind mgd_flow_tags mgd_flow_tags_chk u_flow_tags_chk (
     .ready(ready),
     .tag_write(tag_write),
     .tag_write_set(tag_write_set),
-    .tag_write_row(tag_write_row),
+    .tag_write_data(tag_write_data),
     .tag_valid_q(tag_valid_q),
     .tag_set_q(tag_set_q),
     .head_q(head_q),

@@ -180,10 +180,10 @@ module cache_formal
   logic [ENTRIES-1:0][TAG_W-1:0] tag_q;
 
   always_ff @(posedge clk) begin
-    if (u_cache.u_tags.tag_write) begin
-      for (int unsigned way = 0; way < FLOW_WAYS; way++) begin
-        valid_q[{u_cache.u_tags.tag_write_set, 2'(way)}] <= u_cache.u_tags.tag_write_row[way].valid;
-        tag_q[{u_cache.u_tags.tag_write_set, 2'(way)}]   <= u_cache.u_tags.tag_write_row[way].tag;
+    for (int unsigned way = 0; way < FLOW_WAYS; way++) begin
+      if (u_cache.u_tags.tag_write[way]) begin
+        valid_q[{u_cache.u_tags.tag_write_set, 2'(way)}] <= u_cache.u_tags.tag_write_data.valid;
+        tag_q[{u_cache.u_tags.tag_write_set, 2'(way)}]   <= u_cache.u_tags.tag_write_data.tag;
       end
     end
   end

@@ -62,7 +62,6 @@ module mgd_flow_tags
     output logic                                           sweep_cached
 );
 
-  localparam int unsigned TAG_ROW_W = $bits(tag_row_t);
   localparam int unsigned TAG_READERS = 4;
   localparam int unsigned READ_TAG_STAGE = 0;
   localparam int unsigned READ_CARRY = 1;
@@ -87,76 +86,79 @@ module mgd_flow_tags
 
   assign ready = !clear_active_q;
 
-  // Row RAMs, one copy per reader with the same writes. A write replaces the
-  // whole row. A read in the cycle of a write returns the old row, so the
-  // row written in the cycle before is forwarded into every read.
-  logic tag_write;
+  // Row RAMs, one copy per reader with the same writes. Each way of a row is
+  // a RAM of its own, so a write changes one way and leaves the others as
+  // they are. A read in the cycle of a write returns the old row, so the
+  // write of the cycle before is forwarded into every read.
+  localparam int unsigned WAY_TAG_W = $bits(way_tag_t);
+
+  logic [FLOW_WAYS-1:0] tag_write;
   logic [FLOW_SET_W-1:0] tag_write_set;
-  tag_row_t tag_write_row;
-  logic tag_last_q;
+  way_tag_t tag_write_data;
+  logic [FLOW_WAYS-1:0] tag_last_q;
   logic [FLOW_SET_W-1:0] tag_last_set_q;
-  tag_row_t tag_last_row_q;
+  way_tag_t tag_last_data_q;
   logic [FLOW_SET_W-1:0] tag_read_set[TAG_READERS];
   logic [FLOW_SET_W-1:0] tag_read_set_q[TAG_READERS];
   tag_row_t tag_read_row[TAG_READERS];
 
   for (genvar reader = 0; reader < TAG_READERS; reader++) begin : g_rows
-    logic [TAG_ROW_W-1:0] read_raw;
+    for (genvar way = 0; way < FLOW_WAYS; way++) begin : g_way
+      logic [WAY_TAG_W-1:0] read_raw;
 
-    mgd_ram_1r1w #(
-        .DEPTH(FLOW_SETS),
-        .WIDTH(TAG_ROW_W)
-    ) u_rows (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .read_en   (1'b1),
-        .read_addr (tag_read_set[reader]),
-        .read_data (read_raw),
-        .write_en  (tag_write),
-        .write_addr(tag_write_set),
-        .write_data(tag_write_row)
-    );
+      mgd_ram_1r1w #(
+          .DEPTH(FLOW_SETS),
+          .WIDTH(WAY_TAG_W)
+      ) u_rows (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .read_en   (1'b1),
+          .read_addr (tag_read_set[reader]),
+          .read_data (read_raw),
+          .write_en  (tag_write[way]),
+          .write_addr(tag_write_set),
+          .write_data(tag_write_data)
+      );
+
+      assign tag_read_row[reader][way] =
+          (tag_last_q[way] && tag_last_set_q == tag_read_set_q[reader]) ?
+          tag_last_data_q : way_tag_t'(read_raw);
+    end
 
     always_ff @(posedge clk) begin
       tag_read_set_q[reader] <= tag_read_set[reader];
     end
-
-    assign tag_read_row[reader] = (tag_last_q && tag_last_set_q == tag_read_set_q[reader]) ?
-        tag_last_row_q : tag_row_t'(read_raw);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_last_q <= 1'b0;
+      tag_last_q <= '0;
     end else begin
       tag_last_q <= tag_write;
     end
   end
 
   always_ff @(posedge clk) begin
-    tag_last_set_q <= tag_write_set;
-    tag_last_row_q <= tag_write_row;
+    tag_last_set_q  <= tag_write_set;
+    tag_last_data_q <= tag_write_data;
   end
 
-  // Row writes: the clear, C0's allocation from the head row, or the aging
-  // sweep's free from its own row. C0 and the aging sweep never write in the
-  // same cycle.
+  // Writes: the clear of every way, C0's allocation of its victim way, or
+  // the aging sweep's free. C0 and the aging sweep never write in the same
+  // cycle.
   always_comb begin
-    tag_write = 1'b1;
+    tag_write = '1;
     tag_write_set = clear_set_q;
-    tag_write_row = '0;
+    tag_write_data = '0;
     if (!clear_active_q) begin
-      tag_write = allocate || age_free;
+      tag_write = '0;
       if (age_free) begin
+        tag_write[age_entry[1:0]] = 1'b1;
         tag_write_set = age_entry[ENTRY_W-1:2];
-        tag_write_row = age_row;
-        tag_write_row[age_entry[1:0]].valid = 1'b0;
-      end else begin
+      end else if (allocate) begin
+        tag_write[allocate_entry[1:0]] = 1'b1;
         tag_write_set = allocate_entry[ENTRY_W-1:2];
-        for (int way = 0; way < FLOW_WAYS; way++) begin
-          tag_write_row[way] = '{valid: head_q.valid[way], tag: head_q.tag[way]};
-        end
-        tag_write_row[allocate_entry[1:0]] = '{valid: 1'b1, tag: allocate_tag};
+        tag_write_data = '{valid: 1'b1, tag: allocate_tag};
       end
     end
   end
