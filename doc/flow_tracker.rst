@@ -453,8 +453,8 @@ split across these arrays:
      - Read by
      - Written by
    * - Tag rows
-     - four 1R1W RAMs of one row per set, four ways of valid and tag (44
-       bits)
+     - 1R1W RAMs of one word per set, valid and tag (11 bits), one for each
+       way and reader (16)
      - valid, tag
      - tag stage, carry read, aging sweep, table sweep (one copy each)
      - C0 allocation, aging sweep, clear after reset
@@ -486,14 +486,15 @@ split across these arrays:
      - completion, eviction
      - completion, fill
 
-The valid bits and tags of a set sit in one row of a RAM, with no reset.
-Each of the four readers has its own copy of the RAM, and every copy takes
-the same writes. A write replaces the whole row: C0 writes the row of the
-head op's set from the tag stage register with the victim way replaced, and
-the aging sweep writes its own row with the freed way cleared. The two never
-write in the same cycle, because the aging sweep only steps in a cycle with
-no op in I2. A read in the cycle of a write returns the old row, so the row
-written in the cycle before is forwarded into every read.
+The valid bits and tags of a set sit in one row of RAM, with no reset. Each
+way of the row is a RAM of its own, and the four share the read address, so
+a read returns the row of four ways and a write changes one way only. Each
+of the four readers has its own copy of the row, and every copy takes the
+same writes: C0 writes the valid bit and tag of its victim way, and the
+aging sweep clears the way it frees. The two never write in the same cycle,
+because the aging sweep only steps in a cycle with no op in I2. A read in
+the cycle of a write returns the old row, so the write of the cycle before
+is forwarded into every read.
 
 The rest of the entry state, about 30 bits for each of the 4,096 entries,
 stays in flops, because C1 and the side path update it by entry number in
@@ -1054,6 +1055,12 @@ clock when its estimated slack is negative.
      - +37
      - -482
      - 927 (stopped while writing the path reports)
+   * - the same, split into modules, displacement row read ahead
+     - 1,008,961
+     - 162,904
+     - +30
+     - -276
+     - 498
 
 All rows were measured on the same machine with the same tools. The last
 three ran while the machine was loaded far past its cores, so their run
@@ -1164,7 +1171,7 @@ the run-to-run spread is not known.
 With the valid bits and tags in the tag rows (see `Context cache`_) the
 registers drop from 207,772 to 162,904 and the cells from 1,354,405 to
 1,009,598. The RAM bits grow by the four copies of the tag rows, 4 x 45,056
-bits. The run meets the clock by the estimate (+37 ps). Its latest path
+bits. That run meets the clock by the estimate (+37 ps). Its latest path
 runs from the side path's completion stage (``u_side.packet_2_q``) through
 the sequence adders into a counter register, and the next ones from the
 aging sweep's entry register into the carry array's read address (+44 ps)
@@ -1173,9 +1180,36 @@ register (+51 ps). I1's search no longer reaches the tag stage through a
 read of flops by set number. It only drives the read address of the tag
 rows and three set compares. With ideal clocks the worst slack is -482 ps.
 The machine ran out of memory while the run wrote its path reports, so the
-path behind that figure was not reported. A second run of the RTL split into
-modules was stopped the same way before it had results, so the split design
-has no synthesis figures. No timing exception is used.
+path behind that figure was not reported, and a second run was stopped the
+same way before it had results.
+
+In both runs of the tag rows in the table each copy was one RAM of 44 bits
+a set, and a write replaced the whole row from the tag stage register or
+the aging sweep's row. The RTL now keeps one RAM per way, so a write
+changes one way (see `Context cache`_), and has not been synthesized. With
+whole rows the cache proof of ``make formal`` did not finish in 1,800 s,
+and with one RAM per way it passes in 54 s (``dv/formal/run.sh cache``).
+
+The run of the RTL split into modules (the last row) meets the clock by the
+estimate (+30 ps) on the path from the op in I2 through C0's decision into
+the tag stage's head register (``u_cache.u_tags.head_q``). With ideal
+clocks 142 of the 200 listed endpoints miss, worst -276 ps:
+
+* 104 in the DRAM side: 82 from the write response port (``dram_bid``)
+  into the miss wait registers (``u_dram.miss_wait_entry_q``, worst
+  -276 ps), 13 from the write queue's head (``u_dram.head_q``) through the
+  record's address adder into ``u_dram.aw_address_q`` (-253 ps) and 9 from
+  ``u_dram.miss_state_q``.
+* 25 from C1's entry register (``u_cache.u_c1.c1_entry_q``) through the
+  lookup array's forwarding, the key compare and the TCP case into the
+  lookup array's write data (worst -78 ps).
+* 11 from the displacement's registered victim (``u_cache.displace_record_q``)
+  through C0's decision into the head register and the register behind it
+  (worst -141 ps).
+* 2 from the side path's completion stage (``u_side.packet_2_q``).
+
+No listed path starts in I1 or passes a read of flops by a set number. No
+timing exception is used.
 
 Tests
 -----
@@ -1390,20 +1424,20 @@ row in I2 and no install writing a row in the same cycle.
      - Target
      - Measured by
    * - 4,096 new flows back to back, empty index
-     - 1.95 cycles per packet, no DRAM read
+     - 2.04 cycles per packet, no DRAM read
      - 2.69 (148.8 Mpps)
      - ``make test`` (``flow_new_flows``)
    * - 4,096 new flows, pool empty after 100
-     - 2.55 cycles per packet, 3,996 displacements
+     - 2.60 cycles per packet, 3,996 displacements
      - 2.69 (148.8 Mpps)
      - ``make test`` (``flow_new_flows_full``)
    * - as above, write responses up to 400 cycles late
-     - 3.57 cycles per packet (6.19 with the 32 write-back slots before)
+     - 3.60 cycles per packet (6.19 with the 32 write-back slots before)
      - none (148.8 Mpps is set for 150 ns of DRAM latency)
      - ``make test`` (``flow_displace_writeback``)
    * - 2,000 new flows that each evict a dirty record, write responses up
        to 1,000 cycles late
-     - 10.0 cycles per packet, 64 write-backs outstanding at most (the DRAM
+     - 9.90 cycles per packet, 64 write-backs outstanding at most (the DRAM
        model's limit)
      - none (148.8 Mpps is set for 150 ns of DRAM latency)
      - ``make test`` (``flow_writeback_pace``)

@@ -61,7 +61,7 @@ proof that ends undecided, times out or cannot run fails the target.
      - 2 sets of 4 ways over 8 records, 2 misses, 4 head cells
      - abc pdr
      - full
-     - 86
+     - 54
    * - ``side``
      - ``mgd_flow_side``
      - ``a_carry_ack_bound`` (a carry write is acknowledged within SLICES + 2
@@ -122,9 +122,11 @@ the neighbouring units guarantee:
   take), and the walker returns only cells that a frame holds.
 - ``arbiter``: a reader that is not granted keeps its request and bank, and
   egress is never urgent. The writer may hold any bank in any cycle.
-- ``cache``: none. Every input of the cache is free in every cycle, so the
-  property holds whatever the index, the miss table, the DRAM side and the
-  side path send.
+- ``cache``: no op, fill, notice, flag write or array read reaches the
+  cache before its tag rows are cleared after reset, as the tracker keeps
+  ingress closed until then. From then on every input is free in every
+  cycle, so the property holds whatever the index, the miss table, the
+  DRAM side and the side path send. The tag rows start from any contents.
 - ``side``: a slice writes its carry no earlier than the second cycle after
   reset, leaves SLICES + 1 cycles between two writes (as the carry pacer
   does), and names a packet that has no other write waiting. All other

@@ -158,6 +158,12 @@ A cover point is a labelled ``cover property`` in a bound checker. Points in a
    * - ``c_false_match_return``
      - flow cache
      - a lookup returned after a fingerprint false match
+   * - ``c_overload_shed``
+     - flow cache
+     - a lookup that left with the overload fate
+   * - ``c_clear_done``
+     - flow cache tag rows
+     - the clear of the tag rows after reset ended
    * - ``c_ring_full_drop``
      - alert DMA
      - an alert record dropped on a full ring
