@@ -19,6 +19,7 @@ module mgd_flow_tags_chk
     input logic      [   ENTRY_W-1:0]                  notice_entry,
     input logic                                        c1_update,
     input logic      [   ENTRY_W-1:0]                  c1_entry,
+    input logic                                        in_valid,
     input logic                                        allocate,
     input logic                                        age_free
 );
@@ -63,6 +64,11 @@ module mgd_flow_tags_chk
   a_clear_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       !ready |-> tag_write == '1 && tag_write_data == '0 && !allocate && !age_free && !tag_valid_q);
+
+  // C0 writes only with an op in I2, the aging sweep only without one
+  a_write_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (allocate |-> in_valid) and (age_free |-> !in_valid));
 
   // The head register equals the rows and flops of its set in every cycle
   for (genvar way = 0; way < FLOW_WAYS; way++) begin : g_copy
@@ -132,6 +138,7 @@ bind mgd_flow_tags mgd_flow_tags_chk u_flow_tags_chk (
     .notice_entry(notice_entry),
     .c1_update(c1_update),
     .c1_entry(c1_entry),
+    .in_valid(in_valid),
     .allocate(allocate),
     .age_free(age_free)
 );

@@ -1,9 +1,10 @@
 // Tag rows and tag stage of the context cache. The valid bit and tag of
-// every way sit in a RAM of one row per set, with a copy of the RAM for each
-// reader. The tag stage reads the row of the next op a cycle ahead and keeps
-// the head op's four ways in a register that takes every update of its set,
-// so C0 decides from registers only. The rows have no reset and are written
-// invalid after reset, one set a cycle, before ready rises.
+// every way sit in RAMs of one word per set, read as a row of four ways,
+// with a copy of the rows for each reader. The tag stage reads the row of
+// the next op a cycle ahead and keeps the head op's four ways in a register
+// that takes every update of its set, so C0 decides from registers only. The
+// rows have no reset and are written invalid after reset, one set a cycle,
+// before ready rises.
 module mgd_flow_tags
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
@@ -144,20 +145,23 @@ module mgd_flow_tags
   end
 
   // Writes: the clear of every way, C0's allocation of its victim way, or
-  // the aging sweep's free. C0 and the aging sweep never write in the same
-  // cycle.
+  // the aging sweep's free. C0 writes only with an op in I2 and the aging
+  // sweep only without one, so the set and data are picked by the op in I2,
+  // which keeps the aging sweep's late decision off the write address.
   always_comb begin
     tag_write = '1;
     tag_write_set = clear_set_q;
     tag_write_data = '0;
     if (!clear_active_q) begin
       tag_write = '0;
+      if (allocate) begin
+        tag_write[allocate_entry[1:0]] = 1'b1;
+      end
       if (age_free) begin
         tag_write[age_entry[1:0]] = 1'b1;
-        tag_write_set = age_entry[ENTRY_W-1:2];
-      end else if (allocate) begin
-        tag_write[allocate_entry[1:0]] = 1'b1;
-        tag_write_set = allocate_entry[ENTRY_W-1:2];
+      end
+      tag_write_set = in_valid ? allocate_entry[ENTRY_W-1:2] : age_entry[ENTRY_W-1:2];
+      if (in_valid) begin
         tag_write_data = '{valid: 1'b1, tag: allocate_tag};
       end
     end
