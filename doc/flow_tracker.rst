@@ -1061,6 +1061,18 @@ clock when its estimated slack is negative.
      - +30
      - -276
      - 498
+   * - one RAM per way of the tag rows
+     - 1,025,878
+     - 162,874
+     - -0.3
+     - -331
+     - 393
+   * - as built: write address of the tag rows picked by the op in I2
+     - 1,019,007
+     - 162,874
+     - +11
+     - -177
+     - 412
 
 All rows were measured on the same machine with the same tools. The last
 three ran while the machine was loaded far past its cores, so their run
@@ -1183,12 +1195,12 @@ The machine ran out of memory while the run wrote its path reports, so the
 path behind that figure was not reported, and a second run was stopped the
 same way before it had results.
 
-In both runs of the tag rows in the table each copy was one RAM of 44 bits
-a set, and a write replaced the whole row from the tag stage register or
-the aging sweep's row. The RTL now keeps one RAM per way, so a write
-changes one way (see `Context cache`_), and has not been synthesized. With
-whole rows the cache proof of ``make formal`` did not finish in 1,800 s,
-and with one RAM per way it passes in 54 s (``dv/formal/run.sh cache``).
+In the first two runs of the tag rows each copy was one RAM of 44 bits a
+set, and a write replaced the whole row from the tag stage register or the
+aging sweep's row. The RTL now keeps one RAM per way, so a write changes
+one way (see `Context cache`_). With whole rows the cache proof of ``make
+formal`` did not finish in 1,800 s, and with one RAM per way it passes in
+80 s (``dv/formal/run.sh cache``).
 
 The run of the RTL split into modules (the last row) meets the clock by the
 estimate (+30 ps) on the path from the op in I2 through C0's decision into
@@ -1208,8 +1220,43 @@ clocks 142 of the 200 listed endpoints miss, worst -276 ps:
   (worst -141 ps).
 * 2 from the side path's completion stage (``u_side.packet_2_q``).
 
-No listed path starts in I1 or passes a read of flops by a set number. No
-timing exception is used.
+No listed path starts in I1 or passes a read of flops by a set number.
+
+The run with one RAM per way misses the estimate by 0.3 ps, on the side
+path's completion stage into a counter register (``u_side.packet_2_q`` to
+``count_pulse[37]``), which the cache does not touch. The next paths run
+from the op in I2 through C0's decision into the head register (+79 ps).
+With ideal clocks only 17 of the 200 listed endpoints miss, all from the
+aging sweep's entry register (``u_cache.u_age.age_entry_q``) into the tag
+rows' write address and the register that forwards the last write (worst
+-331 ps): the sweep's decision to free reads the entry's bits from the
+entry flops by its entry number and then chose the write address. The
+DRAM side's paths of the run before are not among them, although its RTL
+did not change between the two runs. We have not checked why. The write address is now picked by
+whether an op is in I2, since C0 writes only then and the aging sweep only
+otherwise.
+
+The design as built (the last row) meets the clock by the estimate
+(+11 ps), on the path from the displacement's registered victim through
+C0's decision into the head register. With ideal clocks all 200 listed
+endpoints miss, worst -177 ps, so more may miss beyond the list:
+
+* 16 in the DRAM side, from the write queue's head and the miss states
+  through the record's address adders into ``u_dram.aw_address_q`` and
+  ``u_dram.ar_address_q`` (worst -177 ps).
+* 78 from the DRAM side's fill register (``u_dram.fill_miss_q``) through
+  the fill's entry decode into the entry flops (drop-flow, range and
+  carry flags, generation, worst -52 ps).
+* 103 from C1's entry register (``u_cache.u_c1.c1_entry_q``) into the
+  entry flops (worst -39 ps), and 2 from the op in I2 through C0's
+  decision into the head register (-51 ps).
+* 1 from the side path's completion stage into a counter register
+  (-33 ps).
+
+The aging sweep's paths of the run before are gone. The remaining cache
+paths end in the per-entry flops, whose write enables are decoded from
+entry numbers that arrive late in the cycle (the fill's entry and C1's
+entry). No timing exception is used.
 
 Tests
 -----

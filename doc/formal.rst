@@ -61,7 +61,7 @@ proof that ends undecided, times out or cannot run fails the target.
      - 2 sets of 4 ways over 8 records, 2 misses, 4 head cells
      - abc pdr
      - full
-     - 54
+     - 80
    * - ``side``
      - ``mgd_flow_side``
      - ``a_carry_ack_bound`` (a carry write is acknowledged within SLICES + 2

@@ -143,7 +143,7 @@ model at 150 ns (60 cycles) with reordered responses.
 | 4,096 new flows of minimum-size packets, flow tracker alone | 2.69 cycles a packet (148.8 Mpps) | 2.04 cycles on an empty index, 2.60 with the record pool empty | `make test` (`flow_new_flows`, `flow_new_flows_full`) |
 | Flow index placement, 1,000,000 live flows, five seeds | no displacement | no stash use, no displacement, fullest row 6 of 8 | `make test` (`test_placement.py`) |
 | Chain step alone at full size (continuation RAM, compare, 16 ranges, select), ASAP7 slow corner, 2.5 ns | no negative slack | +445 ps by the estimate, +597 ps with ideal clocks | `make synth` (`chain_step`) |
-| Units, synthesis estimate | no negative slack | 0 ps (chain resolver) to +895 ps (scan policy); the flow tracker +30 ps (-276 ps with ideal clocks, mostly in its DRAM side) | `make synth` |
+| Units, synthesis estimate | no negative slack | 0 ps (chain resolver) to +895 ps (scan policy); the flow tracker +11 ps (-177 ps with ideal clocks, worst in its DRAM side) | `make synth` |
 | Full top with the flow tracker, ten slices, engine slice kept | no negative slack | -28 ps by the estimate on the kept slice's data input, -160 ps with ideal clocks, 5,535,527 cells, 4.7 GB | `make synth` (`top`) |
 | `make pnr` top with the flow tracker, two slices | no negative slack | +12 ps by the estimate, -323 ps with ideal clocks (flow tracker) | `make synth` (`top_pnr`) |
 | Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 9 of 13 units meet; no DRC violation and no unrouted net in any; hold misses in the alert DMA (-42 ps), TriBiCa lookup `ADDR_W` 14 (-8 ps), scan lane (-222 ps, and setup -21 ps) and chain step (-517 ps) | `make pnr` |
@@ -162,12 +162,11 @@ single units, not of the block (see `syn/results.rst`).
 ## Known issues
 
 - The flow tracker meets the 2.5 ns clock at full size by the synthesis
-  estimate (+30 ps) but misses by 276 ps with ideal clocks: from the DRAM
-  write response port into the miss wait registers and from the write queue
-  into the write address (DRAM side), from the displacement's victim through
-  the cache's C0 decision (-141 ps) and from C1 into the lookup array
-  (-78 ps). The run was of the cache with whole-row tag writes, before the
-  change to one RAM per way (`make synth`, run `flow_tracker`).
+  estimate (+11 ps) but misses by 177 ps with ideal clocks: from the DRAM
+  side's write queue and miss states into the read and write addresses,
+  from its fill register into the cache's per-entry flops (-52 ps), from C1
+  into those flops and from I2 through C0 into the tag stage (-51 ps). All
+  200 listed endpoints miss (`make synth`, run `flow_tracker`).
 - The full top with the flow tracker misses by the estimate, -28 ps, from
   the packet buffer's read return registers into the kept engine slices,
   and was run before the table sweep, the pending-write table and the
