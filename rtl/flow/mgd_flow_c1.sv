@@ -112,7 +112,7 @@ module mgd_flow_c1
     end
   end
 
-  // C1 stage registers
+  // Capture from C0
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       c1_valid_q <= 1'b0;

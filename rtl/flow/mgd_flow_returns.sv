@@ -51,10 +51,10 @@ module mgd_flow_returns
   end
 
   // A returning lookup waits only for the slots that were taken before its
-  // own. The hold is decided in C0 twice,
-  // once for each way the op in C1 can end (it finishes and frees its slot,
-  // or it goes back and takes one), and C1 picks the decision that matches
-  // the outcome of the op ahead, which keeps the key compare off the hold.
+  // own. The hold is decided in C0 twice, once for each way the op in C1 can
+  // end (it finishes and frees its slot, or it goes back and takes one), and
+  // C1 picks the decision that matches the outcome of the op ahead, which
+  // keeps the key compare off the hold.
   logic [RETURN_SLOTS-1:0] return_valid_finish;
   logic [RETURN_SLOTS-1:0] return_valid_back;
   logic [RETURN_SLOTS-1:0] return_valid_next;
