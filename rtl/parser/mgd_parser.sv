@@ -8,7 +8,10 @@
 // after the last beat. parser_ready counts every frame from its first beat
 // until its descriptor is popped, drops while eight are outstanding so the
 // eight-entry descriptor FIFO never overflows, and drops for the cycle after
-// each first beat so frame starts are at least two cycles apart.
+// each first beat so frame starts are at least two cycles apart. In the block
+// the FIFO drains into the flow tracker's queue, which has room for every
+// packet the buffer holds, so the credit never runs out there and a slow
+// tracker does not close ingress.
 module mgd_parser
   import mgd_pkg::*;
   import mgd_parser_pkg::*;

@@ -175,6 +175,10 @@ module mgd_top
   logic policy_desc_ready;
   pkt_desc_t policy_desc;
   logic policy_desc_scan;
+  logic queue_desc_valid;
+  logic queue_desc_ready;
+  pkt_desc_t queue_desc;
+  logic queue_desc_scan;
   logic fate_valid;
   logic [CELL_W-1:0] fate_head;
   mgd_dispatch_pkg::fate_t fate;
@@ -476,6 +480,21 @@ module mgd_top
       .count_class_drop      (count_class_drop)
   );
 
+  // Descriptors wait for the tracker here rather than at ingress, so a
+  // tracker that waits on DRAM fills the packet buffer
+  mgd_flow_queue u_flow_queue (
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .desc_valid        (policy_desc_valid),
+      .desc_ready        (policy_desc_ready),
+      .desc              (policy_desc),
+      .desc_scan         (policy_desc_scan),
+      .tracker_desc_valid(queue_desc_valid),
+      .tracker_desc_ready(queue_desc_ready),
+      .tracker_desc      (queue_desc),
+      .tracker_desc_scan (queue_desc_scan)
+  );
+
   // The tracker's head applies the overload policy to lookups that miss
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -496,10 +515,10 @@ module mgd_top
       .index_ready(flow_index_ready),
       .overload_active(flow_overload_q),
       .fail_closed(regs_fail_closed),
-      .desc_valid(policy_desc_valid),
-      .desc_ready(policy_desc_ready),
-      .desc(policy_desc),
-      .desc_scan(policy_desc_scan),
+      .desc_valid(queue_desc_valid),
+      .desc_ready(queue_desc_ready),
+      .desc(queue_desc),
+      .desc_scan(queue_desc_scan),
       .flow_desc_valid(flow_desc_valid),
       .flow_desc_ready(flow_desc_ready),
       .flow_desc(flow_desc),
