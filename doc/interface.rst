@@ -113,17 +113,34 @@ reset, while the packet buffer has less than 9,216 bytes free, and while
 fewer than three of its eight banks have free cells. The last two are looked
 at only before the first beat of a frame. It is
 also low in the cycle after the first beat of every frame, because the
-parser starts frames at most every two cycles, and while the parser's
-descriptor queue is full. The MAC source is expected to hold a frame while
+parser starts frames at most every two cycles. Nothing else closes it.
+Descriptors wait for the flow tracker in a queue with one entry for every
+buffer cell, so a slow flow tracker fills the packet buffer and never holds
+ingress by itself. The MAC source is expected to hold a frame while
 ``tready`` is low. Egress follows
 ``tready`` on every beat, and a frame's beats are sent back to back whenever
 ``tready`` allows. Frames of different flows can leave in a different order
 from the one they arrived in. Frames of one flow always leave in arrival
 order.
 
-Until the flow tracker is part of the top level, each packet is its own
-flow, so no order is kept between any two packets (see the README's known
-issues).
+When the DRAM cannot keep up with the flow tracker's record reads (for
+example new flows arriving faster than 32 misses at the DRAM's latency can
+serve them), ingress goes through these steps:
+
+#. Descriptors wait in the tracker's queue while their frames stay in the
+   packet buffer, which fills. ``tready`` still follows only the frame rate.
+#. Once the buffer holds more than ``OVERLOAD_THRESHOLD`` cells, the overload
+   policy applies both to arriving packets and to packets whose lookup
+   misses the context cache at the tracker's head (see `Overload policy`_).
+   Those take no DRAM read, so the backlog drains at the rate of cache
+   lookups instead of DRAM reads.
+#. ``tready`` drops only if admission refuses a frame start for want of room
+   or of banks with free cells, and rises again as cells are freed.
+
+Every frame the block accepts is sent or dropped with the counter of its
+reason (the overload drops in counters 26 and 60), so the block loses
+nothing uncounted. A frame the MAC cannot hand over while ``tready`` is low
+is the MAC's to count.
 
 Packet classes
 --------------
@@ -986,12 +1003,31 @@ then handled by the overload policy and counted as ``NO_TABLE``.
 Overload policy
 ---------------
 
-When the packet buffer holds more cells than ``OVERLOAD_THRESHOLD``, a newly
-arriving TCP or UDP packet is not scanned. With ``CONTROL.fail_closed``
-clear it is forwarded with status 2 (not scanned) and counted in counter 25,
-and with the bit set it is dropped and counted in counter 26. A packet that
-is not scanned leaves its flow's sequence and carry unchanged, and it never
-produces an alert record, because it has no scan verdict.
+When the packet buffer holds more cells than ``OVERLOAD_THRESHOLD``, packets
+stop being scanned in two places:
+
+* At arrival. A TCP or UDP packet whose descriptor enters the flow
+  tracker's queue while the buffer is past the threshold is not scanned. It
+  is counted in counter 25 when forwarded and in counter 26 when dropped.
+* At the flow tracker's head. A packet whose flow record is not in the
+  context cache, looked up while the buffer is past the threshold, is not
+  scanned either, and takes no DRAM read and no cache entry. It is counted
+  in counter 59 when forwarded and in counter 60 when dropped. Order is
+  kept, because a flow with a packet still in the block always holds its
+  cache entry, so such a packet has no earlier packet of its flow in flight.
+
+With ``CONTROL.fail_closed`` clear the packet is forwarded with status 2 (not
+scanned), and with the bit set it is dropped. Both places read the bit when
+they decide. A packet that is not scanned leaves its flow's sequence and
+carry unchanged, and it never produces an alert record, because it has no
+scan verdict.
+
+The second place is what lets the buffer drain when the DRAM is slow. For
+example, with 32 misses outstanding at 400 ns a miss each, lookups that miss
+run at about 80 million a second, below the 148.8 Mpps of new flows of
+minimum-size frames. Without the check at the head, the packets past the
+threshold would still wait behind thousands of queued descriptors that each
+need a DRAM read, and the buffer would fill.
 
 Registers
 ---------
@@ -1430,8 +1466,9 @@ is handled as below. The flow tracker takes every response other than
        and no dropped range, and the packets that joined that miss follow
        it
    * - Flow record write-back (DRAM)
-     - counted in counter 57. The cache has already let the entry go, so a
-       later miss on that record reads whatever DRAM holds
+     - counted in counter 57. The cache has already let the entry go, so the
+       record is marked stale, and a later miss on it starts the flow as new,
+       as after a read error, and is counted in counter 61
 
 Build configurations
 --------------------

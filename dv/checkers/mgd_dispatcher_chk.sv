@@ -74,6 +74,14 @@ module mgd_dispatcher_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       direct_valid |-> fate_written_q[direct.id.head]);
 
+  // A packet that took the overload policy at the tracker's head is unscanned
+  a_overload_unscanned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flow_desc_valid && flow_desc.overload |-> !flow_desc.scan);
+  a_overload_drop_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flow_desc_valid && flow_desc.overload_drop |-> flow_desc.overload);
+
   a_flow_desc_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       flow_desc_valid && !flow_desc_ready |=> flow_desc_valid && $stable(

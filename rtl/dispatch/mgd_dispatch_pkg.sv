@@ -47,6 +47,8 @@ package mgd_dispatch_pkg;
     logic carry_in_use;
     logic carry_out_en;
     logic scan;
+    logic overload;
+    logic overload_drop;
   } packet_entry_t;
 
   // Operations on the flow order tables

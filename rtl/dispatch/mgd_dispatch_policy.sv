@@ -1,10 +1,12 @@
 // Scan policy of each packet, decided ahead of the flow tracker
 //
-// A descriptor is decided from its class and the policy registers as it goes
-// to the flow tracker, which needs to know whether the packet will be
-// scanned. The fate of an unscanned packet is written into the dispatcher's
-// fate table by head cell as the descriptor leaves, because the tracker
-// reorders packets of different flows.
+// A descriptor is decided from its class and the policy registers as it
+// enters the flow tracker's queue, because the tracker needs to know whether
+// the packet will be scanned. The fate of an unscanned packet is written into
+// the dispatcher's fate table by head cell as the descriptor leaves, because
+// the tracker reorders packets of different flows. The tracker applies the
+// overload policy once more at its head, to packets that miss its cache, and
+// hands that fate to the dispatcher with the descriptor.
 module mgd_dispatch_policy
   import mgd_pkg::*;
   import mgd_dispatch_pkg::*;

@@ -251,6 +251,8 @@ module mgd_dispatcher
     input_new.packet.carry_in_use = flow_desc.scan && flow_desc.carry_in_use;
     input_new.packet.carry_out_en = flow_desc.scan && flow_desc.carry_out_en;
     input_new.packet.scan = flow_desc.scan;
+    input_new.packet.overload = flow_desc.overload;
+    input_new.packet.overload_drop = flow_desc.overload_drop;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -313,7 +315,18 @@ module mgd_dispatcher
       .write_data(fate)
   );
 
-  assign i1_fate = i1_packet.scan ? '0 : fate_t'(i1_fate_raw);
+  // A packet that took the overload policy at the tracker's head has the
+  // scan fate in the fate table, so its own fate comes with its descriptor
+  always_comb begin
+    i1_fate = fate_t'(i1_fate_raw);
+    if (i1_packet.overload) begin
+      i1_fate.drop   = i1_packet.overload_drop;
+      i1_fate.reason = i1_packet.overload_drop ? DROP_OVERLOAD : DROP_NONE;
+    end
+    if (i1_packet.scan) begin
+      i1_fate = '0;
+    end
+  end
 
   // Flow order
   mgd_dispatch_order u_order (

@@ -1,10 +1,13 @@
-// Unit testbench of the scan policy and the dispatcher, with models of the
-// flow tracker, the engine slices and the completion path
+// Unit testbench of the scan policy, the flow tracker's descriptor queue and
+// the dispatcher, with models of the flow tracker, the engine slices and the
+// completion path
 //
 // Expectations come from the dispatch rules: the policy decides each packet
-// from its class and the registers, every packet leaves once as a job or a
-// direct verdict after its link, a flow's packets leave and complete in
-// arrival order, a flow has jobs on one slice at most until their verdicts
+// from its class and the registers, the queue hands descriptors on in order
+// and never refuses one, every packet leaves once as a job or a direct
+// verdict after its link, a packet that took the overload policy at the
+// tracker's head gets the overload fate, a flow's packets leave and complete
+// in arrival order, a flow has jobs on one slice at most until their verdicts
 // are taken, and every scan that starts from the flow's carry sees the last
 // carry the flow wrote.
 module tb_dispatcher;
@@ -33,6 +36,10 @@ module tb_dispatcher;
   logic tracker_desc_ready;
   pkt_desc_t tracker_desc;
   logic tracker_desc_scan;
+  logic queue_desc_valid;
+  logic queue_desc_ready;
+  pkt_desc_t queue_desc;
+  logic queue_desc_scan;
   logic fate_valid;
   logic [CELL_W-1:0] fate_head;
   fate_t fate;
@@ -102,6 +109,19 @@ module tb_dispatcher;
       .count_class_drop(count_class_drop)
   );
 
+  mgd_flow_queue u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .desc_valid(tracker_desc_valid),
+      .desc_ready(tracker_desc_ready),
+      .desc(tracker_desc),
+      .desc_scan(tracker_desc_scan),
+      .tracker_desc_valid(queue_desc_valid),
+      .tracker_desc_ready(queue_desc_ready),
+      .tracker_desc(queue_desc),
+      .tracker_desc_scan(queue_desc_scan)
+  );
+
   mgd_dispatcher dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -153,6 +173,9 @@ module tb_dispatcher;
     int flow_index;
     bit tracked;
     bit scan;
+    bit policy_scan;
+    bit overload;
+    bit overload_drop;
     bit carry_in_use;
     bit carry_out_en;
     release_verdict_t verdict;
@@ -185,7 +208,8 @@ module tb_dispatcher;
   int release_due[$];
   int release_at[$];
 
-  // Tracker model
+  // Tracker model, behind the descriptor queue
+  int queued[$];
   int tracker_queue[$];
   int tracker_due[$];
   int carry_queue[$];
@@ -217,9 +241,12 @@ module tb_dispatcher;
   int unsigned carry_reads;
   int unsigned carry_checks;
   int unsigned fate_count[3];
+  int unsigned head_overload_count[2];
+  int unsigned refusals;
   int unsigned reason_count[8];
   int unsigned class_count[CLASSES];
   bit driving;
+  bit refusals_counted;
   bit new_flow_each;
   bit desc_taken;
 
@@ -227,6 +254,7 @@ module tb_dispatcher;
   int unsigned desc_percent;
   int unsigned tracker_percent;
   int unsigned tracker_latency;
+  int unsigned head_overload_percent;
   int unsigned link_percent;
   int unsigned direct_percent;
   int unsigned carry_percent;
@@ -384,7 +412,7 @@ module tb_dispatcher;
   always @(negedge clk) begin
     link_ready <= ($urandom % 100) < link_percent;
     direct_ready <= ($urandom % 100) < direct_percent;
-    tracker_desc_ready <= rst_n && (($urandom % 100) < tracker_percent);
+    queue_desc_ready <= rst_n && (($urandom % 100) < tracker_percent);
     carry_read_ready <= ($urandom % 100) < carry_percent;
     if (($urandom % 100) < policy_percent) begin
       scan_enable <= ($urandom % 8) != 0;
@@ -419,6 +447,8 @@ module tb_dispatcher;
         flow_desc.carry_out_en <= pkt[n].carry_out_en;
         flow_desc.pred <= (pkt[n].pred != NONE) ? pkt[pkt[n].pred].desc.id : '0;
         flow_desc.pred_valid <= pkt[n].pred != NONE;
+        flow_desc.overload <= pkt[n].overload;
+        flow_desc.overload_drop <= pkt[n].overload_drop;
       end else begin
         flow_desc_valid <= 1'b0;
         flow_desc <= '0;
@@ -520,6 +550,19 @@ module tb_dispatcher;
         p = '{default: 0};
         p.desc = desc;
         p.tracked = (desc.pkt_class == CLASS_TCP) || (desc.pkt_class == CLASS_UDP);
+        p.policy_scan = scan;
+        // The tracker model applies the overload policy at its head to some
+        // scanned packets, tracked or not, as a lookup that missed its cache
+        if (scan && ($urandom % 100) < head_overload_percent) begin
+          scan = 1'b0;
+          p.overload = 1'b1;
+          p.overload_drop = 1'($urandom);
+          p.tracked = 1'($urandom);
+          verdict.drop = p.overload_drop;
+          verdict.reason = p.overload_drop ? DROP_OVERLOAD : DROP_NONE;
+          verdict.action = p.overload_drop ? ACTION_DROP : ACTION_PASS;
+          head_overload_count[p.overload_drop]++;
+        end
         p.flow = p.tracked ? int'(desc.tuple.src_ip[31:0]) : NONE;
         p.scan = scan;
         p.carry_in_use = scan && desc.pkt_class == CLASS_TCP && ($urandom % 100 < 70);
@@ -538,12 +581,30 @@ module tb_dispatcher;
         end
         pkt.push_back(p);
         head_owner[desc.id.head] = n;
-        tracker_queue.push_back(n);
-        tracker_due.push_back(int'(cycles) + int'($urandom % (tracker_latency + 1)));
+        queued.push_back(n);
         if (scan) fate_count[0]++;
         else fate_count[verdict.drop?2 : 1]++;
         if (!scan) reason_count[verdict.reason]++;
         class_count[desc.pkt_class]++;
+      end
+      if (desc_valid && !desc_ready && refusals_counted) begin
+        refusals++;
+      end
+
+      // Descriptor queue: the policy's descriptors in order, to the tracker model
+      if (queue_desc_valid && queue_desc_ready) begin
+        int n;
+        if (queued.size() == 0) begin
+          $fatal(1, "descriptor queue hands on a descriptor it was never given");
+        end
+        n = queued.pop_front();
+        if (queue_desc !== pkt[n].desc || queue_desc_scan !== pkt[n].policy_scan) begin
+          $error("descriptor queue hands on %p scan %0d, expected packet %0d", queue_desc,
+                 queue_desc_scan, n);
+          errors++;
+        end
+        tracker_queue.push_back(n);
+        tracker_due.push_back(int'(cycles) + int'($urandom % (tracker_latency + 1)));
       end
       if (flow_desc_valid && flow_desc_ready) begin
         void'(tracker_queue.pop_front());
@@ -792,6 +853,7 @@ module tb_dispatcher;
   // Model state after a reset: every packet in the block is lost
   task automatic clear_model();
     pkt.delete();
+    queued.delete();
     tracker_queue.delete();
     tracker_due.delete();
     carry_queue.delete();
@@ -879,6 +941,7 @@ module tb_dispatcher;
     verdict_latency = 2;
     slices_stalled = 1'b0;
     new_flow_each = 1'b0;
+    head_overload_percent = 0;
   endtask
 
   initial begin
@@ -921,6 +984,7 @@ module tb_dispatcher;
       scan_cycles      = 1 + $urandom % 60;
       ack_latency      = 10 + $urandom % 40;
       verdict_latency  = $urandom % 20;
+      head_overload_percent = (round % 3 == 0) ? 0 : 5 + $urandom % 20;
       run_phase($sformatf("random round %0d", round), 3000);
     end
 
@@ -975,6 +1039,32 @@ module tb_dispatcher;
     drain("ready list filled");
     driving = 1'b0;
 
+    // Tracker stalled: the queue takes the descriptors of every packet that
+    // admission lets into the buffer, and ingress is never refused
+    quiet_defaults();
+    scan_percent = 70;
+    flows = 200;
+    clear_model();
+    tracker_percent = 0;
+    refusals = 0;
+    refusals_counted = 1'b1;
+    send_limit = sent + CELLS - MAX_PKT_CELLS;
+    driving = 1'b1;
+    wait (sent == send_limit);
+    repeat (50) @(posedge clk);
+    $display("tracker stalled: %0d descriptors queued, %0d cycles refused", u_queue.count_q,
+             refusals);
+    if (32'(u_queue.count_q) != CELLS - MAX_PKT_CELLS || queued.size() != CELLS - MAX_PKT_CELLS) begin
+      $fatal(1, "queue holds %0d descriptors, the model %0d", u_queue.count_q, queued.size());
+    end
+    if (refusals != 0) begin
+      $fatal(1, "the policy was refused in %0d cycles while the tracker stalled", refusals);
+    end
+    refusals_counted = 1'b0;
+    tracker_percent = 30;
+    drain("tracker backlog drained");
+    driving = 1'b0;
+
     // Reset in mid-traffic, then traffic again from the first cycle after it
     quiet_defaults();
     scan_percent = 70;
@@ -1009,11 +1099,17 @@ module tb_dispatcher;
         $fatal(1, "drop reason %0d never seen", r);
       end
     end
+    if (head_overload_count[0] == 0 || head_overload_count[1] == 0) begin
+      $fatal(1, "overload at the tracker's head: %0d forwarded, %0d dropped",
+             head_overload_count[0], head_overload_count[1]);
+    end
     if (carry_reads == 0 || carry_checks == 0) begin
       $fatal(1, "no carry read (%0d) or carry check (%0d)", carry_reads, carry_checks);
     end
     $display("fates: %0d scanned, %0d forwarded, %0d dropped", fate_count[0], fate_count[1],
              fate_count[2]);
+    $display("overload at the tracker's head: %0d forwarded, %0d dropped", head_overload_count[0],
+             head_overload_count[1]);
     $display("%0d jobs continued on their slice, %0d carry reads, %0d carry checks",
              continued_jobs, carry_reads, carry_checks);
     foreach (slice_jobs[k]) begin
