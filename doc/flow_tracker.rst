@@ -620,8 +620,28 @@ record comes back with ``SLVERR``, sees the first packet as a first packet
 
 A write-back answered with an error is counted in ``FLOW_WRITE_ERRORS``. Its
 entry has already been given to another record, so the tracker cannot keep
-the data. A later miss on that record reads what DRAM holds, which may be the
-state from before the write.
+the data, and DRAM may still hold the flow's state from before the write. We
+therefore keep a stale bit for every record in a RAM of 1,048,576 bits
+(8,192 in ``make pnr``) beside the pending-write table. Every write response
+writes the bit of its record: an error sets it and ``OKAY`` clears it. A miss
+reads the bit when its read address is issued. A miss on a record with a
+write-back in flight already waits for that response (see `Write-backs`_),
+so the bit is settled by then, and a response in the cycle just before the
+read is forwarded to it.
+
+A miss on a record whose bit is set is filled as untrusted, exactly as after
+a read error: the first packet restarts the flow in place as a new flow and
+the packets that joined the miss follow it. The fill is counted in
+``FLOW_STALE_RESTART`` and not in ``FLOW_READ_ERRORS``. A stale record that
+is also read with an error counts as a read error only. For example, a TCP
+flow whose dirty record is evicted, written back with ``SLVERR`` and then
+missed with two segments sees the first as a first packet (case init, no
+carry-in) and the second in order, with the carry of the first. The bit
+stays set until a later write-back of the record is answered ``OKAY``.
+
+The bits have no reset. A record reaches DRAM only through a write-back,
+because a new flow is installed dirty, so every record that can miss after
+the index clear has had its bit written since.
 
 Lookup results
 --------------
@@ -870,8 +890,6 @@ These limits of the built design are known:
   later packet can leave ahead of an earlier one of its flow (see `Order
   through false matches`_).
 * The entry state is held in flops, about 160,000 of them at full size.
-* A write-back answered with an error leaves the record in DRAM as it was,
-  and a later miss trusts it.
 * New flows that evict dirty records are paced by the DRAM's write
   responses once 64 write-backs are in flight. With responses up to 1,000
   cycles late this is far slower than line rate for minimum-size packets

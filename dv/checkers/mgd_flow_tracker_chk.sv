@@ -1,41 +1,51 @@
-// Bound checker of mgd_flow_tracker: handshakes, reset and the miss limit
+// Bound checker of mgd_flow_tracker: handshakes, reset, the miss limit and
+// stale records
 module mgd_flow_tracker_chk
   import mgd_pkg::*;
-(
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         index_ready,
-    input logic                         desc_ready,
-    input logic                         flow_desc_valid,
-    input logic                         flow_desc_ready,
-    input flow_desc_t                   flow_desc,
-    input logic                         carry_resp_valid,
-    input logic                         carry_ack_valid,
-    input logic                         result_valid,
-    input logic                         completion_ready,
-    input logic                         carry_read_ready,
-    input logic       [     SLICES-1:0] carry_overrun,
-    input logic       [  DRAM_ID_W-1:0] dram_awid,
-    input logic       [DRAM_ADDR_W-1:0] dram_awaddr,
-    input logic       [            7:0] dram_awlen,
-    input logic                         dram_awvalid,
-    input logic                         dram_awready,
-    input logic       [DRAM_DATA_W-1:0] dram_wdata,
-    input logic                         dram_wlast,
-    input logic                         dram_wvalid,
-    input logic                         dram_wready,
-    input logic       [  DRAM_ID_W-1:0] dram_arid,
-    input logic       [DRAM_ADDR_W-1:0] dram_araddr,
-    input logic       [            7:0] dram_arlen,
-    input logic                         dram_arvalid,
-    input logic                         dram_arready,
-    input logic                         dram_bready,
-    input logic                         dram_rvalid,
-    input logic                         dram_rready,
-    input logic                         dram_rlast,
-    input logic       [     SLICES-1:0] carry_write_valid,
-    input pkt_id_t                      carry_write_id   [SLICES],
-    input pkt_id_t                      carry_ack_id
+#(
+    localparam int unsigned PENDING = 2 << DRAM_ID_W
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           index_ready,
+    input logic                           desc_ready,
+    input logic                           flow_desc_valid,
+    input logic                           flow_desc_ready,
+    input flow_desc_t                     flow_desc,
+    input logic                           carry_resp_valid,
+    input logic                           carry_ack_valid,
+    input logic                           result_valid,
+    input logic                           completion_ready,
+    input logic                           carry_read_ready,
+    input logic       [       SLICES-1:0] carry_overrun,
+    input logic       [    DRAM_ID_W-1:0] dram_awid,
+    input logic       [  DRAM_ADDR_W-1:0] dram_awaddr,
+    input logic       [              7:0] dram_awlen,
+    input logic                           dram_awvalid,
+    input logic                           dram_awready,
+    input logic       [  DRAM_DATA_W-1:0] dram_wdata,
+    input logic                           dram_wlast,
+    input logic                           dram_wvalid,
+    input logic                           dram_wready,
+    input logic       [    DRAM_ID_W-1:0] dram_arid,
+    input logic       [  DRAM_ADDR_W-1:0] dram_araddr,
+    input logic       [              7:0] dram_arlen,
+    input logic                           dram_arvalid,
+    input logic                           dram_arready,
+    input logic                           dram_bready,
+    input logic                           dram_rvalid,
+    input logic                           dram_rready,
+    input logic                           dram_rlast,
+    input logic       [       SLICES-1:0] carry_write_valid,
+    input pkt_id_t                        carry_write_id   [ SLICES],
+    input pkt_id_t                        carry_ack_id,
+    input logic                           fill_valid,
+    input logic                           fill_error,
+    input logic                           fill_stale,
+    input logic                           stale_read,
+    input logic       [FLOW_RECORD_W-1:0] stale_read_record,
+    input logic       [      PENDING-1:0] pending_valid,
+    input logic       [FLOW_RECORD_W-1:0] pending_record   [PENDING]
 );
 
   // Quiet in reset. Checked from the second edge in reset, because a reset
@@ -89,6 +99,24 @@ module mgd_flow_tracker_chk
 
   a_misses_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) reads_open <= int'(FLOW_MISSES));
+
+  // A record's stale bit is read only once no write-back of it is in flight,
+  // and a stale record is filled as untrusted
+  logic stale_read_pending;
+
+  always_comb begin
+    stale_read_pending = 1'b0;
+    for (int entry = 0; entry < PENDING; entry++) begin
+      if (pending_valid[entry] && pending_record[entry] == stale_read_record) begin
+        stale_read_pending = 1'b1;
+      end
+    end
+  end
+
+  a_stale_bit_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_read |-> !stale_read_pending);
+  a_stale_fill_untrusted :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid && fill_stale |-> fill_error);
 
   // A carry write waits in its holding register until at most the SLICES-th
   // cycle after it and is acknowledged two cycles after it leaves
@@ -164,5 +192,12 @@ bind mgd_flow_tracker mgd_flow_tracker_chk u_flow_tracker_chk (
     .dram_rlast(dram_rlast),
     .carry_write_valid(carry_write_valid),
     .carry_write_id(carry_write_id),
-    .carry_ack_id(carry_ack_id)
+    .carry_ack_id(carry_ack_id),
+    .fill_valid(fill_valid),
+    .fill_error(fill_error),
+    .fill_stale(fill_stale),
+    .stale_read(u_dram.ar_load),
+    .stale_read_record(u_dram.miss_record_q[u_dram.read_index]),
+    .pending_valid(u_dram.pending_valid_q),
+    .pending_record(u_dram.pending_record_q)
 );

@@ -2,7 +2,9 @@
 // miss, the pending-write table and the fill queue. A write-back holds its
 // table entry until its response, with up to two writes outstanding on each
 // AXI write ID. A miss on a record whose write-back has no response yet waits
-// for that response, because AXI does not order a read behind a write.
+// for that response, because AXI does not order a read behind a write. A bit
+// per record remembers a write-back answered with an error, and a miss on
+// such a record is filled as untrusted.
 module mgd_flow_dram
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
@@ -23,6 +25,7 @@ module mgd_flow_dram
     // Fills, one record at a time
     output logic                             fill_valid,
     output logic                             fill_error,
+    output logic                             fill_stale,
     output logic         [       MISS_W-1:0] fill_miss,
     output logic         [      ENTRY_W-1:0] fill_entry,
     output flow_record_t                     fill_record,
@@ -393,6 +396,63 @@ module mgd_flow_dram
     end
   end
 
+  // Stale records. The bit of a record is written by every write response
+  // and read when its miss is loaded into the read address register. A miss
+  // on a record with a write-back in flight waits for the response, so the
+  // bit is settled by then, apart from a response in the cycle before, which
+  // is forwarded. The array has no reset: a record reaches DRAM only through a
+  // write-back, because installs are dirty, so every bit a miss reads has been
+  // written since the index clear.
+  logic stale_write_q;
+  logic [FLOW_RECORD_W-1:0] stale_write_record_q;
+  logic stale_write_value_q;
+  logic stale_read_data;
+  logic stale_forward_q;
+  logic stale_forward_value_q;
+  logic stale_capture_q;
+  logic [MISS_W-1:0] stale_capture_miss_q;
+  logic [SLOTS-1:0] miss_stale_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_write_q   <= 1'b0;
+      stale_capture_q <= 1'b0;
+    end else begin
+      stale_write_q   <= write_response_take;
+      stale_capture_q <= ar_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_response_take) begin
+      stale_write_record_q <= pending_record_q[answered];
+      stale_write_value_q  <= dram_bresp != 2'b00;
+    end
+    if (ar_load) begin
+      stale_forward_q <= stale_write_q && stale_write_record_q == miss_record_q[read_index];
+      stale_forward_value_q <= stale_write_value_q;
+      stale_capture_miss_q <= read_index;
+    end
+    if (stale_capture_q) begin
+      miss_stale_q[stale_capture_miss_q] <= stale_forward_q ? stale_forward_value_q
+          : stale_read_data;
+    end
+  end
+
+  mgd_ram_1r1w #(
+      .DEPTH(FLOW_RECORDS),
+      .WIDTH(1)
+  ) u_stale (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read_en   (ar_load),
+      .read_addr (miss_record_q[read_index]),
+      .read_data (stale_read_data),
+      .write_en  (stale_write_q),
+      .write_addr(stale_write_record_q),
+      .write_data(stale_write_value_q)
+  );
+
   assign dram_arid = ar_id_q;
   assign dram_araddr = ar_address_q;
   assign dram_arlen = 8'd1;
@@ -412,6 +472,7 @@ module mgd_flow_dram
   logic fill_valid_q;
   logic [MISS_W-1:0] fill_miss_q;
   logic fill_error_q;
+  logic fill_stale_q;
 
   for (genvar beat = 0; beat < 2; beat++) begin : g_beat
     mgd_ram_1r1w #(
@@ -463,6 +524,7 @@ module mgd_flow_dram
     if (fill_read) begin
       fill_miss_q  <= fill_queue_q[fill_head_q];
       fill_error_q <= miss_error_q[fill_queue_q[fill_head_q]];
+      fill_stale_q <= miss_stale_q[fill_queue_q[fill_head_q]];
     end
     if (fill_loaded_q) begin
       fill_record <= {beat_data[1], beat_data[0]};
@@ -470,7 +532,10 @@ module mgd_flow_dram
   end
 
   assign fill_valid = fill_valid_q;
-  assign fill_error = fill_error_q;
+  // A stale record restarts its flow as a read error does. A record that was
+  // also read with an error counts as a read error only.
+  assign fill_error = fill_error_q || fill_stale_q;
+  assign fill_stale = fill_stale_q && !fill_error_q;
   assign fill_miss  = fill_miss_q;
   assign fill_entry = miss_entry_q[fill_miss_q];
 

@@ -251,6 +251,7 @@ module mgd_flow_tracker
   logic [MISS_W-1:0] miss_release_index;
   logic fill_valid;
   logic fill_error;
+  logic fill_stale;
   logic write_error;
   logic [MISS_W-1:0] fill_miss;
   logic [ENTRY_W-1:0] fill_entry;
@@ -282,6 +283,7 @@ module mgd_flow_tracker
       .miss_release_index  (miss_release_index),
       .fill_valid          (fill_valid),
       .fill_error          (fill_error),
+      .fill_stale          (fill_stale),
       .fill_miss           (fill_miss),
       .fill_entry          (fill_entry),
       .fill_record         (fill_record),
@@ -561,6 +563,9 @@ module mgd_flow_tracker
       count_pulse <= cache_count | side_count;
       count_pulse[CNT_FLOW_WRITE_ERRORS] <= write_error;
       count_pulse[CNT_FLOW_SWEEP_FREED] <= sweep_freed;
+      // A stale record is filled as a read error and counted apart
+      count_pulse[CNT_FLOW_READ_ERRORS] <= cache_count[CNT_FLOW_READ_ERRORS] && !fill_stale;
+      count_pulse[CNT_FLOW_STALE_RESTART] <= fill_take && fill_stale;
     end
   end
 

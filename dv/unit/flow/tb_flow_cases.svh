@@ -845,13 +845,19 @@ task automatic case_dram_errors();
     if (read_error_armed) fail("the record of an evicted flow was not read");
     read_error_armed = 0;
   end
-  // A write-back answered with an error is counted, and its flow goes on from the record
+  // A write-back answered with an error is counted
   writes = dram_model.writes;
   write_error_armed = 1;
   for (int flow = 3000; flow < 3400; flow++) void'(add_next(flow, 10));
   wait_done();
   if (write_error_armed || dram_model.writes == writes) fail("no write-back after arming");
   expected_counts[CNT_FLOW_WRITE_ERRORS]++;
+  // The record written back with the error is stale, so its flow restarts if it comes back
+  foreach (flows[flow]) begin
+    if (flow_record(flow) == write_error_record && !record_cached(write_error_record)) begin
+      flows[flow].stale = 1;
+    end
+  end
   for (int flow = 0; flow < 2048; flow++) void'(add_next(flow, 10));
   wait_done();
   check_misses_closed();
@@ -1336,6 +1342,85 @@ task automatic case_sweep_reset();
   $display("sweep_reset: %0d freed after the reset", sweep_frees - frees);
 endtask
 
+// A dirty write-back answered with an error leaves the old record in DRAM.
+// The flow's next packet misses on it and must start the flow again, with no
+// carry and a new sequence, counted in FLOW_STALE_RESTART and not as a read
+// error. Half of the flows come back while the write response is still
+// outstanding, the other half once it is in. Written back again with OKAY
+// responses, every flow then carries on from its record.
+function automatic bit write_in_flight(int record);
+  foreach (writes_open[id, index]) begin
+    if (writes_open[id][index] == record) return 1;
+  end
+  return 0;
+endfunction
+
+function automatic int writes_outstanding();
+  int total;
+  total = 0;
+  foreach (writes_open[id]) total += writes_open[id].size();
+  return total;
+endfunction
+
+task automatic case_stale_restart();
+  localparam int unsigned FLOWS = 40;
+  int record;
+  int returned_in_flight;
+  int next_new;
+  longint start;
+  longint writebacks;
+  // Every way holds a flow, so a new flow evicts the lowest idle way of its set
+  for (int flow = 0; flow < FLOW_SETS * FLOW_WAYS; flow++) begin
+    repeat ((flow < FLOWS) ? 2 : 1) void'(add_next(flow, 20));
+  end
+  wait_done();
+  next_new = FLOW_SETS * FLOW_WAYS;
+  returned_in_flight = 0;
+  for (int flow = 0; flow < FLOWS; flow++) begin
+    record = flow_record(flow);
+    write_error_records[record] = 1;
+    void'(add_next(next_new, 10));
+    next_new++;
+    start = tb_cycle;
+    while (write_error_records.exists(record) && tb_cycle - start < 8000) @(posedge clk);
+    if (write_error_records.exists(record)) begin
+      fail($sformatf("record %0d of flow %0d was not written back", record, flow));
+      write_error_records.delete(record);
+      continue;
+    end
+    flow_of(flow).stale = 1;
+    expected_counts[CNT_FLOW_WRITE_ERRORS]++;
+    if (flow < FLOWS / 2) begin
+      returned_in_flight += int'(write_in_flight(record));
+      repeat (2) void'(add_next(flow, 20));
+    end
+  end
+  wait_done();
+  start = tb_cycle;
+  while (writes_outstanding() != 0 && tb_cycle - start < 20000) @(posedge clk);
+  if (writes_outstanding() != 0) fail("write responses still outstanding");
+  for (int flow = FLOWS / 2; flow < FLOWS; flow++) repeat (2) void'(add_next(flow, 20));
+  wait_done();
+  $display("stale_restart: %0d restarts, %0d of %0d flows back while their write was out",
+           counts[CNT_FLOW_STALE_RESTART], returned_in_flight, FLOWS / 2);
+  if (counts[CNT_FLOW_STALE_RESTART] != FLOWS) fail("not every stale record restarted its flow");
+  if (counts[CNT_FLOW_READ_ERRORS] != 0) fail("a stale record counted as a read error");
+  if (returned_in_flight == 0) fail("no flow came back while its write response was out");
+  // Written back again by the aging sweep with OKAY responses, the records are trusted
+  writebacks = counts[CNT_FLOW_WRITEBACKS];
+  stopped = 1;
+  repeat (3 * FLOW_SETS * FLOW_WAYS * mgd_flow_pkg::AGE_STEP_CYCLES) @(posedge clk);
+  stopped = 0;
+  last_progress = tb_cycle;
+  if (counts[CNT_FLOW_WRITEBACKS] - writebacks < FLOWS) fail("the aging sweep wrote back too few");
+  for (int flow = 0; flow < FLOWS; flow++) begin
+    if (record_cached(flow_record(flow))) fail($sformatf("flow %0d still cached", flow));
+    void'(add_next(flow, 20));
+  end
+  wait_done();
+  if (counts[CNT_FLOW_STALE_RESTART] != FLOWS) fail("a record answered OKAY restarted its flow");
+endtask
+
 task automatic run_case(string name);
   desc_percent = 100;
   ready_percent = 100;
@@ -1370,6 +1455,7 @@ task automatic run_case(string name);
     "fill_race": case_fill_race();
     "side_wait": case_side_wait();
     "dram_errors": case_dram_errors();
+    "stale_restart": case_stale_restart();
     "displace_writeback": case_displace_writeback();
     "writeback_pace": case_writeback_pace();
     "hit_count": case_hit_count();

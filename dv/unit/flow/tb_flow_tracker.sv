@@ -58,12 +58,17 @@ module tb_flow_tracker;
       .clk(clk)
   );
 
-  // Error responses put on the reads and writes of chosen records
+  // Error responses put on the reads and writes of chosen records. A write
+  // is marked when its address is taken, and the mark follows it to its own
+  // response, because an ID can have two writes outstanding.
   logic [1:0] rresp_seen;
   logic [1:0] bresp_seen;
   logic [DRAM_ADDR_W-1:0] read_error_address;
   bit read_error_armed;
   bit write_error_armed;
+  int write_error_record = -1;
+  bit write_error_records[int];
+  bit write_marks[int][$];
   bit [(1<<DRAM_ID_W)-1:0] read_error_id;
   bit [(1<<DRAM_ID_W)-1:0] write_error_id;
 
@@ -71,17 +76,31 @@ module tb_flow_tracker;
   assign bresp_seen = write_error_id[dram.bid] ? 2'b10 : dram.bresp;
 
   always @(posedge clk) begin
+    if (!rst_n) write_marks.delete();
     if (dram.arvalid && dram.arready && read_error_armed &&
         dram.araddr == read_error_address) begin
       read_error_id[dram.arid] <= 1'b1;
       read_error_armed = 0;
     end
     if (dram.rvalid && dram.rready && dram.rlast) read_error_id[dram.rid] <= 1'b0;
-    if (dram.awvalid && dram.awready && write_error_armed) begin
-      write_error_id[dram.awid] <= 1'b1;
-      write_error_armed = 0;
+    if (dram.bvalid && dram.bready && write_marks.exists(int'(dram.bid)) &&
+        write_marks[int'(dram.bid)].size() != 0) begin
+      void'(write_marks[int'(dram.bid)].pop_front());
     end
-    if (dram.bvalid && dram.bready) write_error_id[dram.bid] <= 1'b0;
+    if (dram.awvalid && dram.awready) begin
+      int record;
+      bit mark;
+      record = int'((dram.awaddr - flow_table_base) >> 6);
+      mark = write_error_armed || write_error_records.exists(record);
+      if (mark) write_error_record = record;
+      write_error_armed = 0;
+      if (write_error_records.exists(record)) write_error_records.delete(record);
+      write_marks[int'(dram.awid)].push_back(mark);
+    end
+    for (int id = 0; id < (1 << DRAM_ID_W); id++) begin
+      write_error_id[id] <= write_marks.exists(id) && write_marks[id].size() != 0 &&
+          write_marks[id][0];
+    end
   end
 
   mgd_flow_tracker dut (
@@ -213,6 +232,7 @@ module tb_flow_tracker;
     bit busy;
     bit expired;
     bit read_error;
+    bit stale;
     bit seq_started;
     logic [31:0] next_seq;
   endclass
@@ -354,14 +374,16 @@ module tb_flow_tracker;
       model = flow_of(packet.flow);
       packet.fresh = !model.exists;
       packet.previous = model.last_packet;
-      if (!model.exists || model.expired || model.read_error) begin
+      if (!model.exists || model.expired || model.read_error || model.stale) begin
         if (model.read_error) expected_counts[CNT_FLOW_READ_ERRORS]++;
+        else if (model.stale) expected_counts[CNT_FLOW_STALE_RESTART]++;
         else if (model.expired) expected_counts[CNT_FLOW_TIMEOUTS]++;
         else expected_counts[CNT_FLOW_NEW]++;
         packet.fresh = 1;
         model.exists = 1;
         model.expired = 0;
         model.read_error = 0;
+        model.stale = 0;
         model.tcp_state = 0;
         model.drop_flow = 0;
         model.range_valid = 0;
@@ -914,6 +936,7 @@ module tb_flow_tracker;
     check_counter(CNT_TCP_DROPPED_RESEND, "FLOW_DROP_RETRANSMIT");
     check_counter(CNT_FLOW_READ_ERRORS, "FLOW_READ_ERRORS");
     check_counter(CNT_FLOW_WRITE_ERRORS, "FLOW_WRITE_ERRORS");
+    check_counter(CNT_FLOW_STALE_RESTART, "FLOW_STALE_RESTART");
     if (counts[CNT_FLOW_STALE_GEN] != 0) fail("stale generation at completion");
     if (dram_model.errors != 0) fail($sformatf("DRAM model reports %0d errors", dram_model.errors));
   endtask
