@@ -5,26 +5,16 @@ module mgd_chain_resolver_chk (
     input logic window_valid,
     input logic window_first,
     input logic window_last,
-    input logic lanes_push,
-    input logic lanes_in_ready,
-    input logic lanes_pop,
+    input logic detect_first,
+    input logic issue_first,
+    input logic event_first,
+    input logic event_last,
     input logic lanes_out_valid,
-    input logic states_push,
-    input logic states_in_ready,
-    input logic states_pop,
     input logic states_out_valid,
-    input logic packet_push,
-    input logic packet_in_ready,
-    input logic packet_pop,
     input logic packet_out_valid,
-    input logic tail_push,
-    input logic tail_in_ready,
-    input logic tail_pop,
     input logic tail_out_valid,
-    input logic carry_push,
-    input logic carry_in_ready,
-    input logic carry_pop,
     input logic carry_out_valid,
+    input logic [5:0] packets_q,
     input logic scan_valid,
     input logic scan_first,
     input logic scan_last,
@@ -55,27 +45,19 @@ module mgd_chain_resolver_chk (
   a_scan_no_gap :
   assert property (@(posedge clk) disable iff (!rst_n) scan_open_q |-> scan_valid);
 
-  // Packet queues never overflow and are never read empty
-  a_lanes_push :
-  assert property (@(posedge clk) disable iff (!rst_n) lanes_push |-> lanes_in_ready);
-  a_lanes_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) lanes_pop |-> lanes_out_valid);
-  a_states_push :
-  assert property (@(posedge clk) disable iff (!rst_n) states_push |-> states_in_ready);
-  a_states_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) states_pop |-> states_out_valid);
-  a_packet_push :
-  assert property (@(posedge clk) disable iff (!rst_n) packet_push |-> packet_in_ready);
-  a_packet_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) packet_pop |-> packet_out_valid);
-  a_tail_push :
-  assert property (@(posedge clk) disable iff (!rst_n) tail_push |-> tail_in_ready);
-  a_tail_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) tail_pop |-> tail_out_valid);
-  a_carry_push :
-  assert property (@(posedge clk) disable iff (!rst_n) carry_push |-> carry_in_ready);
-  a_carry_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) carry_pop |-> carry_out_valid);
+  // Every packet record arrives with the stage that reads it
+  a_lanes_arrive :
+  assert property (@(posedge clk) disable iff (!rst_n) lanes_out_valid == detect_first);
+  a_states_arrive :
+  assert property (@(posedge clk) disable iff (!rst_n) states_out_valid == issue_first);
+  a_packet_arrive :
+  assert property (@(posedge clk) disable iff (!rst_n) packet_out_valid == event_first);
+  a_tail_arrive :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_out_valid == event_last);
+  a_carry_arrive :
+  assert property (@(posedge clk) disable iff (!rst_n) carry_out_valid == event_last);
+  a_packets_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(packets_q) <= 32);
 
   // One carry and one done pulse per packet, with its last events
   a_carry_at_last :
@@ -91,26 +73,16 @@ bind mgd_chain_resolver mgd_chain_resolver_chk u_mgd_chain_resolver_chk (
     .window_valid    (window_meta.valid),
     .window_first    (window_meta.first),
     .window_last     (window_meta.last),
-    .lanes_push      (window_first),
-    .lanes_in_ready  (lanes_in_ready),
-    .lanes_pop       (detect_first),
+    .detect_first    (detect_first),
+    .issue_first     (issue_first),
+    .event_first     (event_first),
+    .event_last      (event_last),
     .lanes_out_valid (lanes_out_valid),
-    .states_push     (detect_first),
-    .states_in_ready (states_in_ready),
-    .states_pop      (issue_first),
     .states_out_valid(states_out_valid),
-    .packet_push     (window_first),
-    .packet_in_ready (packet_in_ready),
-    .packet_pop      (event_last),
     .packet_out_valid(packet_out_valid),
-    .tail_push       (window_last),
-    .tail_in_ready   (tail_in_ready),
-    .tail_pop        (event_last),
     .tail_out_valid  (tail_out_valid),
-    .carry_push      (result_last),
-    .carry_in_ready  (carry_in_ready),
-    .carry_pop       (event_last),
     .carry_out_valid (carry_out_valid),
+    .packets_q       (packets_q),
     .scan_valid      (scan_valid),
     .scan_first      (scan_first),
     .scan_last       (scan_last),

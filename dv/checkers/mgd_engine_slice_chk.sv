@@ -18,8 +18,8 @@ module mgd_engine_slice_chk
     input logic      [INFLIGHT_W-1:0] inflight_q,
     input logic                       scan_start,
     input logic                       scan_start_allow,
-    input logic      [           4:0] epoch_count_0,
-    input logic      [           4:0] epoch_count_1,
+    input logic      [           5:0] epoch_count_0,
+    input logic      [           5:0] epoch_count_1,
     input logic                       job_take,
     input logic      [    EPOCHS-1:0] epoch_busy,
     input logic                       carry_valid
@@ -51,7 +51,8 @@ module mgd_engine_slice_chk
 
   // Epoch use counts
   a_epoch_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) epoch_count_0 < 5'd31 && epoch_count_1 < 5'd31);
+  assert property (@(posedge clk) disable iff (!rst_n) 
+      32'(epoch_count_0) + 32'(epoch_count_1) <= SLICE_PACKETS);
   a_epoch_leave_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
       verdict_valid && verdict_ready |-> epoch_busy[verdict.epoch]);

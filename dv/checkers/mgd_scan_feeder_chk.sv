@@ -9,6 +9,9 @@ module mgd_scan_feeder_chk
     input logic                 buffer_read_valid,
     input logic [   CELL_W-1:0] buffer_read_cell,
     input logic                 buffer_read_ready,
+    input logic                 buffer_data_valid,
+    input logic                 arrive_valid,
+    input logic [          3:0] stream_reads_q,
     input logic                 queue_pop,
     input logic [PKT_LEN_W-1:0] queue_payload_offset,
     input logic [PKT_LEN_W-1:0] queue_payload_len,
@@ -18,10 +21,10 @@ module mgd_scan_feeder_chk
     input logic [          5:0] scan_offset_q,
     input logic [          8:0] scan_cells_left_q,
     input logic [          8:0] scan_stream_cells,
-    input logic [          2:0] slot_count_q,
+    input logic [          3:0] slot_count_q,
     input logic                 cell_push,
     input logic [          1:0] cell_pop_count,
-    input logic [          8:0] lookahead_q,
+    input logic [          9:0] lookahead_q,
     input logic                 scan_first,
     input logic                 scan_keep,
     input logic                 scan_forward,
@@ -29,7 +32,7 @@ module mgd_scan_feeder_chk
     input logic [          1:0] tail_count
 );
 
-  localparam int unsigned CELL_SLOTS = 6;
+  localparam int unsigned CELL_SLOTS = 8;
   localparam int unsigned WINDOW = 7;
 
   logic [6:0] bytes_needed;
@@ -41,7 +44,7 @@ module mgd_scan_feeder_chk
       7'(scan_remaining_q);
   assign window_end = 7'(scan_offset_q) + bytes_needed;
   assign scan_starved = scan_active_q && (scan_stream_cells != '0) &&
-      ((slot_count_q == '0) || ((window_end > 7'(CELL_BYTES)) && (slot_count_q < 3'd2)));
+      ((slot_count_q == '0) || ((window_end > 7'(CELL_BYTES)) && (slot_count_q < 4'd2)));
 
   // The scan never waits for a cell
   a_never_starved :
@@ -60,12 +63,19 @@ module mgd_scan_feeder_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       cell_push |-> (32'(slot_count_q) + 1 - 32'(cell_pop_count)) <= CELL_SLOTS);
   a_pop_has_cells :
-  assert property (@(posedge clk) disable iff (!rst_n) 3'(cell_pop_count) <= slot_count_q);
+  assert property (@(posedge clk) disable iff (!rst_n) 4'(cell_pop_count) <= slot_count_q);
   a_last_pops_rest :
   assert property (@(posedge clk) disable iff (!rst_n) scan_last |-> scan_cells_left_q <= 9'd2);
   a_lookahead_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(lookahead_q) <= 32'(slot_count_q) * CELL_BYTES);
+
+  // Every read returns with its tag, and cells in flight have their slots
+  a_read_returns :
+  assert property (@(posedge clk) disable iff (!rst_n) arrive_valid == buffer_data_valid);
+  a_slots_with_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(slot_count_q) + 32'(stream_reads_q) <= CELL_SLOTS);
 
   // Read request held until granted
   a_read_held :
@@ -120,6 +130,9 @@ bind mgd_scan_feeder mgd_scan_feeder_chk u_mgd_scan_feeder_chk (
     .buffer_read_valid   (buffer_read_valid),
     .buffer_read_cell    (buffer_read_cell),
     .buffer_read_ready   (buffer_read_ready),
+    .buffer_data_valid   (buffer_data_valid),
+    .arrive_valid        (arrive_valid),
+    .stream_reads_q      (stream_reads_q),
     .queue_pop           (queue_pop),
     .queue_payload_offset(queue_out.job.payload_offset),
     .queue_payload_len   (queue_out.job.payload_len),

@@ -4,6 +4,7 @@ rtl/engine/mgd_tribica_epoch_ram.sv
 rtl/engine/mgd_tribica_loader.sv
 rtl/engine/mgd_tribica_lookup.sv
 rtl/engine/mgd_engine_delay.sv
+rtl/engine/mgd_engine_queue.sv
 rtl/engine/mgd_engine_lookup.sv
 rtl/engine/mgd_scan_feeder.sv
 rtl/engine/mgd_scan_lane.sv

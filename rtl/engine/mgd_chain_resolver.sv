@@ -2,12 +2,12 @@
 // around them.
 //
 // The window stage sends a packet context with the first window of each
-// packet and the last stream bytes with its last window. Small queues carry
+// packet and the last stream bytes with its last window. Delay lines carry
 // these to the stages that need them: carried chunk IDs to the detect stage,
 // carried states to the issue stage, and the packet fields and carry tags to
 // the event stage. The lanes' states and chunks after a packet's last step
-// wait in a queue until its last events leave, and are then rotated from
-// lane order back to stream alignment for the carry-out. A packet that
+// travel on until its last events leave, and are then rotated from lane
+// order back to stream alignment for the carry-out. A packet that
 // continues its flow from the slice's saved carry takes the lanes' saved
 // chunks and states instead, rotated to its own start alignment.
 module mgd_chain_resolver
@@ -41,7 +41,8 @@ module mgd_chain_resolver
     output logic          [                15:0] scan_overhead
 );
 
-  localparam int unsigned COUNT_W = $clog2(CONTEXT_QUEUE_DEPTH + 1);
+  localparam int unsigned EVENT_STAGES = DETECT_STAGES + CHAIN_STAGES + STEP_STAGES + LOOKUP_STAGES +
+      LIST_LATENCY;
 
   typedef struct packed {
     logic forward;
@@ -158,12 +159,14 @@ module mgd_chain_resolver
   assign meta_event  = qualify(event_valid, event_data);
 
   // ---------------------------------------------------------------------------
-  // Packet queues
+  // Packet records
 
   logic window_first;
   logic window_last;
   logic detect_first;
+  /* verilator lint_off UNUSEDSIGNAL */  // the checker times the states line by it
   logic issue_first;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic result_last;
   logic event_first;
   logic event_last;
@@ -176,22 +179,16 @@ module mgd_chain_resolver
   assign event_first  = meta_event.valid && meta_event.first;
   assign event_last   = meta_event.valid && meta_event.last;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // queue status is read by the bound checker
-  logic lanes_in_ready;
+  // Each record rides a delay line of exactly the stages between the window
+  // that writes it and the stage that reads it, beside the packet's own
+  // windows. A line holds as many packets as the pipeline does, and lines
+  // over 4,096 bits sit in a RAM.
+  /* verilator lint_off UNUSEDSIGNAL */  // record arrivals are read by the bound checker
   logic lanes_out_valid;
-  logic [COUNT_W-1:0] lanes_count;
-  logic states_in_ready;
   logic states_out_valid;
-  logic [COUNT_W-1:0] states_count;
-  logic packet_in_ready;
   logic packet_out_valid;
-  logic [COUNT_W-1:0] packet_count;
-  logic tail_in_ready;
   logic tail_out_valid;
-  logic [COUNT_W-1:0] tail_count;
-  logic carry_in_ready;
   logic carry_out_valid;
-  logic [COUNT_W-1:0] carry_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   lanes_entry_t lanes_in;
@@ -201,19 +198,16 @@ module mgd_chain_resolver
   assign lanes_in.rotate  = window_context.rotate;
   assign lanes_in.lanes   = window_context.lanes;
 
-  mgd_fifo #(
-      .DEPTH(CONTEXT_QUEUE_DEPTH),
+  mgd_engine_delay #(
+      .DEPTH(DETECT_STAGES),
       .WIDTH($bits(lanes_entry_t))
-  ) u_lanes_queue (
+  ) u_lanes_line (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (window_first),
-      .in_ready (lanes_in_ready),
       .in_data  (lanes_in),
       .out_valid(lanes_out_valid),
-      .out_ready(detect_first),
-      .out_data (lanes_head),
-      .count    (lanes_count)
+      .out_data (lanes_head)
   );
 
   states_entry_t states_in;
@@ -228,37 +222,45 @@ module mgd_chain_resolver
     end
   end
 
-  mgd_fifo #(
-      .DEPTH(CONTEXT_QUEUE_DEPTH),
+  mgd_engine_delay #(
+      .DEPTH(CHAIN_STAGES),
       .WIDTH($bits(states_entry_t))
-  ) u_states_queue (
+  ) u_states_line (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (detect_first),
-      .in_ready (states_in_ready),
       .in_data  (states_in),
       .out_valid(states_out_valid),
-      .out_ready(issue_first),
-      .out_data (states_head),
-      .count    (states_count)
+      .out_data (states_head)
   );
-
-  packet_entry_t packet_in;
-  packet_entry_t packet_head;
 
   // Scan cycles are timed by a count that only advances while a packet is
   // between its first window and its last event stage. That is exact for the
   // packet's own span, and it follows the slice's own traffic, so synthesis
   // cannot merge the counts of different slices as it did a free-running one.
   logic [15:0] busy_cycle_q;
+  logic [INFLIGHT_W-1:0] packets_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packets_q <= '0;
+    end else begin
+      packets_q <= packets_q + INFLIGHT_W'(window_first) - INFLIGHT_W'(event_last);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_cycle_q <= '0;
-    end else if (window_first || (packet_count != '0)) begin
+    end else if (window_first || (packets_q != '0)) begin
       busy_cycle_q <= busy_cycle_q + 1'b1;
     end
   end
+
+  packet_entry_t packet_in;
+  packet_entry_t packet_arrive;
+  packet_entry_t packet_hold_q;
+  packet_entry_t packet_head;
 
   assign packet_in.packet = window_context.packet;
   assign packet_in.start_align = window_context.start_align;
@@ -266,36 +268,39 @@ module mgd_chain_resolver
   assign packet_in.next_seq = window_context.next_seq;
   assign packet_in.due_cycle = busy_cycle_q + 16'(window_context.len_cycles) - 16'd2;
 
-  mgd_fifo #(
-      .DEPTH(CONTEXT_QUEUE_DEPTH),
+  mgd_engine_delay #(
+      .DEPTH(EVENT_STAGES),
       .WIDTH($bits(packet_entry_t))
-  ) u_packet_queue (
+  ) u_packet_line (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (window_first),
-      .in_ready (packet_in_ready),
       .in_data  (packet_in),
       .out_valid(packet_out_valid),
-      .out_ready(event_last),
-      .out_data (packet_head),
-      .count    (packet_count)
+      .out_data (packet_arrive)
   );
+
+  // Only one packet is at the event stage at a time
+  always_ff @(posedge clk) begin
+    if (event_first) begin
+      packet_hold_q <= packet_arrive;
+    end
+  end
+
+  assign packet_head = event_first ? packet_arrive : packet_hold_q;
 
   scan_tail_t tail_head;
 
-  mgd_fifo #(
-      .DEPTH(CONTEXT_QUEUE_DEPTH),
+  mgd_engine_delay #(
+      .DEPTH(EVENT_STAGES),
       .WIDTH($bits(scan_tail_t))
-  ) u_tail_queue (
+  ) u_tail_line (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (window_last),
-      .in_ready (tail_in_ready),
       .in_data  (window_tail),
       .out_valid(tail_out_valid),
-      .out_ready(event_last),
-      .out_data (tail_head),
-      .count    (tail_count)
+      .out_data (tail_head)
   );
 
   // ---------------------------------------------------------------------------
@@ -354,20 +359,17 @@ module mgd_chain_resolver
     );
   end
 
-  // Lane carries after the last step, held until the packet's last events
-  mgd_fifo #(
-      .DEPTH(CONTEXT_QUEUE_DEPTH),
+  // Lane carries after the last step, until the packet's last events
+  mgd_engine_delay #(
+      .DEPTH(LOOKUP_STAGES + LIST_LATENCY),
       .WIDTH($bits(carry_lanes))
-  ) u_carry_queue (
+  ) u_carry_line (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (result_last),
-      .in_ready (carry_in_ready),
       .in_data  (carry_lanes),
       .out_valid(carry_out_valid),
-      .out_ready(event_last),
-      .out_data (carry_lanes_head),
-      .count    (carry_count)
+      .out_data (carry_lanes_head)
   );
 
   // ---------------------------------------------------------------------------

@@ -62,10 +62,20 @@ package mgd_engine_pkg;
   localparam int unsigned SLOT_SUFFIX = 3;
   localparam int unsigned SLOT_STATE = SLOT_SUFFIX + 3 * SUFFIX_LIST_MAX;
 
-  // Packet slots held between scan start and verdict out
-  localparam int unsigned VERDICT_QUEUE_DEPTH = 4;
+  // Packets held between scan start and verdict out. The fixed part of the
+  // pipeline is about 55 cycles, and the shortest scan the dispatcher can
+  // feed is one packet every two cycles, so 32 keep that rate.
+  localparam int unsigned VERDICT_QUEUE_DEPTH = 32;
   localparam int unsigned INFLIGHT_W = $clog2(VERDICT_QUEUE_DEPTH + 1);
-  localparam int unsigned CONTEXT_QUEUE_DEPTH = VERDICT_QUEUE_DEPTH;
+
+  // Descriptors fetched ahead of the scan, enough to cover a cell read of
+  // every one-cycle packet in between
+  localparam int unsigned DESC_QUEUE_DEPTH = 8;
+
+  // Jobs from take to verdict out: the job queue, the descriptors and the
+  // packets between scan start and verdict
+  localparam int unsigned JOB_QUEUE_DEPTH = 2;
+  localparam int unsigned SLICE_PACKETS = JOB_QUEUE_DEPTH + DESC_QUEUE_DEPTH + VERDICT_QUEUE_DEPTH;
 
   // One scan cycle of the window stage and every stage after it. The carry
   // of a packet with keep set replaces the slice's saved carry.

@@ -3,8 +3,9 @@
 //
 // A packet takes a verdict queue entry when its scan starts and gives it back
 // when its verdict leaves, so the verdict unit, which cannot be stalled, never
-// finds the queue full. The epoch use counts run from the take of a job to
-// the departure of its verdict.
+// finds the queue full. The queue holds as many packets as the pipeline does
+// at one packet every two cycles, and sits in a RAM. The epoch use counts run
+// from the take of a job to the departure of its verdict.
 module mgd_engine_slice
   import mgd_pkg::*;
   import mgd_engine_pkg::*;
@@ -50,7 +51,7 @@ module mgd_engine_slice
     output logic [EVENT_COUNT_W-1:0] verdict_unrecorded
 );
 
-  localparam int unsigned BUSY_W = 5;
+  localparam int unsigned BUSY_W = $clog2(SLICE_PACKETS + 1);
   localparam int unsigned VERDICT_COUNT_W = $clog2(VERDICT_QUEUE_DEPTH + 1);
 
   // ---------------------------------------------------------------------------
@@ -177,7 +178,7 @@ module mgd_engine_slice
   /* verilator lint_on UNUSEDSIGNAL */
   logic [INFLIGHT_W-1:0] inflight_q;
 
-  mgd_fifo #(
+  mgd_engine_queue #(
       .DEPTH(VERDICT_QUEUE_DEPTH),
       .WIDTH($bits(verdict_t))
   ) u_verdict_queue (

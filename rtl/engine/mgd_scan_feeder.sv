@@ -44,7 +44,7 @@ module mgd_scan_feeder
     output scan_tail_t                         window_tail
 );
 
-  localparam int unsigned CELL_SLOTS = 6;
+  localparam int unsigned CELL_SLOTS = 8;
   localparam int unsigned SLOT_W = $clog2(CELL_SLOTS);
   localparam int unsigned SLOT_COUNT_W = $clog2(CELL_SLOTS + 1);
   localparam int unsigned CELL_OFFSET_W = $clog2(CELL_BYTES);
@@ -92,7 +92,7 @@ module mgd_scan_feeder
   logic queue_pop;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   logic [1:0] queue_count;
-  logic [1:0] desc_count;
+  logic [$clog2(DESC_QUEUE_DEPTH+1)-1:0] desc_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Saved carry tags, from the last job taken with carry-out enabled
@@ -152,7 +152,7 @@ module mgd_scan_feeder
   end
 
   mgd_fifo #(
-      .DEPTH(2),
+      .DEPTH(JOB_QUEUE_DEPTH),
       .WIDTH($bits(queued_job_t))
   ) u_job_queue (
       .clk      (clk),
@@ -235,11 +235,26 @@ module mgd_scan_feeder
   // ---------------------------------------------------------------------------
   // Cell walk
 
+  // The walk takes a job in the same cycle as it queues the read of its first
+  // cell, and only waits on a read whose data names the packet's next cell.
+  // A packet of one cell (or none) thus leaves the job queue every cycle, and
+  // the reads of several packets are in flight at once.
   typedef enum logic [1:0] {
     WALK_IDLE,
-    WALK_REQUEST,
-    WALK_WAIT
+    WALK_WAIT,
+    WALK_NEXT
   } walk_state_e;
+
+  typedef struct packed {
+    logic stream;
+    logic link;
+    logic [CELL_OFFSET_W:0] bytes;
+  } read_tag_t;
+
+  typedef struct packed {
+    logic [CELL_W-1:0] address;
+    read_tag_t tag;
+  } read_request_t;
 
   walk_state_e walk_state_q;
   logic [CELL_W-1:0] walk_cell_q;
@@ -248,19 +263,124 @@ module mgd_scan_feeder
   logic [CELL_INDEX_W-1:0] walk_last_q;
   logic [CELL_OFFSET_W-1:0] walk_first_offset_q;
   logic [CELL_OFFSET_W-1:0] walk_last_offset_q;
-  logic walk_stream_q;
-  logic walk_is_stream;
   logic walk_credit;
   logic walk_grant;
   logic walk_arrive;
+  logic walk_link_arrive;
   logic desc_push;
   logic desc_in_ready;
 
   logic [SLOT_COUNT_W-1:0] slot_count_q;
+  logic [SLOT_COUNT_W-1:0] stream_reads_q;
   logic [LOOKAHEAD_W-1:0] lookahead_q;
 
-  assign queue_pop = queue_valid && (walk_state_q == WALK_IDLE) && desc_in_ready;
+  // Stream bytes a cell holds, from its place in the packet
+  function automatic logic [CELL_OFFSET_W:0] cell_bytes(
+      input logic [CELL_INDEX_W-1:0] index, input logic [CELL_INDEX_W-1:0] first,
+      input logic [CELL_INDEX_W-1:0] last, input logic [CELL_OFFSET_W-1:0] first_offset,
+      input logic [CELL_OFFSET_W-1:0] last_offset);
+    logic [CELL_OFFSET_W:0] low;
+    logic [CELL_OFFSET_W:0] high;
+    low = (index == first) ? (CELL_OFFSET_W + 1)'(first_offset) : '0;
+    high = (index == last) ? (CELL_OFFSET_W + 1)'(last_offset) :
+        (CELL_OFFSET_W + 1)'(CELL_BYTES - 1);
+    return high - low + 1'b1;
+  endfunction
+
+  // Read requests, from the job at the queue head or from the walk
+  read_request_t request_in;
+  read_request_t request_head;
+  logic request_push;
+  logic request_in_ready;
+  logic request_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  logic [1:0] request_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic head_stream;
+  logic head_take;
+  logic next_push;
+  logic walk_next;
+  logic [CELL_W-1:0] next_cell;
+  logic [CELL_INDEX_W-1:0] next_index;
+  logic next_stream;
+
+  assign walk_credit = (32'(slot_count_q) + 32'(stream_reads_q)) < CELL_SLOTS;
+  assign head_stream = (take_first_cell == '0);
+  assign queue_pop = queue_valid && (walk_state_q == WALK_IDLE) && desc_in_ready &&
+      (!take_has_cells || (request_in_ready && (!head_stream || walk_credit)));
+  assign head_take = queue_pop && take_has_cells;
+  assign next_push = walk_next && request_in_ready && (!next_stream || walk_credit);
+  assign request_push = head_take || next_push;
   assign desc_push = queue_pop;
+
+  // The next cell's read is queued as its address arrives, or later from the register
+  assign walk_next = ((walk_state_q == WALK_WAIT) && walk_link_arrive) ||
+      (walk_state_q == WALK_NEXT);
+  assign next_cell = (walk_state_q == WALK_WAIT) ? buffer_data_next : walk_cell_q;
+  assign next_index = (walk_state_q == WALK_WAIT) ? walk_index_q + 1'b1 : walk_index_q;
+  assign next_stream = (next_index >= walk_first_q);
+
+  always_comb begin
+    if (walk_state_q == WALK_IDLE) begin
+      request_in.address = queue_out.job.id.head;
+      request_in.tag.stream = head_stream;
+      request_in.tag.link = (take_last_cell != '0);
+      request_in.tag.bytes = cell_bytes(
+        '0,
+        take_first_cell,
+        take_last_cell,
+        take_stream_start[CELL_OFFSET_W-1:0],
+        take_stream_end[CELL_OFFSET_W-1:0]
+      );
+    end else begin
+      request_in.address = next_cell;
+      request_in.tag.stream = next_stream;
+      request_in.tag.link = (next_index != walk_last_q);
+      request_in.tag.bytes = cell_bytes(next_index, walk_first_q, walk_last_q, walk_first_offset_q,
+                                        walk_last_offset_q);
+    end
+  end
+
+  mgd_fifo #(
+      .DEPTH(2),
+      .WIDTH($bits(read_request_t))
+  ) u_request_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (request_push),
+      .in_ready (request_in_ready),
+      .in_data  (request_in),
+      .out_valid(request_valid),
+      .out_ready(buffer_read_ready),
+      .out_data (request_head),
+      .count    (request_count)
+  );
+
+  assign buffer_read_valid = request_valid;
+  assign buffer_read_cell = request_head.address;
+  assign buffer_read_urgent = buffer_read_valid && (lookahead_q < LOOKAHEAD_W'(URGENT_BYTES));
+  assign walk_grant = buffer_read_valid && buffer_read_ready;
+
+  // Tags of the reads in flight, back with the data
+  read_tag_t arrive_tag;
+  /* verilator lint_off UNUSEDSIGNAL */  // the checker compares it with the buffer's data valid
+  logic arrive_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mgd_engine_delay #(
+      .DEPTH(BUFFER_READ_LATENCY),
+      .WIDTH($bits(read_tag_t))
+  ) u_read_tags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (walk_grant),
+      .in_data  (request_head.tag),
+      .out_valid(arrive_valid),
+      .out_data (arrive_tag)
+  );
+
+  assign walk_arrive = buffer_data_valid;
+  assign walk_link_arrive = walk_arrive && arrive_tag.link;
 
   // Start alignment of the saved carry's packet, for the lane rotation
   always_ff @(posedge clk) begin
@@ -270,32 +390,21 @@ module mgd_scan_feeder
   end
   assign carry_mismatch_pulse = queue_pop && take_desc.packet.carry_mismatch;
 
-  assign walk_is_stream = (walk_index_q >= walk_first_q);
-  assign walk_credit = (slot_count_q < SLOT_COUNT_W'(CELL_SLOTS));
-  assign buffer_read_valid = (walk_state_q == WALK_REQUEST) && (!walk_is_stream || walk_credit);
-  assign buffer_read_cell = walk_cell_q;
-  assign buffer_read_urgent = buffer_read_valid && (lookahead_q < LOOKAHEAD_W'(URGENT_BYTES));
-  assign walk_grant = buffer_read_valid && buffer_read_ready;
-  assign walk_arrive = (walk_state_q == WALK_WAIT) && buffer_data_valid;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_state_q <= WALK_IDLE;
     end else begin
       unique case (walk_state_q)
         WALK_IDLE: begin
-          if (queue_pop && take_has_cells) begin
-            walk_state_q <= WALK_REQUEST;
-          end
-        end
-        WALK_REQUEST: begin
-          if (walk_grant) begin
+          if (head_take && request_in.tag.link) begin
             walk_state_q <= WALK_WAIT;
           end
         end
-        WALK_WAIT: begin
-          if (walk_arrive) begin
-            walk_state_q <= (walk_index_q == walk_last_q) ? WALK_IDLE : WALK_REQUEST;
+        WALK_WAIT, WALK_NEXT: begin
+          if (next_push) begin
+            walk_state_q <= request_in.tag.link ? WALK_WAIT : WALK_IDLE;
+          end else if (walk_next) begin
+            walk_state_q <= WALK_NEXT;
           end
         end
         default: walk_state_q <= WALK_IDLE;
@@ -304,22 +413,15 @@ module mgd_scan_feeder
   end
 
   always_ff @(posedge clk) begin
-    if (queue_pop) begin
-      walk_cell_q <= queue_out.job.id.head;
+    if (head_take) begin
       walk_index_q <= '0;
       walk_first_q <= take_first_cell;
       walk_last_q <= take_last_cell;
       walk_first_offset_q <= take_stream_start[CELL_OFFSET_W-1:0];
       walk_last_offset_q <= take_stream_end[CELL_OFFSET_W-1:0];
-    end else if (walk_arrive) begin
+    end else if ((walk_state_q == WALK_WAIT) && walk_link_arrive) begin
       walk_cell_q  <= buffer_data_next;
-      walk_index_q <= walk_index_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_grant) begin
-      walk_stream_q <= walk_is_stream;
+      walk_index_q <= next_index;
     end
   end
 
@@ -331,7 +433,6 @@ module mgd_scan_feeder
   logic [SLOT_W-1:0] slot_read_q;
   logic [SLOT_W-1:0] slot_next;
   logic cell_push;
-  logic [CELL_OFFSET_W:0] cell_push_bytes;
   logic [1:0] cell_pop_count;
   logic [2:0] scan_consumed;
 
@@ -343,18 +444,8 @@ module mgd_scan_feeder
         SLOT_W'(sum);
   endfunction
 
-  assign cell_push = walk_arrive && walk_stream_q;
+  assign cell_push = walk_arrive && arrive_tag.stream;
   assign slot_next = slot_add(slot_read_q, 2'd1);
-
-  // Stream bytes the arriving cell holds
-  always_comb begin
-    logic [CELL_OFFSET_W:0] low;
-    logic [CELL_OFFSET_W:0] high;
-    low = (walk_index_q == walk_first_q) ? (CELL_OFFSET_W + 1)'(walk_first_offset_q) : '0;
-    high = (walk_index_q == walk_last_q) ? (CELL_OFFSET_W + 1)'(walk_last_offset_q) :
-        (CELL_OFFSET_W + 1)'(CELL_BYTES - 1);
-    cell_push_bytes = high - low + 1'b1;
-  end
 
   always_ff @(posedge clk) begin
     if (cell_push) begin
@@ -365,16 +456,19 @@ module mgd_scan_feeder
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_write_q <= '0;
-      slot_read_q  <= '0;
+      slot_read_q <= '0;
       slot_count_q <= '0;
-      lookahead_q  <= '0;
+      stream_reads_q <= '0;
+      lookahead_q <= '0;
     end else begin
       if (cell_push) begin
         slot_write_q <= slot_add(slot_write_q, 2'd1);
       end
       slot_read_q <= slot_add(slot_read_q, cell_pop_count);
       slot_count_q <= slot_count_q + SLOT_COUNT_W'(cell_push) - SLOT_COUNT_W'(cell_pop_count);
-      lookahead_q <= lookahead_q + LOOKAHEAD_W'(cell_push ? cell_push_bytes : '0) -
+      stream_reads_q <= stream_reads_q + SLOT_COUNT_W'(request_push && request_in.tag.stream) -
+          SLOT_COUNT_W'(cell_push);
+      lookahead_q <= lookahead_q + LOOKAHEAD_W'(cell_push ? arrive_tag.bytes : '0) -
           LOOKAHEAD_W'(scan_consumed);
     end
   end
@@ -386,8 +480,8 @@ module mgd_scan_feeder
   logic desc_valid;
   logic desc_pop;
 
-  mgd_fifo #(
-      .DEPTH(2),
+  mgd_engine_queue #(
+      .DEPTH(DESC_QUEUE_DEPTH),
       .WIDTH($bits(scan_desc_t))
   ) u_desc_queue (
       .clk      (clk),
@@ -484,7 +578,7 @@ module mgd_scan_feeder
   scan_meta_t meta_next;
   scan_tail_t tail_next;
 
-  // Head cell and the one after it, selected slot by slot because six is no power of two
+  // Head cell and the one after it
   always_comb begin
     window_cells = '0;
     for (int i = 0; i < CELL_SLOTS; i++) begin

@@ -191,16 +191,20 @@ class Case:
         return cells[0]
 
     def add(self, payload, protocols=TCP, flow=None, ports=None, carry="flow", ctrl=0, gap=0,
-            carry_out=None, continue_flow=False, seq_skip=0):
+            carry_out=None, continue_flow=False, seq_skip=0, offset=None):
         """Queue one job. carry: "flow" (the flow's last carry-out), None, "bad_seq",
         "bad_gen" or "invalid". A continued job is scanned from the slice's saved carry, and
         its carry-in is made wrong on purpose. seq_skip moves the packet past the flow's
         expected sequence number."""
         rng = self.rng
         image_now = self.images[self.epoch]
-        offset = rng.choice((54, 66, 74, 78)) if protocols == TCP else rng.choice((42, 62))
+        if offset is None:
+            offset = rng.choice((54, 66, 74, 78)) if protocols == TCP else rng.choice((42, 62))
+            padding = rng.choice((0, 0, 3))
+        else:
+            padding = 0
         frame = self.junk(offset) + payload
-        frame += self.junk(max(0, MIN_FRAME - len(frame)) + rng.choice((0, 0, 3)))
+        frame += self.junk(max(0, MIN_FRAME - len(frame)) + padding)
         head = self.store(frame)
         fresh = {"seq": rng.randrange(1 << 32), "carry": None}
         state = fresh if flow is None else self.flows.setdefault(flow, fresh)
@@ -240,7 +244,7 @@ class Case:
                "carry_in": carry_in, "continue_flow": int(continue_flow),
                "carry_out_en": carry_out_en, "ctrl": ctrl, "gap": gap,
                "epoch": self.epoch, "image_gen": generation, "mismatch": result.mismatch,
-               "verdict": decided, "carry_out": result.carry_out}
+               "verdict": decided, "carry_out": result.carry_out, "stream_len": len(result.stream)}
         self.jobs.append(job)
         if flow is not None:
             state["seq"] = (seq + len(payload)) & 0xFFFFFFFF
@@ -291,8 +295,10 @@ class Case:
                 carries.append(hex_line(head_gen << width | value, width + 21))
                 carry_masks.append(hex_line(mask, width))
                 widths.add(("carry", width))
+        streams = [f"{job['stream_len']:04x}" for job in self.jobs]
         for name, lines in (("jobs", jobs), ("verdicts", verdicts), ("verdict_masks", masks),
-                            ("carries", carries), ("carry_masks", carry_masks)):
+                            ("carries", carries), ("carry_masks", carry_masks),
+                            ("streams", streams)):
             (folder / f"{name}.hex").write_text("\n".join(lines) + ("\n" if lines else ""))
         width_of = dict(widths)
         assert len(width_of) == len(widths)
@@ -600,18 +606,58 @@ def continue_random(case):
         last_flow = flow
 
 
+def short_rate(case):
+    """2,000 frames of one cell back to back: UDP payloads of 0 to 18 bytes and TCP payloads
+    of 0 to 10 bytes behind plain headers, new flows, flows that resume from the tracker's
+    carry, and flows continued from the slice's saved carry with up to 40 packets of other
+    flows in between that keep no carry. Every buffer read is granted at once and every
+    verdict taken, so the slice sets the pace."""
+    rng = case.rng
+    signatures = case.images[0].tables.signatures
+    case.grant_percent = 100
+    case.verdict_ready_percent = 100
+    tracked = list(range(700, 716))
+    held = None
+    between = 0
+    while len(case.jobs) < 2000:
+        udp = rng.random() < 0.5
+        length = rng.randrange(19) if udp else rng.randrange(11)
+        payload = matcher.make_payload(rng, signatures, length, rng.choice(matcher.PAYLOAD_STYLES))
+        if held is not None and between == 0:
+            case.add(payload, flow=held, offset=54, continue_flow=case.saved_flow == held)
+            held = None if rng.random() < 0.3 else held
+            between = rng.choice((0, 0, 1, 3, 10, 40))
+        elif held is not None:
+            # Packets of other flows in between leave the saved carry alone
+            if udp:
+                case.add(payload, UDP, offset=42)
+            else:
+                case.add(payload, flow=rng.choice(tracked) + 5000, offset=54, carry_out=0)
+            between -= 1
+        elif rng.random() < 0.2:
+            held = 800 + len(case.jobs)
+            case.add(payload, flow=held, offset=54)
+            between = rng.choice((0, 0, 1, 3, 10, 40))
+        elif rng.random() < 0.5:
+            case.add(payload, flow=rng.choice(tracked), offset=54)
+        elif not udp:
+            case.add(payload, offset=54)
+        else:
+            case.add(payload, UDP, offset=42)
+
+
 CASE_BUILDERS = {"directed": directed, "dr01": dr01, "carry": carries, "epoch": epoch_switch,
                  "random": random_mix, "review_endings": review_endings,
                  "review_distinct": review_distinct, "review_carry": review_carry,
                  "continue_split": continue_split, "continue_between": continue_between,
                  "continue_epoch": continue_epoch, "continue_seq": continue_seq,
-                 "continue_random": continue_random}
+                 "continue_random": continue_random, "short_rate": short_rate}
 
 # Fixed seeds, so that a new case leaves the others alone
 CASE_SEEDS = {"carry": 1000, "directed": 1001, "dr01": 1002, "epoch": 1003, "random": 1004,
               "review_carry": 1005, "review_distinct": 1006, "review_endings": 1007,
               "continue_between": 1100, "continue_epoch": 1101, "continue_random": 1102,
-              "continue_seq": 1103, "continue_split": 1104}
+              "continue_seq": 1103, "continue_split": 1104, "short_rate": 1200}
 
 CASE_IMAGES = {"review_endings": (REVIEW_SETS, "evil_nested_pnr"),
                "review_distinct": ("distinct_20_pnr", "distinct_128_pnr"),

@@ -127,6 +127,7 @@ module tb_engine_slice;
   logic [VERDICT_W-1:0] verdict_masks[MAX_JOBS];
   logic [ID_W+CARRY_W-1:0] carries[MAX_JOBS];
   logic [CARRY_W-1:0] carry_masks[MAX_JOBS];
+  logic [15:0] stream_lengths[MAX_JOBS];
 
   function automatic void read_case_file(input string name);
     int fd;
@@ -205,14 +206,9 @@ module tb_engine_slice;
     end
   endfunction
 
-  // Carried bytes plus payload, as the model accepts the carry
+  // Carried bytes plus payload, as the model scans them
   function automatic int unsigned stream_bytes(input int unsigned index);
-    scan_job_t scanned;
-    verdict_t  expected;
-    scanned  = scan_job_t'(jobs[index][JOB_W-1:0]);
-    expected = verdict_t'(verdicts[index]);
-    return 32'(scanned.payload_len) +
-        ((scanned.carry_in.valid && !expected.carry_mismatch) ? 32'(scanned.carry_in.byte_count) : 0);
+    return 32'(stream_lengths[index]);
   endfunction
 
   always @(posedge clk) begin
@@ -298,6 +294,50 @@ module tb_engine_slice;
     end
   end
 
+  // Scan rate. A start slot is a cycle with no packet in scan or with the last
+  // window of one, and every slot up to the last packet should start a scan
+  // unless all in-flight places are taken. The first packets of a run wait
+  // for their cells from an idle buffer, so slots before the eighth start are
+  // counted apart. With +rate any other missed slot is an error.
+  localparam int unsigned WARM_STARTS = 8;
+  bit rate_check;
+  int unsigned scan_starts;
+  int unsigned scan_first_cycle;
+  int unsigned scan_end_cycle;
+  int unsigned slots_held;
+  int unsigned slots_missed;
+  int unsigned slots_warm;
+  int unsigned inflight_peak;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic bit slot = !dut.u_scan_engine.u_feeder.scan_active_q ||
+          dut.u_scan_engine.u_feeder.scan_last;
+      if (dut.scan_start) begin
+        if (scan_starts == 0) scan_first_cycle <= cycle;
+        scan_starts <= scan_starts + 1;
+      end else if (slot && scan_starts != 0 && scan_starts < job_count) begin
+        if (!dut.scan_start_allow) slots_held <= slots_held + 1;
+        else if (scan_starts < WARM_STARTS) slots_warm <= slots_warm + 1;
+        else begin
+          if (slots_missed < 8)
+            $display("missed start slot at cycle %0d before packet %0d (descriptor %0d, %0d cells queued)",
+                     cycle, scan_starts, dut.u_scan_engine.u_feeder.desc_valid,
+                     dut.u_scan_engine.u_feeder.slot_count_q);
+          slots_missed <= slots_missed + 1;
+        end
+      end
+      if (dut.u_scan_engine.u_feeder.scan_active_q) scan_end_cycle <= cycle;
+      if (32'(dut.inflight_q) > inflight_peak) inflight_peak <= 32'(dut.inflight_q);
+    end
+  end
+
+  function automatic int unsigned scan_cycles_of(input int unsigned index);
+    int unsigned bytes;
+    bytes = stream_bytes(index);
+    return (bytes <= LANES) ? 1 : (bytes + LANES - 1) / LANES;
+  endfunction
+
   // Stimulus
   task automatic load_image(input int unsigned which, input logic epoch);
     int unsigned count;
@@ -370,6 +410,7 @@ module tb_engine_slice;
 
   initial begin
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case=<folder>");
+    rate_check = $test$plusargs("rate");
     read_case_file("meta.hex");
     $readmemh({case_dir, "/meta.hex"}, meta);
     if (meta[META_JOB_W] != JOB_W || meta[META_VERDICT_W] != VERDICT_W ||
@@ -390,6 +431,7 @@ module tb_engine_slice;
     read_case_file("cells.hex");
     read_case_file("jobs.hex");
     read_case_file("verdicts.hex");
+    read_case_file("streams.hex");
     $readmemh({case_dir, "/image0.hex"}, image0_writes);
     $readmemh({case_dir, "/image1.hex"}, image1_writes);
     $readmemh({case_dir, "/seeds0.hex"}, seed_words0);
@@ -400,6 +442,7 @@ module tb_engine_slice;
     $readmemh({case_dir, "/jobs.hex"}, jobs);
     $readmemh({case_dir, "/verdicts.hex"}, verdicts);
     $readmemh({case_dir, "/verdict_masks.hex"}, verdict_masks);
+    $readmemh({case_dir, "/streams.hex"}, stream_lengths);
     job_count   = meta[META_JOBS];
     carry_count = meta[META_CARRIES];
     if (carry_count != 0) begin
@@ -417,6 +460,13 @@ module tb_engine_slice;
     overhead_first = 0;
     verdict_presented = 1'b0;
     errors = 0;
+    scan_starts = 0;
+    scan_first_cycle = 0;
+    scan_end_cycle = 0;
+    slots_held = 0;
+    slots_missed = 0;
+    slots_warm = 0;
+    inflight_peak = 0;
     taken_cycle = 0;
     load_running = 1'b0;
     switch_count = 0;
@@ -456,6 +506,28 @@ module tb_engine_slice;
       $display("ERROR: %0d unrecorded events counted, the model has %0d", unrecorded_total,
                meta[META_UNRECORDED]);
       errors++;
+    end
+    begin
+      longint unsigned scan_cycles;
+      int unsigned span;
+      scan_cycles = 0;
+      for (int unsigned index = 0; index < job_count; index++) begin
+        scan_cycles += longint'(scan_cycles_of(index));
+      end
+      span = scan_end_cycle - scan_first_cycle;
+      $display("rate %.3f packets a cycle over %0d cycles, %.2f scan cycles a packet",
+               real'(job_count) / real'(span), span, real'(scan_cycles) / real'(job_count));
+      $display("start slots: %0d held by the in-flight limit, %0d missed in the first %0d starts, %0d missed later, peak %0d in flight",
+               slots_held, slots_warm, WARM_STARTS, slots_missed, inflight_peak);
+      if (rate_check && slots_missed != 0) begin
+        $display("ERROR: %0d start slots missed with room in flight", slots_missed);
+        errors++;
+      end
+      if (rate_check && longint'(span) != scan_cycles + longint'(slots_held) + longint'(slots_warm)) begin
+        $display("ERROR: %0d cycles for %0d scan cycles and %0d held and %0d early slots", span,
+                 scan_cycles, slots_held, slots_warm);
+        errors++;
+      end
     end
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("%0d jobs, %0d carries, %0d epoch switches, scan overhead %0d cycles, %0d cycles",
