@@ -167,6 +167,47 @@ tags are checked exactly as for a carry from the tracker. The slice still
 writes every carry-out to the tracker, for the time the flow moves to
 another slice.
 
+Engine slice
+------------
+
+A slice takes a job from the dispatcher into a queue of two, stamps it with
+the active epoch and checks its carry tags as it is taken. The cell walk
+then turns each job into a scan descriptor and queues a read of its first
+cell in the same cycle, so a packet whose payload lies in one cell leaves
+the job queue every cycle. The walk waits only for reads whose data names
+the packet's next cell, and the reads of several packets are in flight at
+once. Up to eight descriptors and eight cells (counting reads in flight)
+wait ahead of the scan. A packet starts once its first three cells, or all
+of them, are queued, and from then on the window moves four stream
+positions a cycle. The next packet starts in the cycle after the last
+window, so a packet of ``L`` stream bytes takes ``max(1, ceil(L/4))``
+cycles of the slice whatever came before it.
+
+That holds for packets whose stream lies in one cell, which covers every
+minimum-size frame. A packet of two cells takes the walk four cycles,
+because the read of its second cell waits for the first cell's link. A
+long run of two-cell frames that scan in three cycles (TCP frames of 65 or
+66 bytes) therefore loses one cycle a packet, which ``slice_short_rate_two_cells``
+shows and the known failures list.
+
+Every record of a packet (carried chunks and states, packet fields, tail
+bytes and the lanes' carry after the last step) rides a delay line of
+exactly the stages between the window that writes it and the stage that
+reads it. The lines hold as many packets as the pipeline does, and the
+wide ones are rings in two-port RAMs. A packet reserves a place in the
+verdict queue at scan start and frees it when its verdict leaves, because
+the verdict unit cannot be stalled. The queue is a 32-entry RAM with a
+three-entry output queue, which takes one verdict and gives one a cycle.
+From scan start to verdict takes about 55 cycles, so 32 places keep one
+packet every two cycles, the fastest the dispatcher can feed a slice. A run
+of packets of four stream bytes or less given one a cycle fills them, and
+the slice then waits for verdicts to leave.
+
+A job that continues its flow takes the saved carry in the usual way. The
+tags are saved at the job input, the tail bytes at the last window and the
+lanes at the last step, so packets of other flows in flight between the two
+packets leave them alone as long as none of them keeps a carry.
+
 Memories
 --------
 
@@ -263,13 +304,15 @@ Budgets
      - 148.8 Mpps, one every 2.69 cycles. The parser, dispatcher and
        release scheduler take one packet every two cycles
    * - Minimum-size packets per slice
-     - about one every 14 cycles (0.072 a cycle), because a slice keeps at
-       most four packets between scan start and verdict, which takes about
-       55 cycles. The two slices of ``make pnr`` take 0.144 packets a cycle
-       (57.6 Mpps), so that build does not carry minimum-size packets at
-       line rate. Ten slices would take about 0.72. The rate was measured
-       with a probe on the two-slice top in ``top_flow_reset_seeds``, and no
-       make target reports it
+     - one every ``max(1, ceil(L/4))`` cycles for ``L`` stream bytes, with 32
+       packets between scan start and verdict. ``make test``
+       (``slice_short_rate``) gives 2,000 one-cell frames of 0 to 18 payload
+       bytes back to back and measures 0.440 packets a cycle, one per scan
+       time (2.27 cycles a packet), with 43 cycles of fixed scan overhead and
+       at most 32 packets in flight
+   * - Jobs per slice in the dispatcher
+     - 64, above the 42 a slice holds (two queued, eight descriptors and 32
+       in flight)
    * - Packet buffer
      - 512 KB, 42 us at 100 Gb/s
    * - Admission reserve

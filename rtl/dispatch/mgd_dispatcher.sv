@@ -118,7 +118,7 @@ module mgd_dispatcher
   ready_entry_t ready_entry;
 
   // Jobs in each slice, from issue to verdict
-  pkt_id_t slice_job_id_q[SLICES][SLICE_JOBS];
+  pkt_id_t slice_head_id[SLICES];
   logic [SLICE_JOBS-1:0] slice_job_valid_q[SLICES];
   logic [SLICE_JOBS-1:0] slice_job_pending_q[SLICES];
   logic [SLICE_JOBS-1:0] slice_job_taken_q[SLICES];
@@ -420,6 +420,8 @@ module mgd_dispatcher
   // Jobs of each slice: allocated at issue, carry pending from the second
   // stage until the acknowledge, removed when the verdict is taken
   for (genvar slice = 0; slice < SLICES; slice++) begin : g_jobs
+    // One ID array a slice, so each stays a small flop array
+    pkt_id_t job_id_q[SLICE_JOBS];
     logic issue_here;
     logic second_here;
     logic deliver_here;
@@ -445,7 +447,7 @@ module mgd_dispatcher
       end else begin
         for (int unsigned index = 0; index < SLICE_JOBS; index++) begin
           if (carry_ack_valid && slice_job_valid_q[slice][index]
-              && (slice_job_id_q[slice][index] == carry_ack_id)) begin
+              && (job_id_q[index] == carry_ack_id)) begin
             slice_job_pending_q[slice][index] <= 1'b0;
           end
         end
@@ -497,7 +499,7 @@ module mgd_dispatcher
 
     always_ff @(posedge clk) begin
       if (issue_here) begin
-        slice_job_id_q[slice][slice_job_tail_q[slice]] <= issue_id;
+        job_id_q[slice_job_tail_q[slice]] <= issue_id;
         last_job_q[slice] <= issue_id;
       end
       if (cand_set[slice]) begin
@@ -508,6 +510,7 @@ module mgd_dispatcher
     end
 
     assign slice_finish_ok[slice] = slice_finish_room && head_closed_q[slice];
+    assign slice_head_id[slice]   = job_id_q[slice_job_head_q[slice]];
   end
 
   // Second issue stage
@@ -655,7 +658,7 @@ module mgd_dispatcher
     for (int unsigned slice = 0; slice < SLICES; slice++) begin
       if (slice_done[slice]) begin
         slice_finish_push = slice_job_tracked_q[slice][slice_job_head_q[slice]];
-        slice_finish_in.id = slice_job_id_q[slice][slice_job_head_q[slice]];
+        slice_finish_in.id = slice_head_id[slice];
         slice_finish_in.taken = slice_job_taken_q[slice][slice_job_head_q[slice]];
       end
     end

@@ -1,8 +1,9 @@
 // Scan feeder: job queue, cell fetch and the four-position stream window.
 //
 // We stamp each job with the active epoch as it is taken, then walk its cell
-// list in job order, skipping header cells, into a six-cell queue that runs
-// ahead of the scan and on into the next packet. A packet starts only once its
+// list in job order, skipping header cells, into an eight-cell queue that runs
+// ahead of the scan and on into the following packets, with the reads of
+// several packets in flight at once. A packet starts only once its
 // first three cells (or all of them) are queued, so from then on the window
 // moves four stream positions a cycle until the packet ends, and the next
 // packet can follow in the very next cycle. Carried bytes are put in front of

@@ -14,6 +14,9 @@ module tb_dispatcher;
 
   localparam int unsigned WATCHDOG_CYCLES = 1_000_000;
   localparam int unsigned SLICE_QUEUE = 2;
+  // Jobs an engine slice holds at most: two queued, eight descriptors and 32
+  // packets from scan start to verdict
+  localparam int unsigned SLICE_HOLD = 42;
   localparam int NONE = -1;
 
   logic clk;
@@ -203,6 +206,8 @@ module tb_dispatcher;
   int slice_saved_flow[SLICES];
   int slice_saved_value[SLICES];
   int unsigned slice_jobs[SLICES];
+  int unsigned slice_holding[SLICES];
+  int unsigned slice_count_peak;
 
   counts_t counts_expected;
   int unsigned cycles;
@@ -448,13 +453,15 @@ module tb_dispatcher;
     end
   end
 
-  // Slice models: a two-deep input queue and one packet in scan. A slice
-  // stays ready while it has room, as the dispatcher expects.
+  // Slice models: a two-deep input queue, one packet in scan and at most
+  // SLICE_HOLD jobs from job to verdict. A slice stays ready while it has
+  // room, as the dispatcher expects.
   always @(negedge clk) begin
     int unsigned pick;
     int chosen;
     for (int k = 0; k < SLICES; k++) begin
-      job_ready[k] <= rst_n && (slice_queue[k].size() < SLICE_QUEUE);
+      job_ready[k] <= rst_n && (slice_queue[k].size() < SLICE_QUEUE) &&
+          (slice_holding[k] < SLICE_HOLD);
     end
     chosen = NONE;
     pick   = $urandom % SLICES;
@@ -681,6 +688,7 @@ module tb_dispatcher;
           pkt[n].carry_used = job.carry_in.valid ? int'(job.carry_in.next_seq) : NONE;
           slice_queue[k].push_back(n);
           slice_jobs[k]++;
+          slice_holding[k]++;
           if (job.continue_flow) continued_jobs++;
           jobs++;
         end
@@ -692,6 +700,7 @@ module tb_dispatcher;
           int n;
           n = slice_verdicts[k].pop_front();
           void'(slice_verdict_due[k].pop_front());
+          slice_holding[k]--;
           if (pkt[n].carry_out_en && !pkt[n].acked) begin
             $error("verdict of packet %0d taken before its carry acknowledge", n);
             errors++;
@@ -705,6 +714,18 @@ module tb_dispatcher;
             end
           end
           complete(n);
+        end
+      end
+
+      // The job count never refuses a slice that has room
+      for (int k = 0; k < SLICES; k++) begin
+        if (32'(dut.slice_job_count_q[k]) > slice_count_peak) begin
+          slice_count_peak = 32'(dut.slice_job_count_q[k]);
+        end
+        if (job_ready[k] && 32'(dut.slice_job_count_q[k]) >= SLICE_JOBS) begin
+          $error("slice %0d has room but holds %0d jobs, the dispatcher's limit", k,
+                 dut.slice_job_count_q[k]);
+          errors++;
         end
       end
 
@@ -826,6 +847,7 @@ module tb_dispatcher;
       slice_last_flow[k] = NONE;
       slice_saved_flow[k] = NONE;
       slice_saved_value[k] = 0;
+      slice_holding[k] = 0;
     end
     counts_expected = '0;
     counts_expected.pkt_class = CLASS_TCP;
@@ -954,6 +976,24 @@ module tb_dispatcher;
     // build with ten slices is held to it.
     if (SLICES >= 10 && job_rate < 0.49) begin
       $fatal(1, "fewer than one job every two cycles with every slice free");
+    end
+
+    // Slices that hold many jobs: one-cycle scans, verdicts 55 cycles after
+    // them and carry acknowledges 40 cycles after that, as the engine slice
+    // keeps 32 packets between scan start and verdict
+    quiet_defaults();
+    scan_percent = 100;
+    flows = 256;
+    new_flow_each = 1'b1;
+    clear_model();
+    verdict_latency = 55;
+    ack_latency = 40;
+    slice_count_peak = 0;
+    run_phase("slices holding many jobs", 4000);
+    $display("slices holding many jobs: at most %0d jobs in one slice, limit %0d",
+             slice_count_peak, SLICE_JOBS);
+    if (slice_count_peak <= 8) begin
+      $fatal(1, "no slice held more than 8 jobs");
     end
 
     // Fill the ready list to the buffer's packet count, then drain it

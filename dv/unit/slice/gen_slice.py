@@ -606,7 +606,7 @@ def continue_random(case):
         last_flow = flow
 
 
-def short_rate(case):
+def short_rate(case, tcp_max=10):
     """2,000 frames of one cell back to back: UDP payloads of 0 to 18 bytes and TCP payloads
     of 0 to 10 bytes behind plain headers, new flows, flows that resume from the tracker's
     carry, and flows continued from the slice's saved carry with up to 40 packets of other
@@ -621,7 +621,7 @@ def short_rate(case):
     between = 0
     while len(case.jobs) < 2000:
         udp = rng.random() < 0.5
-        length = rng.randrange(19) if udp else rng.randrange(11)
+        length = rng.randrange(19) if udp else rng.randrange(tcp_max + 1)
         payload = matcher.make_payload(rng, signatures, length, rng.choice(matcher.PAYLOAD_STYLES))
         if held is not None and between == 0:
             case.add(payload, flow=held, offset=54, continue_flow=case.saved_flow == held)
@@ -646,18 +646,29 @@ def short_rate(case):
             case.add(payload, UDP, offset=42)
 
 
+def short_rate_two_cells(case):
+    """The same with TCP payloads of up to 18 bytes, whose frames of 65 to 72 bytes take
+    two cells, ending in a run of 40 frames of 11 bytes (two cells, three scan cycles)."""
+    short_rate(case, tcp_max=18)
+    signatures = case.images[0].tables.signatures
+    for _ in range(40):
+        case.add(matcher.make_payload(case.rng, signatures, 11, "text"), offset=54)
+
+
 CASE_BUILDERS = {"directed": directed, "dr01": dr01, "carry": carries, "epoch": epoch_switch,
                  "random": random_mix, "review_endings": review_endings,
                  "review_distinct": review_distinct, "review_carry": review_carry,
                  "continue_split": continue_split, "continue_between": continue_between,
                  "continue_epoch": continue_epoch, "continue_seq": continue_seq,
-                 "continue_random": continue_random, "short_rate": short_rate}
+                 "continue_random": continue_random, "short_rate": short_rate,
+                 "short_rate_two_cells": short_rate_two_cells}
 
 # Fixed seeds, so that a new case leaves the others alone
 CASE_SEEDS = {"carry": 1000, "directed": 1001, "dr01": 1002, "epoch": 1003, "random": 1004,
               "review_carry": 1005, "review_distinct": 1006, "review_endings": 1007,
               "continue_between": 1100, "continue_epoch": 1101, "continue_random": 1102,
-              "continue_seq": 1103, "continue_split": 1104, "short_rate": 1200}
+              "continue_seq": 1103, "continue_split": 1104, "short_rate": 1200,
+              "short_rate_two_cells": 1201}
 
 CASE_IMAGES = {"review_endings": (REVIEW_SETS, "evil_nested_pnr"),
                "review_distinct": ("distinct_20_pnr", "distinct_128_pnr"),
