@@ -20,6 +20,7 @@ dv/checkers/mgd_release_chk.sv
 dv/checkers/mgd_completion_chk.sv
 dv/checkers/mgd_egress_chk.sv
 dv/checkers/mgd_scan_feeder_chk.sv
+dv/checkers/mgd_engine_queue_chk.sv
 dv/checkers/mgd_chain_step_chk.sv
 dv/checkers/mgd_chain_resolver_chk.sv
 dv/checkers/mgd_engine_slice_chk.sv

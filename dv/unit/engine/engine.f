@@ -9,5 +9,6 @@ dv/checkers/mgd_fifo_chk.sv
 dv/checkers/mgd_tribica_epoch_ram_chk.sv
 dv/checkers/mgd_tribica_lookup_chk.sv
 dv/checkers/mgd_scan_feeder_chk.sv
+dv/checkers/mgd_engine_queue_chk.sv
 dv/checkers/mgd_chain_resolver_chk.sv
 dv/unit/engine/tb_engine.sv

@@ -12,6 +12,7 @@ dv/checkers/mgd_tribica_epoch_ram_chk.sv
 dv/checkers/mgd_tribica_lookup_chk.sv
 dv/checkers/mgd_verdict_unit_chk.sv
 dv/checkers/mgd_scan_feeder_chk.sv
+dv/checkers/mgd_engine_queue_chk.sv
 dv/checkers/mgd_chain_resolver_chk.sv
 dv/checkers/mgd_engine_slice_chk.sv
 dv/unit/engine/tb_engine.sv

@@ -17,4 +17,5 @@ dv/checkers/mgd_tribica_epoch_ram_chk.sv
 dv/checkers/mgd_tribica_lookup_chk.sv
 dv/checkers/mgd_verdict_unit_chk.sv
 dv/checkers/mgd_scan_feeder_chk.sv
+dv/checkers/mgd_engine_queue_chk.sv
 dv/unit/slice/tb_engine_slice.sv
