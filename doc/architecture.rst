@@ -197,7 +197,7 @@ reads it. The lines hold as many packets as the pipeline does, and the
 wide ones are rings in two-port RAMs. A packet reserves a place in the
 verdict queue at scan start and frees it when its verdict leaves, because
 the verdict unit cannot be stalled. The queue is a 32-entry RAM with a
-three-entry output queue, which takes one verdict and gives one a cycle.
+four-entry output queue, which takes one verdict and gives one a cycle.
 From scan start to verdict takes about 55 cycles, so 32 places keep one
 packet every two cycles, the fastest the dispatcher can feed a slice. A run
 of packets of four stream bytes or less given one a cycle fills them, and

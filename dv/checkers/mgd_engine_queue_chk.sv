@@ -12,7 +12,7 @@ module mgd_engine_queue_chk #(
     input logic               out_offer,
     input logic               out_in_ready,
     input logic               read_pending_q,
-    input logic [        1:0] out_count,
+    input logic [        2:0] out_count,
     input logic [COUNT_W-1:0] stored_q,
     input logic [COUNT_W-1:0] count
 );

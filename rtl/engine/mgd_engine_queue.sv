@@ -1,4 +1,4 @@
-// Queue on a two-port RAM with a three-entry flop queue in front of the
+// Queue on a two-port RAM with a four-entry flop queue in front of the
 // output, for one push and one pop a cycle.
 //
 // An entry that finds the RAM empty and no read on its way goes straight to
@@ -23,7 +23,7 @@ module mgd_engine_queue #(
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
-  localparam int unsigned OUT_DEPTH = 3;
+  localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   // Pointers wrap by overflow
