@@ -5,24 +5,27 @@ module mgd_engine_slice_chk
 #(
     parameter int unsigned SLICE_INDEX = 0
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       job_valid,
-    input logic                       job_ready,
-    input scan_job_t                  job,
-    input logic                       verdict_valid,
-    input logic                       verdict_ready,
-    input verdict_t                   verdict,
-    input logic                       unit_verdict_valid,
-    input logic                       verdict_in_ready,
-    input logic      [INFLIGHT_W-1:0] inflight_q,
-    input logic                       scan_start,
-    input logic                       scan_start_allow,
-    input logic      [           4:0] epoch_count_0,
-    input logic      [           4:0] epoch_count_1,
-    input logic                       job_take,
-    input logic      [    EPOCHS-1:0] epoch_busy,
-    input logic                       carry_valid
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           job_valid,
+    input logic                           job_ready,
+    input scan_job_t                      job,
+    input logic                           verdict_valid,
+    input logic                           verdict_ready,
+    input verdict_t                       verdict,
+    input logic                           unit_verdict_valid,
+    input logic                           verdict_in_ready,
+    input logic          [INFLIGHT_W-1:0] inflight_q,
+    input logic                           scan_start,
+    input logic                           scan_start_allow,
+    input logic          [           4:0] epoch_count_0,
+    input logic          [           4:0] epoch_count_1,
+    input logic                           job_take,
+    input logic          [    EPOCHS-1:0] epoch_busy,
+    input logic                           carry_valid,
+    input logic                           active_epoch,
+    input scan_meta_t                     window_meta,
+    input scan_context_t                  window_context
 );
 
   // Handshakes
@@ -56,6 +59,52 @@ module mgd_engine_slice_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       verdict_valid && verdict_ready |-> epoch_busy[verdict.epoch]);
 
+  // Epoch of each packet in the slice, stamped at its take, by head cell
+  logic [CELLS-1:0] stamp_q;
+  logic [CELL_W-1:0] scan_head_q;
+  logic [CELL_W-1:0] window_head;
+  logic [5:0] stamped_count_q[EPOCHS];
+  logic verdict_pop;
+
+  assign verdict_pop = verdict_valid && verdict_ready;
+  assign window_head = window_meta.first ? window_context.packet.id.head : scan_head_q;
+
+  always_ff @(posedge clk) begin
+    if (job_take) stamp_q[job.id.head] <= active_epoch;
+    if (window_meta.valid) scan_head_q <= window_head;
+  end
+
+  for (genvar e = 0; e < EPOCHS; e++) begin : g_stamped
+    logic take;
+    logic leave;
+
+    assign take  = job_take && (active_epoch == 1'(e));
+    assign leave = verdict_pop && (stamp_q[verdict.id.head] == 1'(e));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stamped_count_q[e] <= '0;
+      end else begin
+        stamped_count_q[e] <= stamped_count_q[e] + 6'(take) - 6'(leave);
+      end
+    end
+
+    // An epoch that a packet in the slice was stamped with counts as busy
+    a_stamped_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) stamped_count_q[e] != '0 |-> epoch_busy[e]);
+  end
+
+  // Every window, and so every lookup it starts, and the verdict use the stamped epoch
+  a_window_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_meta.valid |-> window_meta.epoch == stamp_q[window_head]);
+  a_context_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_meta.valid && window_meta.first |-> window_context.packet.epoch == stamp_q[window_head]);
+  a_verdict_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_pop |-> verdict.epoch == stamp_q[verdict.id.head]);
+
   // Test plan cover points
   c_carry_mismatch :
   cover property (@(posedge clk) disable iff (!rst_n) verdict_valid && verdict.carry_mismatch);
@@ -84,5 +133,8 @@ bind mgd_engine_slice mgd_engine_slice_chk #(
     .epoch_count_1     (epoch_count_q[1]),
     .job_take          (job_take),
     .epoch_busy        (epoch_busy),
-    .carry_valid       (carry_valid)
+    .carry_valid       (carry_valid),
+    .active_epoch      (active_epoch),
+    .window_meta       (window_meta),
+    .window_context    (window_context)
 );

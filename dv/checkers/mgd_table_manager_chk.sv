@@ -14,6 +14,8 @@ module mgd_table_manager_chk
     input logic         [IMAGE_GEN_W-1:0] image_gen,
     input logic         [     EPOCHS-1:0] slice_epoch_busy[SLICES],
     input table_write_t                   table_write,
+    input logic         [     SEED_W-1:0] seeds           [EPOCHS][HASHED_DETECTORS][MAX_LEVELS],
+    input port_range_t                    port_ranges     [EPOCHS][     PORT_RANGES],
     input logic         [HOST_ADDR_W-1:0] host_araddr,
     input logic         [            7:0] host_arlen,
     input logic         [            2:0] host_arsize,
@@ -66,6 +68,46 @@ module mgd_table_manager_chk
     end
   end
 
+  // Epochs open to writes, and seed and range registers changed since the last cycle
+  logic [EPOCHS-1:0] write_open;
+  logic [EPOCHS-1:0] write_open_q;
+  logic [EPOCHS-1:0] seeds_changed;
+  logic [EPOCHS-1:0] ranges_changed;
+  logic [SEED_W-1:0] seeds_q[EPOCHS][HASHED_DETECTORS][MAX_LEVELS];
+  port_range_t port_ranges_q[EPOCHS][PORT_RANGES];
+
+  always_comb begin
+    for (int e = 0; e < EPOCHS; e++) begin
+      write_open[e] = (active_epoch != 1'(e));
+      for (int s = 0; s < SLICES; s++) begin
+        if (slice_epoch_busy[s][e]) write_open[e] = 1'b0;
+      end
+      seeds_changed[e] = 1'b0;
+      for (int d = 0; d < HASHED_DETECTORS; d++) begin
+        for (int l = 0; l < MAX_LEVELS; l++) begin
+          if (seeds[e][d][l] != seeds_q[e][d][l]) seeds_changed[e] = 1'b1;
+        end
+      end
+      ranges_changed[e] = 1'b0;
+      for (int r = 0; r < PORT_RANGES; r++) begin
+        if (port_ranges[e][r] != port_ranges_q[e][r]) ranges_changed[e] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_open_q <= '0;
+    end else begin
+      write_open_q <= write_open;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    seeds_q <= seeds;
+    port_ranges_q <= port_ranges;
+  end
+
   // Controls known
   a_controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -109,6 +151,18 @@ module mgd_table_manager_chk
   a_write_idle_epoch :
   assert property (@(posedge clk) disable iff (!rst_n)
       table_write.valid |-> table_write.epoch != active_epoch && !write_epoch_busy);
+  for (genvar e = 0; e < EPOCHS; e++) begin : g_epoch
+    a_seed_idle_epoch :
+    assert property (@(posedge clk) disable iff (!rst_n) seeds_changed[e] |-> write_open_q[e]);
+    a_range_idle_epoch :
+    assert property (@(posedge clk) disable iff (!rst_n) ranges_changed[e] |-> write_open_q[e]);
+  end
+
+  // A switch goes to the epoch just loaded, which no packet held in the cycle before
+  a_switch_idle_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      active_epoch
+  ) |-> write_open_q[active_epoch]);
   a_write_during_load :
   assert property (@(posedge clk) disable iff (!rst_n) table_write.valid |-> load_busy);
 
@@ -151,6 +205,8 @@ bind mgd_table_manager mgd_table_manager_chk #(
     .image_gen       (image_gen),
     .slice_epoch_busy(slice_epoch_busy),
     .table_write     (table_write),
+    .seeds           (seeds),
+    .port_ranges     (port_ranges),
     .host_araddr     (host_araddr),
     .host_arlen      (host_arlen),
     .host_arsize     (host_arsize),
