@@ -5,6 +5,7 @@ set -uo pipefail
 cd "$(dirname "$0")/../.."
 out_dir=build/formal
 limit=${FORMAL_TIMEOUT:-600}
+jobs=${FORMAL_JOBS:-4}
 mkdir -p "$out_dir"
 
 # A proof listed in dv/known_failures.txt as formal_NAME fails without failing the run
@@ -19,29 +20,57 @@ else
   done
 fi
 
-status=0
-summary=()
-for name in "${names[@]}"; do
-  sby_file=dv/formal/$name.sby
-  if [ ! -f "$sby_file" ]; then
-    echo "FAIL $name: no such proof"
-    status=1
-    continue
-  fi
-  began=$SECONDS
+run_proof() {
+  local name=$1
+  local sby_file=dv/formal/$name.sby
+  local began=$SECONDS
   # abc hangs with a long TMPDIR, so it is pinned to /tmp
   TMPDIR=/tmp timeout "$limit" sby -f -d "$out_dir/$name" "$sby_file" >"$out_dir/$name.log" 2>&1
-  code=$?
-  seconds=$((SECONDS - began))
+  local code=$?
+  local seconds=$((SECONDS - began))
+  local result
   result=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$out_dir/$name.log" | tail -n 1)
   if [ $code -eq 124 ]; then
     result=TIMEOUT
   fi
   result=${result:-ERROR}
+  local kind depth engine
   kind=$(sed -n 's/^mode *//p' "$sby_file")
   depth=$(sed -n 's/^depth *//p' "$sby_file")
   engine=$(sed -n '/^\[engines\]/{n;p}' "$sby_file")
-  line="$name $result ${seconds}s $kind${depth:+ depth $depth} ($engine)"
+  echo "$result|$name $result ${seconds}s $kind${depth:+ depth $depth} ($engine)" >"$out_dir/$name.result"
+}
+
+status=0
+for name in "${names[@]}"; do
+  if [ ! -f "dv/formal/$name.sby" ]; then
+    echo "FAIL $name: no such proof"
+    status=1
+  fi
+done
+
+# Proofs run side by side, at most FORMAL_JOBS at once
+for name in "${names[@]}"; do
+  [ -f "dv/formal/$name.sby" ] || continue
+  rm -f "$out_dir/$name.result"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  run_proof "$name" &
+done
+wait
+
+summary=()
+for name in "${names[@]}"; do
+  [ -f "dv/formal/$name.sby" ] || continue
+  if [ ! -f "$out_dir/$name.result" ]; then
+    echo "FAIL $name: no result (see $out_dir/$name.log)"
+    status=1
+    continue
+  fi
+  record=$(cat "$out_dir/$name.result")
+  result=${record%%|*}
+  line=${record#*|}
   if [ "$result" = PASS ]; then
     echo "$line"
   elif grep -qx "formal_$name" <<<"$known"; then
