@@ -118,6 +118,27 @@ module order_formal
     end
   end
 
+  // Three packets made eligible by the finish of the predecessor they were
+  // linked behind, the longest chain of dependent operations over four head cells
+  logic [CELLS-1:0] chained_q;
+  logic [2:0] chain_appends_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chained_q <= '0;
+      chain_appends_q <= '0;
+    end else begin
+      if (link_take) chained_q[link.id.head] <= pred_held;
+      if (append_valid && chained_q[append_head] && chain_appends_q != '1) begin
+        chain_appends_q <= chain_appends_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) c_chain_appended : cover (chain_appends_q == 3'd3);
+  end
+
   // A packet becomes eligible once, and only after its predecessor finished
   always_ff @(posedge clk) begin
     if (rst_n && append_valid) begin

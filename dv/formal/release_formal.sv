@@ -193,6 +193,27 @@ module release_formal
     if (rst_n) a_release_progress : assert (32'(release_wait_q) <= RELEASE_WAIT_MAX);
   end
 
+  // Three packets released after the predecessor they were linked behind,
+  // the longest chain of dependent operations over four head cells
+  logic [CELLS-1:0] chained_q;
+  logic [2:0] chain_releases_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chained_q <= '0;
+      chain_releases_q <= '0;
+    end else begin
+      if (link_take) chained_q[link.id.head] <= pred_alive;
+      if (release_notice_valid && chained_q[release_notice_id.head] && chain_releases_q != '1) begin
+        chain_releases_q <= chain_releases_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) c_chain_released : cover (chain_releases_q == 3'd3);
+  end
+
   // Released once, after the predecessor it was linked behind
   always_ff @(posedge clk) begin
     if (rst_n && release_notice_valid) begin
