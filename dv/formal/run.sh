@@ -8,7 +8,8 @@ limit=${FORMAL_TIMEOUT:-600}
 jobs=${FORMAL_JOBS:-4}
 mkdir -p "$out_dir"
 
-# A proof listed in dv/known_failures.txt as formal_NAME fails without failing the run
+# A proof listed in dv/known_failures.txt as formal_NAME may fail an assertion
+# without failing the run. A time-out or an error still fails it.
 known=$(awk '$1 ~ /^formal_/ { print $1 }' dv/known_failures.txt 2>/dev/null)
 
 if [ $# -gt 0 ]; then
@@ -73,7 +74,7 @@ for name in "${names[@]}"; do
   line=${record#*|}
   if [ "$result" = PASS ]; then
     echo "$line"
-  elif grep -qx "formal_$name" <<<"$known"; then
+  elif [ "$result" = FAIL ] && grep -qx "formal_$name" <<<"$known"; then
     echo "$line, a known failure"
     grep -m 1 'failed assertion\|Assert failed' "$out_dir/$name.log"
   else
