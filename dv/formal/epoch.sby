@@ -1,8 +1,9 @@
 [options]
-mode prove
+mode bmc
+depth 20
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 exec -expect-return 0 -- sed -i -e "s/BANKS = 8;/BANKS = 2;/" -e "s/BANK_CELLS = 1024;/BANK_CELLS = 2;/" -e "s/PKT_GEN_W = 16;/PKT_GEN_W = 2;/" mgd_pkg.sv
