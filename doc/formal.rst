@@ -4,13 +4,15 @@ Formal verification
 ``make formal`` proves a small set of properties with SymbiYosys that random
 simulation is most likely to miss: the order of a flow's packets, that a
 buffer cell or a cached flow record has exactly one owner, that nothing is
-lost or handed out twice, and that a waiting reader or a carry write is
-served within a bound. Each proof runs on one unit inside a small
-environment module in ``dv/formal``. The environment drives the unit's inputs freely, constrains them only by what the
-neighbouring units promise, and tracks what it has sent so that it can judge
-what comes out. The same properties are written again as concurrent
-assertions in the unit's bound checker in ``dv/checkers``, so every Verilator
-test and the four-state runs below check them as well.
+lost or handed out twice, that a table load never touches an epoch a packet
+still uses, and that a waiting reader or a carry write is served within a
+bound. Each proof runs on one unit, or on two units that work together,
+inside a small environment module in ``dv/formal``. The environment drives
+the inputs freely, constrains them only by what the neighbouring units
+promise, and tracks what it has sent so that it can judge what comes out.
+The same properties are written again as concurrent assertions in the bound
+checkers in ``dv/checkers``, so every Verilator test and the four-state runs
+below check them as well.
 
 The proofs read the RTL unchanged. Where a proof runs at a reduced size, its
 ``.sby`` file edits the copy of ``mgd_pkg.sv`` in the proof's own work folder
@@ -19,12 +21,25 @@ takes only immediate assertions or a clocked ``assert property`` of one
 expression, so the environments use immediate assertions, and the checkers
 hold the concurrent form under the same assertion names.
 
+The ``epoch``, ``slice_epoch``, ``urgent`` and ``urgent_spread`` proofs
+leave parts of the design out. Their ``.sby`` files name those modules as
+black boxes (``--blackboxed-module``), and ``cutpoint -blackbox`` turns every
+output of theirs into a free input, so the proof holds for anything they
+could send. The ``epoch`` proof also frees one register of the table manager
+(``abstract -state`` on ``words_left_q``), which lets a load end after any
+number of words. Freeing state only adds behaviour, so a proof that passes
+holds for the real unit. A failure has to be checked by hand against the
+real unit, and we read each trace below against the RTL.
+
 Proofs
 ------
 
 A full proof holds for every trace. A bounded proof holds for every trace up
 to the stated number of cycles after reset, and says nothing beyond it. A
-proof that ends undecided, times out or cannot run fails the target.
+proof that ends undecided, times out or cannot run fails the target. A proof
+listed as ``formal_NAME`` in ``dv/known_failures.txt`` is still run. A failed
+assertion in it is reported but does not fail the target, while a time-out
+or an error still does.
 
 .. list-table::
    :header-rows: 1
@@ -44,7 +59,7 @@ proof that ends undecided, times out or cannot run fails the target.
      - 8 cells, 2-bit generations
      - smtbmc, yices
      - full, k-induction of depth 10
-     - 143
+     - 390
    * - ``arbiter``
      - ``mgd_buffer_read_arbiter``
      - ``a_urgent_free_wait`` (an urgent reader waits for at most 9 cycles in
@@ -52,7 +67,7 @@ proof that ends undecided, times out or cannot run fails the target.
      - full size, 10 engines and egress over 8 banks
      - abc pdr
      - full
-     - 49
+     - 169
    * - ``cache``
      - ``mgd_flow_cache``
      - ``a_owned_kept`` (an entry with packets in flight keeps its valid bit
@@ -61,7 +76,7 @@ proof that ends undecided, times out or cannot run fails the target.
      - 2 sets of 4 ways over 8 records, 2 misses, 4 head cells
      - abc pdr
      - full
-     - 86
+     - 212
    * - ``side``
      - ``mgd_flow_side``
      - ``a_carry_ack_bound`` (a carry write is acknowledged within SLICES + 2
@@ -69,7 +84,7 @@ proof that ends undecided, times out or cannot run fails the target.
      - 2 slices, 4 head cells, 2 sets of the cache
      - abc pdr
      - full
-     - 2
+     - 6
    * - ``release``
      - ``mgd_release``
      - ``a_release_in_flow_order`` (a packet leaves after the predecessor it was
@@ -79,7 +94,7 @@ proof that ends undecided, times out or cannot run fails the target.
      - 4 head cells, 2-bit generations and lengths, 1 slice
      - abc bmc3
      - bounded, 17 cycles
-     - 134
+     - 209
    * - ``order``
      - ``mgd_dispatch_order``
      - ``a_append_in_flow_order`` (a packet becomes eligible for scan only after its
@@ -88,28 +103,180 @@ proof that ends undecided, times out or cannot run fails the target.
      - 4 head cells, 2-bit generations, 1 slice
      - abc bmc3
      - bounded, 16 cycles
-     - 29
+     - 99
+   * - ``epoch``
+     - ``mgd_table_manager`` with one ``mgd_engine_slice``, the slice's scan
+       lanes, chain resolver and verdict unit cut
+     - ``a_write_idle_epoch``, ``a_seed_idle_epoch`` and ``a_range_idle_epoch``
+       (a load writes table words, seeds and port ranges only into an epoch
+       that is not active and that no packet in the slice holds),
+       ``a_switch_idle_epoch`` (a switch goes to an epoch no packet holds),
+       and the properties of ``slice_epoch``
+     - ``make pnr`` tables, 1 slice, 4 head cells, 2-bit generations, load
+       length free
+     - abc bmc3, 20 cycles
+     - fails in 16 cycles (``a_switch_idle_epoch``), a known failure
+     - 214
+   * - ``slice_epoch``
+     - ``mgd_engine_slice`` alone, cut as in ``epoch``, with the active epoch
+       free in every cycle
+     - ``a_window_epoch`` and ``a_context_epoch`` (every window of a packet,
+       and so every lookup it starts, carries the epoch stamped at its
+       take), ``a_busy_covers`` (an epoch stamped on a packet in the slice
+       counts as busy), ``a_window_in_flight``, ``a_window_first``
+     - as ``epoch``
+     - abc bmc3
+     - bounded, 12 cycles
+     - 34
+   * - ``urgent``
+     - ``mgd_packet_buffer`` with the writer and the arbiter, the free lists,
+       the free walker and the RAMs cut
+     - ``a_urgent_wait_bound`` (an urgent engine read waits at most 11
+       cycles)
+     - 8 banks of 2 cells, 10 engines and egress
+     - abc bmc3, 32 cycles
+     - fails in 15 cycles, a known failure (the admission case)
+     - 40
+   * - ``urgent_spread``
+     - as ``urgent``
+     - ``a_urgent_wait_bound``, with three free lists offering a cell at
+       every take
+     - as ``urgent``
+     - abc bmc3, 32 cycles
+     - fails in 15 cycles, a known failure
+     - 103
 
 The seconds are the wall-clock time of one run of ``make formal`` on the
-shared 8-core build machine at a load average of about 30. The whole target,
-with the four-state runs, took 7 minutes 32 seconds there and 3 minutes 26
-seconds of processor time. An earlier run at lighter load, with the release
-and order proofs one cycle shorter and without the cache and side proofs,
-took 114 seconds. Each proof stops after 600 seconds
-(``FORMAL_TIMEOUT``), and a proof that stops counts as failed.
+shared 8-core build machine, with four proofs side by side (``FORMAL_JOBS``)
+while other work kept the load average between 30 and 45. The whole target,
+with the four-state runs, took 7 minutes 12 seconds there and 5 minutes 38
+seconds of processor time. Each proof stops after 600 seconds
+(``FORMAL_TIMEOUT``), and a proof that stops counts as failed. In an earlier
+run at a load average of about 50, the ``free_list``, ``cache`` and ``epoch``
+proofs (the last one then still with pdr) hit that limit.
 
-The release and order proofs are bounded because pdr did not close either
-of them within a few minutes, and k-induction would need invariants that tie
-the descriptor tables to the environment's records, which we have not
-written. Both units first clear their
-tables for one cycle per head cell, so the 16 or 17 cycles leave about ten
-for traffic, enough for a few packets of one flow. A fault that needs a
-longer run (for example several reuses of one head) is not covered.
+Epoch switch and table loads
+----------------------------
 
-The 2-cycle figure of ``a_release_progress`` is the checker's own. The
-specification states no such bound for the release scheduler. The bounded
-proof holds with 1, and we allow 2, which the release unit tests meet, so
-that a lost hand-off (F6 below) shows up within the proof's depth.
+A slice stamps the active epoch on a job in the cycle of its handshake, and
+the feeder carries the stamp on every window of the packet. The slice counts
+the packets it holds in each epoch, from the take to the departure of the
+verdict, and the table manager starts a load only while no slice counts a
+packet in its target epoch. The ``epoch`` proof checks all three together,
+and ``slice_epoch`` checks the slice alone with the active epoch free in
+every cycle, so that it holds however the table manager behaves. Both keep
+their own record of each packet by head cell (taken, the epoch at the take,
+last window seen) and compare the windows, the busy flags and every write
+of the table manager against it.
+
+The proofs cut the scan lanes, the chain resolver and the verdict unit, so
+the lookups after the window stage are not in them. Those take the epoch
+from the window's metadata through fixed delays. The verdict queue is fed by
+the cut verdict unit, so the environment assumes that a verdict leaves once
+per packet, after its last window, and carries its packet's stamp. The slice
+checker asserts that same verdict epoch (``a_verdict_epoch``) in every
+simulation, together with ``a_window_epoch``, ``a_context_epoch`` and
+``a_stamped_busy``, and the table manager checker has ``a_seed_idle_epoch``,
+``a_range_idle_epoch`` and ``a_switch_idle_epoch``. The proof watches the
+first seed slot and the first port range of each epoch. Every other slot is
+written under the same epoch term and differs only in its word address,
+which the free load makes reachable in any order. The width of the slice's
+epoch counts is not checked, because four head cells never fill them. They
+are 5 bits wide (``BUSY_W``), so a slice that holds 32 packets of one epoch
+would wrap its count to zero and report the epoch idle.
+
+``slice_epoch`` is bounded at 12 cycles. Its cover point
+``c_verdict_beside_other_epoch`` (a packet taken, scanned and given its
+verdict while a packet of the other epoch is in the slice) is first reached
+at cycle 8 in cover mode, so the bound holds a whole packet and four cycles
+more. pdr ran 13 minutes on it without deciding.
+
+The ``epoch`` proof fails. The table manager registers the busy flags of its
+target epoch one cycle late (``target_busy_q``), and in the idle cycle that
+takes ``TABLE_CTRL.start`` the target is still the epoch of the last load.
+After a good load that epoch is the active one, so the first cycle in
+``LOAD_WAIT_EPOCH`` looks at the active epoch's flags instead of the new
+target's. In the trace, two packets are taken in epoch 0 while a load into
+epoch 1 settles, the switch makes epoch 1 active, and the next start comes in
+the same cycle. The busy flag of epoch 1 is clear, so the stream into epoch 0
+starts one cycle later with both packets still in the slice. With its free
+length the load ends at once and switches to epoch 0 under them. With a real
+image the stream would first write the seeds and then the table words of
+epoch 0 while those packets read it. This needs a start within one cycle of
+the switch and no packet yet in the new epoch, and no test has hit it. The
+fix belongs in the table manager. abc pdr finds the same 16-cycle trace but
+took longer than the time-out on the loaded build machine, so the target
+runs bmc3 to 20 cycles until the fix is in.
+
+Urgent reads and the writer
+---------------------------
+
+An engine that is down to its last cell of look-ahead marks its read urgent.
+The arbiter serves urgent reads ahead of the others and round-robin among
+them, and a bank that the writer uses in a cycle grants nothing. The
+``arbiter`` proof bounds the wait of an urgent read to one grant to each
+other engine, counted in cycles when the writer leaves the bank free. The
+writer steers each new cell to the banks with the fewest urgent reads, but
+it never takes the same bank twice in a row while another list holds a cell,
+so the other cycles depend on the free lists.
+
+The ``urgent`` proof puts the writer, the arbiter and the packet buffer's own
+glue together, with the 8 banks and 10 engines of the full size and 2 cells
+a bank. The free lists are cut, and the environment assumes only what the
+free list proof shows: a list loses its offered cell only to a take, and
+then offers its spare. Cells come back at any time. Engines and egress start
+reading a cycle after reset, hold a read until it is granted, and egress is
+never urgent.
+
+The proof fails on the admission case of ``buffer_thin_bank``. A frame is
+admitted while banks 1, 2 and 4 hold cells, its first four beats empty banks
+1 and 4, and every later beat goes to bank 2, since inside a frame the
+writer takes the same bank again rather than stop. An urgent engine on bank
+2 then waits 12 cycles, behind grants to four other urgent engines and eight
+write cycles.
+
+The ``urgent_spread`` proof adds the assumption that three free lists offer
+a cell at every take, more than admission checks today (three banks at the
+frame start only). It fails as well, in 15 cycles. With three banks holding
+cells the writer has two banks to choose from on each beat, and it takes the
+one with fewer urgent reads, counted a cycle before the write. The trace
+keeps more urgent reads on the other bank, so bank 4 is written every other
+beat while an urgent engine waits on it, for 12 cycles, behind seven grants
+to other urgent engines and five write cycles. Keeping three banks in use is
+therefore not enough for the bound with ten engines. A run with all eight
+lists offering a cell at every take reached 14 cycles without a failure and
+was stopped after 13 minutes, so that case is open.
+
+Release and dispatch order
+--------------------------
+
+Both units pass links, verdicts and finishes through a read-modify-write
+pipeline over tables indexed by head cell, and both environments keep their
+own records by head cell. A full proof needs an invariant that ties each
+table entry to the environment's record of that head, including the
+operation in flight and the forwarded last write.
+
+We tried twice to close both proofs. abc pdr ran 25 minutes on each, at the
+sizes above, and ended undecided (release at frame 14, order at frame 13). It
+ran 25 minutes again with 1-bit generations and lengths, which shrinks the
+tables, and again decided neither (frames 14 and 12). k-induction cannot
+close without such an invariant, since a wrong table entry can sit unread
+for any number of cycles. So both proofs stay bounded, and their depth is chosen to hold the
+longest chain of dependent operations over the four head cells.
+
+That chain is one flow of four packets, each linked behind the one before,
+where each packet's release or finish makes the next one ready. In the
+release scheduler it takes four links, four verdicts and three releases
+through the hand-off queue. The cover point ``c_chain_released`` (three
+packets released after the predecessor they were linked behind) is first
+reached at cycle 16 in cover mode (smtbmc, yices), after the reset cycle and
+the four-cycle sweep, and the proof runs 17 cycles. In the order tables it
+takes four links and three finishes that each make the next packet
+eligible. ``c_chain_appended`` is first reached at cycle 14, and the proof
+runs 16. Every interleaving of links, verdicts and finishes that fits in the
+bound is checked, and F4 to F9 are all found within it. A fault that needs more than
+that (a head cell reused after its chain, or the generation of a head
+wrapping after four reuses) is not covered.
 
 Environment
 -----------
@@ -136,13 +303,13 @@ the neighbouring units guarantee:
   to become eligible, a packet gets at most one successor, and a packet is
   finished once, after its predecessor finished and after it became
   eligible.
-
-The urgent-read figure of the packet buffer (11 cycles, ``a_urgent_wait_bound``)
-is not proved. The arbiter proof shows that an urgent read gets the bank
-after at most one grant to each other engine, counted in cycles when the
-writer leaves that bank free. The remaining cycles depend on how often the
-writer holds the bank, and the known failure ``buffer_thin_bank`` shows a
-case where the writer holds it too often.
+- ``epoch``: a job names a head cell with no packet in the slice, and a
+  verdict leaves once per packet, after its last window, with its packet's
+  stamp. The host, the packet buffer and the registers are free, and so is
+  the image.
+- ``slice_epoch``: as ``epoch``, with the active epoch, the image
+  generations, the seeds and the table writes free.
+- ``urgent`` and ``urgent_spread``: as described above.
 
 Not proved
 ----------
@@ -156,6 +323,11 @@ Not proved
   dispatcher's ports. The order proof covers the flow order tables only.
 - Full proofs of release and dispatch order, which are bounded as stated
   above.
+- The epoch of the lookups after the window stage, and the width of the
+  slice's epoch counts at 32 packets in flight. The slice's epoch stamping
+  is proved to 12 cycles only, and the table manager's side of the epoch
+  switch fails as described above.
+- The 11-cycle urgent-read bound, which fails as described above.
 
 Four-state runs
 ---------------
@@ -178,8 +350,7 @@ checkers bound. A failed assertion fails the run.
      - passes
    * - ``dispatch_random``
      - ``mgd_dispatcher``
-     - known failure: the testbench drives unknown bits into ``flow_desc``
-       while it is valid
+     - passes
    * - ``flow_basic``
      - ``mgd_flow_tracker``
      - passes
@@ -261,12 +432,20 @@ of them from ``dv/formal/faults.txt`` (or the ids given), outside CI.
      - ``side``
      - the carry writes are drained in fixed slice order instead of
        round-robin
-     - not caught: the proof passes, so with two slices paced as assumed the
-       bound holds without the round-robin
+     - not caught, and no proof of the specified bound can catch it (see
+       below)
    * - F15
      - ``side``
      - a carry write waits while a completion is offered
      - ``a_carry_ack_bound``
+   * - F16
+     - ``slice_epoch``
+     - the feeder stamps a job with the idle epoch
+     - ``a_window_epoch``, ``a_context_epoch``
+   * - F17
+     - ``slice_epoch``
+     - the slice counts a taken job in the other epoch
+     - ``a_busy_covers``
 
 The assertions named ``i_`` are the invariants that make the free-list
 induction close, and each of them is a property of the unit in its own right
@@ -276,3 +455,15 @@ lost packet that none of the safety properties see, which is why
 ``a_release_progress`` was added. In four-state simulation with the checkers
 bound, F1 on ``buffer_small`` fails ``a_take_unused``, and F4 on
 ``release_random`` is stopped first by the testbench's own order check.
+
+F14 changes only which held write goes first. The side path drains one held
+write every cycle, and nothing else competes for that read. The carry pacer
+lets a slice write at most once in SLICES + 1 cycles (its checker's
+``a_spaced``), so when a write arrives each other slice has at most one
+write held, and none of them can write again before this write has gone.
+The write therefore waits for at most SLICES - 1 other drains in any order,
+and fixed order meets the SLICES + 2 bound just as round-robin does. The
+side proof with F14 applied passes at 2, 3 and 4 slices. Round-robin only
+matters to a slice that writes faster than the pacer allows, which the
+interface rules out, so F14 is equivalent with respect to the specified
+bound. It stays in the table as a fault that no proof catches.
