@@ -237,15 +237,21 @@ write cycles.
 
 The ``urgent_spread`` proof adds the assumption that three free lists offer
 a cell at every take, more than admission checks today (three banks at the
-frame start only). It fails as well, in 15 cycles. With three banks holding
-cells the writer has two banks to choose from on each beat, and it takes the
-one with fewer urgent reads, counted a cycle before the write. The trace
-keeps more urgent reads on the other bank, so bank 4 is written every other
-beat while an urgent engine waits on it, for 12 cycles, behind seven grants
-to other urgent engines and five write cycles. Keeping three banks in use is
-therefore not enough for the bound with ten engines. A run with all eight
-lists offering a cell at every take reached 14 cycles without a failure and
-was stopped after 13 minutes, so that case is open.
+frame start only). It fails as well, in 15 cycles. The writer takes bank 4
+on every other beat, each time because bank 4 had the fewest urgent reads a
+cycle before the take, and an urgent engine on bank 4 waits 12 cycles,
+behind seven grants to other urgent engines and five write cycles. A run
+with all eight lists offering a cell at every take fails in 15 cycles in the
+same way, with one urgent read on every bank at each choice, so the
+round-robin among tied banks comes back to the waiting engine's bank.
+
+Note that the environment lets an engine read in any cycle. A real engine
+learns each next cell from the read before it, two cycles later, so it reads
+in consecutive cycles only across a packet boundary, and both traces use
+engines that read nearly every cycle. The ``urgent`` trace is the case that
+``buffer_thin_bank`` shows with real engines. Whether real engines can make
+the ``urgent_spread`` trace is open, and a proof of the bound needs that
+read pattern in its environment.
 
 Release and dispatch order
 --------------------------
