@@ -8,13 +8,16 @@ class tb_axi_burst #(
   longint unsigned address;
   int unsigned length;
   longint ready_cycle;
+  bit error;
   longint serial;
   logic [DATA_W-1:0] data[$];
   logic [DATA_W/8-1:0] strobe[$];
 endclass
 
-// Slave memory: set latency, responses reordered across IDs, late write responses.
-// Write data becomes visible to reads only when its response is sent.
+// Slave memory: set latency, responses reordered across IDs, late write responses,
+// a window in which no response starts, and error responses. Write data becomes
+// visible to reads only when its response is sent, and a write answered with an
+// error is not written.
 class tb_axi_mem #(
     int unsigned DATA_W = 256,
     int unsigned ADDR_W = 40,
@@ -44,6 +47,18 @@ class tb_axi_mem #(
   bit hazard_check = 1;
   logic [DATA_W-1:0] fill = '0;
 
+  // Response stall: no read beat or write response starts from stall_from for
+  // stall_cycles cycles, while requests are still taken
+  longint stall_from = -1;
+  longint stall_cycles;
+
+  // Error responses (SLVERR), drawn per burst
+  int unsigned read_error_percent;
+  int unsigned write_error_percent;
+
+  // Write channels held off (awready and wready low) while set
+  bit writes_held;
+
   longint reads;
   longint writes;
   longint read_beats;
@@ -51,6 +66,9 @@ class tb_axi_mem #(
   longint reordered_reads;
   longint reordered_writes;
   int peak_outstanding;
+  longint read_errors_sent;
+  longint write_errors_sent;
+  longint stalled_responses;
   int errors;
   int print_limit = 10;
 
@@ -103,6 +121,10 @@ class tb_axi_mem #(
     write_word(address, word);
   endfunction
 
+  function int reads_outstanding();
+    return read_queue.size() + (read_current != null);
+  endfunction
+
   function int outstanding();
     return read_queue.size() + aw_queue.size() + response_queue.size() +
         (read_current != null) + (response_current != null);
@@ -128,6 +150,15 @@ class tb_axi_mem #(
   // in the first cycle after a reset of the master
   function void hold_ready(int cycles);
     ready_until = tb_cycle + cycles;
+  endfunction
+
+  function bit stalled();
+    return stall_from >= 0 && tb_cycle >= stall_from && tb_cycle < stall_from + stall_cycles;
+  endfunction
+
+  // Ends a stall at once, as a reset of the master does
+  function void end_stall();
+    if (stalled()) stall_cycles = tb_cycle - stall_from;
   endfunction
 
   local function bit ready_now();
@@ -178,6 +209,7 @@ class tb_axi_mem #(
       burst.address = longint'(vif.araddr);
       burst.length = vif.arlen;
       burst.ready_cycle = due(read_latency);
+      burst.error = read_error_percent > 0 && $urandom_range(99) < read_error_percent;
       burst.serial = serial;
       serial++;
       check_address("read", burst.address, burst.length, vif.arsize, vif.arburst);
@@ -239,6 +271,7 @@ class tb_axi_mem #(
       end
       burst.ready_cycle = due(write_latency) +
           (write_response_delay > 0 ? $urandom_range(write_response_delay) : 0);
+      burst.error = write_error_percent > 0 && $urandom_range(99) < write_error_percent;
       response_queue.push_back(burst);
     end
   endfunction
@@ -277,7 +310,7 @@ class tb_axi_mem #(
 
       // Write response; the data becomes visible now
       if (response_current != null && vif.bvalid && vif.bready) begin
-        commit(response_current);
+        if (!response_current.error) commit(response_current);
         response_current = null;
       end
 
@@ -285,7 +318,8 @@ class tb_axi_mem #(
       assemble_writes();
       if (outstanding() > peak_outstanding) peak_outstanding = outstanding();
 
-      if (read_current == null) begin
+      if (stalled() && (read_queue.size() > 0 || response_queue.size() > 0)) stalled_responses++;
+      if (read_current == null && !stalled()) begin
         int index = pick(0);
         if (index > 0) reordered_reads++;
         if (index >= 0) begin
@@ -294,35 +328,38 @@ class tb_axi_mem #(
           read_beat = 0;
         end
       end
-      if (read_current != null && (!vif.rvalid || vif.rready) && $urandom_range(
+      if (read_current != null && (!vif.rvalid || vif.rready) && !stalled() && $urandom_range(
               99
           ) < rvalid_percent) begin
         vif.rvalid <= 1'b1;
         vif.rid <= read_current.id;
         vif.rdata <= read_word(read_current.address + longint'(read_beat) * BYTES);
-        vif.rresp <= 2'b00;
+        vif.rresp <= read_current.error ? 2'b10 : 2'b00;
+        if (read_current.error && read_beat == 0) read_errors_sent++;
         vif.rlast <= read_beat == read_current.length;
       end else if (read_current == null || !vif.rvalid || vif.rready) begin
         vif.rvalid <= 1'b0;
       end
 
-      if (response_current == null) begin
+      if (response_current == null && !stalled()) begin
         int index = pick(1);
         if (index > 0) reordered_writes++;
         if (index >= 0) begin
           response_current = response_queue[index];
           response_queue.delete(index);
+          if (response_current.error) write_errors_sent++;
         end
       end
       vif.bvalid <= response_current != null;
       if (response_current != null) begin
         vif.bid   <= response_current.id;
-        vif.bresp <= 2'b00;
+        vif.bresp <= response_current.error ? 2'b10 : 2'b00;
       end
 
       vif.arready <= read_queue.size() < max_outstanding && ready_now();
-      vif.awready <= aw_queue.size() + response_queue.size() < max_outstanding && ready_now();
-      vif.wready  <= ready_now();
+      vif.awready <= aw_queue.size() + response_queue.size() < max_outstanding && ready_now() &&
+          !writes_held;
+      vif.wready <= ready_now() && !writes_held;
     end
   endtask
 endclass

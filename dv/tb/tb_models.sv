@@ -182,6 +182,8 @@ package mgd_tb_selftest_pkg;
     longint read_bursts;
     longint write_bursts;
     longint cross_id_reorders;
+    longint read_errors_seen;
+    longint write_errors_seen;
     int print_limit = 10;
 
     local burst_t pending_reads[$];
@@ -257,7 +259,11 @@ package mgd_tb_selftest_pkg;
             if (tb_cycle - burst.ready_cycle < min_read_latency)
               error($sformatf("read answered after %0d cycles", tb_cycle - burst.ready_cycle));
           end
-          if (vif.rdata !== expected) error($sformatf("read of %h returned wrong data", address));
+          if (vif.rresp != 2'b00) begin
+            if (burst.data.size() == 0) read_errors_seen++;
+          end else if (vif.rdata !== expected) begin
+            error($sformatf("read of %h returned wrong data", address));
+          end
           burst.data.push_back(vif.rdata);
           if (vif.rlast != (burst.data.size() == burst.length + 1))
             error($sformatf(
@@ -280,12 +286,18 @@ package mgd_tb_selftest_pkg;
           if (index != 0) cross_id_reorders++;
           if (tb_cycle - burst.ready_cycle < min_write_latency)
             error($sformatf("write answered after %0d cycles", tb_cycle - burst.ready_cycle));
-          for (int unsigned beat = 0; beat <= burst.length; beat++) begin
-            longint unsigned word = burst.address / BYTES + beat;
-            logic [DATA_W-1:0] value = reference.exists(word) ? reference[word] : '0;
-            for (int unsigned b = 0; b < BYTES; b++)
-            if (burst.strobe[beat][b]) value[8*b+:8] = burst.data[beat][8*b+:8];
-            reference[word] = value;
+
+          // A write answered with an error leaves the memory as it was
+          if (vif.bresp != 2'b00) begin
+            write_errors_seen++;
+          end else begin
+            for (int unsigned beat = 0; beat <= burst.length; beat++) begin
+              longint unsigned word = burst.address / BYTES + beat;
+              logic [DATA_W-1:0] value = reference.exists(word) ? reference[word] : '0;
+              for (int unsigned b = 0; b < BYTES; b++)
+              if (burst.strobe[beat][b]) value[8*b+:8] = burst.data[beat][8*b+:8];
+              reference[word] = value;
+            end
           end
           pending_writes.delete(index);
         end
@@ -835,6 +847,82 @@ module tb_models;
            "read-before-write-response gave %0d model errors, expected 1", dram_model.errors));
   endtask
 
+  // Response stall and error responses of the DRAM model
+  tb_axi_mem #(256, 40, 5) fault_model;
+  longint stall_handshakes;
+  always @(posedge clk) begin
+    if ((dram.rvalid && dram.rready || dram.bvalid && dram.bready) && fault_model != null &&
+        fault_model.stall_from >= 0 && tb_cycle >= fault_model.stall_from + 2 &&
+        tb_cycle < fault_model.stall_from + fault_model.stall_cycles)
+      stall_handshakes++;
+  end
+
+  task automatic axi_fault_test();
+    tb_axi_traffic #(256, 40, 5) traffic;
+    longint resumed;
+
+    fault_model = new("dram", dram);
+    fault_model.read_latency = 60;
+    fault_model.write_latency = 20;
+    fault_model.write_response_delay = 200;
+    fault_model.read_error_percent = 20;
+    fault_model.write_error_percent = 20;
+    traffic = new("dram traffic", dram);
+    traffic.ids = 8;
+    traffic.min_read_latency = 60;
+    traffic.min_write_latency = 20;
+    traffic.idle_bus();
+    fork
+      fault_model.run();
+    join_none
+    repeat (2) @(posedge clk);
+
+    // A stall of 2,000 cycles from cycle 600, inside the first write and read phases
+    fault_model.stall_from = 600;
+    fault_model.stall_cycles = 2000;
+    for (int round = 0; round < 3; round++) begin
+      traffic.write_phase(150);
+      traffic.read_phase(150);
+    end
+    resumed = fault_model.stall_from + fault_model.stall_cycles;
+
+    $display("dram: %0d reads, %0d writes, %0d read and %0d write errors sent, %0d stalled cycles",
+             fault_model.reads, fault_model.writes, fault_model.read_errors_sent,
+             fault_model.write_errors_sent, fault_model.stalled_responses);
+    if (traffic.errors + fault_model.errors != 0)
+      fail($sformatf("%0d traffic and %0d model errors", traffic.errors, fault_model.errors));
+    if (stall_handshakes != 0)
+      fail($sformatf("%0d responses taken inside the stall window", stall_handshakes));
+    if (fault_model.stalled_responses < 1000)
+      fail($sformatf("responses waited in only %0d cycles of the stall",
+                     fault_model.stalled_responses));
+    if (tb_cycle < resumed) fail("the traffic ended before the stall did");
+    if (fault_model.read_errors_sent == 0 || fault_model.write_errors_sent == 0)
+      fail("no error response was drawn");
+    if (traffic.read_errors_seen != fault_model.read_errors_sent ||
+        traffic.write_errors_seen != fault_model.write_errors_sent)
+      fail($sformatf("%0d read and %0d write errors seen, %0d and %0d sent",
+                     traffic.read_errors_seen, traffic.write_errors_seen,
+                     fault_model.read_errors_sent, fault_model.write_errors_sent));
+
+    // With the write channels held, no write is taken
+    fault_model.writes_held = 1;
+    repeat (3) @(posedge clk);
+    begin
+      longint writes_before = fault_model.writes;
+      fork
+        traffic.write_phase(4);
+        begin
+          repeat (200) @(posedge clk);
+          if (fault_model.writes != writes_before)
+            fail("a write was taken while the write channels were held");
+          fault_model.writes_held = 0;
+        end
+      join
+    end
+    if (traffic.errors + fault_model.errors != 0) fail("errors after the held writes");
+  endtask
+
   // AXI4-Lite driver against the register stand-in
   task automatic axil_test();
     tb_axil_master master = new("csr", csr);
@@ -903,6 +991,7 @@ module tb_models;
     case (test_name)
       "stream", "loss", "order_fault", "corrupt_fault", "reset": stream_test(test_name);
       "axi": axi_test();
+      "axi_faults": axi_fault_test();
       "axil": axil_test();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
