@@ -18,6 +18,24 @@ class tb_scoreboard;
   bit flows_ordered = 1;
   bit digest_checked;
 
+  // Scan verdicts of the packets the reference model scans: action, deciding statistics
+  // group (-1 for none) and qualifying events past the record
+  int verdict_action[int];
+  int verdict_group[int];
+  int verdict_unrecorded[int];
+
+  // Counters whose sum alone is fixed, where the specification allows either outcome
+  longint unsigned sum_value[$];
+  int sum_first[$];
+  int sum_second[$];
+
+  // Overload accounting: a packet with a verdict may instead take the overload policy,
+  // leaving unscanned (status 2) or, with may_drop, not at all
+  bit account_policy;
+  bit policy_may_drop;
+  bit unscanned[int];
+  int policy_drops;
+
   int matched_frames;
   int order_errors;
   int unknown_frames;
@@ -67,6 +85,14 @@ class tb_scoreboard;
     expected_low.delete();
     expected_high.delete();
     expected_alert.delete();
+    verdict_action.delete();
+    verdict_group.delete();
+    verdict_unrecorded.delete();
+    sum_value.delete();
+    sum_first.delete();
+    sum_second.delete();
+    unscanned.delete();
+    policy_drops = 0;
   endfunction
 
   // A frame beyond the pcap, such as a probe sent after a reset
@@ -143,6 +169,23 @@ class tb_scoreboard;
         if (index < 0 || index >= ingress.size())
           $fatal(1, "%s: frame %0d out of range", path, index);
         expect_drop(index, word);
+        flow_of[index] = flow;
+      end else if (kind == "verdict") begin
+        int action, group, unrecorded;
+        if ($sscanf(line, "%s %d %d %d %d", kind, index, action, group, unrecorded) != 5)
+          $fatal(1, "%s: bad line '%s'", path, line);
+        if (index < 0 || index >= ingress.size())
+          $fatal(1, "%s: frame %0d out of range", path, index);
+        verdict_action[index] = action;
+        verdict_group[index] = group;
+        verdict_unrecorded[index] = unrecorded;
+      end else if (kind == "counter_sum") begin
+        int first, second;
+        if ($sscanf(line, "%s %d %d %d", kind, value, first, second) != 4)
+          $fatal(1, "%s: bad line '%s'", path, line);
+        sum_value.push_back(value);
+        sum_first.push_back(first);
+        sum_second.push_back(second);
       end else if (kind == "counter") begin
         if ($sscanf(line, "%s %d %d", kind, index, value) != 3)
           $fatal(1, "%s: bad line '%s'", path, line);
@@ -173,6 +216,14 @@ class tb_scoreboard;
     end
     $fclose(fd);
     if (!digest_checked) $fatal(1, "%s has no digest of its pcap", path);
+  endfunction
+
+  // Frames that the model drops on their verdict may leave unscanned instead
+  function void allow_policy(bit may_drop);
+    account_policy  = 1;
+    policy_may_drop = may_drop;
+    foreach (verdict_action[index])
+    if (!expect_egress[index]) by_hash[ingress[index].hash()].push_back(index);
   endfunction
 
   // A frame the source could not deliver, or gave up at reset, is excused from the count
@@ -227,7 +278,10 @@ class tb_scoreboard;
     if (!flow_last.exists(flow) || candidate > flow_last[flow]) flow_last[flow] = candidate;
     matched[candidate] = 1;
     matched_frames++;
-    if (packet.tuser != expect_tuser[candidate]) begin
+    if (account_policy && verdict_action.exists(candidate) && packet.tuser[3:2] == 2'd2 &&
+        packet.tuser[1:0] == ingress[candidate].port) begin
+      unscanned[candidate] = 1;
+    end else if (!expect_egress[candidate] || packet.tuser != expect_tuser[candidate]) begin
       tuser_errors++;
       note($sformatf(
            "frame %0d left with tuser %h, expected %h",
@@ -276,8 +330,13 @@ class tb_scoreboard;
 
   function int final_check();
     missing = 0;
+    policy_drops = 0;
     foreach (ingress[i]) begin
       if (expect_egress[i] && !matched[i] && !excused[i]) begin
+        if (policy_may_drop && verdict_action.exists(i)) begin
+          policy_drops++;
+          continue;
+        end
         missing++;
         note($sformatf("frame %0d never left", i));
       end

@@ -34,6 +34,30 @@ module tb_top;
   localparam logic [15:0] REG_FLOW_SWEEP_INTERVAL = 16'h098;
   localparam int unsigned COUNTER_FLOW_SWEEP_FREED = 50;
 
+  // Counter indices of the scan, policy and alert accounting
+  localparam int unsigned COUNTER_TX = 4;
+  localparam int unsigned COUNTER_VERDICT = 21;
+  localparam int unsigned COUNTER_OVERLOAD_FORWARD = 25;
+  localparam int unsigned COUNTER_OVERLOAD_DROP = 26;
+  localparam int unsigned COUNTER_ALERT_WRITTEN = 31;
+  localparam int unsigned COUNTER_ALERT_DROPPED = 32;
+  localparam int unsigned COUNTER_TCP_GAP = 34;
+  localparam int unsigned COUNTER_TCP_RETRANSMIT = 35;
+  localparam int unsigned COUNTER_TCP_OVERLAP = 36;
+  localparam int unsigned COUNTER_UNRECORDED = 39;
+  localparam int unsigned COUNTER_FLOW_WRITEBACKS = 49;
+  localparam int unsigned COUNTER_TCP_INIT = 51;
+  localparam int unsigned COUNTER_TCP_IN_ORDER = 52;
+  localparam int unsigned COUNTER_ALERT_QUEUE_DROP = 54;
+  localparam int unsigned COUNTER_FLOW_WRITE_ERRORS = 57;
+  localparam int unsigned COUNTER_FLOW_OVERLOAD_FORWARD = 59;
+  localparam int unsigned COUNTER_FLOW_OVERLOAD_DROP = 60;
+  localparam int unsigned COUNTER_STAT_GROUP = 64;
+
+  // Below this many cells in use at most four banks can be full, so neither the
+  // 9,216-byte rule nor the three-bank rule can close ingress
+  localparam longint TREADY_ROOM_CELLS = 4096;
+
   // Records given back by the table sweep wait in a free list of this many entries, and
   // the sweep frees nothing more while it is full
   localparam longint unsigned FLOW_FREE_LIST = 128;
@@ -243,6 +267,39 @@ module tb_top;
   // Cycles after reset for which the flow index sweep holds ingress closed
   int index_rows = -1;
 
+  // DRAM responses held for dram_stall_cycles once this many frames are in
+  int dram_stall_after_frames = -1;
+  longint dram_stall_cycles = 2000;
+  longint reset_after_stall = -1;
+  bit dram_stall_started;
+  bit require_pending_reads;
+
+  // Packets that the overload policy may take instead of their scan, accounted for
+  // exactly at the end, and alert records that may be dropped as counted
+  bit account_policy;
+  bit alerts_may_drop;
+  int alerts_kept = -1;
+  bit alerted_frames[int];
+  int last_received;
+
+  // Host writes held off from the start of traffic until every frame has left, so
+  // that release and egress are seen not to wait on the alert DMA
+  bit host_hold_writes;
+  bit host_released_after_egress;
+
+  // Ingress ready low at a frame start only while the buffer may be short of room. The
+  // cells in use are bounded from the ports by beats in less beats out, so a dropped
+  // frame's cells count until the end.
+  bit tready_room_check;
+  bit ingress_in_frame;
+  bit first_beat_last_cycle;
+  longint beats_in;
+  longint beats_out;
+  int closed_run;
+  int closed_without_room;
+  longint first_closed_without_room = -1;
+  longint longest_closed_run;
+
   // Policy settings, written after every reset
   bit flow_seeds;
   bit no_image;
@@ -277,6 +334,30 @@ module tb_top;
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     wait (tb_cycle > watchdog_cycles);
     $fatal(1, "watchdog: no finish within %0d cycles", watchdog_cycles);
+  end
+
+  always @(posedge clk) begin
+    if (egress.tvalid && egress.tready) beats_out++;
+    if (ingress.tvalid && ingress.tready) beats_in++;
+    if (tready_room_check && rst_n && source != null && source.delivered > 0 &&
+        ingress.tvalid && !ingress.tready && !first_beat_last_cycle &&
+        beats_in - beats_out < TREADY_ROOM_CELLS) begin
+      closed_run++;
+      if (closed_run > longest_closed_run) longest_closed_run = closed_run;
+      if (closed_run == 3) begin
+        closed_without_room++;
+        if (first_closed_without_room < 0) first_closed_without_room = tb_cycle;
+      end
+    end else begin
+      closed_run = 0;
+    end
+    first_beat_last_cycle = ingress.tvalid && ingress.tready && !ingress_in_frame;
+    if (ingress.tvalid && ingress.tready) ingress_in_frame = !ingress.tlast;
+    if (!rst_n) begin
+      ingress_in_frame = 0;
+      beats_in = 0;
+      beats_out = 0;
+    end
   end
 
   // No port takes or offers a transfer while the block is in reset or settling after it
@@ -470,6 +551,7 @@ module tb_top;
           end
         end
         scoreboard.expected_alert.delete(index);
+        alerted_frames[index] = 1;
       end
       ring_consumer = (ring_consumer + 2) % ring_entries;
       registers.write(REG_RING_CONSUMER, ring_consumer);
@@ -522,6 +604,17 @@ module tb_top;
         fail($sformatf(
              "counter %0d is %0d, expected %0d", index, value, scoreboard.expected_counter[index]));
     end
+    foreach (scoreboard.sum_value[i]) begin
+      longint unsigned first, second;
+      registers.read_counter(scoreboard.sum_first[i], first);
+      registers.read_counter(scoreboard.sum_second[i], second);
+      $display("counters %0d and %0d are %0d and %0d, expected to add up to %0d",
+               scoreboard.sum_first[i], scoreboard.sum_second[i], first, second,
+               scoreboard.sum_value[i]);
+      if (first + second != scoreboard.sum_value[i])
+        fail($sformatf("counters %0d and %0d add up to %0d, expected %0d", scoreboard.sum_first[i],
+                       scoreboard.sum_second[i], first + second, scoreboard.sum_value[i]));
+    end
     foreach (scoreboard.expected_low[index]) begin
       longint unsigned value;
       registers.read_counter(index, value);
@@ -536,7 +629,7 @@ module tb_top;
   // Flow tracker counters, shown for the cases that check only some of them
   task automatic show_flow_counters();
     string text = "";
-    for (int index = 40; index <= 58; index++) begin
+    for (int index = 40; index <= 61; index++) begin
       longint unsigned value;
       registers.read_counter(index, value);
       text = {text, $sformatf(" %0d:%0d", index, value)};
@@ -557,6 +650,7 @@ module tb_top;
   task automatic assert_reset();
     @(negedge clk);
     rst_n = 1'b0;
+    dram_model.end_stall();
     source.flush();
     sink.flush();
     dram_model.flush();
@@ -651,11 +745,153 @@ module tb_top;
       overload_when_due();
       if (coalesce_count != 0 || coalesce_time != 0) check_coalescing();
       if (!ring_hold) drain_alerts();
-      if (!source.finished() || scoreboard.outstanding() > 0) quiet_since = tb_cycle;
+      stall_dram_when_due();
+      if (host_model.writes_held && source.finished() && scoreboard.outstanding() == 0 &&
+          !scoreboard.policy_may_drop) begin
+        host_model.writes_held = 0;
+        host_released_after_egress = 1;
+        $display("host writes let go at cycle %0d, with every frame out", tb_cycle);
+      end
+      if (!source.finished() || scoreboard.outstanding() > 0 && !scoreboard.policy_may_drop ||
+          sink.received.size() != last_received)
+        quiet_since = tb_cycle;
+      last_received = sink.received.size();
       if (tb_cycle - quiet_since > quiet_limit) break;
       if (reset_at >= 0 && tb_cycle >= reset_at) break;
       if (reset_after_frames >= 0 && source.delivered >= reset_after_frames) break;
+      if (reset_after_stall >= 0 && dram_stall_started &&
+          tb_cycle >= dram_model.stall_from + reset_after_stall)
+        break;
     end
+  endtask
+
+  task automatic stall_dram_when_due();
+    if (dram_stall_after_frames < 0 || dram_stall_started) return;
+    if (source.delivered < dram_stall_after_frames) return;
+    dram_stall_started = 1;
+    dram_model.stall_from = tb_cycle;
+    dram_model.stall_cycles = dram_stall_cycles;
+    $display("dram responses held from cycle %0d for %0d cycles, %0d frames in, %0d bursts outstanding",
+             tb_cycle, dram_stall_cycles, source.delivered, dram_model.outstanding());
+  endtask
+
+  // Every packet with a scan verdict in the model either was scanned and got exactly
+  // that verdict, or took the overload policy. The counters must agree with what
+  // came out, and so must the alert counts.
+  task automatic check_policy_accounting();
+    longint unsigned value;
+    longint unsigned verdicts[4];
+    longint unsigned groups[32];
+    longint unsigned tx[4];
+    longint unsigned forwarded = 0, unrecorded = 0, scanned_tcp = 0, alerting = 0;
+    longint unsigned unsure = 0, unsure_alerting = 0;
+    longint unsigned forward_count, drop_count, flow_forward, flow_drop, tcp_cases = 0;
+    verdicts = '{default: 0};
+    groups = '{default: 0};
+    tx = '{default: 0};
+    foreach (scoreboard.ingress[i]) begin
+      if (scoreboard.excused[i]) continue;
+      if (scoreboard.matched[i]) tx[scoreboard.ingress[i].port]++;
+      if (!scoreboard.verdict_action.exists(i)) continue;
+      if (scoreboard.matched[i] && scoreboard.unscanned.exists(i)) begin
+        forwarded++;
+        if (alerted_frames.exists(i)) fail($sformatf("frame %0d left unscanned but alerted", i));
+        continue;
+      end
+      if (!scoreboard.matched[i] && scoreboard.policy_may_drop) begin
+        // Not out: an overload drop, or its own drop verdict. An alert record shows
+        // that it was scanned.
+        if (scoreboard.expect_egress[i]) continue;
+        if (!alerted_frames.exists(i)) begin
+          unsure++;
+          continue;
+        end
+      end
+      verdicts[scoreboard.verdict_action[i]]++;
+      if (scoreboard.verdict_group[i] >= 0) groups[scoreboard.verdict_group[i]]++;
+      unrecorded += scoreboard.verdict_unrecorded[i];
+      if (scoreboard.verdict_action[i] != 0) alerting++;
+      scanned_tcp++;
+    end
+    registers.read_counter(COUNTER_OVERLOAD_FORWARD, forward_count);
+    registers.read_counter(COUNTER_OVERLOAD_DROP, drop_count);
+    registers.read_counter(COUNTER_FLOW_OVERLOAD_FORWARD, flow_forward);
+    registers.read_counter(COUNTER_FLOW_OVERLOAD_DROP, flow_drop);
+    $display("overload policy: %0d forwarded unscanned, %0d dropped, %0d drops unresolved; counters 25 %0d, 26 %0d, 59 %0d, 60 %0d",
+             forwarded, scoreboard.policy_drops, unsure, forward_count, drop_count, flow_forward,
+             flow_drop);
+    if (forward_count != forwarded)
+      fail($sformatf("counter 25 is %0d, %0d packets left unscanned", forward_count, forwarded));
+    if (flow_forward > forward_count || flow_drop > drop_count)
+      fail("the tracker's overload counts (59, 60) exceed the policy's (25, 26)");
+    if (!scoreboard.policy_may_drop) begin
+      if (drop_count != 0 || flow_drop != 0)
+        fail($sformatf("overload drops counted (26 %0d, 60 %0d) with fail_closed clear",
+                       drop_count, flow_drop));
+    end else begin
+      registers.read_counter(COUNTER_VERDICT + 2, value);
+      if (forwarded != 0) fail($sformatf("%0d packets forwarded unscanned with fail_closed set",
+                                         forwarded));
+      if (drop_count + value != scoreboard.policy_drops + unsure + verdicts[2] ||
+          drop_count < scoreboard.policy_drops)
+        fail($sformatf("counters 26 (%0d) and 23 (%0d) do not account for %0d overload drops and %0d unresolved drops",
+                       drop_count, value, scoreboard.policy_drops, unsure + verdicts[2]));
+    end
+
+    for (int action = 0; action < 4; action++) begin
+      registers.read_counter(COUNTER_VERDICT + action, value);
+      if (scoreboard.policy_may_drop && action == 2) continue;
+      if (value != verdicts[action])
+        fail($sformatf("counter %0d is %0d, %0d scanned packets had that verdict",
+                       COUNTER_VERDICT + action, value, verdicts[action]));
+    end
+    for (int port = 0; port < 4; port++) begin
+      registers.read_counter(COUNTER_TX + port, value);
+      if (value != tx[port])
+        fail($sformatf("counter %0d is %0d, %0d frames left on port %0d", COUNTER_TX + port,
+                       value, tx[port], port));
+    end
+    foreach (groups[group]) begin
+      registers.read_counter(COUNTER_STAT_GROUP + group, value);
+      if (!scoreboard.policy_may_drop && value != groups[group])
+        fail($sformatf("counter %0d is %0d, %0d scanned packets decided by group %0d",
+                       COUNTER_STAT_GROUP + group, value, groups[group], group));
+    end
+    registers.read_counter(COUNTER_UNRECORDED, value);
+    if (!scoreboard.policy_may_drop && value != unrecorded)
+      fail($sformatf("counter 39 is %0d, expected %0d", value, unrecorded));
+    begin
+      int unsigned cases[5] = '{COUNTER_TCP_INIT, COUNTER_TCP_IN_ORDER, COUNTER_TCP_GAP,
+                                COUNTER_TCP_OVERLAP, COUNTER_TCP_RETRANSMIT};
+      foreach (cases[i]) begin
+        registers.read_counter(cases[i], value);
+        tcp_cases += value;
+      end
+    end
+    if (tcp_cases < scanned_tcp || tcp_cases > scanned_tcp + unsure)
+      fail($sformatf("%0d scanned TCP packets by the TCP case counters, %0d to %0d by egress",
+                     tcp_cases, scanned_tcp, scanned_tcp + unsure));
+    check_alert_accounting(alerting, unsure);
+  endtask
+
+  // Alert records written (31) or dropped (32, 54), against the scanned packets whose
+  // verdict writes one
+  task automatic check_alert_accounting(longint unsigned alerting, longint unsigned unsure = 0);
+    longint unsigned written, dropped, queue_dropped;
+    registers.read_counter(COUNTER_ALERT_WRITTEN, written);
+    registers.read_counter(COUNTER_ALERT_DROPPED, dropped);
+    registers.read_counter(COUNTER_ALERT_QUEUE_DROP, queue_dropped);
+    $display("alert records: %0d to write, %0d written, %0d dropped on the ring, %0d on the queue, %0d read from the ring",
+             alerting, written, dropped, queue_dropped, alerts_seen);
+    if (written != alerts_seen)
+      fail($sformatf("counter 31 is %0d, %0d records read from the ring", written, alerts_seen));
+    if (written + dropped + queue_dropped < alerting ||
+        written + dropped + queue_dropped > alerting + unsure)
+      fail($sformatf("%0d alert records written or dropped, %0d scanned packets alert",
+                     written + dropped + queue_dropped, alerting));
+    if (alerts_kept >= 0 && (written != alerts_kept || dropped != 0))
+      fail($sformatf("%0d records written and %0d dropped on the ring, expected %0d and 0",
+                     written, dropped, alerts_kept));
   endtask
 
   task automatic open_case(string name);
@@ -716,8 +952,39 @@ module tb_top;
     if (ring_hold) begin
       if (alerts_seen != written)
         fail($sformatf("%0d alert records in a full ring, expected %0d", alerts_seen, written));
-    end else if (scoreboard.expected_alert.num() != 0) begin
+    end else if (scoreboard.expected_alert.num() != 0 && !account_policy && !alerts_may_drop) begin
       fail($sformatf("%0d expected alert records never arrived", scoreboard.expected_alert.num()));
+    end
+    if (account_policy) begin
+      check_policy_accounting();
+    end else if (alerts_may_drop) begin
+      longint unsigned alerting = 0;
+      foreach (scoreboard.verdict_action[i]) if (scoreboard.verdict_action[i] != 0) alerting++;
+      if (scoreboard.verdict_action.num() == 0) fail("no verdicts in the expectation to count alerts by");
+      check_alert_accounting(alerting);
+    end
+    if (host_hold_writes && !host_released_after_egress)
+      fail("frames were still in the block with host writes held, so egress waited on the alert DMA");
+    if (dram_stall_after_frames >= 0) begin
+      $display("dram stall: %0d cycles with responses waiting", dram_model.stalled_responses);
+      if (!dram_stall_started) fail("the DRAM stall never started");
+      else if (dram_model.stalled_responses == 0)
+        fail("no DRAM response waited in the stall, so it tested nothing");
+    end
+    if (tready_room_check) begin
+      $display("ingress ready low with fewer than %0d cells in use: %0d times, longest run %0d cycles",
+               TREADY_ROOM_CELLS, closed_without_room, longest_closed_run);
+      if (closed_without_room != 0)
+        fail($sformatf("ingress ready low for 3 cycles or more at %0d with fewer than %0d cells in use",
+                       first_closed_without_room, TREADY_ROOM_CELLS));
+    end
+    if (dram_model.write_error_percent == 100) begin
+      longint unsigned writebacks, write_errors;
+      registers.read_counter(COUNTER_FLOW_WRITEBACKS, writebacks);
+      registers.read_counter(COUNTER_FLOW_WRITE_ERRORS, write_errors);
+      if (writebacks == 0 || write_errors != writebacks)
+        fail($sformatf("%0d write-backs and %0d write errors with every write answered SLVERR",
+                       writebacks, write_errors));
     end
     if (source.lost.size() + lost_before_reset != 0)
       fail($sformatf("%0d frames lost at the MAC source", source.lost.size() + lost_before_reset));
@@ -727,6 +994,18 @@ module tb_top;
     lost_before_reset = 0;
     if (sink.protocol_errors + dram_model.errors + host_model.errors + registers.errors != 0)
       fail("bus protocol errors");
+    if (account_policy) begin
+      for (int index = 4; index <= 7; index++) scoreboard.expected_counter.delete(index);
+      for (int index = 21; index <= 26; index++) scoreboard.expected_counter.delete(index);
+      begin
+        int unsigned skipped[8] = '{31, 32, 34, 35, 36, 39, 51, 52};
+        foreach (skipped[i]) scoreboard.expected_counter.delete(skipped[i]);
+      end
+      for (int index = 64; index < 96; index++) scoreboard.expected_counter.delete(index);
+    end else if (alerts_may_drop) begin
+      scoreboard.expected_counter.delete(31);
+      scoreboard.expected_counter.delete(32);
+    end
     check_counters();
     check_scan_profile();
     check_slices();
@@ -768,6 +1047,15 @@ module tb_top;
     void'($value$plusargs("flow_sweep_interval=%d", flow_sweep_interval));
     void'($value$plusargs("overload_frame=%d", overload_frame));
     ring_hold = $test$plusargs("ring_hold");
+    void'($value$plusargs("dram_stall_after_frames=%d", dram_stall_after_frames));
+    void'($value$plusargs("dram_stall_cycles=%d", dram_stall_cycles));
+    void'($value$plusargs("reset_after_stall=%d", reset_after_stall));
+    require_pending_reads = $test$plusargs("require_pending_reads");
+    account_policy = $test$plusargs("account_policy");
+    alerts_may_drop = $test$plusargs("alerts_may_drop");
+    void'($value$plusargs("alerts_kept=%d", alerts_kept));
+    host_hold_writes = $test$plusargs("host_hold_writes");
+    tready_room_check = $test$plusargs("tready_room_check");
     no_image = $test$plusargs("no_image");
     fail_closed = $test$plusargs("fail_closed");
 
@@ -789,6 +1077,8 @@ module tb_top;
     if ($value$plusargs("dram_write_response_delay=%d", value))
       dram_model.write_response_delay = value;
     if ($value$plusargs("dram_reorder=%d", value)) dram_model.reorder = value != 0;
+    if ($value$plusargs("dram_read_error=%d", value)) dram_model.read_error_percent = value;
+    if ($value$plusargs("dram_write_error=%d", value)) dram_model.write_error_percent = value;
     host_model.read_latency = 200;
     host_model.write_latency = 100;
     host_model.write_response_delay = 200;
@@ -825,6 +1115,8 @@ module tb_top;
     if (idle_after >= 0) source.hold_from = idle_after + 1;
     source.hold_wire = idle_cycles > 0;
     if (overload_frame >= 0) source.hold_from = overload_frame;
+    if (account_policy) scoreboard.allow_policy(fail_closed);
+    host_model.writes_held = host_hold_writes;
     if (sink_stall > 0) begin
       sink_ready_percent = sink.ready_percent;
       sink.ready_percent = 0;
@@ -846,7 +1138,7 @@ module tb_top;
 
     // Reset in mid-traffic. Every port is offered a transfer in the first cycle after it:
     // an ARP frame on ingress, a register write and read, and the memory models' ready.
-    if (reset_at >= 0 || reset_after_frames >= 0) begin
+    if (reset_at >= 0 || reset_after_frames >= 0 || reset_after_stall >= 0) begin
       logic [31:0] status;
       tb_packet probe[$];
       string next_case;
@@ -860,6 +1152,10 @@ module tb_top;
       $display("reset at cycle %0d with %0d frames in and %0d DRAM writes", tb_cycle,
                source.delivered, dram_model.writes);
       lost_before_reset = source.lost.size();
+      if (dram_model.stalled())
+        $display("reset inside the DRAM stall with %0d reads outstanding", dram_model.reads_outstanding());
+      if (require_pending_reads && (!dram_model.stalled() || dram_model.reads_outstanding() == 0))
+        fail("no flow record read was outstanding at the reset");
       assert_reset();
       void'(scoreboard.overtaken_at_reset());
       foreach (frames[i]) scoreboard.excuse(frames[i]);
@@ -894,6 +1190,7 @@ module tb_top;
 
       reset_at = -1;
       reset_after_frames = -1;
+      reset_after_stall = -1;
       configure_ring();
       apply_settings();
       if (!no_image) start_table_load(image_length);

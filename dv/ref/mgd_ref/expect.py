@@ -44,6 +44,7 @@ UNRECORDED = 39
 FLOW_LOOKUPS, FLOW_HITS, FLOW_MISSES, FLOW_JOINS = 40, 41, 42, 43
 FLOW_NEW, FLOW_TIMEOUTS = 45, 46
 FLOW_SWEEP_FREED = 50
+FLOW_STALE_RESTART = 61
 
 # Flow records of the make pnr build, which both top-level testbenches use, and the
 # entries of the free list that holds records given back by the table sweep
@@ -84,6 +85,9 @@ class CaseSettings:
     idle_after: int | None = None
     sweep_after: int | None = None
     overload_frames: frozenset = frozenset()
+    verdicts: bool = False
+    stale_frames: frozenset = frozenset()
+    returning_may_restart: bool = False
 
 
 @dataclass
@@ -94,6 +98,7 @@ class FrameOutcome:
     tuser: int = 0
     reason: str = ""
     alert: bytes = b""
+    verdict: tuple | None = None
 
 
 @dataclass
@@ -102,6 +107,8 @@ class CaseOutcome:
     frames: list = field(default_factory=list)
     counters: dict = field(default_factory=dict)
     ranges: dict = field(default_factory=dict)
+    sums: list = field(default_factory=list)
+    returning: int = 0
 
     def count(self, index, amount=1):
         self.counters[index] = self.counters.get(index, 0) + amount
@@ -168,6 +175,13 @@ def expect_case(pcap, signatures, port_ranges, tracking=False, image_gen=1,
         payload = descriptor.payload(frame.data)
         if settings.idle_after is not None and frame.index == settings.idle_after + 1:
             flows.expire()
+        if frame.index in settings.stale_frames:
+            flows.mark_stale(descriptor.flow_key())
+        if (settings.returning_may_restart and settings.sweep_after is not None
+                and frame.index > settings.sweep_after
+                and descriptor.flow_key() in flows.swept_keys
+                and descriptor.flow_key() not in flows.flows):
+            outcome.returning += 1
         generation = image_gen
         if settings.epoch_after is not None and frame.index > settings.epoch_after:
             generation = image_gen + 1
@@ -213,17 +227,21 @@ def expect_case(pcap, signatures, port_ranges, tracking=False, image_gen=1,
             else:
                 outcome.count(ALERTS_DROPPED)
         flag = flows.complete(decision, verdict.action)
+        verdict_line = (verdict.action, verdict.stat_group if verdict.matched else -1,
+                        verdict.unrecorded)
         if verdict.action in (ACTION_DROP, ACTION_DROP_FLOW):
             outcome.frames.append(FrameOutcome(frame.index, decision.flow_id, False,
-                                               reason="verdict", alert=alert))
+                                               reason="verdict", alert=alert,
+                                               verdict=verdict_line))
         elif flag in (DROP_FLOW_FLAG, DROPPED_RANGE):
             outcome.frames.append(FrameOutcome(frame.index, decision.flow_id, False,
-                                               reason=flag, alert=alert))
+                                               reason=flag, alert=alert, verdict=verdict_line))
         else:
             status = STATUS_ALERTED if verdict.action == ACTION_ALERT else STATUS_SCANNED
             outcome.count(TX_FRAMES + port)
             outcome.frames.append(FrameOutcome(frame.index, decision.flow_id, True,
-                                               status << 2 | port, alert=alert))
+                                               status << 2 | port, alert=alert,
+                                               verdict=verdict_line))
 
     if tracking:
         outcome.count(TCP_GAPS, flows.counts["gap"])
@@ -238,7 +256,19 @@ def expect_case(pcap, signatures, port_ranges, tracking=False, image_gen=1,
         outcome.count(FLOW_TCP_IN_ORDER, flows.counts[IN_ORDER])
         outcome.count(FLOW_COLLISIONS, flows.collisions)
         outcome.count(FLOW_TIMEOUTS, flows.timeouts)
+        outcome.count(FLOW_STALE_RESTART, flows.stale_restarts)
         low, high = flows.sweep_freed_range()
+
+        # A returning flow that restarts in place counts as a timeout, not as a new flow,
+        # and its entry is not freed, so the sweep may free that many fewer
+        if outcome.returning:
+            outcome.sums.append(((FLOW_NEW, FLOW_TIMEOUTS),
+                                 outcome.counters[FLOW_NEW] + outcome.counters[FLOW_TIMEOUTS]))
+            outcome.ranges[FLOW_TIMEOUTS] = (outcome.counters[FLOW_TIMEOUTS],
+                                             outcome.counters[FLOW_TIMEOUTS] + outcome.returning)
+            outcome.ranges[FLOW_NEW] = (outcome.counters[FLOW_NEW] - outcome.returning,
+                                        outcome.counters[FLOW_NEW])
+            low = max(0, low - outcome.returning)
         if low == high:
             outcome.count(FLOW_SWEEP_FREED, high)
         else:
@@ -283,6 +313,9 @@ def write_expectations(outcome, path, pcap_name, sigs_name, tracking, digest, se
             lines.append(f"drop {frame.index} {frame.flow} {frame.reason}")
         if frame.alert:
             lines.append(f"alert {frame.index} {frame.alert.hex()}")
+        if settings is not None and settings.verdicts and frame.verdict is not None:
+            lines.append(f"verdict {frame.index} {frame.verdict[0]} {frame.verdict[1]} "
+                         f"{frame.verdict[2]}")
 
     # Every counter of the block that this traffic can move, zero included
     listed = set(range(0, 40)) | set(range(STAT_GROUPS, STAT_GROUPS + 32))
@@ -305,11 +338,15 @@ def write_expectations(outcome, path, pcap_name, sigs_name, tracking, digest, se
             listed |= {FLOW_HITS, FLOW_MISSES, FLOW_JOINS}
         if settings.sweep_after is not None:
             listed |= {FLOW_SWEEP_FREED}
+        if settings.stale_frames:
+            listed |= {FLOW_STALE_RESTART}
     for index in sorted(listed - timing_dependent):
         if index in outcome.ranges:
             lines.append(f"counter_range {index} {outcome.ranges[index][0]} {outcome.ranges[index][1]}")
         else:
             lines.append(f"counter {index} {outcome.counters.get(index, 0)}")
+    for indices, total in outcome.sums:
+        lines.append(f"counter_sum {total} {' '.join(str(index) for index in indices)}")
     Path(path).write_text("\n".join(lines) + "\n")
 
 
@@ -363,10 +400,19 @@ NEW_CASES = {
     "flow_new_4096_full": CaseSettings(sigs="flow"),
     "flow_timeout": CaseSettings(sigs="flow", idle_after=3),
     "flow_unscanned": CaseSettings(sigs="flow", overload_frames=frozenset({3})),
-    "flow_pool_recycle": CaseSettings(sigs="flow", sweep_after=5023),
+    "flow_pool_recycle": CaseSettings(sigs="flow", sweep_after=5023, returning_may_restart=True),
     "flow_timeout_return": CaseSettings(sigs="flow", sweep_after=4),
     "flow_random_1": CaseSettings(sigs="flow"),
     "flow_random_2": CaseSettings(sigs="flow"),
+    "flow_evict_write_error": CaseSettings(sigs="flow", pcap="flow_evict_remiss",
+                                          stale_frames=frozenset({5001})),
+    "flow_reset_pending": CaseSettings(sigs="flow"),
+    "flow_reset_pending_resume": CaseSettings(sigs="flow"),
+    "flow_dram_slow": CaseSettings(sigs="flow", verdicts=True),
+    "flow_new_drop": CaseSettings(sigs="flow", verdicts=True),
+    "flow_alert_rate": CaseSettings(sigs="flow", verdicts=True),
+    "flow_rate_small": CaseSettings(sigs="flow", pcap="rate_small"),
+    "flow_imix_stall": CaseSettings(sigs="sparse", pcap="imix_1024_flows", verdicts=True),
     "ring_full": CaseSettings(pcap="short_sigs", tracking=False, ring_entries=8),
     "no_image_open": CaseSettings(pcap="split_chunk", tracking=False, scanning="no_image"),
     "no_image_closed": CaseSettings(pcap="split_chunk", tracking=False, scanning="no_image",

@@ -98,6 +98,9 @@ class FlowModel:
     collisions: int = 0
     timeouts: int = 0
     timed_out: set = field(default_factory=set)
+    stale_restarts: int = 0
+    stale: set = field(default_factory=set)
+    swept_keys: set = field(default_factory=set)
     carry_refusals: int = 0
     drop_flow_drops: int = 0
     dropped_range_drops: int = 0
@@ -111,6 +114,15 @@ class FlowModel:
         """Every flow has been idle past the timeout, and restarts when it comes back."""
         self.timed_out = set(self.flows)
 
+    def mark_stale(self, key):
+        """The flow's record was last written back with an error response.
+
+        Its next lookup restarts the flow in place, as a timeout does, and is counted
+        apart from new flows and timeouts.
+        """
+        if key in self.flows:
+            self.stale.add(key)
+
     def sweep(self, keys=None):
         """The table sweep frees the records of idle flows (all of them by default).
 
@@ -119,6 +131,7 @@ class FlowModel:
         """
         if keys is None:
             freed = self.records_in_use
+            self.swept_keys |= set(self.flows)
             self.flows.clear()
             self.timed_out.clear()
             self.records_in_use = 0
@@ -130,6 +143,7 @@ class FlowModel:
             freed = 0
             for key in keys:
                 if self.flows.pop(key, None) is not None:
+                    self.swept_keys.add(key)
                     self.timed_out.discard(key)
                     self.records_in_use -= 1
                     freed += 1
@@ -154,6 +168,13 @@ class FlowModel:
         if not self.tracking:
             key = ("packet", self.next_flow_id)
         state = self.flows.get(key)
+        if state is not None and key in self.stale:
+            self.stale.discard(key)
+            self.timed_out.discard(key)
+            state = FlowState(state.flow_id)
+            self.flows[key] = state
+            self.by_id[state.flow_id] = state
+            self.stale_restarts += 1
         if state is not None and key in self.timed_out:
             self.timed_out.discard(key)
             state = FlowState(state.flow_id)

@@ -1192,6 +1192,90 @@ def flow_new_4096_full_cases(fill=8090, burst=4096, jumbos=8):
     return frames
 
 
+# Cases of the revised flow tracker, engine slice and alert path
+
+def flow_group(count, base, rng, dport=80):
+    """TCP flows with sources 172.base.x.y, spread over the four ports."""
+    return [TcpFlow(f"172.{base + (index >> 16)}.{(index >> 8) & 0xFF}.{index & 0xFF}",
+                    "198.51.100.1", 20000 + (index & 0x7FFF), dport, seq=rng.getrandbits(32),
+                    port=index % 4) for index in range(count)]
+
+
+def minimum_segment(flow, head=b"", note=""):
+    """A 64-byte frame on the wire, its 6-byte payload starting with head."""
+    payload = head + FILLER[:MIN_TCP_PAYLOAD - len(head)]
+    frame = flow.segment(payload, note=note)
+    assert len(frame.data) == MIN_FRAME
+    return frame
+
+
+def flow_reset_pending_cases(count=1200, fresh=1200):
+    # Before the reset every flow ends in the first half of SPLITSIG, then comes back
+    # through a miss while the testbench holds the DRAM responses, so misses are open
+    # and dirty ways are cached when the reset comes. After it, new flows take the same
+    # records from the pool's counter, and the old flows send the second half.
+    rng = random.Random(131)
+    old = flow_group(count, 16, rng)
+    before = [flow.segment(filler(rng, 12) + b"SPLI", note="first half") for flow in old]
+    before += [flow.segment(filler(rng, 12), note="misses on its record") for flow in old]
+    new = flow_group(fresh, 17, rng)
+    after = [flow.segment(b"TSIG" + filler(rng, 12), note="new flow on a used record")
+             for flow in new]
+    after += [flow.segment(b"TSIG" + filler(rng, 12), note="old flow, new after the reset")
+              for flow in old]
+    after += [flow.segment(filler(rng, 12) + b"EVIL", note="new flow goes on") for flow in new]
+    after += [flow.segment(b"CODE" + filler(rng, 12), note="split drop on a used record")
+              for flow in new[:64]]
+    return before, after
+
+
+def flow_dram_slow_cases(count=2048, rounds=3, new_every=3):
+    # Returning flows miss the 1,024-entry cache of the make pnr build on every round, so
+    # every packet but the new flows needs a record read. Signatures stay inside one
+    # packet, so a packet's verdict does not depend on which earlier packets were scanned.
+    rng = random.Random(137)
+    flows = flow_group(count, 20, rng)
+    fresh = iter(flow_group(count, 22, rng))
+
+    def head(index, round_number):
+        slot = (index + round_number) % 16
+        return b"%&@" if slot == 0 else b"Zq#" if slot == 8 else b""
+
+    frames = [minimum_segment(flow, head(index, 0), "new flow") for index, flow in
+              enumerate(flows)]
+    for round_number in range(1, rounds + 1):
+        for index, flow in enumerate(flows):
+            frames.append(minimum_segment(flow, head(index, round_number), "misses"))
+            if index % new_every == new_every - 1:
+                frames.append(minimum_segment(next(fresh), head(index, 5), "new flow"))
+    return frames
+
+
+def flow_new_drop_cases(fill=1024, count=4096):
+    # New flows at line rate after the cache is full, so each one evicts a dirty record,
+    # three in four with a drop verdict that records a dropped range
+    rng = random.Random(139)
+    frames = []
+    for index, flow in enumerate(flow_group(fill + count, 24, rng)):
+        frames.append(minimum_segment(flow, b"" if index % 4 == 3 else b"%&@",
+                                      "fills the cache" if index < fill else "evicts"))
+    return frames
+
+
+def flow_alert_rate_cases(count=256, rounds=16):
+    # Every packet alerts (Zq#), 64-byte frames back to back over flows that stay cached
+    rng = random.Random(149)
+    flows = flow_group(count, 26, rng)
+    return [minimum_segment(flow, b"Zq#", "alerts") for _ in range(rounds) for flow in flows]
+
+
+def rate_small_cases(count=64, rounds=64):
+    # Minimum-size frames back to back over flows that stay cached, no signature
+    rng = random.Random(151)
+    flows = flow_group(count, 28, rng)
+    return [minimum_segment(flow) for _ in range(rounds) for flow in flows]
+
+
 # Rate cases
 
 def new_flow_cases(count=4096):
@@ -1299,6 +1383,13 @@ def main():
     write_case("flow_timeout_return", flow_timeout_return_cases(), written)
     write_case("flow_random_1", flow_random_cases(1), written)
     write_case("flow_random_2", flow_random_cases(2), written)
+    before, after = flow_reset_pending_cases()
+    write_case("flow_reset_pending", before, written)
+    write_case("flow_reset_pending_resume", after, written)
+    write_case("flow_dram_slow", flow_dram_slow_cases(), written)
+    write_case("flow_new_drop", flow_new_drop_cases(), written)
+    write_case("flow_alert_rate", flow_alert_rate_cases(), written)
+    write_case("rate_small", rate_small_cases(), written)
     write_signatures("corner", CORNER_SIGNATURES, CORNER_PORT_RANGES, written)
     write_signatures("flow", FLOW_SIGNATURES, CORNER_PORT_RANGES, written)
     write_signatures("sparse", SPARSE_SIGNATURES, [], written)
