@@ -442,3 +442,60 @@ def test_sweep_count_exact_when_the_list_holds_every_flow():
         model.lookup(segment(0, b"x", port=port), b"x")
     model.sweep()
     assert model.sweep_freed_range() == (3, 3)
+
+
+def test_stale_record_restarts_in_place():
+    model = FlowModel(records=4)
+    first, _ = feed(model, 0, b"....SPLI")
+    model.mark_stale(segment(0, b"x").flow_key())
+    decision, _ = feed(model, 8, b"TSIG")
+    assert decision.case == FIRST and decision.carry_in == b""
+    assert decision.flow_id == first.flow_id
+    assert (model.stale_restarts, model.new_flows, model.timeouts) == (1, 1, 0)
+
+    # Only the next lookup restarts
+    decision, _ = feed(model, 12, b"more")
+    assert decision.case == IN_ORDER and model.stale_restarts == 1
+
+
+def test_stale_mark_of_an_unknown_flow_is_ignored():
+    model = FlowModel(records=4)
+    model.mark_stale(segment(0, b"x", port=9).flow_key())
+    decision, _ = feed(model, 0, b"x", port=9)
+    assert decision.case == FIRST
+    assert (model.stale_restarts, model.new_flows) == (0, 1)
+
+
+def test_write_error_case_expects_one_restart():
+    outcome, _ = expect.expect_named_case(
+        CASES, "flow_evict_write_error", "flow_evict_remiss",
+        expect.NEW_CASES["flow_evict_write_error"], {})
+    assert outcome.counters[expect.FLOW_STALE_RESTART] == 1
+    assert outcome.counters[expect.FLOW_NEW] == 5001
+    # The second half finds no carry, so SPLITSIG is not found
+    assert outcome.counters.get(expect.ALERTS_WRITTEN, 0) == 0
+
+
+def test_returning_flows_may_restart_in_place():
+    outcome, _ = expect.expect_named_case(
+        CASES, "flow_pool_recycle", "flow_pool_recycle",
+        expect.NEW_CASES["flow_pool_recycle"], {})
+    assert outcome.returning == 24
+    total = outcome.counters[expect.FLOW_NEW] + outcome.counters[expect.FLOW_TIMEOUTS]
+    assert outcome.sums == [((expect.FLOW_NEW, expect.FLOW_TIMEOUTS), total)]
+    assert outcome.ranges[expect.FLOW_TIMEOUTS] == (0, 24)
+    low, high = outcome.ranges[expect.FLOW_SWEEP_FREED]
+    assert low == max(expect.FLOW_FREE_LIST, total - expect.FLOW_RECORDS) - 24
+
+
+def test_verdict_lines_for_policy_accounting(tmp_path):
+    settings = expect.NEW_CASES["flow_alert_rate"]
+    outcome, pcap = expect.expect_named_case(CASES, "flow_alert_rate", "flow_alert_rate",
+                                             settings, {})
+    path = tmp_path / "case.expect"
+    expect.write_expectations(outcome, path, pcap.name, "flow.sigs", True,
+                              expect.case_digest(pcap), settings)
+    verdicts = [line.split() for line in path.read_text().splitlines()
+                if line.startswith("verdict ")]
+    assert len(verdicts) == 4096
+    assert all(line[2] == str(expect.ACTION_ALERT) for line in verdicts)
