@@ -8,7 +8,10 @@ it. DR-01 to DR-11 came from the first review. DR-12 was found while the plan
 was being fixed, and DR-13 to DR-15 are hazards the plan already handled that
 still need a test. DR-16 to DR-21 came from a second review of the plan and
 the requirements. The matching tables, outputs, carry and flow placement were
-then revised, and a review of that revision gave DR-22 to DR-26.
+then revised, and a review of that revision gave DR-22 to DR-26. A review
+of the flow tracker's cache tags in a RAM, the 32 packets a slice keeps in
+flight and the deeper queue in front of the tracker gave DR-27 to DR-30.
+The design as built already handled DR-29 and DR-30.
 
 A test named here exists in the repository. A test marked "known failure"
 is registered and listed in ``dv/known_failures.txt`` with the reason it
@@ -239,3 +242,47 @@ responses.
        a new flow, and windows that start before the first valid byte are
        masked.
      - ``test_matcher.py`` (``test_dr26_*``), ``slice_review_carry``, ``slice_continue_split``, ``top_flow_syn_carry``
+   * - DR-27
+     - A reset came while a cache way waited for a DRAM read. With the tags
+       in a RAM, the way stayed valid and pending after reset, the index clear
+       gave its record to a new flow, and that flow's lookup joined a miss
+       whose read ID no longer existed and waited for ever. A way left valid
+       but not pending gave a new flow the old flow's key and carry.
+     - high
+     - Every tag row is written invalid, with its ownership fields cleared,
+       during the index clear after reset, before ingress opens.
+     - ``top_flow_reset_pending`` (reset 1,500 cycles into a DRAM stall with
+       record reads outstanding and dirty ways, then 1,200 new flows on the
+       same records and the old flows again)
+   * - DR-28
+     - With DRAM at 400 ns, 32 misses carry about 80 Mpps against 148.8 Mpps.
+       The buffer passed its threshold, but the packets the policy would take
+       waited behind thousands of descriptors that each needed a record read,
+       the buffer filled and the MAC lost frames the block never counted.
+     - high
+     - Past ``OVERLOAD_THRESHOLD`` a lookup that misses the cache takes the
+       overload policy at the tracker's head, with no DRAM read and no way
+       (counters 59 and 60). Order holds, because a flow with an unreleased
+       packet keeps its cache entry.
+     - ``top_dram_slow_open``, ``top_dram_slow_closed`` (DRAM at 400 ns,
+       returning flows that miss at line rate, every frame and counter
+       accounted for), ``top_dram_stall_imix`` (DRAM responses held for
+       2,000 cycles under IMIX at line rate)
+   * - DR-29
+     - At 148.8 Mpps of new TCP flows that each evict a dirty record, the
+       check, the dropped-range read at completion and the write-back would
+       take three reads a packet from one array, above its port's rate.
+     - medium
+     - None needed. The dropped range has its own array.
+     - ``top_flow_new_drop`` (4,096 new flows at line rate, each evicting a
+       dirty record, three in four with a drop verdict)
+   * - DR-30
+     - Every 64-byte packet at 148.8 Mpps alerts, 9.5 GB/s of records against
+       6.4 GB/s of the host master. If the alert DMA held verdicts back,
+       release would stop and the buffer would fill.
+     - high
+     - None needed. Records wait in a 64-record queue, and a record that
+       finds it full is dropped and counted (counter 54). No verdict waits.
+     - ``top_alert_line_rate`` and ``top_alert_line_rate_ten`` (every packet
+       alerts with host writes held until every frame has left: 65 records
+       written and the rest counted in counter 54)

@@ -49,6 +49,96 @@ verdict a target, with the failure lines of each target that failed. They
 are also kept in ``build/ci/verdicts.txt``, and each target's own output in
 ``build/ci/``.
 
+Top-level tests
+---------------
+
+The top-level testbench (``dv/tb``) plays a pcap through the MAC source at
+line rate, or at the rate a test asks for, and checks every frame that leaves
+against the reference model's expectation: its bytes, its egress ``tuser``,
+per-flow order, the alert records in the ring and the counters. A frame that
+the MAC source cannot hold because ingress stayed closed is lost at the
+source, and every test fails on such a loss unless it says otherwise.
+
+Where the buffer can pass ``OVERLOAD_THRESHOLD`` the model cannot tell which
+packets the overload policy takes, so with ``+account_policy`` a packet with
+a scan verdict in the model may leave unscanned instead (status 2), or with
+``CONTROL.fail_closed`` not leave at all. Every frame must then be accounted
+for exactly, and the counters are checked against what came out:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Counters
+     - Check
+   * - 25, 59
+     - counter 25 equals the packets that left unscanned, and 59 is at most
+       25 (the tracker's share of the overload policy)
+   * - 26, 60, 23
+     - with ``fail_closed`` clear, 26 and 60 are 0. With it set, 26 plus
+       the drop verdicts (23) equal the frames that did not leave, and 60 is
+       at most 26
+   * - 21 to 24, 39, 64 to 95
+     - the model's verdicts of the packets that were scanned
+   * - 4 to 7
+     - the frames that left on each port
+   * - 34 to 36, 51, 52
+     - the TCP cases add up to the scanned TCP packets
+   * - 31, 32, 54
+     - 31 equals the records read from the ring, and 31, 32 and 54 add up
+       to the scanned packets whose verdict writes a record
+
+With ``+alerts_may_drop`` alone, the frames are checked exactly and only the
+alert records are accounted for that way. ``+tready_room_check`` fails a test
+in which ingress ``tready`` stays low for three cycles or more while the
+beats in less the beats out are below 4,096 cells, because with at most four
+banks full neither admission rule can close ingress. The bound counts a
+dropped frame's cells until the end, so it can only let a stall pass, never
+fail a correct one. The DRAM model can hold its responses for a window
+(``+dram_stall_after_frames``, ``+dram_stall_cycles``), answer ``SLVERR``
+(``+dram_read_error``, ``+dram_write_error``, in percent) and hold the write
+channels. ``tb_models_axi_faults`` checks these against the traffic
+generator.
+
+.. list-table:: Stress and rate cases
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``top_dram_stall_imix``
+     - ten slices, IMIX at line rate over 1,024 flows, DRAM responses held
+       for 2,000 cycles after frame 900, overload accounting and the ready
+       check
+   * - ``top_flow_evict_remiss``, ``top_flow_evict_remiss_late``
+     - 5,000 new flows at line rate, each evicting a dirty record, with the
+       DRAM at 150 ns and write responses up to 40 or up to 1,000 cycles
+       late. No loss and the model's outcome exactly
+   * - ``top_flow_pool_recycle``
+     - two waves of new flows over the ``make pnr`` pool. A returning flow
+       may restart in place or come back as a new flow, so ``FLOW_NEW`` and
+       ``FLOW_TIMEOUTS`` are checked as a sum
+   * - ``top_flow_reset_pending``
+     - reset 1,500 cycles into a DRAM stall, failing unless record reads were
+       outstanding, then new flows on the same records and the old flows,
+       exactly as the model after a reset (DR-27)
+   * - ``top_dram_slow_open``, ``top_dram_slow_closed``
+     - DRAM at 400 ns, 10,238 packets at 148.8 Mpps, most of them missing
+       the cache, with overload accounting (DR-28)
+   * - ``top_flow_write_error``
+     - every DRAM write answered ``SLVERR``: the evicted flow restarts
+       (``FLOW_STALE_RESTART``), and counter 57 equals the write-backs
+   * - ``top_flow_new_drop``
+     - 4,096 new flows at 148.8 Mpps, each evicting a dirty record, three in
+       four with a drop verdict (DR-29)
+   * - ``top_alert_line_rate``, ``top_alert_line_rate_ten``
+     - every 64-byte packet alerts at 148.8 Mpps with host writes held until
+       every frame has left: 65 records written, the rest in counter 54
+       (DR-30)
+   * - ``top_rate_small``
+     - two slices, 4,096 minimum-size frames over 64 cached flows at
+       148.8 Mpps, no loss
+
 Coverage
 --------
 
