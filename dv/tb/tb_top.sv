@@ -959,7 +959,8 @@ module tb_top;
       check_policy_accounting();
     end else if (alerts_may_drop) begin
       longint unsigned alerting = 0;
-      foreach (scoreboard.verdict_action[i]) if (scoreboard.verdict_action[i] != 0) alerting++;
+      foreach (scoreboard.verdict_action[i])
+      if (scoreboard.verdict_action[i] != 0 && !scoreboard.excused[i]) alerting++;
       if (scoreboard.verdict_action.num() == 0) fail("no verdicts in the expectation to count alerts by");
       check_alert_accounting(alerting);
     end
@@ -980,8 +981,15 @@ module tb_top;
     end
     if (dram_model.write_error_percent == 100) begin
       longint unsigned writebacks, write_errors;
-      registers.read_counter(COUNTER_FLOW_WRITEBACKS, writebacks);
-      registers.read_counter(COUNTER_FLOW_WRITE_ERRORS, write_errors);
+
+      // The aging sweep can still be writing back, so a write-back counted before its
+      // response is read again once the DRAM model has answered it
+      for (int attempt = 0; attempt < 5; attempt++) begin
+        registers.read_counter(COUNTER_FLOW_WRITEBACKS, writebacks);
+        registers.read_counter(COUNTER_FLOW_WRITE_ERRORS, write_errors);
+        if (write_errors == writebacks) break;
+        repeat (2000) @(posedge clk);
+      end
       if (writebacks == 0 || write_errors != writebacks)
         fail($sformatf("%0d write-backs and %0d write errors with every write answered SLVERR",
                        writebacks, write_errors));
