@@ -68,6 +68,7 @@ class tb_axi_mem #(
   int peak_outstanding;
   longint read_errors_sent;
   longint write_errors_sent;
+  longint write_errors_taken;
   longint stalled_responses;
   int errors;
   int print_limit = 10;
@@ -123,6 +124,10 @@ class tb_axi_mem #(
 
   function int reads_outstanding();
     return read_queue.size() + (read_current != null);
+  endfunction
+
+  function int writes_outstanding();
+    return aw_queue.size() + response_queue.size() + (response_current != null);
   endfunction
 
   function int outstanding();
@@ -311,6 +316,7 @@ class tb_axi_mem #(
       // Write response; the data becomes visible now
       if (response_current != null && vif.bvalid && vif.bready) begin
         if (!response_current.error) commit(response_current);
+        else write_errors_taken++;
         response_current = null;
       end
 

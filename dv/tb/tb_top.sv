@@ -981,18 +981,24 @@ module tb_top;
     end
     if (dram_model.write_error_percent == 100) begin
       longint unsigned writebacks, write_errors;
+      longint taken_before, taken_after, in_flight;
 
-      // The aging sweep can still be writing back, so a write-back counted before its
-      // response is read again once the DRAM model has answered it
-      for (int attempt = 0; attempt < 5; attempt++) begin
-        registers.read_counter(COUNTER_FLOW_WRITEBACKS, writebacks);
-        registers.read_counter(COUNTER_FLOW_WRITE_ERRORS, write_errors);
-        if (write_errors == writebacks) break;
-        repeat (2000) @(posedge clk);
-      end
-      if (writebacks == 0 || write_errors != writebacks)
-        fail($sformatf("%0d write-backs and %0d write errors with every write answered SLVERR",
-                       writebacks, write_errors));
+      // The aging sweep goes on writing back, so the counters are held against the
+      // error responses the DRAM model gave around the reads, and the write-backs
+      // still without a response
+      taken_before = dram_model.write_errors_taken;
+      registers.read_counter(COUNTER_FLOW_WRITE_ERRORS, write_errors);
+      taken_after = dram_model.write_errors_taken;
+      in_flight = dram_model.writes_outstanding();
+      registers.read_counter(COUNTER_FLOW_WRITEBACKS, writebacks);
+      $display("write errors: %0d counted, %0d to %0d given by the DRAM model; %0d write-backs, %0d writes outstanding",
+               write_errors, taken_before, taken_after, writebacks, in_flight);
+      if (taken_after == 0 || write_errors + 2 < taken_before || write_errors > taken_after)
+        fail($sformatf("%0d write errors counted, the DRAM model answered %0d to %0d with SLVERR",
+                       write_errors, taken_before, taken_after));
+      if (writebacks < write_errors || writebacks > write_errors + in_flight + 2)
+        fail($sformatf("%0d write-backs against %0d write errors and %0d writes outstanding",
+                       writebacks, write_errors, in_flight));
     end
     if (source.lost.size() + lost_before_reset != 0)
       fail($sformatf("%0d frames lost at the MAC source", source.lost.size() + lost_before_reset));
