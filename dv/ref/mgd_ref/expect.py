@@ -412,7 +412,7 @@ NEW_CASES = {
     "flow_new_drop": CaseSettings(sigs="flow", verdicts=True),
     "flow_alert_rate": CaseSettings(sigs="flow", verdicts=True),
     "flow_rate_small": CaseSettings(sigs="flow", pcap="rate_small"),
-    "flow_imix_stall": CaseSettings(sigs="sparse", pcap="imix_1024_flows", verdicts=True),
+    "flow_imix_stall": CaseSettings(sigs="sparse", pcap="imix_1024_warm", verdicts=True),
     "ring_full": CaseSettings(pcap="short_sigs", tracking=False, ring_entries=8),
     "no_image_open": CaseSettings(pcap="split_chunk", tracking=False, scanning="no_image"),
     "no_image_closed": CaseSettings(pcap="split_chunk", tracking=False, scanning="no_image",

@@ -1269,6 +1269,14 @@ def flow_alert_rate_cases(count=256, rounds=16):
     return [minimum_segment(flow, b"Zq#", "alerts") for _ in range(rounds) for flow in flows]
 
 
+def imix_warm_cases(warm=2048):
+    # The IMIX case behind new flows that fill the context cache with dirty records,
+    # so that every IMIX flow evicts one and the DRAM sees writes and reads
+    rng = random.Random(157)
+    frames = [minimum_segment(flow, note="fills the cache") for flow in flow_group(warm, 30, rng)]
+    return frames + imix_cases(1024, 1200, seed=23)
+
+
 def rate_small_cases(count=64, rounds=64):
     # Minimum-size frames back to back over flows that stay cached, no signature
     rng = random.Random(151)
@@ -1390,6 +1398,7 @@ def main():
     write_case("flow_new_drop", flow_new_drop_cases(), written)
     write_case("flow_alert_rate", flow_alert_rate_cases(), written)
     write_case("rate_small", rate_small_cases(), written)
+    write_case("imix_1024_warm", imix_warm_cases(), written)
     write_signatures("corner", CORNER_SIGNATURES, CORNER_PORT_RANGES, written)
     write_signatures("flow", FLOW_SIGNATURES, CORNER_PORT_RANGES, written)
     write_signatures("sparse", SPARSE_SIGNATURES, [], written)
