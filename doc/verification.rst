@@ -107,9 +107,11 @@ generator.
    * - Test
      - Case
    * - ``top_dram_stall_imix``
-     - ten slices, IMIX at line rate over 1,024 flows, DRAM responses held
-       for 2,000 cycles after frame 900, overload accounting and the ready
-       check
+     - ten slices, 2,048 new flows that fill the context cache, then IMIX at
+       line rate over 1,024 flows that each evict a dirty record, with the
+       DRAM responses held for 2,000 cycles from frame 2,650, overload
+       accounting and the ready check. It fails unless a response waited in
+       the stall
    * - ``top_flow_evict_remiss``, ``top_flow_evict_remiss_late``
      - 5,000 new flows at line rate, each evicting a dirty record, with the
        DRAM at 150 ns and write responses up to 40 or up to 1,000 cycles
