@@ -127,7 +127,7 @@ responses.
        read stale DRAM data.
      - high
      - The miss waits for the write response.
-     - ``make model`` (both models), ``flow_evict_remiss`` (delayed write responses), ``top_flow_evict_remiss`` (known failure, new flows paced by the DRAM model's 64 outstanding writes when write responses are up to 1,000 cycles late)
+     - ``make model`` (both models), ``flow_evict_remiss`` (delayed write responses), ``top_flow_evict_remiss`` and ``top_flow_evict_remiss_late`` (known failures, frames lost at the MAC source on the two-slice build, with write responses up to 40 and up to 1,000 cycles late)
    * - DR-14
      - An epoch switch while a jumbo is mid-scan and its flow's next packet
        waits.
@@ -266,8 +266,9 @@ responses.
        packet keeps its cache entry.
      - ``top_dram_slow_open``, ``top_dram_slow_closed`` (DRAM at 400 ns,
        returning flows that miss at line rate, every frame and counter
-       accounted for), ``top_dram_stall_imix`` (DRAM responses held for
-       2,000 cycles under IMIX at line rate)
+       accounted for; known failures, ingress closes with the buffer nearly
+       empty and the MAC source loses frames), ``top_dram_stall_imix`` (DRAM
+       responses held for 2,000 cycles under IMIX at line rate)
    * - DR-29
      - At 148.8 Mpps of new TCP flows that each evict a dirty record, the
        check, the dropped-range read at completion and the write-back would
@@ -275,7 +276,8 @@ responses.
      - medium
      - None needed. The dropped range has its own array.
      - ``top_flow_new_drop`` (4,096 new flows at line rate, each evicting a
-       dirty record, three in four with a drop verdict)
+       dirty record, three in four with a drop verdict; known failure, frames
+       lost at the MAC source on the two-slice build)
    * - DR-30
      - Every 64-byte packet at 148.8 Mpps alerts, 9.5 GB/s of records against
        6.4 GB/s of the host master. If the alert DMA held verdicts back,
@@ -285,4 +287,6 @@ responses.
        finds it full is dropped and counted (counter 54). No verdict waits.
      - ``top_alert_line_rate`` and ``top_alert_line_rate_ten`` (every packet
        alerts with host writes held until every frame has left: 65 records
-       written and the rest counted in counter 54)
+       written and the rest counted in counter 54). The two-slice test is a
+       known failure on its latency bound, because two slices fall behind
+       the line rate of minimum-size frames
