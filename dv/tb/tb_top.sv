@@ -287,9 +287,9 @@ module tb_top;
   bit host_hold_writes;
   bit host_released_after_egress;
 
-  // Ingress ready low at a frame start only while the buffer may be short of room. The
-  // cells in use are bounded from the ports by beats in less beats out, so a dropped
-  // frame's cells count until the end.
+  // Ingress ready low for three cycles or more only while the buffer may be short of
+  // room. The cells in use are bounded from the ports by beats in less beats out, so a
+  // dropped frame's cells count until the end.
   bit tready_room_check;
   bit ingress_in_frame;
   bit first_beat_last_cycle;
