@@ -1,11 +1,14 @@
 #!/usr/bin/env bash
 # Synthesis, layout and equivalence check of one block, results in build/pnr/NAME
 #
-# usage: pnr.sh NAME TOP LIST [LIST ..] [-G PARAM=VALUE ..] [-U UTILIZATION]
-# PNR_SDC names other constraints than syn/mgd.sdc, for a trial.
+# usage: pnr.sh NAME TOP LIST [LIST ..] [-G PARAM=VALUE ..] [-D MACRO ..] [-U UTILIZATION]
+#        [-S OVERLAY]
+# -D defines a macro ahead of the package (MGD_CFG_PNR for the make pnr
+# sizes), and -S reads constraints after syn/mgd.sdc. PNR_SDC names other
+# constraints than both, for a trial.
 set -euo pipefail
 
-usage="usage: pnr.sh NAME TOP LIST [LIST ..] [-G PARAM=VALUE ..] [-U UTILIZATION]"
+usage="usage: pnr.sh NAME TOP LIST [LIST ..] [-G PARAM=VALUE ..] [-D MACRO ..] [-U UTILIZATION] [-S OVERLAY]"
 name=${1:?$usage}
 top=${2:?$usage}
 shift 2
@@ -23,11 +26,15 @@ out=$root/build/pnr/$name
 
 lists=()
 params=()
+defines=()
 utilization=
+overlay=
 while [ $# -gt 0 ]; do
   case $1 in
     -G) params+=("$2"); shift 2 ;;
+    -D) defines+=("$2"); shift 2 ;;
     -U) utilization=$2; shift 2 ;;
+    -S) overlay=$2; shift 2 ;;
     *) lists+=("$1"); shift ;;
   esac
 done
@@ -68,6 +75,9 @@ expand_list() {
   done <"$1"
 }
 {
+  for define in "${defines[@]}"; do
+    echo "+define+$define"
+  done
   case ${lists[0]} in
     rtl/mgd_top*.f) ;;
     *) echo rtl/mgd_pkg.sv; expand_list rtl/common/common.f ;;
@@ -76,6 +86,14 @@ expand_list() {
     expand_list "$list"
   done
 } >"$out/sources.f"
+
+# Constraints of synthesis and layout
+constraints=$out/constraints.sdc
+if [ -n "${PNR_SDC:-}" ]; then
+  cp "$PNR_SDC" "$constraints"
+else
+  cat syn/mgd.sdc ${overlay:+"$overlay"} >"$constraints" || fail "missing constraints"
+fi
 
 param_flags=()
 for param in "${params[@]}"; do
@@ -120,7 +138,7 @@ done
 # Synthesis, with the inner stages kept for the equivalence check
 synth_start=$(date +%s)
 measure synthesis "$gatesyn" --run-record "$out/synth.json" \
-  --top "$top" "${lib_flags[@]}" --sdc "${PNR_SDC:-syn/mgd.sdc}" --threads "$cores" \
+  --top "$top" "${lib_flags[@]}" --sdc "$constraints" --threads "$cores" \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
   --same-polarity --stages "$out/eq/stages" "${box_flags[@]}" "${param_flags[@]}" \
   -o "$out/eq/netlist.v" -f "$out/sources.f" >"$out/synth.log" 2>&1 \
@@ -134,7 +152,7 @@ flow_args=(
   -f "$flow_home/Makefile" DESIGN_CONFIG="$root/pnr/config.mk" WORK_HOME="$out/flow"
   FLOW_HOME="$flow_home" OPENROAD_EXE="$laypnr" NUM_CORES="$cores"
   PNR_BLOCK="$top" PNR_NETLIST="$out/eq/netlist.v" PNR_UTILIZATION="$utilization"
-  PNR_MACRO_LEFS="$macro_lefs" PNR_MACRO_LIBS="$macro_libs" PNR_SDC="$(realpath "${PNR_SDC:-syn/mgd.sdc}")"
+  PNR_MACRO_LEFS="$macro_lefs" PNR_MACRO_LIBS="$macro_libs" PNR_SDC="$constraints"
 )
 layout_start=$(date +%s)
 measure layout make "${flow_args[@]}" >"$out/layout.log" 2>&1 \
@@ -148,11 +166,26 @@ results=$out/flow/results/asap7/$top/base
 reports=$out/flow/reports/asap7/$top/base
 logs=$out/flow/logs/asap7/$top/base
 declare -A figure
-for key in setup_WC hold_WC setup_BC hold_BC unrouted_nets cells macros die_um die_area_um2; do
+for key in setup_WC hold_WC setup_BC hold_BC unrouted_nets cells registers macros die_um die_area_um2; do
   value=$(awk -v key="$key" '$1 == key { print $2 }' "$reports/signoff.txt" 2>/dev/null)
   [[ $value =~ ^-?[0-9][0-9.x]*$ ]] || fail "no $key in $reports/signoff.txt"
   figure[$key]=$value
 done
+for key in setup_path_WC hold_path_WC setup_path_BC hold_path_BC; do
+  value=$(awk -v key="$key" '$1 == key && NF == 3 { print $2 " to " $3 }' "$reports/signoff.txt" 2>/dev/null)
+  [ -n "$value" ] || fail "no $key in $reports/signoff.txt"
+  figure[$key]=$value
+done
+
+# RAM bits of the placed macros, by the shape of each master
+grep -q '^macro_masters' "$reports/signoff.txt" || fail "no macro_masters in $reports/signoff.txt"
+ram_bits=$(awk '
+  FILENAME ~ /shapes.txt$/ { split($3, shape, "x"); bits[$1] = shape[1] * shape[2]; next }
+  $1 == "macro_masters" { n = split($2, masters, ","); for (i = 1; i <= n; i++) {
+    if (!(masters[i] in bits)) { print "unknown " masters[i]; exit }
+    total += bits[masters[i]] } }
+  END { printf "%d", total }' ${macro_lefs:+"$out/macros/shapes.txt"} "$reports/signoff.txt")
+[[ $ram_bits =~ ^[0-9]+$ ]] || fail "RAM bits: $ram_bits"
 drc=$(python3 -c 'import json, sys; print(json.load(open(sys.argv[1]))["detailedroute__route__drc_errors"])' \
   "$logs/5_2_route.json") || fail "no DRC count in $logs/5_2_route.json"
 [ -f "$reports/5_route_drc.rpt" ] || fail "missing $reports/5_route_drc.rpt"
@@ -191,10 +224,11 @@ verdict=$(sed -n 's/.*Verdict: \([A-Z-]*\) (exit \([0-9]*\)).*/\1/p' "$out/eq.lo
 
 # Summary: name|top|synthesis cells|layout cells|macros|die (um)|die area
 # (um2)|setup WC|hold WC|setup BC|hold BC (ps)|DRC|unrouted nets|equivalence|
-# synthesis s|layout s|equivalence s|total s|peak MB
+# synthesis s|layout s|equivalence s|total s|peak MB|registers|RAM bits|
+# worst setup and hold paths at WC and BC
 peak=$(awk '{ if ($2 > peak) peak = $2 } END { printf "%d", peak / 1024 }' "$out/memory.txt")
 seconds=$(($(date +%s) - start))
-echo "$name|$top|$synth_cells|${figure[cells]}|${figure[macros]}|${figure[die_um]}|${figure[die_area_um2]}|${figure[setup_WC]}|${figure[hold_WC]}|${figure[setup_BC]}|${figure[hold_BC]}|$drc|${figure[unrouted_nets]}|$verdict|$synth_seconds|$layout_seconds|$eq_seconds|$seconds|$peak" \
+echo "$name|$top|$synth_cells|${figure[cells]}|${figure[macros]}|${figure[die_um]}|${figure[die_area_um2]}|${figure[setup_WC]}|${figure[hold_WC]}|${figure[setup_BC]}|${figure[hold_BC]}|$drc|${figure[unrouted_nets]}|$verdict|$synth_seconds|$layout_seconds|$eq_seconds|$seconds|$peak|${figure[registers]}|$ram_bits|${figure[setup_path_WC]}|${figure[hold_path_WC]}|${figure[setup_path_BC]}|${figure[hold_path_BC]}" \
   >"$out/summary.txt"
 cat "$out/summary.txt"
 

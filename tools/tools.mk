@@ -27,7 +27,7 @@ sim-poppy:
 # the machine can spare.
 SYNTH_RUNS ?= \
   regs,mgd_regs,rtl/regs/regs.f \
-  alert_dma,mgd_alert_dma,rtl/alert/alert.f \
+  alert_dma,mgd_alert_dma,rtl/alert/alert.f,-S,syn/mgd_tree.sdc \
   parser,mgd_parser,rtl/parser/parser.f \
   dispatch_policy,mgd_dispatch_policy,rtl/dispatch/dispatch.f \
   dispatcher,mgd_dispatcher,rtl/dispatch/dispatch.f \
@@ -37,11 +37,11 @@ SYNTH_RUNS ?= \
   table_manager,mgd_table_manager,rtl/table/table.f \
   verdict_unit,mgd_verdict_unit,rtl/verdict/verdict.f \
   packet_buffer,mgd_packet_buffer,rtl/buffer/buffer.f \
-  tribica_lookup_14,mgd_tribica_lookup,rtl/engine/engine.f,-G,ADDR_W=14 \
+  tribica_lookup_14,mgd_tribica_lookup,rtl/engine/engine.f,-G,ADDR_W=14,-S,syn/mgd_tree.sdc \
   tribica_lookup_11,mgd_tribica_lookup,rtl/engine/engine.f,-G,ADDR_W=11 \
   chain_step,mgd_chain_step,rtl/engine/engine.f,-T,state_q* \
   chain_lane,mgd_chain_lane,rtl/engine/engine.f,-T,*u_step.state_q* \
-  scan_lane,mgd_scan_lane,rtl/engine/engine.f \
+  scan_lane,mgd_scan_lane,rtl/engine/engine.f,-S,syn/mgd_tree.sdc \
   chain_resolver,mgd_chain_resolver,rtl/engine/engine.f,-T,*u_step.state_q* \
   scan_engine,mgd_scan_engine,rtl/engine/engine.f \
   engine_slice,mgd_engine_slice,rtl/verdict/verdict.f,rtl/engine/engine.f,-T,*u_step.state_q* \
@@ -70,35 +70,52 @@ synth:
 # Layout of each block on ASAP7 under the OpenROAD flow, with laypnr as its
 # OpenROAD, from a synthesis of its own, then an equivalence check of the
 # routed netlist against the RTL. Each run is name,top,file lists
-# [,-G,PARAM=VALUE][,-U,CORE_UTILIZATION]; the units with more port bits
-# than a die at the default 40 % can place run at a lower utilization. Runs
-# go one after another, since a large layout takes several GB. The table
-# goes to build/pnr/summary.txt.
+# [,-G,PARAM=VALUE][,-D,MACRO][,-U,CORE_UTILIZATION][,-S,OVERLAY]; the units
+# with more port bits than a die at the default 40 % can place run at a lower
+# utilization, -D,MGD_CFG_PNR builds a unit at the make pnr sizes, and the
+# units whose RAM macros give them a long clock tree read syn/mgd_tree.sdc
+# after the constraints. Runs go one after another, since a large layout
+# takes several GB. The table goes to build/pnr/summary.txt. PNR_ONLY names
+# the runs to make, with their gate-level tests, as in
+# `make pnr PNR_ONLY="alert_dma chain_step"`.
 PNR_RUNS ?= \
   dispatch_policy,mgd_dispatch_policy,rtl/dispatch/dispatch.f \
   release,mgd_release,rtl/release/release.f \
-  chain_step,mgd_chain_step,rtl/engine/engine.f \
+  chain_step,mgd_chain_step,rtl/engine/engine.f,-S,syn/mgd_tree.sdc \
   tribica_lookup_11,mgd_tribica_lookup,rtl/engine/engine.f,-G,ADDR_W=11 \
-  tribica_lookup_14,mgd_tribica_lookup,rtl/engine/engine.f,-G,ADDR_W=14 \
+  tribica_lookup_14,mgd_tribica_lookup,rtl/engine/engine.f,-G,ADDR_W=14,-S,syn/mgd_tree.sdc \
   egress,mgd_egress,rtl/release/release.f \
   completion,mgd_completion,rtl/release/release.f,-U,1.4 \
-  alert_dma,mgd_alert_dma,rtl/alert/alert.f \
+  alert_dma,mgd_alert_dma,rtl/alert/alert.f,-S,syn/mgd_tree.sdc \
   table_manager,mgd_table_manager,rtl/table/table.f,-U,12 \
-  scan_lane,mgd_scan_lane,rtl/engine/engine.f \
+  scan_lane,mgd_scan_lane,rtl/engine/engine.f,-S,syn/mgd_tree.sdc \
   dispatcher,mgd_dispatcher,rtl/dispatch/dispatch.f \
   regs,mgd_regs,rtl/regs/regs.f \
-  parser,mgd_parser,rtl/parser/parser.f
+  parser,mgd_parser,rtl/parser/parser.f \
+  release_pnr,mgd_release,rtl/release/release.f,-D,MGD_CFG_PNR \
+  packet_buffer,mgd_packet_buffer,rtl/buffer/buffer.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
+  verdict_unit,mgd_verdict_unit,rtl/verdict/verdict.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
+  scan_engine,mgd_scan_engine,rtl/engine/engine.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
+  chain_lane,mgd_chain_lane,rtl/engine/engine.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
+  chain_resolver,mgd_chain_resolver,rtl/engine/engine.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc
 
 # Routed netlists run from unknown register state through reset, with the
 # PDK's cell models. Each test is run,testbench top,files.
 PNR_GATE_TESTS ?= \
   dispatch_policy,tb_gate_dispatch_policy,rtl/mgd_pkg.sv,rtl/dispatch/mgd_dispatch_pkg.sv,dv/gate/tb_gate_dispatch_policy.sv \
-  egress,tb_gate_egress,rtl/mgd_pkg.sv,dv/gate/tb_gate_egress.sv
+  egress,tb_gate_egress,rtl/mgd_pkg.sv,dv/gate/tb_gate_egress.sv \
+  release_pnr,tb_gate_release,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_release.sv \
+  packet_buffer,tb_gate_packet_buffer,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_packet_buffer.sv \
+  verdict_unit,tb_gate_verdict_unit,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_verdict_unit.sv \
+  scan_engine,tb_gate_scan_engine,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_scan_engine.sv \
+  chain_lane,tb_gate_chain_lane,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_chain_lane.sv \
+  chain_resolver,tb_gate_chain_resolver,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_chain_resolver.sv
 
 pnr:
 	@set -f; status=0; rm -f build/pnr/summary.txt; mkdir -p build/pnr; \
 	for run in $(PNR_RUNS); do \
 	  IFS=, read -r -a words <<<"$$run"; \
+	  if [ -n "$(PNR_ONLY)" ] && [[ " $(PNR_ONLY) " != *" $${words[0]} "* ]]; then continue; fi; \
 	  echo "== pnr $${words[0]} ($${words[1]})"; \
 	  GATESYN="$(GATESYN)" tools/pnr.sh "$${words[@]}" || status=1; \
 	  cat "build/pnr/$${words[0]}/summary.txt" >>build/pnr/summary.txt 2>/dev/null \
@@ -106,9 +123,10 @@ pnr:
 	done; \
 	for test in $(PNR_GATE_TESTS); do \
 	  IFS=, read -r -a words <<<"$$test"; \
+	  if [ -n "$(PNR_ONLY)" ] && [[ " $(PNR_ONLY) " != *" $${words[0]} "* ]]; then continue; fi; \
 	  POPPY="$(POPPY)" tools/gate_poppy.sh "$${words[@]}" || status=1; \
 	done; \
-	echo "name|top|synthesis_cells|layout_cells|macros|die_um|die_area_um2|setup_WC_ps|hold_WC_ps|setup_BC_ps|hold_BC_ps|drc|unrouted_nets|equivalence|synthesis_s|layout_s|equivalence_s|total_s|peak_MB"; \
+	echo "name|top|synthesis_cells|layout_cells|macros|die_um|die_area_um2|setup_WC_ps|hold_WC_ps|setup_BC_ps|hold_BC_ps|drc|unrouted_nets|equivalence|synthesis_s|layout_s|equivalence_s|total_s|peak_MB|registers|ram_bits|setup_path_WC|hold_path_WC|setup_path_BC|hold_path_BC"; \
 	cat build/pnr/summary.txt; \
 	exit $$status
 
