@@ -111,6 +111,11 @@ PNR_GATE_TESTS ?= \
   chain_lane,tb_gate_chain_lane,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_chain_lane.sv \
   chain_resolver,tb_gate_chain_resolver,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_chain_resolver.sv
 
+# One top-level test on the synthesized netlist of the make pnr top, left by
+# make synth SYNTH_ONLY=top_pnr: synth run,file list,testbench top,plusargs.
+# It runs last, and with PNR_ONLY only if that names top_gate.
+PNR_TOP_TEST ?= top_pnr,dv/gate/tb_top_gate.f,tb_top,+case=flow_split_slices,+seed=45,+dram_latency=60,+dram_reorder=1
+
 pnr:
 	@set -f; status=0; rm -f build/pnr/summary.txt; mkdir -p build/pnr; \
 	for run in $(PNR_RUNS); do \
@@ -126,6 +131,10 @@ pnr:
 	  if [ -n "$(PNR_ONLY)" ] && [[ " $(PNR_ONLY) " != *" $${words[0]} "* ]]; then continue; fi; \
 	  POPPY="$(POPPY)" tools/gate_poppy.sh "$${words[@]}" || status=1; \
 	done; \
+	if [ -n "$(PNR_TOP_TEST)" ] && { [ -z "$(PNR_ONLY)" ] || [[ " $(PNR_ONLY) " == *" top_gate "* ]]; }; then \
+	  IFS=, read -r -a words <<<"$(PNR_TOP_TEST)"; \
+	  POPPY="$(POPPY)" tools/gate_top_poppy.sh "$${words[@]}" || status=1; \
+	fi; \
 	echo "name|top|synthesis_cells|layout_cells|macros|die_um|die_area_um2|setup_WC_ps|hold_WC_ps|setup_BC_ps|hold_BC_ps|drc|unrouted_nets|equivalence|synthesis_s|layout_s|equivalence_s|total_s|peak_MB|registers|ram_bits|setup_path_WC|hold_path_WC|setup_path_BC|hold_path_BC"; \
 	cat build/pnr/summary.txt; \
 	exit $$status
