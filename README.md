@@ -143,10 +143,10 @@ model at 150 ns (60 cycles) with reordered responses.
 | Units, synthesis estimate | no negative slack | 0 ps (chain resolver) to +895 ps (scan policy); the flow tracker misses, -83 ps | `make synth` |
 | Full top with the flow tracker, ten slices, engine slice kept | no negative slack | -28 ps by the estimate on the kept slice's data input, -160 ps with ideal clocks, 5,535,527 cells, 4.7 GB | `make synth` (`top`) |
 | `make pnr` top with the flow tracker, two slices | no negative slack | +3 ps by the estimate, -434 ps with ideal clocks (flow tracker, `u_index.i1_op_q` to `u_cache.way_idle_q`; parser header walk -64 ps), 1,235,523 cells | `make synth` (`top_pnr`) |
-| Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 16 of 16 runs laid out meet (13 units at full size; the release scheduler, packet buffer and chain lane at `make pnr` sizes), with no DRC violation and no unrouted net; the four former hold misses meet with the port budgets of `syn/mgd_tree.sdc` (smallest hold slack 5.8 ps, scan lane at BC); 3 runs at `make pnr` sizes not laid out yet | `make pnr` |
-| Routed netlists against their RTL | equivalent | 16 of 16 equivalent | `make pnr` |
-| Routed units started from X, control outputs after reset | every control output known | scan policy, release scheduler, packet buffer and chain lane (the last three at `make pnr` sizes) yes; egress no (`egress_tlast`) | `make pnr` |
-| One top-level test on the synthesized `make pnr` top | passes | not run to the end (about 15 minutes of CPU needed, both runs stopped on the shared machine) | `make pnr` |
+| Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 17 of 17 runs laid out meet (13 units at full size; the release scheduler, packet buffer, chain lane and scan engine at `make pnr` sizes), with no DRC violation and no unrouted net; the four former hold misses meet with the port budgets of `syn/mgd_tree.sdc` (smallest hold slack 5.8 ps, scan lane at BC); 2 runs at `make pnr` sizes (verdict unit, chain resolver) not laid out yet | `make pnr` |
+| Routed netlists against their RTL | equivalent | 17 of 17 equivalent | `make pnr` |
+| Routed units started from X, control outputs after reset | every control output known | scan policy, release scheduler, packet buffer, chain lane and scan engine (the last four at `make pnr` sizes) yes; egress no (`egress_tlast`) | `make pnr` |
+| One top-level test on the synthesized `make pnr` top | passes | not run to the end (see the synthesis results, section Top-level test on the synthesized netlist) | `make pnr` |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
 | Formal proofs | proved | 6 of 6 pass: 4 full proofs, release and dispatch order bounded at 17 and 16 cycles; 13 of 15 deliberate faults caught | `make formal` |
 | Line and branch coverage of `rtl/` | 90% | lines 99.3%, branches 98.9% (Verilator coverage points, 170 tests); 30 of 32 cover points hit | `make ci` (`coverage-report`) |
@@ -176,13 +176,12 @@ single units, not of the block (see `syn/results.rst`).
   port, so their port delays are counted from the clock at their registers
   (`syn/mgd_tree.sdc`, read after the constraints). With them every unit
   laid out meets setup and hold at both corners. The RAM macros are
-  abstracts scaled from the ASAP7 fakeram. The verdict unit, the scan
-  engine and the chain resolver at the `make pnr` sizes, the engine slice,
-  the flow tracker and the whole block are not laid out, so their
-  gate-level reset tests have not run in `make pnr`.
-  The top-level test on the synthesized `make pnr` top (case
-  `flow_split_slices`) needs about 15 minutes of CPU in the four-state
-  simulator and has not been run to the end, so it fails in `make pnr`.
+  abstracts scaled from the ASAP7 fakeram. The verdict unit and the chain
+  resolver at the `make pnr` sizes, the engine slice, the flow tracker and
+  the whole block are not laid out, so their gate-level reset tests have
+  not run in `make pnr`. The top-level test on the synthesized `make pnr`
+  top (case `flow_split_slices`) has not been run to the end in the
+  four-state simulator, so it fails in `make pnr`.
 - `tb_gate_egress`: in the routed egress started from X, `egress_tlast`
   stays unknown after reset while `egress_tvalid` is 0, because it is read
   straight from the beat queue's storage, which has no reset.
