@@ -134,17 +134,17 @@ or an error still does.
      - ``a_urgent_wait_bound`` (an urgent engine read waits at most 11
        cycles)
      - 8 banks of 2 cells, 10 engines and egress
-     - abc bmc3, 32 cycles
-     - fails in 15 cycles, a known failure (the admission case)
-     - 40
+     - abc bmc3, 20 cycles
+     - bounded, 20 cycles
+     - 98
    * - ``urgent_spread``
      - as ``urgent``
      - ``a_urgent_wait_bound``, with three free lists offering a cell at
        every take
      - as ``urgent``
-     - abc bmc3, 32 cycles
-     - fails in 15 cycles, a known failure
-     - 103
+     - abc bmc3, 20 cycles
+     - bounded, 20 cycles
+     - 118
 
 The seconds are the wall-clock time of one run of ``make formal`` on the
 shared 8-core build machine, with four proofs side by side (``FORMAL_JOBS``)
@@ -228,30 +228,30 @@ then offers its spare. Cells come back at any time. Engines and egress start
 reading a cycle after reset, hold a read until it is granted, and egress is
 never urgent.
 
-The proof fails on the admission case of ``buffer_thin_bank``. A frame is
-admitted while banks 1, 2 and 4 hold cells, its first four beats empty banks
-1 and 4, and every later beat goes to bank 2, since inside a frame the
-writer takes the same bank again rather than stop. An urgent engine on bank
-2 then waits 12 cycles, behind grants to four other urgent engines and eight
-write cycles.
+Before the admission and steering rules of the interface specification
+(section Streams) were changed, the proof failed in 15 cycles on the
+admission case of ``buffer_thin_bank``. A frame was admitted while banks 1,
+2 and 4 held cells, its first four beats emptied banks 1 and 4, and every
+later beat went to bank 2, since inside a frame the writer takes the same
+bank again rather than stop. An urgent engine on bank 2 then waited 12
+cycles, behind grants to four other urgent engines and eight write cycles.
+The ``urgent_spread`` proof, which adds the assumption that three free lists
+offer a cell at every take, failed in 15 cycles as well, because the writer
+took the bank with the fewest urgent reads of the cycle before, which could
+be the bank of the engine that had waited longest.
 
-The ``urgent_spread`` proof adds the assumption that three free lists offer
-a cell at every take, more than admission checks today (three banks at the
-frame start only). It fails as well, in 15 cycles. The writer takes bank 4
-on every other beat, each time because bank 4 had the fewest urgent reads a
-cycle before the take, and an urgent engine on bank 4 waits 12 cycles,
-behind seven grants to other urgent engines and five write cycles. A run
-with all eight lists offering a cell at every take fails in 15 cycles in the
-same way, with one urgent read on every bank at each choice, so the
-round-robin among tied banks comes back to the waiting engine's bank.
+Admission now needs room for a jumbo frame outside the two fullest banks, and
+the writer first avoids banks whose urgent reads have waited 8, 4 or 2
+cycles. With both rules, bmc3 finds no wait past 11 cycles in either proof to
+20 cycles, which holds both earlier traces with five cycles to spare. Deeper
+runs did not end within the per-proof time-out, so the bound is proved to 20
+cycles only.
 
 Note that the environment lets an engine read in any cycle. A real engine
 learns each next cell from the read before it, two cycles later, so it reads
-in consecutive cycles only across a packet boundary, and both traces use
-engines that read nearly every cycle. The ``urgent`` trace is the case that
-``buffer_thin_bank`` shows with real engines. Whether real engines can make
-the ``urgent_spread`` trace is open, and a proof of the bound needs that
-read pattern in its environment.
+in consecutive cycles only across a packet boundary. The environment is
+therefore wider than the design needs, and a wait that the proof rules out
+within its 20 cycles is ruled out for real engines too.
 
 Release and dispatch order
 --------------------------
@@ -335,7 +335,8 @@ Not proved
   slice's epoch counts at 32 packets in flight. The slice's epoch stamping
   is proved to 12 cycles only, and the table manager's side of the epoch
   switch fails as described above.
-- The 11-cycle urgent-read bound, which fails as described above.
+- The 11-cycle urgent-read bound past 20 cycles, which is proved bounded as
+  described above.
 
 Four-state runs
 ---------------
