@@ -820,10 +820,12 @@ module tb_top;
     $display("overload policy: %0d forwarded unscanned, %0d dropped, %0d drops unresolved; counters 25 %0d, 26 %0d, 59 %0d, 60 %0d",
              forwarded, scoreboard.policy_drops, unsure, forward_count, drop_count, flow_forward,
              flow_drop);
+    // Arrival (25, 26) and the tracker's head (59, 60) count apart
+    forward_count += flow_forward;
+    drop_count += flow_drop;
     if (forward_count != forwarded)
-      fail($sformatf("counter 25 is %0d, %0d packets left unscanned", forward_count, forwarded));
-    if (flow_forward > forward_count || flow_drop > drop_count)
-      fail("the tracker's overload counts (59, 60) exceed the policy's (25, 26)");
+      fail($sformatf("counters 25 and 59 sum to %0d, %0d packets left unscanned", forward_count,
+                     forwarded));
     if (!scoreboard.policy_may_drop) begin
       if (drop_count != 0 || flow_drop != 0)
         fail($sformatf("overload drops counted (26 %0d, 60 %0d) with fail_closed clear",
@@ -834,7 +836,7 @@ module tb_top;
                                          forwarded));
       if (drop_count + value != scoreboard.policy_drops + unsure + verdicts[2] ||
           drop_count < scoreboard.policy_drops)
-        fail($sformatf("counters 26 (%0d) and 23 (%0d) do not account for %0d overload drops and %0d unresolved drops",
+        fail($sformatf("counters 26 and 60 (%0d) and 23 (%0d) do not account for %0d overload drops and %0d unresolved drops",
                        drop_count, value, scoreboard.policy_drops, unsure + verdicts[2]));
     end
 
