@@ -211,6 +211,33 @@ module mgd_flow_dram
     end
   end
 
+  // Write-back addresses by queue slot. The adder runs the cycle after the
+  // reservation. This is in time because the data of an entry arrives at
+  // least a cycle after its reservation, and the address register loads an
+  // entry only once its data is queued.
+  logic reserve_q;
+  logic [WRITE_QUEUE_W-1:0] reserve_slot_q;
+  logic [FLOW_RECORD_W-1:0] reserve_record_q;
+  logic [DRAM_ADDR_W-1:0] write_address_q[WRITE_QUEUE];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_q <= 1'b0;
+    end else begin
+      reserve_q <= writeback_reserve;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (writeback_reserve) begin
+      reserve_slot_q   <= reserve_tail_q;
+      reserve_record_q <= writeback_record;
+    end
+    if (reserve_q) begin
+      write_address_q[reserve_slot_q] <= record_address(table_base, reserve_record_q);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (writeback_reserve) begin
       reserve_order_q[reserve_tail_q] <= pending_next;
@@ -247,10 +274,8 @@ module mgd_flow_dram
   logic [DRAM_ID_W-1:0] aw_id_q;
   logic [DRAM_ADDR_W-1:0] aw_address_q;
   logic [WRITE_QUEUE_W-1:0] aw_pointer;
-  logic [PENDING_W-1:0] aw_entry;
 
   assign aw_pointer = head_q + aw_issued_q[WRITE_QUEUE_W-1:0];
-  assign aw_entry   = reserve_order_q[aw_pointer];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -264,8 +289,8 @@ module mgd_flow_dram
 
   always_ff @(posedge clk) begin
     if (!aw_valid_q) begin
-      aw_id_q <= aw_entry[DRAM_ID_W-1:0];
-      aw_address_q <= record_address(table_base, pending_record_q[aw_entry]);
+      aw_id_q <= reserve_order_q[aw_pointer][DRAM_ID_W-1:0];
+      aw_address_q <= write_address_q[aw_pointer];
     end
   end
 
@@ -360,6 +385,38 @@ module mgd_flow_dram
     end
   end
 
+  // Miss addresses, computed the cycle after allocation. A miss can be loaded
+  // into the read address register in that same cycle, so the sum is also
+  // forwarded. Its adder then runs from flops, not from the miss select.
+  logic alloc_q;
+  logic [MISS_W-1:0] alloc_miss_q;
+  logic [FLOW_RECORD_W-1:0] alloc_record_q;
+  logic [DRAM_ADDR_W-1:0] alloc_address;
+  logic [DRAM_ADDR_W-1:0] miss_address_q[SLOTS];
+  logic [DRAM_ADDR_W-1:0] read_address;
+
+  assign alloc_address = record_address(table_base, alloc_record_q);
+  assign read_address = (alloc_q && read_index == alloc_miss_q) ? alloc_address
+      : miss_address_q[read_index];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_q <= 1'b0;
+    end else begin
+      alloc_q <= miss_alloc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (miss_alloc) begin
+      alloc_miss_q   <= miss_free_index;
+      alloc_record_q <= miss_alloc_record;
+    end
+    if (alloc_q) begin
+      miss_address_q[alloc_miss_q] <= alloc_address;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (miss_alloc) begin
       miss_record_q[miss_free_index] <= miss_alloc_record;
@@ -392,7 +449,7 @@ module mgd_flow_dram
   always_ff @(posedge clk) begin
     if (ar_load) begin
       ar_id_q <= DRAM_ID_W'(read_index);
-      ar_address_q <= record_address(table_base, miss_record_q[read_index]);
+      ar_address_q <= read_address;
     end
   end
 
