@@ -1085,12 +1085,18 @@ clock when its estimated slack is negative.
      - -0.3
      - -331
      - 393
-   * - as built: write address of the tag rows picked by the op in I2
+   * - write address of the tag rows picked by the op in I2
      - 1,019,007
      - 162,874
      - +11
      - -177
      - 412
+   * - as built: DRAM addresses held per write-back and per miss
+     - 1,029,323
+     - 164,416
+     - +53
+     - -169
+     - 422
 
 All rows were measured on the same machine with the same tools. The last
 three ran while the machine was loaded far past its cores, so their run
@@ -1254,7 +1260,7 @@ did not change between the two runs. We have not checked why. The write address 
 whether an op is in I2, since C0 writes only then and the aging sweep only
 otherwise.
 
-The design as built (the last row) meets the clock by the estimate
+The run before the last row met the clock by the estimate
 (+11 ps), on the path from the displacement's registered victim through
 C0's decision into the head register. With ideal clocks all 200 listed
 endpoints miss, worst -177 ps, so more may miss beyond the list:
@@ -1275,6 +1281,52 @@ The aging sweep's paths of the run before are gone. The remaining cache
 paths end in the per-entry flops, whose write enables are decoded from
 entry numbers that arrive late in the cycle (the fill's entry and C1's
 entry). No timing exception is used.
+
+The DRAM side's 16 paths went through ``record_address``, the adder that
+turns a record number into its byte address (``table_base`` plus 64 bytes
+a record), on the way from the write queue or the miss select into the
+AXI address registers. We now keep the byte address of each write-back
+and of each miss in its own register, and the address registers load
+through muxes only:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Written
+     - Read by
+   * - ``write_address_q`` (one per write queue slot)
+     - the cycle after the reservation, from ``reserve_record_q``
+     - ``aw_address_q``, at the queue slot of the next write
+   * - ``miss_address_q`` (one per miss)
+     - the cycle after the allocation, from ``alloc_record_q``
+     - ``ar_address_q``, at the selected miss
+
+The write address is in time because a write-back's data arrives at least
+a cycle after its reservation (C1 sends it the cycle after C0 reserves),
+and the write address register loads an entry only once its data is
+queued. The DRAM checker asserts that ordering. A miss can be selected for
+its read in the cycle after its allocation, before its register is
+written, so the sum computed in that cycle is forwarded to
+``ar_address_q``. That adder starts at flops, beside the miss select. The
+DRAM checker also asserts that every issued address equals ``table_base``
+plus 64 times the record, with the record taken in reservation order for
+writes and by read ID for misses. Note that the address is now computed
+from ``table_base`` when the record enters the queue or the miss table,
+not when it is issued.
+
+With these registers (the last row) the estimate meets the clock by
++53 ps, on the path from I2's result (``u_index.i2_result_q``) through
+C0's decision into the tag stage's head register
+(``u_cache.u_tags.head_q``). With ideal clocks all 200 listed endpoints
+miss, worst -169 ps, and every one runs from C1's entry register
+(``u_cache.u_c1.c1_entry_q``) into the entry flops (107 generation, 33
+drop-flow, 32 range-valid and 28 carry bits, the last at -76 ps). No
+DRAM side endpoint is listed, so its paths are better than -76 ps. The
+fill register's paths (-52 ps in the run before) and I2's paths into the
+head register with ideal clocks are not listed either. C1's paths got
+worse by 130 ps although neither C1 nor the entry flops changed. We take
+it as the run-to-run spread noted above and have not checked it further.
 
 Tests
 -----
