@@ -80,7 +80,6 @@ module mgd_table_manager
 
   load_state_e load_state;
   logic target_epoch;
-  logic target_busy_q;
   logic [HOST_ADDR_W-1:0] load_len_q;
   logic stream_fault_q;
   load_result_e stream_result_q;
@@ -101,23 +100,30 @@ module mgd_table_manager
     assign segment_rom[s] = image_segment(s);
   end
 
-  // Idle epoch in use by some slice
+  // Epochs in use by some slice
+  logic [EPOCHS-1:0] epoch_busy;
+  logic [EPOCHS-1:0] epoch_busy_q;
   logic target_busy;
 
   always_comb begin
-    target_busy = 1'b0;
+    epoch_busy = '0;
     for (int s = 0; s < SLICES; s++) begin
-      target_busy = target_busy || slice_epoch_busy[s][target_epoch];
+      epoch_busy = epoch_busy | slice_epoch_busy[s];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      target_busy_q <= 1'b1;
+      epoch_busy_q <= '1;
     end else begin
-      target_busy_q <= target_busy;
+      epoch_busy_q <= epoch_busy;
     end
   end
+
+  // Both flags are registered and the target's is picked after the flop,
+  // because the target flips in the cycle that takes the start. A stale clear
+  // flag is safe, since an epoch that is not active takes no new packets.
+  assign target_busy = epoch_busy_q[target_epoch];
 
   // Read requests
   localparam int unsigned PAGE_LOW = $clog2(PAGE_BEATS * WORD_BYTES);
@@ -229,7 +235,7 @@ module mgd_table_manager
 
   // Load control
 
-  assign stream_start = (load_state == LOAD_WAIT_EPOCH) && !target_busy_q;
+  assign stream_start = (load_state == LOAD_WAIT_EPOCH) && !target_busy;
   assign stream_end = (load_state == LOAD_STREAM) && !host_arvalid && (beats_pending_q == '0) &&
       (stream_fault_q || words_left_q == '0) && !beat_valid_s1 && !trailer_pending_q;
   assign stream_good = stream_end && !stream_fault_q;
