@@ -430,10 +430,146 @@ module tb_table;
              beats_read, bursts_read);
   endtask
 
+  // Second load started in the idle cycle after a good load, while packets
+  // stamped with the epoch just left are still in the slice
+  localparam int unsigned HOLD_CYCLES = 300;
+  localparam int unsigned RELEASE_CYCLES = 8;
+
+  task automatic run_epoch_handover(int unsigned length, int unsigned table_words,
+                                    int unsigned words);
+    logic previous;
+    logic loaded;
+    epoch_tables_t tables_before;
+    logic previous_valid;
+    int waited;
+    int release_wait;
+
+    previous = active_epoch;
+    loaded = !previous;
+    expect_epoch = loaded;
+    route_index = 0;
+    route_limit = table_words;
+    writes_seen = 0;
+    beats_read = 0;
+    done_pulses = 0;
+    error_pulses = 0;
+    next_read_addr = IMAGE_BASE;
+
+    // First load, with packets of the active epoch in flight throughout
+    @(posedge clk);
+    slice_epoch_busy[0][previous] <= 1'b1;
+    table_addr <= IMAGE_BASE;
+    table_len <= length;
+    table_start <= 1'b1;
+    @(posedge clk);
+    table_start <= 1'b0;
+
+    // Hold the start high from the middle of the load, so that the first idle
+    // cycle takes it
+    wait (writes_seen != 0);
+    @(posedge clk);
+    table_start <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited > WATCHDOG_CYCLES / 4) $fatal(1, "epoch_handover: first load never finished");
+    end while (!load_done_pulse);
+    table_start <= 1'b0;
+
+    if (load_result !== 4'd1 || active_epoch !== loaded || error_pulses != 0)
+      fail("epoch_handover: first load not good");
+    if (route_index != table_words) begin
+      fail($sformatf(
+           "epoch_handover: first load wrote %0d words, expected %0d", route_index, table_words));
+    end
+
+    // The second load targets the previous epoch, still held by its packets.
+    // Packets of the new active epoch start a few cycles later.
+    expect_epoch = previous;
+    route_index = 0;
+    writes_seen = 0;
+    beats_read = 0;
+    next_read_addr = IMAGE_BASE;
+    tables_before = snapshot();
+    previous_valid = epoch_image_valid[previous];
+    for (int unsigned c = 0; c < HOLD_CYCLES; c++) begin
+      @(posedge clk);
+      if (c == 3) slice_epoch_busy[0][loaded] <= 1'b1;
+      if (!load_busy) fail("epoch_handover: second load not busy while its epoch is held");
+      if (host_arvalid) fail("epoch_handover: read issued while the target epoch is held");
+      if (table_write.valid && table_write.epoch == previous) begin
+        fail($sformatf(
+             "epoch_handover: table word %0d written into the held epoch", table_write.word));
+      end
+      if (epoch_image_valid[previous] !== previous_valid)
+        fail("epoch_handover: image valid of the held epoch changed");
+    end
+    foreach (seeds[e, d, l]) begin
+      if (seeds[e][d][l] !== tables_before.seeds[e][d][l])
+        fail("epoch_handover: seeds changed while the target epoch was held");
+    end
+    foreach (port_ranges[e, r]) begin
+      if (port_ranges[e][r] !== tables_before.ranges[e][r])
+        fail("epoch_handover: port ranges changed while the target epoch was held");
+    end
+
+    // Counted from here, away from the first done pulse
+    done_pulses  = 0;
+    error_pulses = 0;
+
+    // Release the previous epoch. Reads must start at once, although the
+    // active epoch stays busy.
+    slice_epoch_busy[0][previous] <= 1'b0;
+    release_wait = 0;
+    do begin
+      @(posedge clk);
+      release_wait++;
+    end while (!host_arvalid && release_wait <= RELEASE_CYCLES);
+    if (!host_arvalid) begin
+      fail($sformatf("epoch_handover: no read %0d cycles after the release", RELEASE_CYCLES));
+    end
+
+    waited = 0;
+    while (load_busy || done_pulses + error_pulses == 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > WATCHDOG_CYCLES / 4) $fatal(1, "epoch_handover: second load never finished");
+    end
+    repeat (2) @(posedge clk);
+    slice_epoch_busy[0][loaded] <= 1'b0;
+
+    if (load_result !== 4'd1 || done_pulses != 1 || error_pulses != 0) begin
+      fail($sformatf(
+           "epoch_handover: second load gave result %0d, %0d done and %0d error pulses",
+           load_result,
+           done_pulses,
+           error_pulses
+           ));
+    end
+    if (route_index != table_words || writes_seen != table_words) begin
+      fail($sformatf(
+           "epoch_handover: second load wrote %0d words, expected %0d", writes_seen, table_words));
+    end
+    if (beats_read != words) begin
+      fail($sformatf("epoch_handover: %0d beats read, expected %0d", beats_read, words));
+    end
+    if (active_epoch !== previous || !image_valid) fail("epoch_handover: epoch after the load");
+    for (int d = 0; d < HASHED_DETECTORS; d++) begin
+      for (int l = 0; l < MAX_LEVELS; l++) begin
+        if (seeds[previous][d][l] !== image[seed_word+2*d+l/4][32*(l%4)+:32])
+          fail($sformatf("epoch_handover: seed %0d/%0d", d, l));
+      end
+    end
+    $display("epoch_handover: %0d writes, %0d beats, reads %0d cycles after the release",
+             writes_seen, beats_read, release_wait);
+  endtask
+
   initial begin
     int unsigned words;
     int unsigned length;
     int unsigned table_words;
+    string test_name;
     errors = 0;
     cycle = 0;
     rst_n = 1'b0;
@@ -461,6 +597,14 @@ module tb_table;
     repeat (2) @(posedge clk);
     if (load_result !== 4'd0 || active_epoch !== 1'b0 || image_valid !== 1'b0 || load_busy)
       fail("state after reset");
+
+    if ($value$plusargs("test=%s", test_name) && test_name == "epoch_handover") begin
+      place_image(IMAGE_BASE);
+      run_epoch_handover(length, table_words, words);
+      if (errors != 0) $fatal(1, "%0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // Good image into epoch 1, then a second one into epoch 0
     place_image(IMAGE_BASE);
