@@ -115,8 +115,8 @@ or an error still does.
      - ``make pnr`` tables, 1 slice, 4 head cells, 2-bit generations, load
        length free
      - abc bmc3, 20 cycles
-     - fails in 16 cycles (``a_switch_idle_epoch``), a known failure
-     - 214
+     - no failure to 17 cycles, stopped by the time-out before 20
+     - 600
    * - ``slice_epoch``
      - ``mgd_engine_slice`` alone, cut as in ``epoch``, with the active epoch
        free in every cycle
@@ -153,7 +153,9 @@ with the four-state runs, took 7 minutes 12 seconds there and 5 minutes 38
 seconds of processor time. Each proof stops after 600 seconds
 (``FORMAL_TIMEOUT``), and a proof that stops counts as failed. In an earlier
 run at a load average of about 50, the ``free_list``, ``cache`` and ``epoch``
-proofs (the last one then still with pdr) hit that limit.
+proofs (the last one then still with pdr) hit that limit. The ``epoch``
+figure comes from a later run of that proof alone (``dv/formal/run.sh
+epoch``) at a load average between 14 and 19.
 
 Epoch switch and table loads
 ----------------------------
@@ -191,22 +193,35 @@ verdict while a packet of the other epoch is in the slice) is first reached
 at cycle 8 in cover mode, so the bound holds a whole packet and four cycles
 more. pdr ran 13 minutes on it without deciding.
 
-The ``epoch`` proof fails. The table manager registers the busy flags of its
-target epoch one cycle late (``target_busy_q``), and in the idle cycle that
-takes ``TABLE_CTRL.start`` the target is still the epoch of the last load.
-After a good load that epoch is the active one, so the first cycle in
-``LOAD_WAIT_EPOCH`` looks at the active epoch's flags instead of the new
-target's. In the trace, two packets are taken in epoch 0 while a load into
-epoch 1 settles, the switch makes epoch 1 active, and the next start comes in
-the same cycle. The busy flag of epoch 1 is clear, so the stream into epoch 0
-starts one cycle later with both packets still in the slice. With its free
-length the load ends at once and switches to epoch 0 under them. With a real
-image the stream would first write the seeds and then the table words of
-epoch 0 while those packets read it. This needs a start within one cycle of
-the switch and no packet yet in the new epoch, and no test has hit it. The
-fix belongs in the table manager. abc pdr finds the same 16-cycle trace but
-took longer than the time-out on the loaded build machine, so the target
-runs bmc3 to 20 cycles until the fix is in.
+The table manager registers the busy flags of both epochs
+(``epoch_busy_q``) and picks the target's flag after the flop. A registered
+flag of the target alone is not enough, because the target flips in the idle
+cycle that takes ``TABLE_CTRL.start``. The first cycle in
+``LOAD_WAIT_EPOCH`` would then see the flag of the last load's target, which
+after a good load is the active epoch. With that single flag the ``epoch``
+proof fails in 16 cycles on ``a_switch_idle_epoch``. In the bmc3 trace, a
+packet is taken in epoch 0 in the cycle of the switch to epoch 1, and the
+next start comes in the first cycle with epoch 1 active. Epoch 1 holds no
+packet yet, so the stream into epoch 0 starts one cycle later with that
+packet still in the slice, and with its free length the load ends at once
+and switches to epoch 0 under it. With a real image it would write the seeds
+and then the table words of epoch 0 while the packet reads them.
+
+A flag one cycle old is still safe. Only the active epoch takes new packets,
+and a packet taken in the last cycle before a switch is counted in the next
+cycle, which is also the earliest cycle that can take a start. The unit test
+``table_epoch_handover`` runs the case of the trace with a full image. It
+starts the next load in the first idle cycle after a good load, keeps
+packets of the target epoch in flight for 300 cycles, and checks that the
+load reads and writes nothing of that epoch until they leave, and that its
+first read then follows within 8 cycles (5 in the run).
+
+With the flags split by epoch, bmc3 finds no failure in the first 17 cycles
+but does not reach 20 before the 600-second limit, so the proof still fails
+the target, now as a time-out. Each cycle takes several times as long as the
+one before it (30 seconds for cycle 16 and 244 for cycle 17 in the run
+above). abc pdr on the same proof was stopped after 34 minutes, undecided
+at frame 16 with one assertion proved.
 
 Urgent reads and the writer
 ---------------------------
@@ -332,7 +347,7 @@ Not proved
 - The epoch of the lookups after the window stage, and the width of the
   slice's epoch counts at 32 packets in flight. The slice's epoch stamping
   is proved to 12 cycles only, and the table manager's side of the epoch
-  switch fails as described above.
+  switch to 17 cycles, short of the 20 that its proof asks for.
 - The 11-cycle urgent-read bound, which fails as described above.
 
 Four-state runs
