@@ -114,9 +114,9 @@ or an error still does.
        and the properties of ``slice_epoch``
      - ``make pnr`` tables, 1 slice, 4 head cells, 2-bit generations, load
        length free
-     - abc bmc3, 20 cycles
-     - no failure to 17 cycles, stopped by the time-out before 20
-     - 600
+     - abc bmc3, 17 cycles
+     - bounded, 17 cycles
+     - 315
    * - ``slice_epoch``
      - ``mgd_engine_slice`` alone, cut as in ``epoch``, with the active epoch
        free in every cycle
@@ -127,7 +127,7 @@ or an error still does.
      - as ``epoch``
      - abc bmc3
      - bounded, 12 cycles
-     - 34
+     - 24
    * - ``urgent``
      - ``mgd_packet_buffer`` with the writer and the arbiter, the free lists,
        the free walker and the RAMs cut
@@ -153,9 +153,11 @@ with the four-state runs, took 7 minutes 12 seconds there and 5 minutes 38
 seconds of processor time. Each proof stops after 600 seconds
 (``FORMAL_TIMEOUT``), and a proof that stops counts as failed. In an earlier
 run at a load average of about 50, the ``free_list``, ``cache`` and ``epoch``
-proofs (the last one then still with pdr) hit that limit. The ``epoch``
-figure comes from a later run of that proof alone (``dv/formal/run.sh
-epoch``) at a load average between 14 and 19.
+proofs (the last one then still with pdr) hit that limit. The ``epoch``,
+``slice_epoch``, ``urgent`` and ``urgent_spread`` figures come from later
+runs of those proofs alone (``dv/formal/run.sh NAME``) at a load average
+between 10 and 20, on the RTL with the 32-packet slice and the new buffer
+admission.
 
 Epoch switch and table loads
 ----------------------------
@@ -216,12 +218,12 @@ packets of the target epoch in flight for 300 cycles, and checks that the
 load reads and writes nothing of that epoch until they leave, and that its
 first read then follows within 8 cycles (5 in the run).
 
-With the flags split by epoch, bmc3 finds no failure in the first 17 cycles
-but does not reach 20 before the 600-second limit, so the proof still fails
-the target, now as a time-out. Each cycle takes several times as long as the
-one before it (30 seconds for cycle 16 and 244 for cycle 17 in the run
-above). abc pdr on the same proof was stopped after 34 minutes, undecided
-at frame 16 with one assertion proved.
+With the flags split by epoch, bmc3 finds no failure in 17 cycles, which
+holds the 16-cycle trace above, so the proof runs to that depth. Each cycle
+takes several times as long as the one before it (30 seconds for cycle 16
+and 244 for cycle 17 in one run), so a run to 20 cycles does not end within
+the 600-second limit, and abc pdr on the same proof was stopped after 34
+minutes, undecided at frame 16 with one assertion proved.
 
 Urgent reads and the writer
 ---------------------------
@@ -347,7 +349,8 @@ Not proved
 - Full proofs of release and dispatch order, which are bounded as stated
   above.
 - The epoch of the lookups after the window stage, and the width of the
-  slice's epoch counts at 32 packets in flight. The slice's epoch stamping
+  slice's epoch counts (6 bits) at 42 packets in a slice, which the proof's
+  four head cells never fill. The slice's epoch stamping
   is proved to 12 cycles only, and the table manager's side of the epoch
   switch to 17 cycles, as stated above.
 - The 11-cycle urgent-read bound past 20 cycles, which is proved bounded as

@@ -50,26 +50,31 @@ detectors and an output detector keyed by state.
 - Packet buffer of 8 banks x 1,024 cells of 64 bytes, with a write that never
   waits, per-bank free lists, packet IDs with a 16-bit allocation
   generation, urgent engine reads ahead of egress, writes steered away from
-  banks that urgent reads wait on, and admission for a 9,216-byte frame
-  while at least three banks hold free cells.
-- Scan policy (class, no-image and overload policies with their counters)
-  and a dispatcher with per-flow order, flow holds until the carry write is
-  acknowledged, and late binding of packets to the least-loaded slice. The
-  fate of an unscanned packet is kept by head cell, so it stays with its
-  packet when the flow tracker reorders packets of different flows.
+  banks whose urgent reads have waited longest, and admission of a frame
+  only while the six emptiest banks hold room for a 9,216-byte frame, so
+  three banks keep free cells to the end of every admitted frame.
+- Scan policy (class, no-image and overload policies with their counters),
+  a descriptor queue of 8,192 entries in front of the flow tracker, so a
+  tracker that waits on DRAM fills the buffer and never closes ingress by
+  itself, and a dispatcher with per-flow order, flow holds until the carry
+  write is acknowledged, and late binding of packets to the least-loaded
+  slice. The fate of an unscanned packet is kept by head cell, so it stays
+  with its packet when the flow tracker reorders packets of different flows.
 - Engine slices (10 at full size) on the rebuilt matching tables: four
   positions a cycle, TriBiCa chunk, short, pair, suffix and output
   detectors, the one-cycle chain step with its continuation RAM and 16
   ranges, flattened output lists with the rule inline, 23 events per lane
   a cycle all qualified in that cycle, 16 recorded events and exact counts,
-  carry with a valid-byte count and tag checks. A slice forwards its own
-  carry, with no bubble, to a job that continues the flow it scanned last.
-  Scan time depends on payload length alone.
+  carry with a valid-byte count and tag checks. A slice keeps 32 packets
+  between scan start and verdict and forwards its own carry, with no
+  bubble, to a job that continues the flow it scanned last. Scan time
+  depends on payload length alone.
 - Table compiler for any 8,192 signatures of 1 to 128 bytes within the
   specification's limits, at 18-bit states (262,144 per lane and epoch),
   rejecting by name the key or state that does not fit. Table manager
   loading format-version-2 images with header, length and CRC-32 checks into
-  the idle epoch, and switching epochs between packets.
+  the idle epoch once no packet in flight uses it, and switching epochs
+  between packets.
 - Release scheduler that takes a linked packet every two cycles, with its
   egress jobs queued in a RAM of one entry per buffer cell, so a held egress
   does not stop links and verdicts, and egress, with drop paths that free
@@ -89,8 +94,9 @@ detectors and an output detector keyed by state.
   sweep, overload at the tracker's head (a miss or new flow leaves untracked
   with the overload fate while the buffer is past its threshold), 32 outstanding
   DRAM misses with reordered responses, joined misses, 64 write-backs in
-  flight with a re-miss of the same record waiting for its response, DRAM error responses counted and
-  the flow restarted, TCP sequence cases, carry, drop-flow and dropped range
+  flight with a re-miss of the same record waiting for its response, DRAM
+  error responses counted and the flow restarted (also on the next miss of
+  a record whose write-back failed), TCP sequence cases, carry, drop-flow and dropped range
   at completion, per-flow order kept through fingerprint false matches. The
   DRAM master carries every record read and write-back.
 - A Python reference model (table compiler with reseeding, table-driven
