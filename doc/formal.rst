@@ -186,8 +186,8 @@ first seed slot and the first port range of each epoch. Every other slot is
 written under the same epoch term and differs only in its word address,
 which the free load makes reachable in any order. The width of the slice's
 epoch counts is not checked, because four head cells never fill them. They
-are 5 bits wide (``BUSY_W``), so a slice that holds 32 packets of one epoch
-would wrap its count to zero and report the epoch idle.
+are 6 bits wide (``BUSY_W``, sized from the 42 packets a slice can hold),
+and the slice checker's ``a_epoch_count_range`` watches them in simulation.
 
 ``slice_epoch`` is bounded at 12 cycles. Its cover point
 ``c_verdict_beside_other_epoch`` (a packet taken, scanned and given its
