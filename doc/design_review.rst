@@ -69,7 +69,7 @@ responses.
        an update.
      - high
      - One read-modify-write stage per field with same-index forwarding.
-     - ``make model`` (pipeline model), ``flow_basic`` and ``flow_joined_miss`` (same-flow packets back to back on a hit and on a joined miss), ``top_flow_back_to_back``, ``top_flow_joined_miss`` (known failure, ``FLOW_HITS`` counts one hit the flow model does not expect)
+     - ``make model`` (pipeline model), ``flow_basic`` and ``flow_joined_miss`` (same-flow packets back to back on a hit and on a joined miss), ``top_flow_back_to_back``, ``top_flow_joined_miss``
    * - DR-06
      - Single-port context arrays needed about 595 M accesses a second
        against 400 M, capping the tracker near 100 Mpps.
@@ -97,9 +97,10 @@ responses.
      - high
      - Consecutive cells never share a bank, the write goes to the bank with
        the fewest urgent reads, an engine at its last cell of look-ahead
-       beats egress, and the bounded wait is asserted. A frame start waits
-       while fewer than three banks have free cells.
-     - ``buffer_contend`` (11-cycle urgent bound), ``buffer_three_banks`` (bound with free cells in three banks), ``buffer_two_banks`` (frame starts held with free cells in two banks, then the bound with three), ``buffer_one_bank`` (frame starts held with free cells in one or two banks, bank rotation as the other banks refill), ``egress_jumbo``, ``engine_slow_buffer``, bound assertion in ``mgd_packet_buffer_chk``. ``buffer_thin_bank`` shows the bound missed when a frame is admitted with a third bank that then runs dry (known failure)
+       beats egress, and the bounded wait is asserted. A frame starts only
+       while the six emptiest banks hold room for a 9,216-byte frame, and the
+       writer first avoids banks whose urgent reads have waited longest.
+     - ``buffer_contend`` (11-cycle urgent bound), ``buffer_three_banks`` (bound with free cells in three banks), ``buffer_two_banks`` (frame starts held with free cells in two banks, then the bound with three), ``buffer_one_bank`` (frame starts held with free cells in one or two banks, bank rotation as the other banks refill), ``egress_jumbo``, ``engine_slow_buffer``, bound assertion in ``mgd_packet_buffer_chk``. ``buffer_thin_bank`` (a jumbo start held while a third bank is thin, then jumbos admitted at the limit under ten urgent engines), the ``urgent`` and ``urgent_spread`` proofs (bounded, 20 cycles)
    * - DR-10
      - Two live flows on one direct-mapped record displace each other, and a
        replacement with packets in flight handed drop-flow and carry to the
@@ -121,13 +122,13 @@ responses.
        every way in flight, so the cache deadlocked.
      - high
      - Completions, carry writes and carry reads never wait behind lookups.
-     - ``make model`` (message model, deadlock check), ``flow_set_full`` (four ways in flight and a fifth flow), ``top_flow_set_in_flight`` (known failure, frames lost at the MAC source on the two-slice build)
+     - ``make model`` (message model, deadlock check), ``flow_set_full`` (four ways in flight and a fifth flow), ``top_flow_set_in_flight`` (sets with every way in flight under new flows at line rate on the two-slice build, no frame lost)
    * - DR-13
      - A miss on a record whose write-back was not yet acknowledged could
        read stale DRAM data.
      - high
      - The miss waits for the write response.
-     - ``make model`` (both models), ``flow_evict_remiss`` (delayed write responses), ``top_flow_evict_remiss`` and ``top_flow_evict_remiss_late`` (known failures, frames lost at the MAC source on the two-slice build, with write responses up to 40 and up to 1,000 cycles late)
+     - ``make model`` (both models), ``flow_evict_remiss`` (delayed write responses), ``top_flow_evict_remiss`` and ``top_flow_evict_remiss_late`` (every new flow evicts a dirty record, with write responses up to 40 and up to 1,000 cycles late, no frame lost)
    * - DR-14
      - An epoch switch while a jumbo is mid-scan and its flow's next packet
        waits.
@@ -198,7 +199,7 @@ responses.
      - high
      - The on-chip flow index is cleared after reset before ingress opens,
        and a record is only read through a valid index entry.
-     - ``flow_reset_dram`` (unit), ``top_flow_reset_mid`` (reset with records in DRAM, then the flows resumed), ``top_flow_reset_resume`` (known failure, frames lost at the MAC source on the two-slice build)
+     - ``flow_reset_dram`` (unit), ``top_flow_reset_mid`` (reset with records in DRAM, then the flows resumed), ``top_flow_reset_resume``
    * - DR-22
      - A state's outputs came from the continuation row read in the next
        cycle, so a whole-chunk match ending on a packet's last byte was lost
@@ -266,9 +267,12 @@ responses.
        packet keeps its cache entry.
      - ``top_dram_slow_open``, ``top_dram_slow_closed`` (DRAM at 400 ns,
        returning flows that miss at line rate, every frame and counter
-       accounted for; known failures, ingress closes with the buffer nearly
-       empty and the MAC source loses frames), ``top_dram_stall_imix`` (DRAM
-       responses held for 2,000 cycles under IMIX at line rate)
+       accounted for, no frame lost), ``top_dram_stall_imix`` (DRAM
+       responses held for 2,000 cycles under IMIX at line rate), and the
+       tracker's side alone in ``flow_overload`` and the dispatcher's in
+       ``dispatch_random``. In the two top-level tests the buffer never
+       passes the threshold, because the 8,192-entry queue in front of the
+       tracker absorbs the backlog, so counters 59 and 60 stay 0 there
    * - DR-29
      - At 148.8 Mpps of new TCP flows that each evict a dirty record, the
        check, the dropped-range read at completion and the write-back would
@@ -276,8 +280,7 @@ responses.
      - medium
      - None needed. The dropped range has its own array.
      - ``top_flow_new_drop`` (4,096 new flows at line rate, each evicting a
-       dirty record, three in four with a drop verdict; known failure, frames
-       lost at the MAC source on the two-slice build)
+       dirty record, three in four with a drop verdict, no frame lost)
    * - DR-30
      - Every 64-byte packet at 148.8 Mpps alerts, 9.5 GB/s of records against
        6.4 GB/s of the host master. If the alert DMA held verdicts back,
