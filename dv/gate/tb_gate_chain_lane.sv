@@ -108,21 +108,6 @@ module tb_gate_chain_lane;
     output_seeds = 'x;
     suffix_seeds = 'x;
 
-    repeat (RESET_CYCLES) @(posedge clk);
-    #100 rst_n = 1'b1;
-    repeat (IDLE_CYCLES) begin
-      @(negedge clk);
-      if ($isunknown(control_outputs())) begin
-        $display("ERROR: control outputs unknown after reset: %b", control_outputs());
-        errors++;
-      end
-    end
-    if (errors != 0) begin
-      $error("%0d cycles with unknown control outputs", errors);
-      $finish;
-    end
-    $display("control outputs after reset: %b", control_outputs());
-    $display("TEST PASSED");
-    $finish;
+    `include "dv/gate/mgd_gate_reset_check.svh"
   end
 endmodule
