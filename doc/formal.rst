@@ -151,7 +151,10 @@ shared 8-core build machine, with four proofs side by side (``FORMAL_JOBS``)
 while other work kept the load average between 30 and 45. The whole target,
 with the four-state runs, took 7 minutes 12 seconds there and 5 minutes 38
 seconds of processor time. Each proof stops after 600 seconds
-(``FORMAL_TIMEOUT``), and a proof that stops counts as failed. In an earlier
+(``FORMAL_TIMEOUT``), or after the limit that its ``.sby`` file names in a
+line ``# time-out:``, and a proof that stops counts as failed. The
+``epoch`` proof names 1,800 seconds, because in a CI run beside the
+simulations it did not reach 17 cycles within 600. In an earlier
 run at a load average of about 50, the ``free_list``, ``cache`` and ``epoch``
 proofs (the last one then still with pdr) hit that limit. The ``epoch``,
 ``slice_epoch``, ``urgent`` and ``urgent_spread`` figures come from later

@@ -1,3 +1,6 @@
+# Each cycle past 15 takes several times as long as the one before, so
+# under the load of a CI run the proof needs more than the usual limit
+# time-out: 1800
 [options]
 mode bmc
 depth 17

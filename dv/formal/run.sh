@@ -25,8 +25,12 @@ run_proof() {
   local name=$1
   local sby_file=dv/formal/$name.sby
   local began=$SECONDS
+  # A proof may name a longer limit of its own in a line "# time-out: SECONDS"
+  local proof_limit
+  proof_limit=$(sed -n 's/^# time-out: *\([0-9][0-9]*\)$/\1/p' "$sby_file")
+  proof_limit=${proof_limit:-$limit}
   # abc hangs with a long TMPDIR, so it is pinned to /tmp
-  TMPDIR=/tmp timeout "$limit" sby -f -d "$out_dir/$name" "$sby_file" >"$out_dir/$name.log" 2>&1
+  TMPDIR=/tmp timeout "$proof_limit" sby -f -d "$out_dir/$name" "$sby_file" >"$out_dir/$name.log" 2>&1
   local code=$?
   local seconds=$((SECONDS - began))
   local result
