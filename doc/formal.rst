@@ -59,7 +59,7 @@ or an error still does.
      - 8 cells, 2-bit generations
      - smtbmc, yices
      - full, k-induction of depth 10
-     - 390
+     - 223
    * - ``arbiter``
      - ``mgd_buffer_read_arbiter``
      - ``a_urgent_free_wait`` (an urgent reader waits for at most 9 cycles in
@@ -67,7 +67,7 @@ or an error still does.
      - full size, 10 engines and egress over 8 banks
      - abc pdr
      - full
-     - 169
+     - 62
    * - ``cache``
      - ``mgd_flow_cache``
      - ``a_owned_kept`` (an entry with packets in flight keeps its valid bit
@@ -76,7 +76,7 @@ or an error still does.
      - 2 sets of 4 ways over 8 records, 2 misses, 4 head cells
      - abc pdr
      - full
-     - 80
+     - 142
    * - ``side``
      - ``mgd_flow_side``
      - ``a_carry_ack_bound`` (a carry write is acknowledged within SLICES + 2
@@ -84,7 +84,7 @@ or an error still does.
      - 2 slices, 4 head cells, 2 sets of the cache
      - abc pdr
      - full
-     - 6
+     - 4
    * - ``release``
      - ``mgd_release``
      - ``a_release_in_flow_order`` (a packet leaves after the predecessor it was
@@ -94,7 +94,7 @@ or an error still does.
      - 4 head cells, 2-bit generations and lengths, 1 slice
      - abc bmc3
      - bounded, 17 cycles
-     - 209
+     - 386
    * - ``order``
      - ``mgd_dispatch_order``
      - ``a_append_in_flow_order`` (a packet becomes eligible for scan only after its
@@ -103,7 +103,7 @@ or an error still does.
      - 4 head cells, 2-bit generations, 1 slice
      - abc bmc3
      - bounded, 16 cycles
-     - 99
+     - 57
    * - ``epoch``
      - ``mgd_table_manager`` with one ``mgd_engine_slice``, the slice's scan
        lanes, chain resolver and verdict unit cut
@@ -116,7 +116,7 @@ or an error still does.
        length free
      - abc bmc3, 17 cycles
      - bounded, 17 cycles
-     - 315
+     - 684
    * - ``slice_epoch``
      - ``mgd_engine_slice`` alone, cut as in ``epoch``, with the active epoch
        free in every cycle
@@ -127,7 +127,7 @@ or an error still does.
      - as ``epoch``
      - abc bmc3
      - bounded, 12 cycles
-     - 24
+     - 66
    * - ``urgent``
      - ``mgd_packet_buffer`` with the writer and the arbiter, the free lists,
        the free walker and the RAMs cut
@@ -136,7 +136,7 @@ or an error still does.
      - 8 banks of 2 cells, 10 engines and egress
      - abc bmc3, 20 cycles
      - bounded, 20 cycles
-     - 98
+     - 375
    * - ``urgent_spread``
      - as ``urgent``
      - ``a_urgent_wait_bound``, with three free lists offering a cell at
@@ -144,23 +144,18 @@ or an error still does.
      - as ``urgent``
      - abc bmc3, 20 cycles
      - bounded, 20 cycles
-     - 118
+     - 425
 
-The seconds are the wall-clock time of one run of ``make formal`` on the
-shared 8-core build machine, with four proofs side by side (``FORMAL_JOBS``)
-while other work kept the load average between 30 and 45. The whole target,
-with the four-state runs, took 7 minutes 12 seconds there and 5 minutes 38
-seconds of processor time. Each proof stops after 600 seconds
+The seconds are the wall-clock time of each proof in the formal target of
+one CI run (``.ci/run`` from a clean clone, 8 cores), with four proofs side
+by side (``FORMAL_JOBS``) beside the lint and the simulations, at a load
+average between 15 and 25. The whole target, with the four-state runs, took
+696 seconds there. Each proof stops after 600 seconds
 (``FORMAL_TIMEOUT``), or after the limit that its ``.sby`` file names in a
 line ``# time-out:``, and a proof that stops counts as failed. The
 ``epoch`` proof names 1,800 seconds, because in a CI run beside the
-simulations it did not reach 17 cycles within 600. In an earlier
-run at a load average of about 50, the ``free_list``, ``cache`` and ``epoch``
-proofs (the last one then still with pdr) hit that limit. The ``epoch``,
-``slice_epoch``, ``urgent`` and ``urgent_spread`` figures come from later
-runs of those proofs alone (``dv/formal/run.sh NAME``) at a load average
-between 10 and 20, on the RTL with the 32-packet slice and the new buffer
-admission.
+simulations it did not reach 17 cycles within 600 (it took 684 seconds in
+the run above, and 315 seconds alone at a load average of about 12).
 
 Epoch switch and table loads
 ----------------------------
