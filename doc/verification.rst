@@ -388,7 +388,7 @@ Measured coverage
 -----------------
 
 The figures below come from the coverage run of ``make ci`` (``.ci/run`` from
-a clean clone), which counted 170 passed tests: every unit and testbench
+a clean clone), which counted 188 passed tests: every unit and testbench
 model test and every two-slice top-level test, less the known failures.
 Counts are Verilator's points, not source lines.
 
@@ -403,20 +403,20 @@ Counts are Verilator's points, not source lines.
      - 100.0% (52 of 52)
      - 100.0% (78 of 78)
    * - buffer
-     - 100.0% (52 of 52)
-     - 98.2% (108 of 110)
+     - 100.0% (67 of 67)
+     - 97.7% (125 of 128)
    * - common
      - 100.0% (16 of 16)
      - 100.0% (42 of 42)
    * - dispatch
-     - 100.0% (54 of 54)
-     - 100.0% (110 of 110)
+     - 100.0% (55 of 55)
+     - 100.0% (114 of 114)
    * - engine
-     - 99.3% (150 of 151)
-     - 100.0% (252 of 252)
+     - 99.4% (155 of 156)
+     - 100.0% (270 of 270)
    * - flow
-     - 100.0% (246 of 246)
-     - 98.7% (519 of 526)
+     - 100.0% (270 of 270)
+     - 98.8% (581 of 588)
    * - parser
      - 96.9% (63 of 65)
      - 95.2% (59 of 62)
@@ -425,31 +425,25 @@ Counts are Verilator's points, not source lines.
      - 97.0% (64 of 66)
    * - release
      - 100.0% (54 of 54)
-     - 97.6% (121 of 124)
+     - 99.2% (123 of 124)
    * - table
      - 98.0% (48 of 49)
      - 100.0% (70 of 70)
    * - top
-     - 100.0% (7 of 7)
-     - 100.0% (18 of 18)
+     - 100.0% (8 of 8)
+     - 100.0% (20 of 20)
    * - verdict
      - 100.0% (29 of 29)
      - 100.0% (56 of 56)
    * - total
-     - 99.3% (857 of 863)
-     - 98.9% (1,497 of 1,514)
+     - 99.3% (903 of 909)
+     - 99.0% (1,602 of 1,618)
 
-30 of the 32 cover points were hit. ``c_list_near_capacity`` (a dispatcher
-ready list within two cells of full) and ``c_frames_back_to_back`` (two frame
-starts in consecutive cycles at the parser) were not. The parser never
-starts two frames in consecutive cycles, so the second point has since been
-replaced by ``c_frames_two_apart``. Every dispatcher test now also fills the
-ready list with every slice closed, to 8,190 packets with two more in its
-staging queue. A coverage build of the five parser and dispatcher tests
-alone (``dv/run_tests.py --coverage``) hit ``c_list_near_capacity`` in each
-dispatcher test and ``c_frames_two_apart`` in each parser test, so neither
-stands in ``dv/known_failures.txt`` any more. The full coverage run has not
-been repeated since.
+All 35 cover points were hit, ``c_list_near_capacity`` by the dispatcher
+tests, which fill the ready list with every slice closed, and
+``c_frames_two_apart`` by the parser tests. It replaced
+``c_frames_back_to_back``, because the parser never starts two frames in
+consecutive cycles (``a_start_spacing``).
 
 A cover point listed in ``dv/known_failures.txt`` as a ``cover:`` line is
 reported as known instead of failing, and a listed point that is hit is

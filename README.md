@@ -85,20 +85,22 @@ detectors and an output detector keyed by state.
   ring, a full queue or a write error.
 - AXI4-Lite registers, 64-bit counters per port, per action, per statistics
   group and for every drop, scan profile register and a level interrupt.
-- Flow tracker between the scan policy and the dispatcher: flow index of two
-  banks of rows of eight with a 64-entry stash and a record pool, refilled
-  by a table sweep that frees flows idle past `FLOW_TIMEOUT` and moves stash
-  entries into freed row entries, cleared after reset before ingress opens,
-  4,096-entry write-back context cache with its tags in a set-indexed row
-  RAM read a cycle ahead (cleared after reset with the index) and an aging
-  sweep, overload at the tracker's head (a miss or new flow leaves untracked
-  with the overload fate while the buffer is past its threshold), 32 outstanding
-  DRAM misses with reordered responses, joined misses, 64 write-backs in
-  flight with a re-miss of the same record waiting for its response, DRAM
-  error responses counted and the flow restarted (also on the next miss of
-  a record whose write-back failed), TCP sequence cases, carry, drop-flow and dropped range
-  at completion, per-flow order kept through fingerprint false matches. The
-  DRAM master carries every record read and write-back.
+- Flow tracker between the scan policy and the dispatcher. Its flow index
+  has two banks of rows of eight, a 64-entry stash and a record pool,
+  refilled by a table sweep that frees flows idle past `FLOW_TIMEOUT` and
+  moves stash entries into freed row entries, and it is cleared after reset
+  before ingress opens. The 4,096-entry write-back context cache keeps its
+  tags in set-indexed row RAMs read a cycle ahead (cleared after reset with
+  the index) and has an aging sweep. While the buffer is past its threshold
+  a miss or new flow takes the overload policy at the tracker's head. Up to
+  32 DRAM misses are outstanding with reordered responses, later packets
+  join a miss, and 64 write-backs can be in flight, with a re-miss of the
+  same record waiting for its response. DRAM error responses are counted
+  and the flow restarted, also on the next miss of a record whose write-back
+  failed. The tracker applies the TCP sequence cases, carry, drop-flow and
+  the dropped range at completion, and keeps per-flow order through
+  fingerprint false matches while a return slot is free. The DRAM master
+  carries every record read and write-back.
 - A Python reference model (table compiler with reseeding, table-driven
   scanner, brute-force matcher, verdict, parser, flow and flow-index
   placement models), pcaps written by scapy and checked against tshark, a
@@ -139,100 +141,120 @@ model at 150 ns (60 cycles) with reordered responses.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Latency, last byte in to first byte out, 99.9th percentile, IMIX at 100 Gb/s, 1,200 frames over 1,024 flows | 1,200 cycles | 587 cycles (p50 234, max 616), no frame lost | `make test` (`top_imix_1024_latency`) |
-| The same over 8 flows | reported beside it | 1,886 cycles (p50 406), no frame lost | `make test` (`top_imix_8_latency`) |
-| Loss at 100 Gb/s, eight flows, 64- to 9,216-byte frames | no loss | 640 of 640 frames out | `make test` (`top_flow_eight_flows`) |
-| 4,096 new flows of 64-byte frames back to back (148.8 Mpps) | no loss | 4,096 of 4,096 frames out, p99.9 98 cycles | `make test` (`top_flow_new_4096`) |
+| Latency, last byte in to first byte out, 99.9th percentile, IMIX at 100 Gb/s, 1,200 frames over 1,024 flows | 1,200 cycles | 613 cycles (p50 235, max 613), no frame lost | `make test` (`top_imix_1024_latency`) |
+| The same over 8 flows | reported beside it | 1,826 cycles (p50 375), no frame lost | `make test` (`top_imix_8_latency`) |
+| Loss at 100 Gb/s, eight flows, 64- to 9,216-byte frames | no loss | 640 of 640 frames out (p99.9 2,671 cycles) | `make test` (`top_flow_eight_flows`) |
+| 4,096 new flows of 64-byte frames back to back (148.8 Mpps) | no loss | 4,096 of 4,096 frames out, p99.9 99 cycles | `make test` (`top_flow_new_4096`) |
+| Every 64-byte frame alerts at 148.8 Mpps, host writes held | no loss, no wait on the alert DMA | 4,096 of 4,096 frames out, largest latency 104 cycles, 65 records written and 4,031 counted as dropped | `make test` (`top_alert_line_rate_ten`) |
 | Twelve jumbo flows over ten slices | no loss | 96 of 96 frames out | `make test` (`top_flow_twelve_jumbos`) |
 | Scan cycles less `max(1, ceil(L/4))`, over every packet of a run | constant | 43 cycles for every packet | `make test` (`top_*`, `slice_*`, `engine_*`) |
+| One slice, 2,000 one-cell frames of 0 to 18 payload bytes, mixed and continued flows | one packet per scan time | 0.440 packets a cycle, one per scan time (2.27 scan cycles a packet), 32 in flight at most | `make test` (`slice_short_rate`) |
 | Linked minimum-size packets through the release scheduler | 148.8 Mpps | 200 Mpps, one every two cycles | `make test` (`release_rate`) |
 | 4,096 new flows of minimum-size packets, flow tracker alone | 2.69 cycles a packet (148.8 Mpps) | 2.04 cycles on an empty index, 2.60 with the record pool empty | `make test` (`flow_new_flows`, `flow_new_flows_full`) |
 | Flow index placement, 1,000,000 live flows, five seeds | no displacement | no stash use, no displacement, fullest row 6 of 8 | `make test` (`test_placement.py`) |
 | Chain step alone at full size (continuation RAM, compare, 16 ranges, select), ASAP7 slow corner, 2.5 ns | no negative slack | +445 ps by the estimate, +597 ps with ideal clocks | `make synth` (`chain_step`) |
-| Units, synthesis estimate | no negative slack | 0 ps (chain resolver) to +895 ps (scan policy); the flow tracker +11 ps (-177 ps with ideal clocks, worst in its DRAM side) | `make synth` |
-| Full top with the flow tracker, ten slices, engine slice kept | no negative slack | -28 ps by the estimate on the kept slice's data input, -160 ps with ideal clocks, 5,535,527 cells, 4.7 GB | `make synth` (`top`) |
-| `make pnr` top with the flow tracker, two slices | no negative slack | +3 ps by the estimate, -434 ps with ideal clocks (flow tracker, `u_index.i1_op_q` to `u_cache.way_idle_q`; parser header walk -64 ps), 1,235,523 cells | `make synth` (`top_pnr`) |
-| Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 17 of 17 runs laid out meet (13 units at full size; the release scheduler, packet buffer, chain lane and scan engine at `make pnr` sizes), with no DRC violation and no unrouted net; the four former hold misses meet with the port budgets of `syn/mgd_tree.sdc` (smallest hold slack 5.8 ps, scan lane at BC); 2 runs at `make pnr` sizes (verdict unit, chain resolver) not laid out yet | `make pnr` |
+| Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +6 ps, packet buffer +47 ps, egress +571 ps, flow tracker +53 ps; the flow tracker misses with ideal clocks, -169 ps | `make synth` |
+| Full top with the flow tracker, ten slices, engine slice kept | no negative slack | not run on this RTL; last run -28 ps by the estimate, -160 ps with ideal clocks | `make synth` (`top`) |
+| `make pnr` top with the flow tracker, two slices | no negative slack | +3 ps by the estimate, -434 ps with ideal clocks, run on the flow tracker before its tags moved into RAM | `make synth` (`top_pnr`) |
+| Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 17 of 17 runs meet setup and hold at both corners with no DRC violation and no unrouted net (13 units at full size; release scheduler, packet buffer, chain lane and scan engine at `make pnr` sizes); all but the egress on the RTL before this release's buffer and slice changes | `make pnr` |
 | Routed netlists against their RTL | equivalent | 17 of 17 equivalent | `make pnr` |
-| Routed units started from X, control outputs after reset | every control output known | scan policy, release scheduler, packet buffer, chain lane and scan engine (the last four at `make pnr` sizes) yes; egress no (`egress_tlast`) | `make pnr` |
-| One top-level test on the synthesized `make pnr` top | passes | not run to the end (see the synthesis results, section Top-level test on the synthesized netlist) | `make pnr` |
+| Routed units started from X, control outputs after reset | every control output known | 6 of 6 tested: scan policy, egress, release scheduler, packet buffer, chain lane and scan engine | `make pnr` |
+| One top-level test on the synthesized `make pnr` top | passes | not run to the end | `make pnr` |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
-| Formal proofs | proved | 6 of 6 pass: 4 full proofs, release and dispatch order bounded at 17 and 16 cycles; 13 of 15 deliberate faults caught | `make formal` |
-| Line and branch coverage of `rtl/` | 90% | lines 99.3%, branches 98.9% (Verilator coverage points, 170 tests); 30 of 32 cover points hit | `make ci` (`coverage-report`) |
-| Mutants killed | all but at most 2 waived | 31 killed, 2 waived as equivalent, 3 open | `make ci` (`test`) |
-| Murphi message and pipeline models | no error | no error, 3,249,680 and 533,180 states | `make model` |
-| CI run on 8 cores | half an hour | 31 min 40 s (1,900 s) at a load average below 1 | `.ci/run` |
+| Formal proofs | proved | 10 of 10 pass: 4 full proofs; release order, dispatch order, epoch switch, slice epoch and the urgent-read bound (two environments) bounded at 17, 16, 17, 12 and 20 cycles; 15 of 17 deliberate faults caught | `make formal` |
+| Line and branch coverage of `rtl/` | 90% | lines 99.3%, branches 99.0% (Verilator coverage points, 188 tests); 35 of 35 cover points hit | `make ci` (`coverage-report`) |
+| Mutants killed | all but at most 2 waived | 44 rows: 39 killed, 2 waived as equivalent, 3 open | `make ci` (`test`) |
+| Murphi message and pipeline models | no error | no error, 3,249,680 and 533,180 states (models unchanged since) | `make model` |
+| CI run on 8 cores | half an hour | 39 min 4 s (2,344 s) from a clean clone, with nothing else running | `.ci/run` |
 
 The synthesis estimate is not sign-off, and the layout figures are those of
 single units, not of the block (see `syn/results.rst`).
 
+## Release status
+
+This is not release 1.0. Every feature of the requirements is built, but
+per-flow order can still break at a limit of the flow tracker (more than
+eight lookups going back to the index after false matches at once, found by
+reasoning), and the sign-off is not met: the flow tracker misses the clock
+with ideal clocks, the full top was not synthesized on this RTL, the engine
+slice, flow tracker, verdict unit, chain resolver and the whole block are
+not laid out, the synthesized top has not passed a top-level test, and
+release and dispatch order are proved only to a bounded depth.
+
 ## Known issues
 
-- The flow tracker meets the 2.5 ns clock at full size by the synthesis
-  estimate (+11 ps) but misses by 177 ps with ideal clocks: from the DRAM
-  side's write queue and miss states into the read and write addresses,
-  from its fill register into the cache's per-entry flops (-52 ps), from C1
-  into those flops and from I2 through C0 into the tag stage (-51 ps). All
-  200 listed endpoints miss (`make synth`, run `flow_tracker`).
-- The full top with the flow tracker misses by the estimate, -28 ps, from
-  the packet buffer's read return registers into the kept engine slices,
-  and was run before the table sweep, the pending-write table and the
-  dispatcher's fate table. It keeps the engine slice as one module, so the
-  paths across the slice's border are not timed whole (`make synth`, run
-  `top`). A flat run needs about 15 GB and was not made.
+- The flow tracker meets 2.5 ns at full size by the synthesis estimate
+  (+53 ps) but misses by 169 ps with ideal clocks, from C1's entry register
+  into the per-entry flops (generation, drop-flow, range and carry flags).
+  This release moved the cache's valid bits and tags into a set-indexed row
+  RAM read a cycle ahead (207,772 registers down to 162,874, and -83 ps by
+  the estimate before) and took the DRAM address adder off the address
+  registers. The next step is to move the per-entry flags into the row RAM
+  as well (`make synth`, run `flow_tracker`).
+- The full top was not synthesized on this RTL. Its last run, before the
+  table sweep and the changes of this release, missed by the estimate
+  (-28 ps) on the kept slice's data input. A flat run needs about 15 GB and
+  was not made. The `make pnr` top (+3 ps by the estimate, -434 ps with
+  ideal clocks) was run on the flow tracker before its tags moved into RAM,
+  and its parser header walk misses with ideal clocks too (-64 ps).
 - Layout (`make pnr`, unit by unit): units with large RAM macros get large
   dies whose clock tree reaches the registers 280 to 860 ps after the clock
   port, so their port delays are counted from the clock at their registers
-  (`syn/mgd_tree.sdc`, read after the constraints). With them every unit
-  laid out meets setup and hold at both corners. The RAM macros are
-  abstracts scaled from the ASAP7 fakeram. The verdict unit and the chain
-  resolver at the `make pnr` sizes, the engine slice, the flow tracker and
-  the whole block are not laid out, so their gate-level reset tests have
-  not run in `make pnr`. The top-level test on the synthesized `make pnr`
-  top (case `flow_split_slices`) has not been run to the end in the
-  four-state simulator, so it fails in `make pnr`.
-- `tb_gate_egress`: in the routed egress started from X, `egress_tlast`
-  stays unknown after reset while `egress_tvalid` is 0, because it is read
-  straight from the beat queue's storage, which has no reset.
-- The table sweep frees at most one index entry every `FLOW_SWEEP_INTERVAL`
-  cycles (plus about five), only records the context cache has let go of,
-  and none while its 128-entry free list is full, so after many flows go
-  idle at once a new flow can still displace an idle one. Idle flows in the
-  stash are freed only after moving to a row. The last-seen times are an
-  on-chip array of 1,048,576 by 24 bits.
-- `top_flow_pool_recycle`: every frame is tracked and no flow is displaced,
-  but 15 flows that come back after `FLOW_TIMEOUT` and before the sweep
-  reaches them restart in place (`FLOW_TIMEOUTS` 15, `FLOW_NEW` 10,057),
-  which the specification allows and the flow model does not expect (0 and
-  10,072).
+  (`syn/mgd_tree.sdc`, read after the constraints). With that every unit
+  laid out meets setup and hold at both corners. The layouts other than the
+  egress are of the RTL before this release's buffer admission and slice
+  changes. The
+  verdict unit and chain resolver at `make pnr` sizes, the engine slice, the
+  flow tracker and the whole block are not laid out. The RAM macros are
+  abstracts scaled from the ASAP7 fakeram.
+- `tb_top_gate`: the top-level test on the synthesized `make pnr` top (case
+  `flow_split_slices`) did not run to the end in the four-state simulator
+  (over 2,300 s), so it fails in `make pnr`.
+- In the chain lane the valid flags inside the carry outputs
+  (`state_valid`, `last_chunk_valid`) come from registers with no reset, so
+  they stay unknown after reset until the first packet. They are read only
+  with the lane's result strobe, and the gate-level reset test counts the
+  event valid bits as the lane's control outputs.
+- Two slices (`make pnr` build) fall behind 148.8 Mpps of minimum-size
+  frames over 64 or 256 flows: no frame is lost, but the largest latency is
+  5,138 and 5,391 cycles against the 1,200-cycle bound of the tests
+  (`top_alert_line_rate`, `top_rate_small`). The cause is not traced. A
+  slice alone takes one-cell frames at one per scan time, and the ten-slice
+  `top_alert_line_rate_ten` keeps 104 cycles.
+- `slice_short_rate_two_cells`: the cell walk waits for a frame's first cell
+  to name its second, so a frame of two cells takes the walk four cycles,
+  and a run of two-cell frames that scan in three cycles misses a start
+  slot a packet (0.359 packets a cycle against one per scan time). A run of
+  packets of 4 bytes or less at one a cycle fills the 32 places, and the
+  slice then waits for verdicts (found by reasoning).
+- The dispatcher keeps 64 jobs per slice in flops and matches every carry
+  acknowledge across them (118,014 cells against 26,858 before), and it
+  gives one slice at most one job every three cycles.
+- In the top-level tests with slow and stalled DRAM the 8,192-entry queue in
+  front of the tracker absorbs the backlog, so the buffer never passes its
+  threshold there and the overload policy at the tracker's head (counters
+  59 and 60) is exercised only by the unit tests (`flow_overload`,
+  `dispatch_random`).
+- The table sweep frees at most one index entry every
+  `FLOW_SWEEP_INTERVAL` cycles (plus about five), only records the context
+  cache has let go of, and none while its 128-entry free list is full, so
+  after many flows go idle at once a new flow can still displace an idle
+  one. Idle flows in the stash are freed only after moving to a row. The
+  last-seen times are an on-chip array of 1,048,576 by 24 bits.
 - Flow tracker limits found by reasoning or by the Murphi models, not seen
   in tests: a lookup waiting in I2 holds every later lookup, and a sweep's
   row lock can hold a lookup in I1 while the install ahead waits for a way;
-  false matches return through a four-entry queue that can stop lookups when
-  it fills while the index stage is full; a packet passes untracked after a
-  fourth false match (seen only with equal flow seeds); order through false
-  matches holds only while one of eight return slots is free, and the FT-27
-  test passed on the RTL before the return slots too, so it has not shown
-  the fault; a write-back answered with an error leaves a stale record that
-  a later miss trusts. The per-entry state other than valid bits and tags
-  (in-flight counts, flags, generations) is about 120,000 flops.
-- The two-slice (`make pnr`) build scans minimum-size packets at 0.144 a
-  cycle (57.6 Mpps), because each slice keeps four packets between scan
-  start and verdict, so under thousands of new flows of minimum-size frames
-  at line rate it fills the context cache with packets in flight and the MAC
-  source loses frames (`top_flow_set_in_flight` 1,541 of 5,003,
-  `top_flow_reset_resume` 1,540, `top_flow_reset_seeds` 972 of 4,096). The
-  ten-slice `top_flow_new_4096` loses none.
-- `top_flow_evict_remiss`: every one of its 5,000 new flows evicts a dirty
-  record, and with write responses up to 1,000 cycles late the DRAM model,
-  which takes at most 64 writes outstanding, answers about one write per 9
-  cycles. New flows arrive every 2.69 cycles, so the MAC source loses 2,319
-  of 5,003 frames although the tracker keeps 64 write-backs in flight.
-- `buffer_thin_bank`: a jumbo frame admitted with three banks holding free
-  cells, two of them nearly empty, then writes alternately into the other
-  two, and ten urgent engines on one of them wait past the 11-cycle bound.
-  Admission counts the banks only at the frame start. A frame start waits
-  while fewer than three banks hold free cells.
+  false matches return through a four-entry queue that can stop lookups
+  when it fills while the index stage is full; a packet passes untracked
+  after a fourth false match (the specification's limit, counted in
+  `FLOW_COLLISIONS`); order through false matches holds only while one of
+  eight return slots is free, because every way of holding a returning
+  lookup when all are taken either deadlocks behind I2 or needs a new kind
+  of lookup, and the FT-27 test passed on the RTL before the return slots
+  too. The per-entry state other than valid bits and tags is about
+  120,000 flops. The stale-record bits are a RAM of 1,048,576 by 1 bit with
+  no reset, which is safe only because a record reaches DRAM through a
+  write-back alone (argued, not proved).
 - The table SRAM is 42.8 Mbit per lane and epoch, about 428 MB for the
   full-size block, above the architecture's estimate of about 300 MB. The
   TriBiCa levels and low slots of the pair and output detectors cost more
@@ -243,36 +265,34 @@ single units, not of the block (see `syn/results.rst`).
   on one key, the runs of 0x90 of 4 to 36 bytes, and sets whose flattened
   output or suffix keys exceed the detectors (for example `EVIL` in every
   second chunk of 8,191 signatures of 128 bytes needs 131,057 output keys).
-- The scan pipeline's fixed part is 43 cycles. The verdict queue is 4 deep,
-  which limits a slice to about 0.07 minimum-size packets a cycle.
+- The packet buffer now holds a frame start while its six emptiest banks
+  hold fewer than 148 free cells, so with cells spread evenly starts wait
+  below about 197 free cells rather than 145.
 - The Murphi message model leaves out drop-flow, the dropped range,
   generations and liveness, so that it finishes within five minutes, and
   the pipeline model has no index. Its table sweep reads the record from
   DRAM, while the RTL takes the idle time from an on-chip last-seen array.
-  Its cases FT-25 to FT-27 have unit tests.
-- `make formal` proves release and dispatch order only to a bounded depth,
-  the carry-acknowledge bound at two slices only, and the buffer's 11-cycle
-  urgent-read bound not at all. Two of its 15 deliberate faults are not
-  caught (an aging sweep that frees an in-flight entry, undecided after 600
-  s; carry writes drained in a fixed order).
-- The cover points `c_list_near_capacity` (a dispatcher ready list within
-  two cells of full) and `c_frames_back_to_back` (two frame starts in
-  consecutive cycles at the parser) are never hit. They stand in
-  `dv/known_failures.txt`, so coverage passes without them. Coverage comes
-  from the unit and two-slice top tests only, and Verilator gives
-  continuous assignments no points.
+  Its cases FT-25 to FT-27 have unit tests. Neither model covers the tag
+  row RAM, the overload policy at the tracker's head or the stale records.
+- `make formal` proves release and dispatch order, the epoch switch, the
+  slice's epoch stamping and the 11-cycle urgent-read bound only to bounded
+  depths (17, 16, 17, 12 and 20 cycles), and the carry-acknowledge bound at
+  two slices only. Two of its 17 deliberate faults are not caught (an aging
+  sweep that frees an in-flight entry, undecided; carry writes drained in a
+  fixed order, which meets the specified bound under the carry pacer).
 - Mutants M034, M038 and M043 survive and are open in
-  `dv/mutants/mutants.csv`, each with its reason (M034 is equivalent by a
-  written argument, not by a tool, and at most two rows may be waived). No
-  rows were drawn for the table sweep, the pending-write table, the fate
-  table or the other code added with them.
+  `dv/mutants/mutants.csv`, each with its reason. M034 is proved equivalent
+  by eqy only at reduced sizes (`dv/mutants/prove_equivalent.py`, outside
+  CI), and it stays open because two rows are already waived. M038 and M043
+  have no killing test yet.
 - Alerts: one record takes about 10 cycles to write, and a longer run of
   alerts than the 64-record queue absorbs is dropped and counted (counter
   54). A write response left from before a reset is ignored only if no new
   record is in flight.
 - The drop-flow counter's adder at the top is not hit with two pulses in one
   cycle by any test; the register block's input is (`regs_*`).
-- A CI run takes 31 min 40 s on 8 cores from a clean clone (`.ci/run`),
-  just over the half-hour aim, mostly for the ten-slice top-level build and
-  its target runs, the coverage builds and the mutants. On 2 cores it would
-  take well over an hour.
+- A CI run takes 39 min 4 s on 8 cores from a clean clone (`.ci/run`), over
+  the half-hour aim. The test target is the longest (2,334 s), mostly for the
+  ten-slice top-level build and its target runs, the coverage builds and the
+  engine mutants, whose builds recompile most of the engine. On 2 cores it
+  would take well over an hour.
