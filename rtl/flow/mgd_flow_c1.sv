@@ -1,7 +1,7 @@
 // C1 stage of the context cache. C1 compares the stored key with the
 // packet's, applies the TCP case table, takes ownership of the entry and
 // links the packet behind the flow's last one. A key mismatch, or a lookup
-// held behind an earlier one of its rows, goes back to the index. Fills
+// held behind an older one of its rows, goes back to its return slot. Fills
 // write the lookup array here, and evictions build their write-back record.
 module mgd_flow_c1
   import mgd_pkg::*;
@@ -57,10 +57,8 @@ module mgd_flow_c1
     input pkt_id_t notice_id,
     output logic notice_last,
     output logic [ENTRY_W-1:0] notice_last_entry_q,
-    // Return slots
+    // Hold behind an older lookup of the same rows
     input logic c1_held,
-    input logic return_take,
-    input logic [RETURN_SLOT_W-1:0] return_free_slot,
     // State of C1
     output logic c1_valid_q,
     output kind_e c1_kind_q,
@@ -399,7 +397,8 @@ module mgd_flow_c1
   end
 
   // Outputs of C1
-  assign c1_finish = c1_valid_q && (c1_kind_q == KIND_PASS || c1_update || c1_give_up);
+  assign c1_finish = c1_valid_q &&
+      ((c1_kind_q == KIND_PASS && !c1_held) || c1_update || c1_give_up);
   assign out_push = c1_finish;
   assign c1_back = c1_held || c1_mismatch;
   assign rematch_push = c1_back && !c1_give_up;
@@ -424,10 +423,6 @@ module mgd_flow_c1
     if (!c1_held) begin
       rematch_op.rejects[c1_op_q.reject_count] = c1_record_q;
       rematch_op.reject_count = c1_op_q.reject_count + 1'b1;
-    end
-    if (return_take) begin
-      rematch_op.returning   = 1'b1;
-      rematch_op.return_slot = return_free_slot;
     end
     packet_write = c1_finish;
     packet_write_index = c1_op_q.desc.id.head;

@@ -51,9 +51,23 @@ module mgd_flow_cache
     input  logic                              out_room,
     output logic                              out_push,
     output flow_desc_t                        out_desc,
-    input  logic                              rematch_room,
     output logic                              rematch_push,
     output flow_op_t                          rematch_op,
+    // Return slots: the hold of the next op and the state of C1
+    input  logic                              index_hold,
+    input  logic                              index_hold_wait,
+    input  logic                              c1_held,
+    output logic                              hold_take,
+    output logic                              take_replay,
+    output flow_op_t                          replay_op,
+    output logic                              c1_valid_q,
+    output kind_e                             c1_kind_q,
+    output flow_op_t                          c1_op_q,
+    output logic                              c1_mismatch,
+    output logic                              c1_finish,
+    // Record of a new flow that C0 did not install, back to the pool
+    output logic                              pool_give_back,
+    output logic          [FLOW_RECORD_W-1:0] pool_give_back_record,
     output logic                              packet_write,
     output logic          [       CELL_W-1:0] packet_write_index,
     output packet_entry_t                     packet_write_data,
@@ -124,22 +138,12 @@ module mgd_flow_cache
   logic [FLOW_GEN_W-1:0] late_generation_q;
 
   // C1 state
-  logic c1_valid_q;
-  kind_e c1_kind_q;
-  flow_op_t c1_op_q;
   logic [ENTRY_W-1:0] c1_entry_q;
   logic c1_update;
-  /* verilator lint_off UNUSEDSIGNAL */  // watched by the checker
-  logic c1_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic c1_give_up;
-  logic c1_finish;
-  logic c1_held;
   logic restart;
   logic notice_last;
   logic [ENTRY_W-1:0] notice_last_entry_q;
-  logic return_take;
-  logic [RETURN_SLOT_W-1:0] return_free_slot;
   logic [COUNTERS-1:0] c1_count;
 
   // Tag stage and aging sweep
@@ -164,7 +168,6 @@ module mgd_flow_cache
   logic [MISS_W-1:0] drain_miss;
   logic [ENTRY_W-1:0] drain_entry;
   logic take_fill;
-  logic take_replay;
   logic lane_hit;
   logic [ENTRY_W-1:0] lane_entry;
   logic eviction;
@@ -247,7 +250,8 @@ module mgd_flow_cache
     ACT_INSTALL,
     ACT_TAKEOVER,
     ACT_ROTATE,
-    ACT_SHED
+    ACT_SHED,
+    ACT_HOLD
   } decision_e;
 
   decision_e decision;
@@ -346,8 +350,8 @@ module mgd_flow_cache
 
   assign writeback_ok = !c0_victim_dirty ||
       (writeback_free && !side_carry_read && !side_range_read);
-  // Only a key compare can send an op back to the index
-  assign room_ok = out_room && rematch_room;
+  // A lookup that goes back needs no room, because it owns its return slot
+  assign room_ok = out_room;
   assign displace_busy = busy_result || (c0_hit && (head_q.pending[c0_hit_way] ||
       !head_q.idle[c0_hit_way] || c1_holds(
       c0_hit_entry, c1_valid_q, c1_kind_q, c1_entry_q
@@ -394,6 +398,14 @@ module mgd_flow_cache
         set_full = !c0_victim_any;
         decision = (c0_victim_any && out_room && writeback_ok) ? ACT_INSTALL : ACT_WAIT;
       end
+    end
+    // Held behind an older lookup of its rows that holds a return slot
+    if (index_hold) begin
+      decision = ACT_HOLD;
+      set_full = 1'b0;
+    end else if (index_hold_wait &&
+                 decision inside {ACT_PASS, ACT_SHED, ACT_INSTALL, ACT_TAKEOVER}) begin
+      decision = ACT_WAIT;
     end
   end
 
@@ -508,7 +520,8 @@ module mgd_flow_cache
   assign c1_entry_next = take_fill ? fill_entry : take_replay ? replay_q.entry :
       !in_valid ? age_entry_q :
       (decision == ACT_HIT || decision == ACT_TAKEOVER) ? c0_hit_entry : c0_victim_entry;
-  assign index_kind = (decision == ACT_PASS || decision == ACT_SHED) ? KIND_PASS :
+  assign index_kind = (decision == ACT_PASS || decision == ACT_SHED || decision == ACT_HOLD) ?
+      KIND_PASS :
       (decision == ACT_HIT) ? KIND_HIT : KIND_INSTALL;
 
   // Tag rows and tag stage
@@ -686,25 +699,11 @@ module mgd_flow_cache
   assign miss_release_index = drain_miss;
 
   // Return slots
-  flow_op_t replay_op;
-
   assign replay_op = replay_q.op;
-
-  mgd_flow_returns u_returns (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .c1_valid_q      (c1_valid_q),
-      .c1_kind_q       (c1_kind_q),
-      .c1_op_q         (c1_op_q),
-      .replay_op       (replay_op),
-      .in_op           (in_op),
-      .take_replay     (take_replay),
-      .rematch_push    (rematch_push),
-      .c1_finish       (c1_finish),
-      .c1_held         (c1_held),
-      .return_take     (return_take),
-      .return_free_slot(return_free_slot)
-  );
+  assign hold_take = in_take && decision == ACT_HOLD;
+  assign pool_give_back = in_take && in_op.tracked && !in_result.found &&
+      (in_result.place == PLACE_ROW || in_result.place == PLACE_STASH) && decision != ACT_INSTALL;
+  assign pool_give_back_record = in_result.record;
 
   // C1
   logic c0_shed;
@@ -759,8 +758,6 @@ module mgd_flow_cache
       .notice_last         (notice_last),
       .notice_last_entry_q (notice_last_entry_q),
       .c1_held             (c1_held),
-      .return_take         (return_take),
-      .return_free_slot    (return_free_slot),
       .c1_valid_q          (c1_valid_q),
       .c1_kind_q           (c1_kind_q),
       .c1_op_q             (c1_op_q),

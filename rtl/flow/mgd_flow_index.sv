@@ -11,36 +11,45 @@ module mgd_flow_index
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    output logic                           ready,
+    input  logic                              clk,
+    input  logic                              rst_n,
+    output logic                              ready,
     // Ops in
-    input  logic                           in_valid,
-    output logic                           in_ready,
-    input  flow_op_t                       in_op,
+    input  logic                              in_valid,
+    output logic                              in_ready,
+    input  flow_op_t                          in_op,
     // Ops with their index result, taken by the cache stage
-    output logic                           out_valid,
-    output flow_op_t                       out_op,
-    output index_result_t                  out_result,
-    input  logic                           out_take,
+    output logic                              out_valid,
+    output flow_op_t                          out_op,
+    output index_result_t                     out_result,
+    output logic          [ RETURN_SLOTS-1:0] out_before,
+    input  logic                              out_take,
+    // Older lookups of the op in I1, registered with it into I2, and the
+    // slots freed in the cycle before
+    output logic          [       SLOT_W-1:0] i1_slot,
+    input  logic          [ RETURN_SLOTS-1:0] i1_before,
+    input  logic          [ RETURN_SLOTS-1:0] slot_freed,
+    // Record of a new flow that the cache stage did not install
+    input  logic                              give_back,
+    input  logic          [FLOW_RECORD_W-1:0] give_back_record,
     // Set of the op that follows the head, for the cache's tag stage
-    output logic          [FLOW_SET_W-1:0] next_set,
-    input  logic          [           3:0] displace_slot,
+    output logic          [   FLOW_SET_W-1:0] next_set,
+    input  logic          [              3:0] displace_slot,
     // Index write from the cache stage, in the cycle it takes an op
-    input  index_write_t                   write,
+    input  index_write_t                      write,
     // Stash contents for the displacement and checker
-    output logic          [FLOW_STASH-1:0] stash_used,
+    output logic          [   FLOW_STASH-1:0] stash_used,
     // Table sweep: entry probes and frees
-    input  logic                           sweep_probe,
-    input  logic                           sweep_free,
-    input  logic                           sweep_right,
-    input  logic          [FLOW_ROW_W-1:0] sweep_row,
-    input  logic          [           2:0] sweep_slot,
-    input  logic                           sweep_busy,
-    output logic                           sweep_probe_done,
-    output index_entry_t                   sweep_entry,
-    output logic                           sweep_free_done,
-    output logic                           sweep_freed
+    input  logic                              sweep_probe,
+    input  logic                              sweep_free,
+    input  logic                              sweep_right,
+    input  logic          [   FLOW_ROW_W-1:0] sweep_row,
+    input  logic          [              2:0] sweep_slot,
+    input  logic                              sweep_busy,
+    output logic                              sweep_probe_done,
+    output index_entry_t                      sweep_entry,
+    output logic                              sweep_free_done,
+    output logic                              sweep_freed
 );
 
   // Reset clear
@@ -72,6 +81,7 @@ module mgd_flow_index
   logic [1:0] i2_valid_q;
   flow_op_t i2_op_q[2];
   index_result_t i2_result_q[2];
+  logic [1:0][RETURN_SLOTS-1:0] i2_before_q;
   flow_op_t i1_out_op;
   index_result_t i1_out_result;
 
@@ -393,15 +403,62 @@ module mgd_flow_index
   assign pool_take = i1_advance && i1_op_q.tracked && !found &&
       (place == PLACE_ROW || place == PLACE_STASH);
   assign pool_load = pool_take || !pool_head_valid_q;
-  assign list_pop = pool_load && list_valid;
+
+  // Records handed to new flows that the cache stage then held or shed come
+  // back here and go out first. At most the two ops of I2 hold a record
+  // that has left the head, so two places never overflow.
+  logic [1:0] spare_valid_q;
+  logic [1:0][FLOW_RECORD_W-1:0] spare_q;
+  logic spare_pop;
+
+  assign spare_pop = pool_load && spare_valid_q[0];
+  assign list_pop  = pool_load && !spare_valid_q[0] && list_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_valid_q <= '0;
+    end else begin
+      case ({
+        give_back, spare_pop
+      })
+        2'b10:   spare_valid_q <= {spare_valid_q[0], 1'b1};
+        2'b01:   spare_valid_q <= {1'b0, spare_valid_q[1]};
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    case ({
+      give_back, spare_pop
+    })
+      2'b10: begin
+        if (spare_valid_q[0]) begin
+          spare_q[1] <= give_back_record;
+        end else begin
+          spare_q[0] <= give_back_record;
+        end
+      end
+      2'b01:   spare_q[0] <= spare_q[1];
+      2'b11: begin
+        if (spare_valid_q[1]) begin
+          spare_q[0] <= spare_q[1];
+          spare_q[1] <= give_back_record;
+        end else begin
+          spare_q[0] <= give_back_record;
+        end
+      end
+      default: ;
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pool_next_q <= '0;
       pool_head_valid_q <= 1'b0;
     end else if (pool_load) begin
-      pool_head_valid_q <= list_valid || !pool_next_q[FLOW_RECORD_W];
-      if (!list_valid && !pool_next_q[FLOW_RECORD_W]) begin
+      pool_head_valid_q <= spare_valid_q[0] || list_valid || !pool_next_q[FLOW_RECORD_W];
+      if (!spare_valid_q[0] && !list_valid && !pool_next_q[FLOW_RECORD_W]) begin
         pool_next_q <= pool_next_q + 1'b1;
       end
     end
@@ -409,7 +466,8 @@ module mgd_flow_index
 
   always_ff @(posedge clk) begin
     if (pool_load) begin
-      pool_head_q <= list_valid ? list_record : pool_next_q[FLOW_RECORD_W-1:0];
+      pool_head_q <= spare_valid_q[0] ? spare_q[0] :
+          list_valid ? list_record : pool_next_q[FLOW_RECORD_W-1:0];
     end
   end
 
@@ -633,6 +691,31 @@ module mgd_flow_index
     end
   end
 
+  // Older lookups of each I2 op, cleared as their slots free
+  logic [RETURN_SLOTS-1:0] i1_before_view;
+
+  assign i1_before_view = i1_before & ~slot_freed;
+  assign i1_slot = i1_op_q.slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      i2_before_q <= '0;
+    end else begin
+      i2_before_q[0] <= i2_before_q[0] & ~slot_freed;
+      i2_before_q[1] <= i2_before_q[1] & ~slot_freed;
+      if (out_take) begin
+        i2_before_q[0] <= (i2_valid_q[1] ? i2_before_q[1] : i1_before_view) & ~slot_freed;
+        i2_before_q[1] <= i1_before_view;
+      end else if (i1_advance) begin
+        if (i2_valid_q[0]) begin
+          i2_before_q[1] <= i1_before_view;
+        end else begin
+          i2_before_q[0] <= i1_before_view;
+        end
+      end
+    end
+  end
+
   // The set whose tag row the cache reads ahead for the op behind the head.
   // A displacement reads the set of the entry at the cache's rotating
   // position.
@@ -652,5 +735,6 @@ module mgd_flow_index
   assign out_valid = i2_valid_q[0];
   assign out_op = i2_op_q[0];
   assign out_result = i2_result_q[0];
+  assign out_before = i2_before_q[0];
 
 endmodule

@@ -12,8 +12,10 @@ package mgd_flow_pkg;
   localparam int unsigned PARK_SLOTS = 64;
   localparam int unsigned PARK_W = $clog2(PARK_SLOTS);
   localparam int unsigned REJECTS = 3;
-  localparam int unsigned RETURN_SLOTS = 8;
-  localparam int unsigned RETURN_SLOT_W = $clog2(RETURN_SLOTS);
+  // Every admitted lookup owns a return slot until it leaves, so this is also
+  // the number of lookups the tracker admits at once
+  localparam int unsigned RETURN_SLOTS = 64;
+  localparam int unsigned SLOT_W = $clog2(RETURN_SLOTS);
   localparam int unsigned IN_FLIGHT_W = CELL_W + 1;
   localparam int unsigned KEY_WORDS = 10;
   localparam int unsigned DIGEST_WORDS = 4;
@@ -102,8 +104,7 @@ package mgd_flow_pkg;
     logic [FLOW_FINGERPRINT_W-1:0] fingerprint;
     logic [1:0] reject_count;
     logic [REJECTS-1:0][FLOW_RECORD_W-1:0] rejects;
-    logic returning;
-    logic [RETURN_SLOT_W-1:0] return_slot;
+    logic [SLOT_W-1:0] slot;
     logic parked;
   } flow_op_t;
 

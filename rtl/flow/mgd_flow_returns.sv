@@ -1,142 +1,295 @@
-// Return slots of the context cache. A lookup that goes back to the index
-// takes a slot with its left row and fingerprint and keeps it until it
-// leaves C1 with a result. A hit or replay of rows that have a lookup on its
-// way back goes back behind it without rejecting anything, so packets of a
-// flow reach the cache again in arrival order.
+// Return slots of the flow tracker. Every lookup is given a slot when it is
+// admitted, and it owns that slot until it leaves C1 with a result, so a
+// lookup that goes back to the index always has a place to wait. The slot
+// holds the whole lookup in a RAM, and an age matrix records, for every
+// admitted lookup, the older lookups of its rows and fingerprint that are
+// still in the tracker. A lookup is held while one of those holds its slot.
 module mgd_flow_returns
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    // Op in C1
-    input  logic                         c1_valid_q,
-    input  kind_e                        c1_kind_q,
-    /* verilator lint_off UNUSEDSIGNAL */  // rows, fingerprint and slot only
-    input  flow_op_t                     c1_op_q,
-    // Candidates for C1
-    input  flow_op_t                     replay_op,
-    input  flow_op_t                     in_op,
+    input  logic                        clk,
+    input  logic                        rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // rows, slot and tracked bit of each op only
+    // Admission from the hash stage
+    input  flow_op_t                    admit_op,
+    input  logic                        admit,
+    output logic                        admit_credit,
+    output logic     [      SLOT_W-1:0] admit_slot,
+    // Lookups going back into the index, ahead of admissions
+    output logic                        reentry_valid,
+    input  logic                        reentry_take,
+    output flow_op_t                    reentry_op,
+    // Older lookups of the op in I1, for the index's I2 registers
+    input  logic     [      SLOT_W-1:0] i1_slot,
+    output logic     [RETURN_SLOTS-1:0] i1_before,
+    output logic     [RETURN_SLOTS-1:0] slot_freed_q,
+    // Cache stage
+    input  logic                        head_valid,
+    input  flow_op_t                    head_op,
+    input  logic     [RETURN_SLOTS-1:0] head_before,
+    input  flow_op_t                    replay_op,
+    input  flow_op_t                    c1_op_q,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                         take_replay,
-    // Outcome of C1
-    input  logic                         rematch_push,
-    input  logic                         c1_finish,
-    output logic                         c1_held,
-    output logic                         return_take,
-    output logic     [RETURN_SLOT_W-1:0] return_free_slot
+    input  logic                        take_replay,
+    input  logic                        hold_take,
+    output logic                        index_hold,
+    output logic                        index_hold_wait,
+    // C1
+    input  logic                        c1_valid_q,
+    input  kind_e                       c1_kind_q,
+    input  logic                        c1_mismatch,
+    input  logic                        c1_finish,
+    input  logic                        rematch_push,
+    input  flow_op_t                    rematch_op,
+    output logic                        c1_held
 );
 
-  // Slots
-  logic [RETURN_SLOTS-1:0] return_valid_q;
-  logic [RETURN_SLOTS-1:0][FLOW_ROW_W-1:0] return_row_q;
-  logic [RETURN_SLOTS-1:0][FLOW_FINGERPRINT_W-1:0] return_fingerprint_q;
-  logic [RETURN_SLOTS-1:0][RETURN_SLOTS-1:0] return_after_q;
-  logic [RETURN_SLOTS-1:0] return_same_rows;
-  logic return_free_any;
-  logic return_release;
+  typedef struct packed {
+    logic [FLOW_ROW_W-1:0] left_row;
+    logic [FLOW_ROW_W-1:0] right_row;
+    logic [FLOW_FINGERPRINT_W-1:0] fingerprint;
+  } slot_rows_t;
+
+  // Slot state
+  logic [RETURN_SLOTS-1:0] used_q;
+  logic [RETURN_SLOTS-1:0] back_q;
+  logic [RETURN_SLOTS-1:0] waiting_q;
+  logic [RETURN_SLOTS-1:0] rematched_q;
+  logic [RETURN_SLOTS-1:0] tracked_q;
+  slot_rows_t [RETURN_SLOTS-1:0] rows_q;
+  logic [RETURN_SLOTS-1:0][RETURN_SLOTS-1:0] before_q;
+  logic [RETURN_SLOTS-1:0] c1_onehot;
+  logic c1_lookup;
+  logic [RETURN_SLOTS-1:0] finish_onehot;
+  logic [RETURN_SLOTS-1:0] push_onehot;
+  logic [RETURN_SLOTS-1:0] pick_onehot;
+
+  assign c1_lookup = c1_valid_q && c1_kind_q != KIND_FILL && c1_op_q.tracked;
+  assign c1_onehot = c1_lookup ? RETURN_SLOTS'(1) << c1_op_q.slot : '0;
+  assign finish_onehot = (c1_valid_q && c1_kind_q != KIND_FILL && c1_finish) ?
+      RETURN_SLOTS'(1) << c1_op_q.slot : '0;
+  assign push_onehot = rematch_push ? RETURN_SLOTS'(1) << c1_op_q.slot : '0;
+
+  // Admission slot, picked a cycle ahead so the offer to the index holds
+  // still. A slot frees only when its lookup leaves, so the pick stays free.
+  logic admit_valid_q;
+  logic [SLOT_W-1:0] admit_slot_q;
+  logic [RETURN_SLOTS-1:0] admit_onehot;
+  logic [RETURN_SLOTS-1:0] used_after_admit;
+  logic pick_free_any;
+  logic [SLOT_W-1:0] pick_free_slot;
+
+  assign admit_onehot = admit ? RETURN_SLOTS'(1) << admit_slot_q : '0;
+  assign used_after_admit = used_q | admit_onehot;
 
   always_comb begin
-    return_free_any  = 1'b0;
-    return_free_slot = '0;
+    pick_free_any  = 1'b0;
+    pick_free_slot = '0;
     for (int slot = RETURN_SLOTS - 1; slot >= 0; slot--) begin
-      return_same_rows[slot] = return_valid_q[slot] &&
-          return_row_q[slot] == c1_op_q.left_row &&
-          return_fingerprint_q[slot] == c1_op_q.fingerprint;
-      if (!return_valid_q[slot]) begin
-        return_free_any  = 1'b1;
-        return_free_slot = RETURN_SLOT_W'(slot);
+      if (!used_after_admit[slot]) begin
+        pick_free_any  = 1'b1;
+        pick_free_slot = SLOT_W'(slot);
       end
     end
-  end
-
-  // A returning lookup waits only for the slots that were taken before its
-  // own. The hold is decided in C0 twice, once for each way the op in C1 can
-  // end (it finishes and frees its slot, or it goes back and takes one), and
-  // C1 picks the decision that matches the outcome of the op ahead, which
-  // keeps the key compare off the hold.
-  logic [RETURN_SLOTS-1:0] return_valid_finish;
-  logic [RETURN_SLOTS-1:0] return_valid_back;
-  logic [RETURN_SLOTS-1:0] return_valid_next;
-  logic release_if_finish;
-  logic take_if_back;
-  logic [1:0] held_replay;
-  logic [1:0] held_index;
-  logic [1:0] c1_held_q;
-  logic c1_ahead_back_q;
-
-  assign release_if_finish = c1_valid_q && c1_kind_q != KIND_FILL && c1_op_q.returning;
-  assign take_if_back = !c1_op_q.returning && return_free_any;
-
-  always_comb begin
-    return_valid_finish = return_valid_q;
-    return_valid_back   = return_valid_q;
-    if (release_if_finish) return_valid_finish[c1_op_q.return_slot] = 1'b0;
-    if (take_if_back) return_valid_back[return_free_slot] = 1'b1;
-    return_valid_next = return_valid_q;
-    if (return_release) return_valid_next[c1_op_q.return_slot] = 1'b0;
-    if (return_take) return_valid_next[return_free_slot] = 1'b1;
-  end
-
-  always_comb begin
-    logic [RETURN_SLOTS-1:0] same_replay;
-    logic [RETURN_SLOTS-1:0] same_index;
-    logic [RETURN_SLOTS-1:0] replay_waits;
-    logic [RETURN_SLOTS-1:0] index_waits;
-    for (int slot = 0; slot < RETURN_SLOTS; slot++) begin
-      if (take_if_back && return_free_slot == RETURN_SLOT_W'(slot)) begin
-        same_replay[slot] = c1_op_q.left_row == replay_op.left_row &&
-            c1_op_q.fingerprint == replay_op.fingerprint;
-        same_index[slot] = c1_op_q.left_row == in_op.left_row &&
-            c1_op_q.fingerprint == in_op.fingerprint;
-      end else begin
-        same_replay[slot] = return_row_q[slot] == replay_op.left_row &&
-            return_fingerprint_q[slot] == replay_op.fingerprint;
-        same_index[slot] = return_row_q[slot] == in_op.left_row &&
-            return_fingerprint_q[slot] == in_op.fingerprint;
-      end
-    end
-    // Slots each candidate waits for, then held under either outcome of C1
-    replay_waits = replay_op.returning ? return_after_q[replay_op.return_slot] : same_replay;
-    index_waits  = in_op.returning ? return_after_q[in_op.return_slot] : same_index;
-    held_replay  = {|(replay_waits & return_valid_back), |(replay_waits & return_valid_finish)};
-    held_index   = {|(index_waits & return_valid_back), |(index_waits & return_valid_finish)};
-  end
-
-  always_ff @(posedge clk) begin
-    c1_held_q <= take_replay ? held_replay : held_index;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      admit_valid_q <= 1'b0;
+      admit_slot_q  <= '0;
+    end else if (admit || !admit_valid_q) begin
+      admit_valid_q <= pick_free_any;
+      admit_slot_q  <= pick_free_slot;
+    end
+  end
+
+  assign admit_credit = admit_valid_q;
+  assign admit_slot   = admit_slot_q;
+
+  // Rows of a new lookup against the rows of every lookup in the tracker.
+  // Only tracked lookups are ordered against each other.
+  slot_rows_t admit_rows;
+  logic [RETURN_SLOTS-1:0] admit_same;
+
+  assign admit_rows = '{
+          left_row: admit_op.left_row,
+          right_row: admit_op.right_row,
+          fingerprint: admit_op.fingerprint
+      };
+
+  always_comb begin
+    for (int slot = 0; slot < RETURN_SLOTS; slot++) begin
+      admit_same[slot] = used_q[slot] && tracked_q[slot] && admit_op.tracked &&
+          rows_q[slot] == admit_rows;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (admit) begin
+      rows_q[admit_slot_q] <= admit_rows;
+      tracked_q[admit_slot_q] <= admit_op.tracked;
+    end
+  end
+
+  // Age matrix. A freed slot's column is cleared a cycle later, before the
+  // slot can be admitted again and go back, so a reused slot is never taken
+  // for an older lookup.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_freed_q <= '0;
+    end else begin
+      slot_freed_q <= finish_onehot;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      before_q <= '0;
+    end else begin
+      for (int slot = 0; slot < RETURN_SLOTS; slot++) begin
+        if (admit && admit_slot_q == SLOT_W'(slot)) begin
+          before_q[slot] <= admit_same & ~slot_freed_q;
+        end else begin
+          before_q[slot] <= before_q[slot] & ~slot_freed_q;
+        end
+      end
+    end
+  end
+
+  assign i1_before = before_q[i1_slot] & ~slot_freed_q;
+
+  // Slot flags
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q <= '0;
+      back_q <= '0;
+      waiting_q <= '0;
+      rematched_q <= '0;
+    end else begin
+      used_q <= (used_q | admit_onehot) & ~finish_onehot;
+      back_q <= (back_q | push_onehot) & ~finish_onehot;
+      waiting_q <= (waiting_q | push_onehot) & ~pick_onehot;
+      if (rematch_push) begin
+        rematched_q[c1_op_q.slot] <= c1_mismatch;
+      end
+    end
+  end
+
+  // A held lookup waits until no older lookup of its rows holds a slot. The
+  // op in C1 counts as holding one, because it may go back this cycle.
+  logic [RETURN_SLOTS-1:0] back_view;
+  logic [RETURN_SLOTS-1:0] eligible;
+  logic pick_any;
+  logic [SLOT_W-1:0] pick_slot;
+  logic pick;
+  logic read_pending_q;
+  logic reentry_valid_q;
+  flow_op_t reentry_op_q;
+  logic [$bits(flow_op_t)-1:0] slot_read_raw;
+
+  assign back_view = back_q | c1_onehot;
+
+  always_comb begin
+    for (int slot = 0; slot < RETURN_SLOTS; slot++) begin
+      eligible[slot] = waiting_q[slot] && (rematched_q[slot] || !(|(before_q[slot] & back_view)));
+    end
+    pick_any  = 1'b0;
+    pick_slot = '0;
+    for (int slot = RETURN_SLOTS - 1; slot >= 0; slot--) begin
+      if (eligible[slot]) begin
+        pick_any  = 1'b1;
+        pick_slot = SLOT_W'(slot);
+      end
+    end
+  end
+
+  assign pick = pick_any && !read_pending_q && (!reentry_valid_q || reentry_take);
+  assign pick_onehot = pick ? RETURN_SLOTS'(1) << pick_slot : '0;
+
+  mgd_ram_1r1w #(
+      .DEPTH(RETURN_SLOTS),
+      .WIDTH($bits(flow_op_t))
+  ) u_slot_ops (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read_en   (pick),
+      .read_addr (pick_slot),
+      .read_data (slot_read_raw),
+      .write_en  (rematch_push),
+      .write_addr(c1_op_q.slot),
+      .write_data(rematch_op)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pending_q  <= 1'b0;
+      reentry_valid_q <= 1'b0;
+    end else begin
+      read_pending_q <= pick;
+      if (read_pending_q) begin
+        reentry_valid_q <= 1'b1;
+      end else if (reentry_take) begin
+        reentry_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_pending_q) begin
+      reentry_op_q <= flow_op_t'(slot_read_raw);
+    end
+  end
+
+  assign reentry_valid = reentry_valid_q;
+  assign reentry_op = reentry_op_q;
+
+  // Hold of the op that enters C1 next, decided in C0 from the older
+  // lookups registered with it. The op now in C1 either frees its slot or
+  // goes back, so both outcomes are decided and C1 picks one with the
+  // registered outcome, which keeps the key compare off the hold.
+  logic [RETURN_SLOTS-1:0] replay_before;
+  logic [RETURN_SLOTS-1:0] head_view;
+  logic head_base;
+  logic head_behind_c1;
+  logic replay_base;
+  logic replay_behind_c1;
+  logic c1_outcome_open;
+  logic [1:0] held_next;
+  logic [1:0] c1_held_q;
+  logic c1_forced_q;
+  logic c1_ahead_back_q;
+
+  assign replay_before = before_q[replay_op.slot] & ~slot_freed_q;
+  assign head_view = head_before & ~slot_freed_q;
+  assign head_base = |(head_view & back_q & ~c1_onehot);
+  assign head_behind_c1 = |(head_view & c1_onehot);
+  assign replay_base = |(replay_before & back_q & ~c1_onehot);
+  assign replay_behind_c1 = |(replay_before & c1_onehot);
+  assign held_next = take_replay ? {replay_base || replay_behind_c1, replay_base} :
+      {head_base || head_behind_c1, head_base};
+
+  // A hit from the index lane waits for the key compare in C1 like a
+  // replay. Any other result is made in C0, so C0 holds it outright, or
+  // waits a cycle while the hit ahead of it in C1 may still go back.
+  assign c1_outcome_open = c1_lookup && !c1_held && c1_kind_q == KIND_HIT;
+  assign index_hold = head_valid && head_op.tracked && (head_base || (head_behind_c1 && c1_held));
+  assign index_hold_wait = head_valid && head_op.tracked && !head_base && head_behind_c1 &&
+      c1_outcome_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c1_held_q <= '0;
+      c1_forced_q <= 1'b0;
       c1_ahead_back_q <= 1'b0;
     end else begin
+      c1_held_q <= held_next;
+      c1_forced_q <= hold_take;
       c1_ahead_back_q <= rematch_push;
     end
   end
 
-  assign c1_held = c1_valid_q && c1_kind_q == KIND_HIT && c1_held_q[c1_ahead_back_q];
-  assign return_take = rematch_push && !c1_op_q.returning && return_free_any;
-  assign return_release = c1_finish && c1_op_q.returning;
+  assign c1_held = c1_valid_q &&
+      ((c1_kind_q == KIND_HIT && c1_held_q[c1_ahead_back_q]) || c1_forced_q);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      return_valid_q <= '0;
-    end else begin
-      return_valid_q <= return_valid_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (return_take) begin
-      return_row_q[return_free_slot] <= c1_op_q.left_row;
-      return_fingerprint_q[return_free_slot] <= c1_op_q.fingerprint;
-      return_after_q[return_free_slot] <= return_same_rows;
-    end
-    if (return_release) begin
-      for (int slot = 0; slot < RETURN_SLOTS; slot++) begin
-        return_after_q[slot][c1_op_q.return_slot] <= 1'b0;
-      end
-    end
-  end
 endmodule

@@ -122,52 +122,66 @@ module mgd_flow_tracker
 
   assign desc_ready = hash_in_ready && index_ready;
 
-  // Rematch queue ahead of new descriptors
+  // Return slots. A lookup enters from the hash stage only while it can be
+  // given a slot, and lookups coming back from their slots go first.
   logic rematch_push;
   flow_op_t rematch_op;
-  logic rematch_valid;
-  logic rematch_ready;
-  logic [$bits(flow_op_t)-1:0] rematch_raw;
-  logic [QUEUE_COUNT_W-1:0] rematch_count;
-  /* verilator lint_off UNUSEDSIGNAL */  // the cache pushes only with room, by count
-  logic rematch_in_ready;
-  logic out_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic admit;
+  logic admit_credit;
+  logic [SLOT_W-1:0] admit_slot;
+  flow_op_t admit_op;
+  logic reentry_valid;
+  logic reentry_take;
+  flow_op_t reentry_op;
+  logic [SLOT_W-1:0] i1_slot;
+  logic [RETURN_SLOTS-1:0] i1_before;
+  logic [RETURN_SLOTS-1:0] slot_freed;
+  logic [RETURN_SLOTS-1:0] head_before;
+  logic index_hold;
+  logic index_hold_wait;
+  logic c1_held;
+  logic hold_take;
+  logic take_replay;
+  flow_op_t replay_op;
+  logic c1_valid;
+  kind_e c1_kind;
+  flow_op_t c1_op;
+  logic c1_mismatch;
+  logic c1_finish;
+  logic pool_give_back;
+  logic [FLOW_RECORD_W-1:0] pool_give_back_record;
   logic index_in_valid;
   logic index_in_ready;
   flow_op_t index_in_op;
+  logic index_out_valid;
+  flow_op_t index_out_op;
+  /* verilator lint_off UNUSEDSIGNAL */  // the cache pushes only with room, by count
+  logic out_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  mgd_fifo #(
-      .DEPTH(QUEUE_DEPTH),
-      .WIDTH($bits(flow_op_t))
-  ) u_rematch (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rematch_push),
-      .in_ready (rematch_in_ready),
-      .in_data  (rematch_op),
-      .out_valid(rematch_valid),
-      .out_ready(rematch_ready),
-      .out_data (rematch_raw),
-      .count    (rematch_count)
-  );
-
-  // The skid keeps the cache stage's stall off the hash and queue readies.
+  // The skid keeps the cache stage's stall off the hash and slot readies.
   // A descriptor offered to it stays offered until taken, even when a
-  // rematch arrives meanwhile.
+  // lookup comes back from its slot meanwhile.
   logic skid_in_ready;
   logic [$bits(flow_op_t)-1:0] skid_out;
   logic hash_offered_q;
-  logic take_rematch;
+  logic take_reentry;
+  logic hash_offer;
 
-  assign take_rematch = rematch_valid && !hash_offered_q;
+  assign take_reentry = reentry_valid && !hash_offered_q;
+  assign hash_offer   = hash_valid && admit_credit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hash_offered_q <= 1'b0;
     end else begin
-      hash_offered_q <= hash_valid && !take_rematch && !skid_in_ready;
+      hash_offered_q <= hash_offer && !take_reentry && !skid_in_ready;
     end
+  end
+
+  always_comb begin
+    admit_op = hash_op;
+    admit_op.slot = admit_slot;
   end
 
   mgd_skid #(
@@ -175,21 +189,51 @@ module mgd_flow_tracker
   ) u_index_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (take_rematch || hash_valid),
+      .in_valid (take_reentry || hash_offer),
       .in_ready (skid_in_ready),
-      .in_data  (take_rematch ? rematch_raw : hash_op),
+      .in_data  (take_reentry ? reentry_op : admit_op),
       .out_valid(index_in_valid),
       .out_ready(index_in_ready),
       .out_data (skid_out)
   );
 
   assign index_in_op = flow_op_t'(skid_out);
-  assign rematch_ready = skid_in_ready && take_rematch;
-  assign hash_ready = skid_in_ready && !take_rematch;
+  assign reentry_take = skid_in_ready && take_reentry;
+  assign admit = skid_in_ready && !take_reentry && hash_offer;
+  assign hash_ready = admit;
+
+  mgd_flow_returns u_returns (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .admit_op       (admit_op),
+      .admit          (admit),
+      .admit_credit   (admit_credit),
+      .admit_slot     (admit_slot),
+      .reentry_valid  (reentry_valid),
+      .reentry_take   (reentry_take),
+      .reentry_op     (reentry_op),
+      .i1_slot        (i1_slot),
+      .i1_before      (i1_before),
+      .slot_freed_q   (slot_freed),
+      .head_valid     (index_out_valid),
+      .head_op        (index_out_op),
+      .head_before    (head_before),
+      .replay_op      (replay_op),
+      .take_replay    (take_replay),
+      .hold_take      (hold_take),
+      .index_hold     (index_hold),
+      .index_hold_wait(index_hold_wait),
+      .c1_valid_q     (c1_valid),
+      .c1_kind_q      (c1_kind),
+      .c1_op_q        (c1_op),
+      .c1_mismatch    (c1_mismatch),
+      .c1_finish      (c1_finish),
+      .rematch_push   (rematch_push),
+      .rematch_op     (rematch_op),
+      .c1_held        (c1_held)
+  );
 
   // Index
-  logic index_out_valid;
-  flow_op_t index_out_op;
   index_result_t index_out_result;
   logic [FLOW_SET_W-1:0] index_next_set;
   logic [3:0] displace_slot;
@@ -229,7 +273,13 @@ module mgd_flow_tracker
       .out_valid       (index_out_valid),
       .out_op          (index_out_op),
       .out_result      (index_out_result),
+      .out_before      (head_before),
       .out_take        (index_take),
+      .i1_slot         (i1_slot),
+      .i1_before       (i1_before),
+      .slot_freed      (slot_freed),
+      .give_back       (pool_give_back),
+      .give_back_record(pool_give_back_record),
       .next_set        (index_next_set),
       .displace_slot   (displace_slot),
       .write           (index_write),
@@ -434,9 +484,21 @@ module mgd_flow_tracker
       .out_room              (out_count <= QUEUE_COUNT_W'(QUEUE_DEPTH - 2)),
       .out_push              (out_push),
       .out_desc              (out_desc),
-      .rematch_room          (rematch_count <= QUEUE_COUNT_W'(QUEUE_DEPTH - 2)),
       .rematch_push          (rematch_push),
       .rematch_op            (rematch_op),
+      .index_hold            (index_hold),
+      .index_hold_wait       (index_hold_wait),
+      .c1_held               (c1_held),
+      .hold_take             (hold_take),
+      .take_replay           (take_replay),
+      .replay_op             (replay_op),
+      .c1_valid_q            (c1_valid),
+      .c1_kind_q             (c1_kind),
+      .c1_op_q               (c1_op),
+      .c1_mismatch           (c1_mismatch),
+      .c1_finish             (c1_finish),
+      .pool_give_back        (pool_give_back),
+      .pool_give_back_record (pool_give_back_record),
       .packet_write          (packet_write),
       .packet_write_index    (packet_write_index),
       .packet_write_data     (packet_write_data),
