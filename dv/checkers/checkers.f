@@ -29,6 +29,7 @@ dv/checkers/mgd_alert_queue_chk.sv
 dv/checkers/mgd_alert_dma_chk.sv
 dv/checkers/mgd_alert_writer_chk.sv
 dv/checkers/mgd_flow_cache_chk.sv
+dv/checkers/mgd_flow_returns_chk.sv
 dv/checkers/mgd_flow_tags_chk.sv
 dv/checkers/mgd_flow_index_chk.sv
 dv/checkers/mgd_flow_tracker_chk.sv

@@ -3,19 +3,26 @@ module mgd_flow_index_chk
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
 (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         sweep_read,
-    input logic         lookup_read,
-    input logic         sweep_commit,
-    input logic         install_write,
-    input logic         row_in_i2,
-    input logic         lock,
-    input logic         i1_in_locked_row,
-    input logic         i1_advance,
-    input index_entry_t committed_entry,
-    input index_entry_t probed_entry
+    input logic               clk,
+    input logic               rst_n,
+    input logic               sweep_read,
+    input logic               lookup_read,
+    input logic               sweep_commit,
+    input logic               install_write,
+    input logic               row_in_i2,
+    input logic               lock,
+    input logic               i1_in_locked_row,
+    input logic               i1_advance,
+    input index_entry_t       committed_entry,
+    input index_entry_t       probed_entry,
+    input logic               give_back,
+    input logic               spare_pop,
+    input logic         [1:0] spare_valid
 );
+
+  // A record given back always finds a spare place
+  a_spare_room :
+  assert property (@(posedge clk) disable iff (!rst_n) give_back && !spare_pop |-> !spare_valid[1]);
 
   // Lookups always win the read port
   a_sweep_read_spare :
@@ -51,5 +58,8 @@ bind mgd_flow_index mgd_flow_index_chk u_flow_index_chk (
                       (sweep_right ? i1_op_q.right_row : i1_op_q.left_row) == sweep_row),
     .i1_advance(i1_advance),
     .committed_entry(lock_data_q[sweep_slot]),
-    .probed_entry(probe_entry_q)
+    .probed_entry(probe_entry_q),
+    .give_back(give_back),
+    .spare_pop(spare_pop),
+    .spare_valid(spare_valid_q)
 );

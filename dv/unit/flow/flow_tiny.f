@@ -12,6 +12,7 @@ dv/checkers/mgd_fifo_chk.sv
 dv/checkers/mgd_ram_1r1w_chk.sv
 dv/checkers/mgd_skid_chk.sv
 dv/checkers/mgd_flow_cache_chk.sv
+dv/checkers/mgd_flow_returns_chk.sv
 dv/checkers/mgd_flow_tags_chk.sv
 dv/checkers/mgd_flow_index_chk.sv
 dv/checkers/mgd_flow_tracker_chk.sv
