@@ -808,6 +808,25 @@ task automatic case_false_match();
   if (counts[CNT_FLOW_NEW] != 2 * first.size()) fail("a flow of a pair was installed twice");
 endtask
 
+// Lookups on their way back at once: a lookup joins the set when C1 sends it
+// back and leaves it when it leaves the tracker
+int back_ids[longint];
+int back_peak;
+longint held_seen;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    back_ids.delete();
+  end else begin
+    if (dut.u_cache.rematch_push) back_ids[longint'(dut.u_cache.c1_op_q.desc.id)] = 1;
+    if (dut.u_cache.out_push && back_ids.exists(longint'(dut.u_cache.out_desc.desc.id))) begin
+      back_ids.delete(longint'(dut.u_cache.out_desc.desc.id));
+    end
+    if (back_ids.size() > back_peak) back_peak = back_ids.size();
+    if (dut.u_cache.c1_held) held_seen++;
+  end
+end
+
 // Groups of three flows with one left row and one fingerprint
 task automatic find_false_triples(int wanted, ref int groups[$]);
   int first_seen[int];
@@ -842,20 +861,17 @@ task automatic case_rematch_fill();
   for (int group = 0; group < triples; group++) void'(add_next(groups[3*group], 30));
   wait_done();
   ready_percent = 40;
-  peak = 0;
+  back_peak = 0;
   for (int group = 0; group < triples; group++) begin
     void'(add_next(groups[3*group+1], 30));
     void'(add_next(groups[3*group+2], 30));
   end
-  while (send_queue.size() > 0 || finished < sent) begin
-    @(posedge clk);
-    if (int'(dut.rematch_count) > peak) peak = int'(dut.rematch_count);
-  end
   wait_done();
+  peak = back_peak;
   ready_percent = 100;
   foreach (groups[index]) void'(add_next(groups[index], 30));
   wait_done();
-  $display("%0d groups, %0d false matches, rematch queue peak %0d", triples,
+  $display("%0d groups, %0d false matches, %0d lookups back at once at most", triples,
            counts[CNT_FLOW_FALSE_MATCHES], peak);
   if (counts[CNT_FLOW_FALSE_MATCHES] < 2 * triples) begin
     fail("a flow of a shared row and fingerprint skipped a false match");
@@ -1533,6 +1549,131 @@ task automatic case_stale_restart();
   if (counts[CNT_FLOW_STALE_RESTART] != FLOWS) fail("a record answered OKAY restarted its flow");
 endtask
 
+// Groups of flows with one row and one fingerprint under equal seeds. The
+// first flow of a group is installed and cached, the second installed and
+// then pushed out of the cache by fillers of other rows, and any further
+// members stay new.
+task automatic setup_shared_rows(int wanted, int members, ref int groups[$]);
+  int used_rows[int];
+  int used_keys[int];
+  int fillers;
+  int found[$];
+  flow_seed[1] = flow_seed[0];
+  flow_seed[2] = flow_seed[0];
+  repeat (8) @(posedge clk);
+  if (members == 2) begin
+    int first[$];
+    int second[$];
+    find_false_pairs(wanted, first, second);
+    foreach (first[index]) begin
+      found.push_back(first[index]);
+      found.push_back(second[index]);
+    end
+  end else begin
+    find_false_triples(wanted, found);
+  end
+  if (found.size() < members * wanted) fail("too few flows share a row and a fingerprint");
+  groups = found;
+  for (int group = 0; group < groups.size() / members; group++) begin
+    void'(add_next(groups[members*group], 30));
+    wait_done();
+    void'(add_next(groups[members*group+1], 30));
+    wait_done();
+  end
+  foreach (groups[index]) used_rows[flow_place(groups[index]).left] = 1;
+  fillers = 0;
+  for (int flow = 3_000_000; fillers < 1400; flow++) begin
+    flow_place_t place;
+    int key;
+    place = flow_place(flow);
+    key = place.left * (1 << FLOW_FINGERPRINT_W) + place.fingerprint;
+    if (used_rows.exists(place.left) || used_keys.exists(key)) continue;
+    used_keys[key] = 1;
+    void'(add_next(flow, 10));
+    fillers++;
+  end
+  wait_done();
+  // The first flow of each group comes back into the cache
+  for (int group = 0; group < groups.size() / members; group++) begin
+    void'(add_next(groups[members*group], 30));
+  end
+  wait_done();
+endtask
+
+// The second flow's first candidate is the first flow's cached record. Its
+// first packet false-matches that record, goes back and parks on a miss for
+// its own record, and the packets behind it, of both flows, hit the cached
+// record and are held, more than eight of them at once.
+task automatic case_held_behind_miss();
+  int groups[$];
+  int pairs;
+  int ready_pairs;
+  longint installs;
+  setup_shared_rows(4, 2, groups);
+  void'($value$plusargs("ready_percent=%d", ready_percent));
+  pairs = groups.size() / 2;
+  installs = counts[CNT_FLOW_NEW];
+  ready_pairs = 0;
+  back_peak = 0;
+  held_seen = 0;
+  for (int pair = 0; pair < pairs; pair++) begin
+    int other;
+    int flow;
+    other = groups[2*pair];
+    flow = groups[2*pair+1];
+    if (!record_cached(flow_record(other)) || record_cached(flow_record(flow))) continue;
+    ready_pairs++;
+    for (int index = 0; index < 9; index++) void'(add_next(flow, 30));
+    for (int index = 0; index < 12; index++) void'(add_next(other, 30));
+    wait_done();
+  end
+  $display("%0d pairs set up, %0d lookups held, %0d back at once at most", ready_pairs, held_seen,
+           back_peak);
+  if (ready_pairs == 0) fail("no pair with the first record cached and the second not");
+  if (back_peak < 9) fail($sformatf("only %0d lookups went back at once", back_peak));
+  if (counts[CNT_FLOW_NEW] != installs) fail("a returning flow was installed again");
+endtask
+
+// More than eight lookups on their way back, then packets of the returning
+// flow and of a new flow of the same rows and fingerprint behind them
+task automatic case_return_burst();
+  int groups[$];
+  int triples;
+  int ready_groups;
+  longint installs;
+  setup_shared_rows(4, 3, groups);
+  triples = groups.size() / 3;
+  installs = counts[CNT_FLOW_NEW];
+  ready_groups = 0;
+  back_peak = 0;
+  for (int group = 0; group < triples; group++) begin
+    int other;
+    int flow;
+    int fresh;
+    other = groups[3*group];
+    flow = groups[3*group+1];
+    fresh = groups[3*group+2];
+    if (!record_cached(flow_record(other)) || record_cached(flow_record(flow))) continue;
+    ready_groups++;
+    for (int index = 0; index < 10; index++) void'(add_next(flow, 30));
+    for (int index = 0; index < 4; index++) begin
+      void'(add_next(fresh, 20));
+      void'(add_next(flow, 30));
+      void'(add_next(other, 30));
+    end
+    void'(add_next(fresh, 20));
+    wait_done();
+  end
+  $display("%0d groups set up, %0d back at once at most, %0d installs", ready_groups, back_peak,
+           counts[CNT_FLOW_NEW] - installs);
+  if (ready_groups == 0) fail("no group with the first record cached and the second not");
+  if (back_peak < 9) fail($sformatf("only %0d lookups went back at once", back_peak));
+  if (counts[CNT_FLOW_NEW] - installs != ready_groups) begin
+    fail($sformatf("%0d installs for %0d new flows", counts[CNT_FLOW_NEW] - installs,
+                   ready_groups));
+  end
+endtask
+
 task automatic run_case(string name);
   desc_percent = 100;
   ready_percent = 100;
@@ -1565,6 +1706,8 @@ task automatic run_case(string name);
     "rejected_takeover": case_rejected_takeover();
     "return_order": case_return_order();
     "rematch_fill": case_rematch_fill();
+    "held_behind_miss": case_held_behind_miss();
+    "return_burst": case_return_burst();
     "notice_race": case_notice_race();
     "fill_race": case_fill_race();
     "side_wait": case_side_wait();

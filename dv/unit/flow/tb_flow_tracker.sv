@@ -1048,6 +1048,7 @@ module tb_flow_tracker;
     clear_model();
     dram_model = new("dram", dram);
     void'($value$plusargs("write_delay=%d", dram_model.write_response_delay));
+    void'($value$plusargs("read_latency=%d", dram_model.read_latency));
     fork
       dram_model.run();
     join_none
