@@ -96,9 +96,9 @@ Units
      - AXI4-Lite registers, 64-bit counters, scan profile, interrupt
    * - Flow tracker
      - ``mgd_flow_tracker``
-     - flow index with stash, context cache over the DRAM records, TCP
-       sequence check, carry, drop-flow and dropped range (see the
-       flow-tracking specification)
+     - flow index with stash, context cache over the DRAM records, return
+       slots for order through false matches, TCP sequence check, carry,
+       drop-flow and dropped range (see the flow-tracking specification)
    * - Alert DMA
      - ``mgd_alert_dma``
      - descriptor RAM by head cell, 64-record queue, ring writer and
@@ -348,6 +348,12 @@ Budgets
        banks with the most free cells
    * - DRAM misses
      - 148.8 Mpps x 150 ns needs 23, 32 provided (flow tracker)
+   * - Return slots
+     - 64, one for every lookup admitted into the flow tracker and not yet
+       finished: the index and cache stages, 32 parked misses and the
+       packets joined to them, about 26 to 40 at 148.8 Mpps with 150 ns
+       DRAM. A lookup is admitted only while a slot is free, so a burst
+       beyond that waits in the descriptor queue and is never unordered
    * - Latency target
      - 1,200 cycles, last byte in to first byte out, 99.9th percentile,
        IMIX at 100 Gb/s over 1,024 flows

@@ -255,36 +255,79 @@ empty, records never used come from a counter in order.
 Order through false matches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A packet that false-matches goes back to the index through a four-entry
-rematch queue, and a later packet of its flow could find the flow's record
-first and leave ahead of it. To avoid that, C1 keeps eight return slots, each
-with the left row and fingerprint of a lookup on its way back. A lookup takes
-a free slot when it first goes back, keeps it through the queue, the index, a
-parked miss and any further false matches, and frees it when it leaves C1
-with a result (hit, install or untracked). A hit or replay whose left row and
-fingerprint equal those of a taken slot goes back as well, behind the slot's
-lookup, and takes a slot of its own. It adds nothing to its rejected list and
-is not counted in ``FLOW_FALSE_MATCHES``. A lookup that holds a slot is only
-held by the slots of its rows that were taken before its own, so the packets
-of a flow pass C0 again in the order they went back. The hold is decided in
-C0 for the op that enters C1, against the slots as they will be after that
-cycle. Whether the op then in C1 frees its slot or takes one depends on its
-key compare, so C0 decides the hold for both outcomes and registers both,
-and C1 picks one with the registered outcome of the op ahead. The slot
-compare then lengthens neither C1's update nor the key compare's path.
+A packet that false-matches goes back to the index, and a later packet of its
+flow could find the flow's record first and leave ahead of it. We keep
+per-flow order with 64 return slots. Every lookup is given a slot when it is
+admitted from the hash stages into the index, and it owns that slot until it
+leaves C1 with a result (hit, install or untracked). When C1 sends a lookup
+back, the whole lookup (descriptor, rows, fingerprint, rejected list and slot
+number) is written into its slot, which is one word of a 64-entry RAM. A
+lookup on its way back therefore never needs room in a queue, and the index
+stages never wait for one.
 
-For example, two back-to-back packets of a new flow both meet the idle record
-of another flow with their fingerprint. The first goes back with that record
-in its rejected list and the second is held behind it with an empty list. If
+Age is the order of admission, not the order in which lookups went back.
+When a lookup is admitted, its rows and fingerprint are compared with those
+of every lookup in the tracker, and the matches are kept as its row of a
+64-by-64 age matrix: the older lookups of its rows and fingerprint that are
+still in flight. A slot's column is cleared in the cycle after its lookup
+leaves, before the slot can be given out again, so a reused slot never counts
+as older. We keep the matrix instead of comparing sequence numbers, because
+a lookup can wait on DRAM for any length of time and a sequence number of
+fixed width could wrap meanwhile.
+
+No lookup produces a result while an older lookup of its rows and
+fingerprint is on its way back (holds its slot). Such a lookup is held: it
+goes back to its own slot without adding to its rejected list, is not
+counted in ``FLOW_FALSE_MATCHES``, and waits there, without going round the
+index, until no older lookup of its rows and fingerprint is on its way back.
+A lookup that false-matched re-enters the index at once. Lookups leaving
+their slots enter the index ahead of new admissions, at most one every two
+cycles. A lookup that re-enters is held again only if an older lookup of its
+rows went back while it was in the index.
+
+The hold is decided from registers, a stage ahead of the result:
+
+* The index reads the age matrix row of the op in I1 and keeps it with the
+  op through I2, clearing the bits of slots as they free.
+* In C0 that row (or, for a replay, the row read by the replay's slot) is
+  combined with the slots on their way back. The op in C1 may go back or
+  leave in the same cycle, depending on its key compare, so C0 decides the
+  hold for both outcomes, and C1 picks one with the registered outcome of the
+  op ahead. The key compare therefore does not reach the hold.
+* A hit is held in C1. An install, a takeover, a shed lookup and a tracked
+  lookup that passes untracked take effect in C0, so C0 holds them itself:
+  it sends them to C1 as held, with no way, no index write and no record.
+  When such an op follows a hit in C1 that it must wait for and whose key
+  compare is still open, C0 waits one cycle. A record that the index gave to
+  a new flow that C0 then held or shed goes back to the pool.
+
+Installs are held like hits, so two packets of one new flow never install
+two records. For example, two back-to-back packets of a new flow both meet
+the idle record of another flow with their fingerprint. The first goes back
+with that record in its rejected list and the second is held behind it. If
 the first one then takes the record over by displacement, the second finds
 its flow there and hits, so the flow gets one entry and one record.
 
-Only hits and replays are held, because an install or a miss is decided in
-C0, before the key compare. A packet that misses is held when it replays.
-While an earlier lookup of its rows waits for a miss, a held lookup goes
-round the queue and the index again, taking index cycles from other packets.
-When all eight slots are taken, a lookup that goes back takes no slot and is
-not ordered against later packets of its rows.
+Because every admitted lookup owns a slot, the tracker admits a lookup only
+while a slot is free, that is while the free slots outnumber the admitted
+lookups that hold none. A lookup that must go back therefore always finds a
+slot, and no lookup ever goes back unordered (both are asserted). The slot
+for the next admission is picked a cycle ahead. The 64 slots cover the
+index and cache stages, 32 outstanding misses and the packets joined to
+them, so in ordinary traffic admission never waits for a slot and a burst
+beyond that waits in the descriptor queue. The new-flow rates (see `Tests`_)
+are those of the design before the slots.
+
+For example, flow F's first candidate is flow G's cached record, which has
+F's fingerprint. F's first packet false-matches it, goes back and misses on
+F's own record, keeping its slot while it waits for the fill. The next eight
+packets of F hit G's record and are held, each in its own slot, while the
+index stages and other flows go on. When the fill arrives the first packet
+leaves, the second re-enters, false-matches G's record, finds F's record and
+leaves, and so on in arrival order.
+
+A packet that meets a fourth false match passes untracked and is not ordered
+against its flow (see `Rows, stash and placement`_).
 
 Pending installs
 ~~~~~~~~~~~~~~~~
@@ -649,7 +692,7 @@ release notice always holds its cache entry, so a packet that misses has no
 earlier packet of its flow in flight. A packet that the scan policy already
 left unscanned (``desc_scan`` clear) and that misses while overloaded also
 leaves untracked, but with its own fate: ``overload`` stays clear and it is
-counted in neither counter. A shed lookup that held a return slot frees it.
+counted in neither counter. A shed lookup frees its return slot.
 For example, with ``fail_closed`` set, the first packet of a new TCP flow
 that arrives while the buffer is past its threshold leaves with
 ``overload_drop`` set, and the flow's next packet after the overload ends
@@ -959,20 +1002,12 @@ These limits of the built design are known:
   before the lock also makes the record cached, which the check sees first.
 * A lookup that waits in I2 holds every lookup behind it, of any flow, until
   its way, miss entry, parking slot or pending-write entry frees.
-* False matches go back to the index through a four-entry queue, and a hit
-  or replay is taken only while that queue has room. If false-matching
-  replays fill the queue while the index stage is full and a hit waits at
-  its head, the queue can only drain through the index stage, which waits
-  for the queue, and lookups stop. It needs three queued false matches at
-  once (about one lookup in a thousand has one at a half-full index), or
-  lookups held behind them, and has not been seen in the tests. ``flow_rematch_fill``, built to queue false
-  matches, reaches two.
 * A packet can reject at most three candidates. A fourth false match lets
-  the packet pass untracked (without carry or flow state).
-* Packets of one flow are ordered through false matches only while a return
-  slot is free. With more than eight lookups on their way back at once, a
-  later packet can leave ahead of an earlier one of its flow (see `Order
-  through false matches`_).
+  the packet pass untracked (without carry or flow state), unordered against
+  its flow.
+* The return slots keep their rows, fingerprints, flags and the age matrix
+  in about 8,400 flops at full size, and the lookups in a 64-entry RAM. They
+  have not been synthesized yet (see `Synthesis`_).
 * The per-entry state other than valid and tag stays in flops (dirty, open
   miss, in-flight count, flags, generation and use mark), about 120,000 of
   them at full size.
@@ -986,7 +1021,11 @@ Synthesis
 
 The tracker is synthesized alone at full size by ``make synth`` (run
 ``flow_tracker``), against the ASAP7 slow corner at 2,500 ps. A run misses the
-clock when its estimated slack is negative.
+clock when its estimated slack is negative. Every row below is of the RTL
+before the 64 return slots and the admission credit, which have not been
+synthesized. Their new paths start at registers: the rows compare at
+admission ends in the age matrix, and the hold in C0 combines a registered
+matrix row with the slot flags.
 
 .. list-table:: Synthesis of ``mgd_flow_tracker``, full size (``make synth``)
    :header-rows: 1
@@ -1345,7 +1384,10 @@ every tag row is invalid and no miss open or packet counted when
 ``index_ready`` rises, that no miss is opened and no flow installed while
 overloaded, that a packet with a full
 rejected list passes untracked, that a lookup held behind another of its
-rows goes back with its rejected list unchanged, that at most 32 reads are
+rows goes back with its rejected list unchanged, that a lookup is admitted
+only into a free return slot and goes back only into its own, that no
+lookup leaves with a result while an older lookup of its rows and
+fingerprint holds its slot (against the checker's own admission count), that at most 32 reads are
 outstanding, that the AXI and output handshakes hold, and that nothing is
 valid or ready in reset. For the table sweep they assert that it reads the
 index only in cycles that I0 leaves free, that a lookup of the locked row
@@ -1461,7 +1503,27 @@ row in I2 and no install writing a row in the same cycle.
    * - ``flow_rematch_fill``
      - 16 groups of three such flows, the last two of each back to back with
        the output ready 40% of the time, so lookups reject one or two
-       candidates and replays queue for the index (FT-18)
+       candidates and several are on their way back at once (FT-18)
+   * - ``flow_held_behind_miss``, ``flow_held_behind_miss_slow``,
+       ``flow_held_behind_miss_busy``
+     - equal hash seeds, four pairs of flows of one row and fingerprint, the
+       first cached and the second evicted. Nine back-to-back packets of the
+       second flow and twelve of the first: the first packet false-matches
+       the cached record and misses on its own, the others are held behind
+       it, with the DRAM model at 60 and 160 cycles (150 and 400 ns) and,
+       in the third, the output ready 30% of the time. No hang, arrival
+       order, no install, and at least nine lookups back at once. The RTL
+       with the four-entry queue and eight slots fails all three on the
+       last check only: it takes no new descriptor while a lookup waits in
+       the queue, so at most seven were back at once and neither its hang
+       nor an unordered ninth lookup was reached
+   * - ``flow_return_burst``
+     - equal hash seeds, four groups of three flows of one row and
+       fingerprint (cached, evicted, new). Ten packets of the evicted flow,
+       then packets of the new, evicted and cached flows interleaved behind
+       them. Arrival order, one install per new flow, at least nine lookups
+       back at once (23 were). The RTL before the 64 slots fails it on the
+       last check only, as above
    * - ``flow_row_pair``
      - twelve pairs of new flows of one left row on consecutive lookups,
        then both again (FT-19)
@@ -1545,11 +1607,11 @@ row in I2 and no install writing a row in the same cycle.
      - 2.69 (148.8 Mpps)
      - ``make test`` (``flow_new_flows``)
    * - 4,096 new flows, pool empty after 100
-     - 2.60 cycles per packet, 3,996 displacements
+     - 2.57 cycles per packet, 3,996 displacements
      - 2.69 (148.8 Mpps)
      - ``make test`` (``flow_new_flows_full``)
    * - as above, write responses up to 400 cycles late
-     - 3.60 cycles per packet (6.19 with the 32 write-back slots before)
+     - 3.59 cycles per packet (6.19 with the 32 write-back slots before)
      - none (148.8 Mpps is set for 150 ns of DRAM latency)
      - ``make test`` (``flow_displace_writeback``)
    * - 2,000 new flows that each evict a dirty record, write responses up
@@ -1558,6 +1620,13 @@ row in I2 and no install writing a row in the same cycle.
        model's limit)
      - none (148.8 Mpps is set for 150 ns of DRAM latency)
      - ``make test`` (``flow_writeback_pace``)
+   * - lookups on their way back at once, 20 packets of two flows held
+       behind a first packet parked on its own miss
+     - 21, each held lookup makes one trip round the index, no hang at 60
+       or 160 cycles of DRAM latency
+     - more than eight, arrival order
+     - ``make test`` (``flow_held_behind_miss``,
+       ``flow_held_behind_miss_slow``)
 
 The FT cases of the flow-tracker test cases not run as directed tests yet are
 FT-09 and FT-20. FT-09 is a release-scheduler case. FT-20 was written for a
@@ -1866,6 +1935,11 @@ The message model was cut down to finish within five minutes. It leaves out:
 The pipeline model leaves out the index, the key array, generations, the
 dropped range (held in the same flops as drop-flow), aging of more than one
 way, more than one outstanding miss or write-back, and the TCP case table.
+Neither model has the return slots, the age matrix or the admission credit.
+The message model's lookups go back to the index at once, with no hold, so
+order through false matches and freedom from deadlock with the slots rest
+on the bound checker's assertions and the unit tests (``flow_held_behind_miss``,
+``flow_return_burst``), not on a model.
 Neither model covers the release scheduler beyond links, reset, link
 requests in flight (the link is formed at lookup) or packet ID reuse.
 

@@ -124,7 +124,10 @@ never holds ingress by itself. The MAC source is expected to hold a frame
 while ``tready`` is low. Egress follows ``tready`` on every beat, and a
 frame's beats are sent back to back whenever ``tready`` allows. Frames of
 different flows can leave in a different order from the one they arrived in.
-Frames of one flow always leave in arrival order.
+Frames of one flow leave in arrival order, also when the flow tracker's
+fingerprints falsely match another flow's record. The one exception is a
+packet that meets a fourth false match: it passes untracked, unordered
+against its flow, and is counted as a collision (counter 33).
 
 When the DRAM cannot keep up with the flow tracker's record reads (for
 example new flows arriving faster than 32 misses at the DRAM's latency can
@@ -1230,7 +1233,8 @@ range (37). Alert records have their own drop counters (32 and 54).
    * - 32
      - alert records dropped on a full ring or with the ring off
    * - 33
-     - flow records replaced (collisions)
+     - flow records replaced, and packets passed untracked for want of a
+       record or after a fourth false match (collisions)
    * - 34 to 37
      - TCP gaps, retransmissions and overlaps at lookup, and completions
        turned into drops because they overlap the flow's dropped range

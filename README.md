@@ -99,8 +99,10 @@ detectors and an output detector keyed by state.
   and the flow restarted, also on the next miss of a record whose write-back
   failed. The tracker applies the TCP sequence cases, carry, drop-flow and
   the dropped range at completion, and keeps per-flow order through
-  fingerprint false matches while a return slot is free. The DRAM master
-  carries every record read and write-back.
+  fingerprint false matches: every admitted lookup owns one of 64 return
+  slots, age is admission order, and a lookup held behind an older one of
+  its rows waits in its slot. The DRAM master carries every record read and
+  write-back.
 - A Python reference model (table compiler with reseeding, table-driven
   scanner, brute-force matcher, verdict, parser, flow and flow-index
   placement models), pcaps written by scapy and checked against tshark, a
@@ -150,10 +152,10 @@ model at 150 ns (60 cycles) with reordered responses.
 | Scan cycles less `max(1, ceil(L/4))`, over every packet of a run | constant | 43 cycles for every packet | `make test` (`top_*`, `slice_*`, `engine_*`) |
 | One slice, 2,000 one-cell frames of 0 to 18 payload bytes, mixed and continued flows | one packet per scan time | 0.440 packets a cycle, one per scan time (2.27 scan cycles a packet), 32 in flight at most | `make test` (`slice_short_rate`) |
 | Linked minimum-size packets through the release scheduler | 148.8 Mpps | 200 Mpps, one every two cycles | `make test` (`release_rate`) |
-| 4,096 new flows of minimum-size packets, flow tracker alone | 2.69 cycles a packet (148.8 Mpps) | 2.04 cycles on an empty index, 2.60 with the record pool empty | `make test` (`flow_new_flows`, `flow_new_flows_full`) |
+| 4,096 new flows of minimum-size packets, flow tracker alone | 2.69 cycles a packet (148.8 Mpps) | 2.04 cycles on an empty index, 2.57 with the record pool empty | `make test` (`flow_new_flows`, `flow_new_flows_full`) |
 | Flow index placement, 1,000,000 live flows, five seeds | no displacement | no stash use, no displacement, fullest row 6 of 8 | `make test` (`test_placement.py`) |
 | Chain step alone at full size (continuation RAM, compare, 16 ranges, select), ASAP7 slow corner, 2.5 ns | no negative slack | +445 ps by the estimate, +597 ps with ideal clocks | `make synth` (`chain_step`) |
-| Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +6 ps, packet buffer +47 ps, egress +571 ps, flow tracker +53 ps; the flow tracker misses with ideal clocks, -169 ps | `make synth` |
+| Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +6 ps, packet buffer +47 ps, egress +571 ps, flow tracker +53 ps; the flow tracker misses with ideal clocks, -169 ps (both on the RTL before the 64 return slots) | `make synth` |
 | Full top with the flow tracker, ten slices, engine slice kept | no negative slack | not run on this RTL; last run -28 ps by the estimate, -160 ps with ideal clocks | `make synth` (`top`) |
 | `make pnr` top with the flow tracker, two slices | no negative slack | +3 ps by the estimate, -434 ps with ideal clocks, run on the flow tracker before its tags moved into RAM | `make synth` (`top_pnr`) |
 | Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 17 of 17 runs meet setup and hold at both corners with no DRC violation and no unrouted net (13 units at full size; release scheduler, packet buffer, chain lane and scan engine at `make pnr` sizes); all but the egress on the RTL before this release's buffer and slice changes | `make pnr` |
@@ -163,7 +165,7 @@ model at 150 ns (60 cycles) with reordered responses.
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
 | Formal proofs | proved | 10 of 10 pass: 4 full proofs; release order, dispatch order, epoch switch, slice epoch and the urgent-read bound (two environments) bounded at 17, 16, 17, 12 and 20 cycles; 15 of 17 deliberate faults caught | `make formal` |
 | Line and branch coverage of `rtl/` | 90% | lines 99.3%, branches 99.0% (Verilator coverage points, 188 tests); 35 of 35 cover points hit | `make ci` (`coverage-report`) |
-| Mutants killed | all but at most 2 waived | 44 rows: 39 killed, 2 waived as equivalent, 3 open | `make ci` (`test`) |
+| Mutants killed | all but at most 2 waived | 44 rows: 39 killed, 2 waived as equivalent, 3 open (before M043 left the table with its line) | `make ci` (`test`) |
 | Murphi message and pipeline models | no error | no error, 3,249,680 and 533,180 states (models unchanged since) | `make model` |
 | CI run on 8 cores | half an hour | 39 min 4 s (2,344 s) from a clean clone, with nothing else running | `.ci/run` |
 
@@ -173,10 +175,9 @@ single units, not of the block (see `syn/results.rst`).
 ## Release status
 
 This is not release 1.0. Every feature of the requirements is built, but
-per-flow order can still break at a limit of the flow tracker (more than
-eight lookups going back to the index after false matches at once, found by
-reasoning), and the sign-off is not met: the flow tracker misses the clock
-with ideal clocks, the full top was not synthesized on this RTL, the engine
+the sign-off is not met: the flow tracker misses the clock with ideal
+clocks (and its return slots are not synthesized), the full top was not
+synthesized on this RTL, the engine
 slice, flow tracker, verdict unit, chain resolver and the whole block are
 not laid out, the synthesized top has not passed a top-level test, and
 release and dispatch order are proved only to a bounded depth.
@@ -243,18 +244,21 @@ release and dispatch order are proved only to a bounded depth.
   last-seen times are an on-chip array of 1,048,576 by 24 bits.
 - Flow tracker limits found by reasoning or by the Murphi models, not seen
   in tests: a lookup waiting in I2 holds every later lookup, and a sweep's
-  row lock can hold a lookup in I1 while the install ahead waits for a way;
-  false matches return through a four-entry queue that can stop lookups
-  when it fills while the index stage is full; a packet passes untracked
-  after a fourth false match (the specification's limit, counted in
-  `FLOW_COLLISIONS`); order through false matches holds only while one of
-  eight return slots is free, because every way of holding a returning
-  lookup when all are taken either deadlocks behind I2 or needs a new kind
-  of lookup, and the FT-27 test passed on the RTL before the return slots
-  too. The per-entry state other than valid bits and tags is about
-  120,000 flops. The stale-record bits are a RAM of 1,048,576 by 1 bit with
-  no reset, which is safe only because a record reaches DRAM through a
-  write-back alone (argued, not proved).
+  row lock can hold a lookup in I1 while the install ahead waits for a way.
+  A packet passes untracked after a fourth false match, unordered against
+  its flow (the specification's limit, counted in `FLOW_COLLISIONS`). The
+  per-entry state other than valid bits and tags is about 120,000 flops.
+  The stale-record bits are a RAM of 1,048,576 by 1 bit with no reset,
+  which is safe only because a record reaches DRAM through a write-back
+  alone (argued, not proved).
+- The flow tracker's 64 return slots, their age matrix and the admission
+  credit (about 8,400 flops at full size and a 64-entry RAM) replaced the
+  eight return slots and the four-entry rematch queue after the last
+  synthesis run, so the flow tracker's synthesis figures above are of the
+  RTL before them. Order and progress through false matches rest on the
+  bound checker's assertions and the unit tests (`flow_held_behind_miss`,
+  `flow_held_behind_miss_slow`, `flow_held_behind_miss_busy`,
+  `flow_return_burst`), not on a proof or a model.
 - The table SRAM is 42.8 Mbit per lane and epoch, about 428 MB for the
   full-size block, above the architecture's estimate of about 300 MB. The
   TriBiCa levels and low slots of the pair and output detectors cost more
@@ -273,18 +277,20 @@ release and dispatch order are proved only to a bounded depth.
   the pipeline model has no index. Its table sweep reads the record from
   DRAM, while the RTL takes the idle time from an on-chip last-seen array.
   Its cases FT-25 to FT-27 have unit tests. Neither model covers the tag
-  row RAM, the overload policy at the tracker's head or the stale records.
+  row RAM, the overload policy at the tracker's head, the stale records,
+  the return slots or the admission credit.
 - `make formal` proves release and dispatch order, the epoch switch, the
   slice's epoch stamping and the 11-cycle urgent-read bound only to bounded
   depths (17, 16, 17, 12 and 20 cycles), and the carry-acknowledge bound at
   two slices only. Two of its 17 deliberate faults are not caught (an aging
   sweep that frees an in-flight entry, undecided; carry writes drained in a
   fixed order, which meets the specified bound under the carry pacer).
-- Mutants M034, M038 and M043 survive and are open in
-  `dv/mutants/mutants.csv`, each with its reason. M034 is proved equivalent
-  by eqy only at reduced sizes (`dv/mutants/prove_equivalent.py`, outside
-  CI), and it stays open because two rows are already waived. M038 and M043
-  have no killing test yet.
+- Mutants M034 and M038 survive and are open in `dv/mutants/mutants.csv`,
+  each with its reason. M034 is proved equivalent by eqy only at reduced
+  sizes (`dv/mutants/prove_equivalent.py`, outside CI), and it stays open
+  because two rows are already waived. M038 has no killing test yet. M043
+  left the table with its line, the rematch queue's room check, which the
+  return slots removed.
 - Alerts: one record takes about 10 cycles to write, and a longer run of
   alerts than the 64-record queue absorbs is dropped and counted (counter
   54). A write response left from before a reset is ignored only if no new
