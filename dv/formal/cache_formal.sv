@@ -73,6 +73,8 @@ module cache_formal
   flow_desc_t out_desc;
   logic rematch_push;
   flow_op_t rematch_op;
+  logic hold_take;
+  logic hold_take_q = 1'b0;
   logic packet_write;
   logic [CELL_W-1:0] packet_write_index;
   packet_entry_t packet_write_data;
@@ -149,7 +151,7 @@ module cache_formal
       .index_hold(index_hold),
       .index_hold_wait(index_hold_wait),
       .c1_held(c1_held),
-      .hold_take(),
+      .hold_take(hold_take),
       .take_replay(),
       .replay_op(),
       .c1_valid_q(),
@@ -186,6 +188,17 @@ module cache_formal
     if (!ready) begin
       assume (!in_valid && !fill_valid && !notice_dec && !set_drop_flow && !set_range &&
               !carry_write && !carry_read && !range_read);
+    end
+  end
+
+  // The return slots hold a hit in C1, or an op that C0 took as held in the
+  // cycle before, and nothing else
+  always_ff @(posedge clk) hold_take_q <= hold_take;
+
+  always_comb begin
+    if (c1_held) begin
+      assume (u_cache.c1_valid_q && (u_cache.c1_kind_q == KIND_HIT ||
+              (u_cache.c1_kind_q == KIND_PASS && hold_take_q)));
     end
   end
 
