@@ -282,8 +282,10 @@ counted in ``FLOW_FALSE_MATCHES``, and waits there, without going round the
 index, until no older lookup of its rows and fingerprint is on its way back.
 A lookup that false-matched re-enters the index at once. Lookups leaving
 their slots enter the index ahead of new admissions, at most one every two
-cycles. A lookup that re-enters is held again only if an older lookup of its
-rows went back while it was in the index.
+cycles. A held lookup that re-enters is held again only if an older lookup
+of its rows went back while it was in the index. A false-matched one is held
+like any other lookup if an older lookup of its rows is on its way back when
+it reaches its result.
 
 The hold is decided from registers, a stage ahead of the result:
 
