@@ -274,6 +274,20 @@ package mgd_pkg;
     logic [CELL_W-1:0] head;
   } pkt_id_t;
 
+  // Job places the dispatcher keeps per slice. A slice holds up to 42 jobs
+  // (two in its job queue, eight descriptors and 32 packets from scan start
+  // to verdict), so the places never hold a slice back. A power of two,
+  // because the place ring's pointers wrap by overflow.
+  localparam int unsigned SLICE_JOBS = 64;
+  localparam int unsigned JOB_INDEX_W = $clog2(SLICE_JOBS);
+
+  // Dispatcher job place, sent with the job and returned with its carry
+  // write and acknowledge
+  typedef struct packed {
+    logic [SLICE_W-1:0] slice;
+    logic [JOB_INDEX_W-1:0] index;
+  } job_tag_t;
+
   typedef enum logic [3:0] {
     CLASS_TCP = 4'd0,
     CLASS_UDP = 4'd1,
@@ -332,6 +346,7 @@ package mgd_pkg;
   // Dispatcher to engine slice
   typedef struct packed {
     pkt_id_t id;
+    job_tag_t tag;
     logic [PKT_LEN_W-1:0] payload_offset;
     logic [PKT_LEN_W-1:0] payload_len;
     logic [1:0] protocols;

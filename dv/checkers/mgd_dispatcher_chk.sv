@@ -20,6 +20,13 @@ module mgd_dispatcher_chk
     input logic                                carry_read_ready,
     input pkt_id_t                             carry_read_id,
     input logic                                carry_resp_valid,
+    input logic                                carry_ack_valid,
+    input job_tag_t                            carry_ack_tag,
+    input logic             [  SLICE_JOBS-1:0] pending             [SLICES],
+    input logic             [ JOB_INDEX_W-1:0] head                [SLICES],
+    input logic             [ JOB_INDEX_W:0]   count               [SLICES],
+    input logic                                finish_push,
+    input logic                                finish_in_ready,
     input logic                                link_valid,
     input logic                                link_ready,
     input release_link_t                       link,
@@ -129,6 +136,36 @@ module mgd_dispatcher_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (job_valid != '0) && needs_carry |-> response_id == job.id);
 
+  // A job's tag names the slice it goes to
+  a_job_tag_slice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (job_valid != '0) |-> (32'(job.tag.slice) < SLICES) && job_valid[job.tag.slice]);
+
+  // An acknowledge names a place in use whose carry write is outstanding,
+  // and a place is freed (its verdict taken) only after its acknowledge
+  logic [JOB_INDEX_W-1:0] ack_offset;
+  logic ack_in_use;
+
+  always_comb begin
+    ack_offset = '0;
+    ack_in_use = 1'b0;
+    if (32'(carry_ack_tag.slice) < SLICES) begin
+      ack_offset = carry_ack_tag.index - head[carry_ack_tag.slice];
+      ack_in_use = (JOB_INDEX_W + 1)'(ack_offset) < count[carry_ack_tag.slice];
+    end
+  end
+
+  a_ack_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(carry_ack_valid));
+  a_ack_names_pending_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      carry_ack_valid |-> ack_in_use && pending[carry_ack_tag.slice][carry_ack_tag.index]);
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_place
+    a_place_freed_after_ack :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slice_done[slice] |-> (count[slice] != '0) && !pending[slice][head[slice]]);
+  end
+
   // Verdicts are taken one at a time, and only where allowed
   a_done_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(slice_done));
@@ -145,6 +182,8 @@ module mgd_dispatcher_chk
   assert property (@(posedge clk) disable iff (!rst_n) carry_resp_valid |-> response_in_ready);
   a_direct_room :
   assert property (@(posedge clk) disable iff (!rst_n) i1_direct |-> direct_in_ready);
+  a_finish_room :
+  assert property (@(posedge clk) disable iff (!rst_n) finish_push |-> finish_in_ready);
 
   // Unscanned verdicts
   a_direct_unscanned :
@@ -193,6 +232,13 @@ bind mgd_dispatcher mgd_dispatcher_chk u_dispatcher_chk (
     .carry_read_ready(carry_read_ready),
     .carry_read_id(carry_read_id),
     .carry_resp_valid(carry_resp_valid),
+    .carry_ack_valid(carry_ack_valid),
+    .carry_ack_tag(carry_ack_tag),
+    .pending(slice_job_pending_q),
+    .head(slice_job_head_q),
+    .count(slice_job_count_q),
+    .finish_push(finish_push_q),
+    .finish_in_ready(slice_finish_in_ready),
     .link_valid(link_valid),
     .link_ready(link_ready),
     .link(link),

@@ -92,6 +92,7 @@ module epoch_formal
   verdict_t verdict;
   logic carry_valid;
   pkt_id_t carry_id;
+  job_tag_t carry_tag;
   carry_t carry;
   logic carry_mismatch_pulse;
   logic scan_done_pulse;
@@ -123,6 +124,7 @@ module epoch_formal
       .verdict                 (verdict),
       .carry_valid             (carry_valid),
       .carry_id                (carry_id),
+      .carry_tag               (carry_tag),
       .carry                   (carry),
       .carry_mismatch_pulse    (carry_mismatch_pulse),
       .scan_done_pulse         (scan_done_pulse),
@@ -209,6 +211,7 @@ module slice_epoch_formal
   verdict_t verdict;
   logic carry_valid;
   pkt_id_t carry_id;
+  job_tag_t carry_tag;
   carry_t carry;
   logic carry_mismatch_pulse;
   logic scan_done_pulse;
@@ -240,6 +243,7 @@ module slice_epoch_formal
       .verdict                 (verdict),
       .carry_valid             (carry_valid),
       .carry_id                (carry_id),
+      .carry_tag               (carry_tag),
       .carry                   (carry),
       .carry_mismatch_pulse    (carry_mismatch_pulse),
       .scan_done_pulse         (scan_done_pulse),

@@ -9,6 +9,7 @@ module side_formal
     input pkt_id_t carry_read_id,
     input logic [SLICES-1:0] carry_write_valid,
     input pkt_id_t carry_write_id[SLICES],
+    input job_tag_t carry_write_tag[SLICES],
     input carry_t carry_write_in[SLICES],
     input logic completion_valid,
     input flow_completion_t completion,
@@ -39,6 +40,7 @@ module side_formal
   carry_t carry_resp;
   logic carry_ack_valid;
   pkt_id_t carry_ack_id;
+  job_tag_t carry_ack_tag;
   flow_handle_t carry_ack_flow;
   logic [SLICES-1:0] carry_overrun;
   logic completion_ready;
@@ -74,6 +76,7 @@ module side_formal
       .carry_read_id(carry_read_id),
       .carry_write_valid(carry_write_valid),
       .carry_write_id(carry_write_id),
+      .carry_write_tag(carry_write_tag),
       .carry_write_in(carry_write_in),
       .completion_valid(completion_valid),
       .completion(completion),
@@ -96,6 +99,7 @@ module side_formal
       .carry_resp(carry_resp),
       .carry_ack_valid(carry_ack_valid),
       .carry_ack_id(carry_ack_id),
+      .carry_ack_tag(carry_ack_tag),
       .carry_ack_flow(carry_ack_flow),
       .carry_overrun(carry_overrun),
       .completion_ready(completion_ready),

@@ -25,6 +25,7 @@ module tb_gate_chain_resolver;
   lane_event_t [EVENTS_PER_CYCLE-1:0] scan_events;
   logic carry_valid;
   pkt_id_t carry_id;
+  job_tag_t carry_tag;
   carry_t carry;
   logic scan_done_pulse;
   logic [15:0] scan_overhead;
@@ -49,6 +50,7 @@ module tb_gate_chain_resolver;
       .scan_events    (scan_events),
       .carry_valid    (carry_valid),
       .carry_id       (carry_id),
+      .carry_tag      (carry_tag),
       .carry          (carry),
       .scan_done_pulse(scan_done_pulse),
       .scan_overhead  (scan_overhead)

@@ -6,11 +6,6 @@ package mgd_dispatch_pkg;
   // SYN bit of the TCP flags
   localparam int unsigned TCP_FLAG_SYN = 1;
 
-  // Jobs of one slice from job to verdict. A slice holds up to 42 (two in
-  // its job queue, eight descriptors and 32 packets from scan start to
-  // verdict), so the count never holds a slice back. A power of two, because
-  // the job ring's pointers wrap by overflow.
-  localparam int unsigned SLICE_JOBS = 64;
   localparam int unsigned LOAD_W = $clog2(SLICE_JOBS + 1);
   localparam int unsigned LIST_COUNT_W = CELL_W + 1;
 

@@ -6,9 +6,10 @@
 // nothing in scan. A slice with room takes the older of the next packet of
 // the flow it scanned last (continuing that flow with its own carry) and the
 // head of the ready list, and the least-loaded such slice wins. A flow stays
-// held from job to verdict and carry acknowledge. Unscanned packets of a flow
-// leave through the same lists as direct verdicts, so the completions of a
-// flow stay in flow order.
+// held from job to verdict and carry acknowledge. Every job holds a place in
+// its slice's ring until its verdict, and the carry acknowledge names that
+// place by the job's tag. Unscanned packets of a flow leave through the same
+// lists as direct verdicts, so the completions of a flow stay in flow order.
 module mgd_dispatcher
   import mgd_pkg::*;
   import mgd_dispatch_pkg::*;
@@ -40,7 +41,7 @@ module mgd_dispatcher
     input  pkt_id_t                       carry_resp_id,
     input  carry_t                        carry_resp,
     input  logic                          carry_ack_valid,
-    input  pkt_id_t                       carry_ack_id,
+    input  job_tag_t                      carry_ack_tag,
     // release links and direct verdicts
     output logic                          link_valid,
     input  logic                          link_ready,
@@ -54,8 +55,9 @@ module mgd_dispatcher
   localparam int unsigned JOB_DEPTH = 4;
   localparam int unsigned DIRECT_DEPTH = 2;
   localparam int unsigned FINISH_DEPTH = 4;
-  localparam int unsigned JOB_PTR_W = $clog2(SLICE_JOBS);
+  localparam int unsigned JOB_PTR_W = JOB_INDEX_W;
   localparam int unsigned JOB_COUNT_W = $clog2(SLICE_JOBS + 1);
+  localparam int unsigned PLACE_W = $clog2(SLICES * SLICE_JOBS);
   localparam int unsigned SLICE_INDEX_W = (SLICES > 1) ? $clog2(SLICES) : 1;
 
   typedef struct packed {
@@ -117,9 +119,7 @@ module mgd_dispatcher
   logic [CELL_W-1:0] ready_head;
   ready_entry_t ready_entry;
 
-  // Jobs in each slice, from issue to verdict
-  pkt_id_t slice_head_id[SLICES];
-  logic [SLICE_JOBS-1:0] slice_job_valid_q[SLICES];
+  // Job places of each slice, from issue to verdict
   logic [SLICE_JOBS-1:0] slice_job_pending_q[SLICES];
   logic [SLICE_JOBS-1:0] slice_job_taken_q[SLICES];
   logic [SLICE_JOBS-1:0] slice_job_tracked_q[SLICES];
@@ -200,9 +200,18 @@ module mgd_dispatcher
   logic [$clog2(DIRECT_DEPTH+1)-1:0] direct_count;
 
   // Finishes
-  logic slice_finish_push;
+  logic finish_read;
+  logic [PLACE_W-1:0] finish_place;
+  logic finish_tracked;
+  logic finish_taken;
+  logic finish_push_q;
+  logic finish_taken_q;
+  pkt_id_t finish_id;
   order_finish_t slice_finish_in;
   logic slice_finish_room;
+  /* verilator lint_off UNUSEDSIGNAL */  // room is counted at the verdict, checked by the checker
+  logic slice_finish_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic slice_finish_valid;
   logic slice_finish_take;
   logic [$bits(order_finish_t)-1:0] slice_finish_out;
@@ -430,24 +439,25 @@ module mgd_dispatcher
   assign probe_valid = job_go;
   assign probe_head  = issue_id.head;
 
-  // Jobs of each slice: allocated at issue, carry pending from the second
-  // stage until the acknowledge, removed when the verdict is taken
+  // Job places of each slice: taken at issue, carry pending from the second
+  // stage until the acknowledge that names the place, freed when the verdict
+  // is taken. The verdict waits for the acknowledge, so a place is freed only
+  // after both and a late acknowledge never finds its place reused.
   for (genvar slice = 0; slice < SLICES; slice++) begin : g_jobs
-    // One ID array a slice, so each stays a small flop array
-    pkt_id_t job_id_q[SLICE_JOBS];
     logic issue_here;
     logic second_here;
+    logic ack_here;
     logic deliver_here;
     logic [JOB_PTR_W-1:0] previous_tail;
 
     assign issue_here = job_go && select_onehot[slice];
     assign second_here = i1_job_q && (i1_slice_q == SLICE_INDEX_W'(slice));
+    assign ack_here = carry_ack_valid && (carry_ack_tag.slice == SLICE_W'(slice));
     assign deliver_here = job_valid[slice] && job_ready[slice];
     assign previous_tail = slice_job_tail_q[slice] - 1'b1;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        slice_job_valid_q[slice] <= '0;
         slice_job_head_q[slice] <= '0;
         slice_job_tail_q[slice] <= '0;
         slice_job_count_q[slice] <= '0;
@@ -458,29 +468,14 @@ module mgd_dispatcher
         cand_valid_q[slice] <= 1'b0;
         holds_carry_q[slice] <= 1'b0;
       end else begin
-        for (int unsigned index = 0; index < SLICE_JOBS; index++) begin
-          if (carry_ack_valid && slice_job_valid_q[slice][index]
-              && (job_id_q[index] == carry_ack_id)) begin
-            slice_job_pending_q[slice][index] <= 1'b0;
-          end
-        end
         if (second_here) begin
-          slice_job_pending_q[slice][i1_index_q] <= i1_packet.carry_out_en;
           holds_carry_q[slice] <= i1_continuing_q ? (i1_holds_carry_q || i1_packet.carry_out_en)
               : i1_packet.carry_out_en;
         end
         if (issue_here) begin
-          slice_job_valid_q[slice][slice_job_tail_q[slice]] <= 1'b1;
-          slice_job_pending_q[slice][slice_job_tail_q[slice]] <= 1'b1;
-          slice_job_taken_q[slice][slice_job_tail_q[slice]] <= 1'b0;
-          slice_job_tracked_q[slice][slice_job_tail_q[slice]] <= issue_tracked;
           slice_job_tail_q[slice] <= slice_job_tail_q[slice] + 1'b1;
-          if (issue_continuing) begin
-            slice_job_taken_q[slice][previous_tail] <= 1'b1;
-          end
         end
         if (slice_done[slice]) begin
-          slice_job_valid_q[slice][slice_job_head_q[slice]] <= 1'b0;
           slice_job_head_q[slice] <= slice_job_head_q[slice] + 1'b1;
         end
         slice_job_count_q[slice] <= slice_job_count_q[slice] + JOB_COUNT_W'(issue_here)
@@ -510,9 +505,33 @@ module mgd_dispatcher
       end
     end
 
+    // Place flags. The acknowledge of a job comes long after its second
+    // stage, so the two writes never name the same place in one cycle.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slice_job_pending_q[slice] <= '0;
+        slice_job_taken_q[slice] <= '0;
+        slice_job_tracked_q[slice] <= '0;
+      end else begin
+        if (ack_here) begin
+          slice_job_pending_q[slice][carry_ack_tag.index] <= 1'b0;
+        end
+        if (second_here) begin
+          slice_job_pending_q[slice][i1_index_q] <= i1_packet.carry_out_en;
+        end
+        if (issue_here) begin
+          slice_job_pending_q[slice][slice_job_tail_q[slice]] <= 1'b1;
+          slice_job_taken_q[slice][slice_job_tail_q[slice]] <= 1'b0;
+          slice_job_tracked_q[slice][slice_job_tail_q[slice]] <= issue_tracked;
+          if (issue_continuing) begin
+            slice_job_taken_q[slice][previous_tail] <= 1'b1;
+          end
+        end
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (issue_here) begin
-        job_id_q[slice_job_tail_q[slice]] <= issue_id;
         last_job_q[slice] <= issue_id;
       end
       if (cand_set[slice]) begin
@@ -523,8 +542,23 @@ module mgd_dispatcher
     end
 
     assign slice_finish_ok[slice] = slice_finish_room && head_closed_q[slice];
-    assign slice_head_id[slice]   = job_id_q[slice_job_head_q[slice]];
   end
+
+  // Packet ID of every job place, written at issue and read when the
+  // verdict is taken
+  mgd_ram_1r1w #(
+      .DEPTH(SLICES * SLICE_JOBS),
+      .WIDTH($bits(pkt_id_t))
+  ) u_job_id_ram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_en(finish_read),
+      .read_addr(finish_place),
+      .read_data(finish_id),
+      .write_en(job_go),
+      .write_addr(PLACE_W'({issue_slice, slice_job_tail_q[issue_slice]})),
+      .write_data(issue_id)
+  );
 
   // Second issue stage
   always_ff @(posedge clk or negedge rst_n) begin
@@ -557,6 +591,8 @@ module mgd_dispatcher
     i1_job.slice = i1_slice_q;
     i1_job.needs_carry = i1_packet.carry_in_use && !i1_continue_flow;
     i1_job.job.id = i1_id_q;
+    i1_job.job.tag.slice = SLICE_W'(i1_slice_q);
+    i1_job.job.tag.index = i1_index_q;
     i1_job.job.payload_offset = i1_packet.payload_offset;
     i1_job.job.payload_len = i1_packet.payload_len;
     i1_job.job.protocols = i1_packet.protocols;
@@ -664,18 +700,41 @@ module mgd_dispatcher
   assign direct = direct_head.verdict;
 
   // Finishes. Verdicts are taken one a cycle, so at most one slice finishes
-  // in a cycle.
+  // in a cycle. The finish enters its queue a cycle after the verdict, with
+  // the packet ID read from the place, so the room a verdict needs is counted
+  // with the finish still on its way.
   always_comb begin
-    slice_finish_push = 1'b0;
-    slice_finish_in   = '0;
+    finish_read = 1'b0;
+    finish_place = '0;
+    finish_tracked = 1'b0;
+    finish_taken = 1'b0;
     for (int unsigned slice = 0; slice < SLICES; slice++) begin
       if (slice_done[slice]) begin
-        slice_finish_push = slice_job_tracked_q[slice][slice_job_head_q[slice]];
-        slice_finish_in.id = slice_head_id[slice];
-        slice_finish_in.taken = slice_job_taken_q[slice][slice_job_head_q[slice]];
+        finish_read = 1'b1;
+        finish_place = PLACE_W'({SLICE_INDEX_W'(slice), slice_job_head_q[slice]});
+        finish_tracked = slice_job_tracked_q[slice][slice_job_head_q[slice]];
+        finish_taken = slice_job_taken_q[slice][slice_job_head_q[slice]];
       end
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      finish_push_q <= 1'b0;
+    end else begin
+      finish_push_q <= finish_read && finish_tracked;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (finish_read) begin
+      finish_taken_q <= finish_taken;
+    end
+  end
+
+  assign slice_finish_in.id = finish_id;
+  assign slice_finish_in.taken = finish_taken_q;
+  assign slice_finish_room = 32'(slice_finish_count) + 32'(finish_push_q) < FINISH_DEPTH;
 
   mgd_fifo #(
       .DEPTH(FINISH_DEPTH),
@@ -683,8 +742,8 @@ module mgd_dispatcher
   ) u_slice_finish (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(slice_finish_push),
-      .in_ready(slice_finish_room),
+      .in_valid(finish_push_q),
+      .in_ready(slice_finish_in_ready),
       .in_data(slice_finish_in),
       .out_valid(slice_finish_valid),
       .out_ready(slice_finish_take),

@@ -36,6 +36,7 @@ module mgd_chain_resolver
     // Carry-out and statistics
     output logic                                 carry_valid,
     output pkt_id_t                              carry_id,
+    output job_tag_t                             carry_tag,
     output carry_t                               carry,
     output logic                                 scan_done_pulse,
     output logic          [                15:0] scan_overhead
@@ -59,6 +60,7 @@ module mgd_chain_resolver
 
   typedef struct packed {
     scan_packet_t packet;
+    job_tag_t tag;
     logic [1:0] start_align;
     logic carry_out_en;
     logic [31:0] next_seq;
@@ -263,6 +265,7 @@ module mgd_chain_resolver
   packet_entry_t packet_head;
 
   assign packet_in.packet = window_context.packet;
+  assign packet_in.tag = window_context.tag;
   assign packet_in.start_align = window_context.start_align;
   assign packet_in.carry_out_en = window_context.carry_out_en;
   assign packet_in.next_seq = window_context.next_seq;
@@ -379,6 +382,7 @@ module mgd_chain_resolver
   logic carry_valid_q;
   carry_t carry_q;
   pkt_id_t carry_id_q;
+  job_tag_t carry_tag_q;
   logic done_q;
   logic [15:0] overhead_q;
   logic event_valid_q;
@@ -410,6 +414,7 @@ module mgd_chain_resolver
   always_ff @(posedge clk) begin
     if (event_last) begin
       carry_id_q <= packet_head.packet.id;
+      carry_tag_q <= packet_head.tag;
       carry_q.valid <= 1'b1;
       carry_q.image_gen <= packet_head.packet.image_gen;
       carry_q.next_seq <= packet_head.next_seq;
@@ -428,6 +433,7 @@ module mgd_chain_resolver
   assign scan_packet = scan_packet_q;
   assign carry_valid = carry_valid_q;
   assign carry_id = carry_id_q;
+  assign carry_tag = carry_tag_q;
   assign carry = carry_q;
   assign scan_done_pulse = done_q;
   assign scan_overhead = overhead_q;

@@ -95,6 +95,7 @@ package mgd_engine_pkg;
   // saved lane a + rotate, in place of the lanes field.
   typedef struct packed {
     scan_packet_t packet;
+    job_tag_t tag;
     lane_carry_t [LANES-1:0] lanes;
     logic forward;
     logic [1:0] rotate;

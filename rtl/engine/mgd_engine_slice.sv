@@ -42,6 +42,7 @@ module mgd_engine_slice
     // Carry-out to the flow tracker
     output logic carry_valid,
     output pkt_id_t carry_id,
+    output job_tag_t carry_tag,
     output carry_t carry,
     // Statistics
     output logic carry_mismatch_pulse,
@@ -142,6 +143,7 @@ module mgd_engine_slice
       .scan_events    (scan_events),
       .carry_valid    (carry_valid),
       .carry_id       (carry_id),
+      .carry_tag      (carry_tag),
       .carry          (carry),
       .scan_done_pulse(scan_done_pulse),
       .scan_overhead  (scan_overhead)

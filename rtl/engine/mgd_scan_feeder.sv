@@ -71,6 +71,7 @@ module mgd_scan_feeder
   // Everything the scan needs about one packet
   typedef struct packed {
     scan_packet_t packet;
+    job_tag_t tag;
     lane_carry_t [LANES-1:0] lanes;
     logic forward;
     logic [1:0] rotate;
@@ -210,6 +211,7 @@ module mgd_scan_feeder
     take_desc.packet.image_gen = queue_out.image_gen;
     take_desc.packet.carry_mismatch = queue_out.carry_mismatch;
     take_desc.packet.payload_len = j.payload_len;
+    take_desc.tag = j.tag;
     take_desc.forward = queue_out.carry_forward;
     take_desc.rotate = take_start_align - saved_start_q;
     take_desc.start_align = take_start_align;
@@ -669,6 +671,7 @@ module mgd_scan_feeder
     end
     if (scan_active_q && meta_next.first) begin
       window_context.packet <= scan_desc_q.packet;
+      window_context.tag <= scan_desc_q.tag;
       window_context.lanes <= scan_desc_q.lanes;
       window_context.forward <= scan_desc_q.forward;
       window_context.rotate <= scan_desc_q.rotate;

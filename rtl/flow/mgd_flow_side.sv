@@ -19,9 +19,11 @@ module mgd_flow_side
     // Carry writes
     input  logic             [       SLICES-1:0] carry_write_valid,
     input  pkt_id_t                              carry_write_id        [SLICES],
+    input  job_tag_t                             carry_write_tag       [SLICES],
     input  carry_t                               carry_write_in        [SLICES],
     output logic                                 carry_ack_valid,
     output pkt_id_t                              carry_ack_id,
+    output job_tag_t                             carry_ack_tag,
     output flow_handle_t                         carry_ack_flow,
     output logic             [       SLICES-1:0] carry_overrun,
     // Completions
@@ -241,11 +243,13 @@ module mgd_flow_side
 
   logic [HOLDS-1:0] hold_valid_q;
   pkt_id_t hold_id_q[SLICES];
+  job_tag_t hold_tag_q[SLICES];
   carry_t hold_carry_q[SLICES];
   logic [SLICE_W-1:0] turn_q;
   logic hold_any;
   logic [SLICE_W-1:0] hold_pick;
   pkt_id_t pick_id;
+  job_tag_t pick_tag;
   carry_t pick_carry;
 
   always_comb begin
@@ -267,10 +271,12 @@ module mgd_flow_side
   // Picked hold, selected over the slices only
   always_comb begin
     pick_id = hold_id_q[0];
+    pick_tag = hold_tag_q[0];
     pick_carry = hold_carry_q[0];
     for (int slice = 1; slice < SLICES; slice++) begin
       if (hold_pick == SLICE_W'(slice)) begin
         pick_id = hold_id_q[slice];
+        pick_tag = hold_tag_q[slice];
         pick_carry = hold_carry_q[slice];
       end
     end
@@ -302,6 +308,7 @@ module mgd_flow_side
     for (int slice = 0; slice < SLICES; slice++) begin
       if (carry_write_valid[slice]) begin
         hold_id_q[slice] <= carry_write_id[slice];
+        hold_tag_q[slice] <= carry_write_tag[slice];
         hold_carry_q[slice] <= carry_write_in[slice];
       end
     end
@@ -309,9 +316,11 @@ module mgd_flow_side
 
   logic write_1_q;
   pkt_id_t write_1_id_q;
+  job_tag_t write_1_tag_q;
   carry_t write_1_carry_q;
   logic ack_q;
   pkt_id_t ack_id_q;
+  job_tag_t ack_tag_q;
   flow_handle_t ack_flow_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -327,9 +336,11 @@ module mgd_flow_side
   always_ff @(posedge clk) begin
     if (table_read[2]) begin
       write_1_id_q <= pick_id;
+      write_1_tag_q <= pick_tag;
       write_1_carry_q <= pick_carry;
     end
     ack_id_q   <= write_1_id_q;
+    ack_tag_q  <= write_1_tag_q;
     ack_flow_q <= table_data[2].record;
   end
 
@@ -346,6 +357,7 @@ module mgd_flow_side
   assign side_range_read = completion_1_q;
   assign side_range_write = completion_2_q;
   assign carry_ack_id = ack_id_q;
+  assign carry_ack_tag = ack_tag_q;
   assign carry_ack_flow = ack_flow_q;
 
   // Carry reads: the request is registered before the tag compare

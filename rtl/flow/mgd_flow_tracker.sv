@@ -47,9 +47,11 @@ module mgd_flow_tracker
     // Carry writes from the slices, and their acknowledge
     input  logic         [SLICES-1:0] carry_write_valid,
     input  pkt_id_t                   carry_write_id   [SLICES],
+    input  job_tag_t                  carry_write_tag  [SLICES],
     input  carry_t                    carry_write      [SLICES],
     output logic                      carry_ack_valid,
     output pkt_id_t                   carry_ack_id,
+    output job_tag_t                  carry_ack_tag,
     output flow_handle_t              carry_ack_flow,
 
     // Completions and their results
@@ -513,9 +515,11 @@ module mgd_flow_tracker
       .carry_resp            (carry_resp),
       .carry_write_valid     (carry_write_valid),
       .carry_write_id        (carry_write_id),
+      .carry_write_tag       (carry_write_tag),
       .carry_write_in        (carry_write),
       .carry_ack_valid       (carry_ack_valid),
       .carry_ack_id          (carry_ack_id),
+      .carry_ack_tag         (carry_ack_tag),
       .carry_ack_flow        (carry_ack_flow),
       .carry_overrun         (carry_overrun),
       .completion_valid      (completion_valid),

@@ -14,9 +14,11 @@ module mgd_carry_pacer
     input  logic    rst_n,
     input  logic    in_valid,
     input  pkt_id_t in_id,
+    input  job_tag_t in_tag,
     input  carry_t  in_carry,
     output logic    out_valid,
     output pkt_id_t out_id,
+    output job_tag_t out_tag,
     output carry_t  out_carry
 );
 
@@ -25,6 +27,7 @@ module mgd_carry_pacer
 
   typedef struct packed {
     pkt_id_t id;
+    job_tag_t tag;
     carry_t  carry;
   } write_t;
 
@@ -39,6 +42,7 @@ module mgd_carry_pacer
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign in_write.id = in_id;
+  assign in_write.tag = in_tag;
   assign in_write.carry = in_carry;
 
   mgd_fifo #(
@@ -70,6 +74,7 @@ module mgd_carry_pacer
   assign out_valid = queued && (gap_q == '0);
   assign out_write = write_t'(out_data);
   assign out_id = out_write.id;
+  assign out_tag = out_write.tag;
   assign out_carry = out_write.carry;
 
 endmodule

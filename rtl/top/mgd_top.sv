@@ -198,8 +198,9 @@ module mgd_top
   pkt_id_t carry_resp_id;
   carry_t carry_resp;
   logic carry_ack_valid;
+  job_tag_t carry_ack_tag;
+  /* verilator lint_off UNUSEDSIGNAL */  // the dispatcher takes an acknowledge by its job tag
   pkt_id_t carry_ack_id;
-  /* verilator lint_off UNUSEDSIGNAL */  // the dispatcher matches acknowledges by packet
   flow_handle_t carry_ack_flow;
   /* verilator lint_on UNUSEDSIGNAL */
   logic completion_valid;
@@ -232,9 +233,11 @@ module mgd_top
   verdict_t release_verdict[SLICES];
   logic [SLICES-1:0] slice_carry_valid;
   pkt_id_t slice_carry_id[SLICES];
+  job_tag_t slice_carry_tag[SLICES];
   carry_t slice_carry[SLICES];
   logic [SLICES-1:0] paced_carry_valid;
   pkt_id_t paced_carry_id[SLICES];
+  job_tag_t paced_carry_tag[SLICES];
   carry_t paced_carry[SLICES];
   logic [SLICES-1:0] slice_carry_mismatch;
   logic [SLICES-1:0] slice_scan_done;
@@ -531,9 +534,11 @@ module mgd_top
       .carry_resp(carry_resp),
       .carry_write_valid(paced_carry_valid),
       .carry_write_id(paced_carry_id),
+      .carry_write_tag(paced_carry_tag),
       .carry_write(paced_carry),
       .carry_ack_valid(carry_ack_valid),
       .carry_ack_id(carry_ack_id),
+      .carry_ack_tag(carry_ack_tag),
       .carry_ack_flow(carry_ack_flow),
       .completion_valid(completion_valid),
       .completion_ready(completion_ready),
@@ -597,7 +602,7 @@ module mgd_top
       .carry_resp_id   (carry_resp_id),
       .carry_resp      (carry_resp),
       .carry_ack_valid (carry_ack_valid),
-      .carry_ack_id    (carry_ack_id),
+      .carry_ack_tag   (carry_ack_tag),
       .link_valid      (dispatch_link_valid),
       .link_ready      (dispatch_link_ready),
       .link            (dispatch_link),
@@ -633,6 +638,7 @@ module mgd_top
         .verdict                 (slice_verdict[slice]),
         .carry_valid             (slice_carry_valid[slice]),
         .carry_id                (slice_carry_id[slice]),
+        .carry_tag               (slice_carry_tag[slice]),
         .carry                   (slice_carry[slice]),
         .carry_mismatch_pulse    (slice_carry_mismatch[slice]),
         .scan_done_pulse         (slice_scan_done[slice]),
@@ -646,9 +652,11 @@ module mgd_top
         .rst_n    (core_rst_n),
         .in_valid (slice_carry_valid[slice]),
         .in_id    (slice_carry_id[slice]),
+        .in_tag   (slice_carry_tag[slice]),
         .in_carry (slice_carry[slice]),
         .out_valid(paced_carry_valid[slice]),
         .out_id   (paced_carry_id[slice]),
+        .out_tag  (paced_carry_tag[slice]),
         .out_carry(paced_carry[slice])
     );
 

@@ -8,8 +8,9 @@
 // verdict after its link, a packet that took the overload policy at the
 // tracker's head gets the overload fate, a flow's packets leave and complete
 // in arrival order, a flow has jobs on one slice at most until their verdicts
-// are taken, and every scan that starts from the flow's carry sees the last
-// carry the flow wrote.
+// are taken, every scan that starts from the flow's carry sees the last
+// carry the flow wrote, and a carry acknowledge, which names its job by tag,
+// never finds the job's place taken by another job.
 module tb_dispatcher;
 
   import mgd_pkg::*;
@@ -74,7 +75,7 @@ module tb_dispatcher;
   pkt_id_t carry_resp_id;
   carry_t carry_resp;
   logic carry_ack_valid;
-  pkt_id_t carry_ack_id;
+  job_tag_t carry_ack_tag;
   logic link_valid;
   logic link_ready;
   release_link_t link;
@@ -148,7 +149,7 @@ module tb_dispatcher;
       .carry_resp_id(carry_resp_id),
       .carry_resp(carry_resp),
       .carry_ack_valid(carry_ack_valid),
-      .carry_ack_id(carry_ack_id),
+      .carry_ack_tag(carry_ack_tag),
       .link_valid(link_valid),
       .link_ready(link_ready),
       .link(link),
@@ -192,6 +193,7 @@ module tb_dispatcher;
     int carry_used;
     bit completed;
     bit acked;
+    job_tag_t tag;
     bit released;
   } packet_t;
 
@@ -217,8 +219,12 @@ module tb_dispatcher;
   int tracker_due[$];
   int carry_queue[$];
   int carry_due[$];
-  int ack_queue[$];
-  int ack_due[$];
+  // Acknowledges keep their order within a slice, as the carry pacer and
+  // the tracker's holding register do, and interleave across slices
+  int ack_queue[SLICES][$];
+  int ack_due[SLICES][$];
+  int place_owner[SLICES][SLICE_JOBS];
+  int unsigned acks_after_verdict;
 
   // Slice models
   int slice_queue[SLICES][$];
@@ -232,6 +238,8 @@ module tb_dispatcher;
   int unsigned slice_jobs[SLICES];
   int unsigned slice_holding[SLICES];
   int unsigned slice_count_peak;
+  int slice_job_cycle[SLICES];
+  int unsigned slice_gap_min;
 
   counts_t counts_expected;
   int unsigned cycles;
@@ -268,6 +276,7 @@ module tb_dispatcher;
   int unsigned scan_percent;
   int unsigned scan_cycles;
   int unsigned ack_latency;
+  int unsigned ack_hold;
   int unsigned verdict_latency;
   bit slices_stalled;
   bit slices_closed;
@@ -472,14 +481,25 @@ module tb_dispatcher;
       end else begin
         carry_resp_valid <= 1'b0;
       end
-      if (ack_queue.size() != 0 && ack_due[0] <= int'(cycles)) begin
-        int n;
-        n = ack_queue.pop_front();
-        void'(ack_due.pop_front());
-        carry_ack_valid <= 1'b1;
-        carry_ack_id <= pkt[n].desc.id;
-      end else begin
-        carry_ack_valid <= 1'b0;
+      carry_ack_valid <= 1'b0;
+      carry_ack_tag <= job_tag_t'($urandom);
+      begin
+        int unsigned first;
+        bit sent_ack;
+        first = $urandom % SLICES;
+        sent_ack = 1'b0;
+        for (int i = 0; i < SLICES; i++) begin
+          int k;
+          k = (first + i) % SLICES;
+          if (!sent_ack && ack_queue[k].size() != 0 && ack_due[k][0] <= int'(cycles)) begin
+            int n;
+            n = ack_queue[k].pop_front();
+            void'(ack_due[k].pop_front());
+            carry_ack_valid <= 1'b1;
+            carry_ack_tag <= pkt[n].tag;
+            sent_ack = 1'b1;
+          end
+        end
       end
     end
   end
@@ -653,9 +673,19 @@ module tb_dispatcher;
       end
       if (carry_ack_valid) begin
         int n;
-        n = packet_of(carry_ack_id, "carry ack");
+        n = place_owner[carry_ack_tag.slice][carry_ack_tag.index];
+        if (n == NONE || !pkt[n].carry_out_en || pkt[n].acked) begin
+          $fatal(1, "carry acknowledge for slice %0d place %0d, which holds no write", carry_ack_tag.slice,
+                 carry_ack_tag.index);
+        end
         pkt[n].acked = 1'b1;
         flow_acked[pkt[n].flow] = n + 1;
+        foreach (slice_verdicts[carry_ack_tag.slice][i]) begin
+          if (slice_verdicts[carry_ack_tag.slice][i] == n
+              && slice_verdict_due[carry_ack_tag.slice][i] < int'(cycles)) begin
+            acks_after_verdict++;
+          end
+        end
       end
 
       // Direct verdicts: the fate, after the link, in flow order
@@ -700,6 +730,17 @@ module tb_dispatcher;
           expect_job = job_of(n);
           expect_job.continue_flow = job.continue_flow;
           expect_job.carry_in = job.carry_in;
+          expect_job.tag = job.tag;
+          if (int'(job.tag.slice) != k || place_owner[k][job.tag.index] != NONE) begin
+            $error("job of packet %0d to slice %0d names slice %0d place %0d, held by packet %0d",
+                   n, k, job.tag.slice, job.tag.index, place_owner[k][job.tag.index]);
+            errors++;
+          end
+          place_owner[k][job.tag.index] = n;
+          if (slice_job_cycle[k] != NONE && int'(cycles) - slice_job_cycle[k] < int'(slice_gap_min)) begin
+            slice_gap_min = cycles - slice_job_cycle[k];
+          end
+          slice_job_cycle[k] = cycles;
           if (!pkt[n].scan || job !== expect_job) begin
             $error("job %p, expected %p", job, expect_job);
             errors++;
@@ -746,6 +787,7 @@ module tb_dispatcher;
           end
           pkt[n].issued = 1'b1;
           pkt[n].slice = k;
+          pkt[n].tag = job.tag;
           pkt[n].continued = job.continue_flow;
           pkt[n].carry_used = job.carry_in.valid ? int'(job.carry_in.next_seq) : NONE;
           slice_queue[k].push_back(n);
@@ -767,6 +809,7 @@ module tb_dispatcher;
             $error("verdict of packet %0d taken before its carry acknowledge", n);
             errors++;
           end
+          place_owner[k][pkt[n].tag.index] = NONE;
           if (pkt[n].tracked) begin
             if (flow_held[pkt[n].flow].size() == 0 || flow_held[pkt[n].flow][0] != n) begin
               $error("flow %0d: verdict of packet %0d out of order", pkt[n].flow, n);
@@ -803,8 +846,9 @@ module tb_dispatcher;
               flow_written[pkt[n].flow] = n + 1;
               slice_saved_flow[k] = pkt[n].flow;
               slice_saved_value[k] = n + 1;
-              ack_queue.push_back(n);
-              ack_due.push_back(int'(cycles) + 2 + int'($urandom % (ack_latency + 1)));
+              ack_queue[k].push_back(n);
+              ack_due[k].push_back(int'(cycles) + 2 + int'(ack_hold)
+                                   + int'($urandom % (ack_latency + 1)));
             end
             slice_verdicts[k].push_back(n);
             slice_verdict_due[k].push_back(int'(cycles) + int'(verdict_latency));
@@ -880,8 +924,6 @@ module tb_dispatcher;
     tracker_due.delete();
     carry_queue.delete();
     carry_due.delete();
-    ack_queue.delete();
-    ack_due.delete();
     release_due.delete();
     release_at.delete();
     free_heads.delete();
@@ -911,6 +953,10 @@ module tb_dispatcher;
       slice_saved_flow[k] = NONE;
       slice_saved_value[k] = 0;
       slice_holding[k] = 0;
+      ack_queue[k].delete();
+      ack_due[k].delete();
+      foreach (place_owner[k][i]) place_owner[k][i] = NONE;
+      slice_job_cycle[k] = NONE;
     end
     counts_expected = '0;
     counts_expected.pkt_class = CLASS_TCP;
@@ -961,6 +1007,7 @@ module tb_dispatcher;
     buffer_cells_used = '0;
     scan_cycles = 1;
     ack_latency = 4;
+    ack_hold = 0;
     verdict_latency = 2;
     slices_stalled = 1'b0;
     slices_closed = 1'b0;
@@ -1033,13 +1080,15 @@ module tb_dispatcher;
     clear_model();
     phase_cycles = cycles;
     phase_jobs   = jobs;
+    slice_gap_min = 1_000_000;
     run_phase("scan at full rate", 4000);
     job_rate = real'(jobs - phase_jobs) / real'(cycles - phase_cycles);
-    $display("jobs at full rate: %0.3f per cycle, %0.1f Mpps at 400 MHz", job_rate,
-             400.0 * job_rate);
-    // A slice takes at most one job every three cycles, so two slices cannot
-    // reach this rate. They cannot scan 100 Gb/s either, so only the product
-    // build with ten slices is held to it.
+    $display("jobs at full rate: %0.3f per cycle, %0.1f Mpps at 400 MHz, one slice every %0d cycles at most",
+             job_rate, 400.0 * job_rate, slice_gap_min);
+    // A slice takes at most one job every four cycles, and jobs that wait for
+    // a carry read hold the slices behind them, so two slices do not reach
+    // this rate. They cannot scan 100 Gb/s either, so only the product build
+    // with ten slices is held to it.
     if (SLICES >= 10 && job_rate < 0.49) begin
       $fatal(1, "fewer than one job every two cycles with every slice free");
     end
@@ -1060,6 +1109,27 @@ module tb_dispatcher;
              slice_count_peak, SLICE_JOBS);
     if (slice_count_peak <= 8) begin
       $fatal(1, "no slice held more than 8 jobs");
+    end
+
+    // Carry acknowledges held back 100 to 300 cycles past the scan, long
+    // after each verdict is ready, and interleaved across slices. Every
+    // verdict must wait for its own job's acknowledge, and no job may take
+    // a place whose acknowledge is still to come.
+    quiet_defaults();
+    scan_percent = 100;
+    flows = 256;
+    new_flow_each = 1'b1;
+    clear_model();
+    verdict_latency = 0;
+    ack_hold = 100;
+    ack_latency = 200;
+    acks_after_verdict = 0;
+    phase_jobs = jobs;
+    run_phase("acknowledges after the verdict", 4000);
+    $display("acknowledges after the verdict: %0d of %0d jobs acknowledged after their verdict was ready",
+             acks_after_verdict, jobs - phase_jobs);
+    if (acks_after_verdict < (jobs - phase_jobs) / 3) begin
+      $fatal(1, "only %0d acknowledges came after their verdict was ready", acks_after_verdict);
     end
 
     // Fill the ready list to the buffer's packet count, then drain it

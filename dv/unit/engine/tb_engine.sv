@@ -46,6 +46,7 @@ module tb_engine;
   lane_event_t [EVENTS_PER_CYCLE-1:0] scan_events;
   logic carry_valid;
   pkt_id_t carry_id;
+  job_tag_t carry_tag;
   carry_t carry;
   logic scan_done_pulse;
   logic [15:0] scan_overhead;
@@ -100,6 +101,7 @@ module tb_engine;
       .verdict                 (verdict),
       .carry_valid             (carry_valid),
       .carry_id                (carry_id),
+      .carry_tag               (carry_tag),
       .carry                   (carry),
       .carry_mismatch_pulse    (carry_mismatch_pulse),
       .scan_done_pulse         (scan_done_pulse),
@@ -162,6 +164,7 @@ module tb_engine;
       .scan_events    (scan_events),
       .carry_valid    (carry_valid),
       .carry_id       (carry_id),
+      .carry_tag      (carry_tag),
       .carry          (carry),
       .scan_done_pulse(scan_done_pulse),
       .scan_overhead  (scan_overhead)
@@ -255,6 +258,7 @@ module tb_engine;
       v = '0;
       v.id.head = CELL_W'(f[0]);
       v.id.gen = PKT_GEN_W'(f[1]);
+      v.tag = job_tag_t'(j);
       v.payload_offset = PKT_LEN_W'(f[2]);
       v.payload_len = PKT_LEN_W'(f[3]);
       v.protocols = 2'(f[4]);
@@ -623,7 +627,8 @@ module tb_engine;
           if (carry_valid != expect_carry_en[packet]) begin
             $fatal(1, "packet %0d: carry_valid %0b", packet, carry_valid);
           end
-          if (carry_valid && (carry != expect_carry[packet] || carry_id != j.id)) begin
+          if (carry_valid && (carry != expect_carry[packet] || carry_id != j.id
+              || carry_tag != j.tag)) begin
             $display("got      %p", carry);
             $display("expected %p", expect_carry[packet]);
             $fatal(1, "packet %0d: carry-out differs", packet);

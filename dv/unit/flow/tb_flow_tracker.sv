@@ -37,9 +37,11 @@ module tb_flow_tracker;
   carry_t carry_resp;
   logic [SLICES-1:0] carry_write_valid;
   pkt_id_t carry_write_id[SLICES];
+  job_tag_t carry_write_tag[SLICES];
   carry_t carry_write[SLICES];
   logic carry_ack_valid;
   pkt_id_t carry_ack_id;
+  job_tag_t carry_ack_tag;
   flow_handle_t carry_ack_flow;
   logic completion_valid;
   logic completion_ready;
@@ -130,9 +132,11 @@ module tb_flow_tracker;
       .carry_resp         (carry_resp),
       .carry_write_valid  (carry_write_valid),
       .carry_write_id     (carry_write_id),
+      .carry_write_tag    (carry_write_tag),
       .carry_write        (carry_write),
       .carry_ack_valid    (carry_ack_valid),
       .carry_ack_id       (carry_ack_id),
+      .carry_ack_tag      (carry_ack_tag),
       .carry_ack_flow     (carry_ack_flow),
       .completion_valid   (completion_valid),
       .completion_ready   (completion_ready),
@@ -814,6 +818,7 @@ module tb_flow_tracker;
           slice_last_write[slice] = tb_cycle;
           carry_write_valid[slice] <= 1'b1;
           carry_write_id[slice] <= packets[number].id;
+          carry_write_tag[slice] <= job_tag_t'(number);
           carry_write[slice] <= packets[number].carry_out;
           carry_ack_waiting.push_back(number);
         end
@@ -835,6 +840,7 @@ module tb_flow_tracker;
           packet = packets[number];
           model = flow_of(packet.flow);
           if (carry_ack_flow != packet.handle) fail("carry acknowledge names another flow");
+          if (carry_ack_tag != job_tag_t'(number)) fail("carry acknowledge returns another job's tag");
           model.carry_valid = 1;
           model.carry = packet.carry_out;
           packet.step = STEP_HELD;
@@ -1038,6 +1044,7 @@ module tb_flow_tracker;
     carry_write_valid = '0;
     for (int slice = 0; slice < SLICES; slice++) begin
       carry_write_id[slice] = '0;
+      carry_write_tag[slice] = '0;
       carry_write[slice] = '0;
     end
     completion_valid = 1'b0;

@@ -20,6 +20,9 @@ DATA_BITS = 512
 MIN_FRAME = 60
 TCP, UDP = config.PROTO_TCP, config.PROTO_UDP
 GENERATION_A = 0x0105
+# The dispatcher's job tag (slice and place of 64), here the low bits of the
+# head cell, which the slice returns with the carry-out
+TAG_W = max(1, (GEOMETRY.slices - 1).bit_length()) + 6
 GENERATION_B = 0x0106
 
 # Job control bits read by the testbench. A job waits gap cycles after the
@@ -83,7 +86,8 @@ def job_bits(job):
     fields = hardware_carry(job["carry_in"])
     fields += [(job["continue_flow"], 1), (job["carry_out_en"], 1), (job["seq"], 32), (job["dst_port"], 16),
                (job["src_port"], 16), (job["protocols"], 2), (len(job["payload"]), 14),
-               (job["offset"], 14), (job["head"], config.CELL_W), (job["gen"], config.PKT_GEN_W)]
+               (job["offset"], 14), (job["head"] & ((1 << TAG_W) - 1), TAG_W), (job["head"], config.CELL_W),
+               (job["gen"], config.PKT_GEN_W)]
     return pack(fields)
 
 

@@ -71,6 +71,7 @@ module tb_engine_slice;
   verdict_t verdict;
   logic carry_valid;
   pkt_id_t carry_id;
+  job_tag_t carry_tag;
   carry_t carry;
   logic carry_mismatch_pulse;
   logic scan_done_pulse;
@@ -104,6 +105,7 @@ module tb_engine_slice;
       .verdict(verdict),
       .carry_valid(carry_valid),
       .carry_id(carry_id),
+      .carry_tag(carry_tag),
       .carry(carry),
       .carry_mismatch_pulse(carry_mismatch_pulse),
       .scan_done_pulse(scan_done_pulse),
@@ -244,6 +246,7 @@ module tb_engine_slice;
           $display("ERROR: carry %0d beyond the %0d expected", carries_seen, carry_count);
           errors++;
         end else if (carry_id != pkt_id_t'(carries[carries_seen][ID_W+CARRY_W-1:CARRY_W]) ||
+                     carry_tag != job_tag_t'(carry_id.head[$bits(job_tag_t)-1:0]) ||
                      ((carry ^ carries[carries_seen][CARRY_W-1:0]) & carry_masks[carries_seen]) != '0) begin
           $display("ERROR: carry %0d differs from the model: got id %h %h, expected %h",
                    carries_seen, carry_id, carry, carries[carries_seen]);
