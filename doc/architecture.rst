@@ -64,7 +64,7 @@ Units
    * - Dispatcher
      - ``mgd_dispatcher``
      - per-flow order, flow holds until the carry write is acknowledged,
-       late binding of packets to slices
+       late binding of packets to slices, 64 job places per slice
    * - Completion
      - ``mgd_completion``
      - passes slice and direct verdicts through the flow tracker's
@@ -167,6 +167,24 @@ tags are checked exactly as for a carry from the tracker. The slice still
 writes every carry-out to the tracker, for the time the flow moves to
 another slice.
 
+The dispatcher keeps 64 job places for each slice in a ring, and every job
+takes the next place when it is issued. The job carries a tag with the slice
+and the place index, and the slice sends the tag back with its carry-out.
+The carry pacer and the tracker pass it on with the write, and the
+acknowledge returns it, so the dispatcher clears the place's pending flag by
+index. For example, the acknowledge of the job in place 17 of slice 3 clears
+bit 17 of slice 3's pending flags and nothing else. An earlier build
+compared every acknowledge with the packet IDs of all 64 jobs of all ten
+slices and grew from about 27,000 to 118,000 cells. The packet IDs of the
+places now sit in one RAM (640 entries at full size), written at issue and
+read when the verdict is taken, for the finish that releases the flow.
+
+A place is freed when its job's verdict is taken, and a slice may give up a
+verdict only after the acknowledge of its head job, so a place is always
+freed after both. This keeps a late acknowledge from clearing the flag of a
+newer job in a reused place, and the dispatcher's checker asserts it. It
+also means the completion never overtakes the carry write in the tracker.
+
 Engine slice
 ------------
 
@@ -199,9 +217,19 @@ verdict queue at scan start and frees it when its verdict leaves, because
 the verdict unit cannot be stalled. The queue is a 32-entry RAM with a
 four-entry output queue, which takes one verdict and gives one a cycle.
 From scan start to verdict takes about 55 cycles, so 32 places keep one
-packet every two cycles, the fastest the dispatcher can feed a slice. A run
-of packets of four stream bytes or less given one a cycle fills them, and
-the slice then waits for verdicts to leave.
+packet every two cycles. A run of packets of four stream bytes or less given
+one a cycle fills them, and the slice then waits for verdicts to leave.
+
+The dispatcher gives one slice at most one job every four cycles. A job is
+chosen in one cycle, built in the next from the packet RAM, and offered to
+the slice in the third. The choice sees the slice's ready through a
+register, so the slice stays reserved until the cycle after delivery, when
+that register shows the ready after the job. Four cycles a job cover the
+scan time of streams of 13 bytes or more. For shorter streams one slice is
+fed below its scan rate, and the block reaches 148.8 Mpps only with at least
+two slices taking jobs at once (two give one job every two cycles). A faster
+feed needs the slice to report its free queue places, which changes the
+slice's interface.
 
 A job that continues its flow takes the saved carry in the usual way. The
 tags are saved at the job input, the tail bytes at the last window and the
@@ -339,8 +367,11 @@ Budgets
        time (2.27 cycles a packet), with 43 cycles of fixed scan overhead and
        at most 32 packets in flight
    * - Jobs per slice in the dispatcher
-     - 64, above the 42 a slice holds (two queued, eight descriptors and 32
-       in flight)
+     - 64 places, above the 42 a slice holds (two queued, eight descriptors
+       and 32 in flight). A place is freed at the verdict, which waits for
+       the carry acknowledge
+   * - Jobs to one slice
+     - at most one every four cycles (``dispatch_random``, ``make test``)
    * - Packet buffer
      - 512 KB, 42 us at 100 Gb/s
    * - Admission reserve

@@ -11,7 +11,9 @@ the requirements. The matching tables, outputs, carry and flow placement were
 then revised, and a review of that revision gave DR-22 to DR-26. A review
 of the flow tracker's cache tags in a RAM, the 32 packets a slice keeps in
 flight and the deeper queue in front of the tracker gave DR-27 to DR-30.
-The design as built already handled DR-29 and DR-30.
+The design as built already handled DR-29 and DR-30. The review of the
+third revision, after the flow tracker's rework, gave DR-35 on the
+dispatcher's carry acknowledge.
 
 A test named here exists in the repository. A test marked "known failure"
 is registered and listed in ``dv/known_failures.txt`` with the reason it
@@ -293,3 +295,26 @@ responses.
        written and the rest counted in counter 54). The two-slice test is a
        known failure on its latency bound, because two slices fall behind
        the line rate of minimum-size frames
+   * - DR-35
+     - The carry acknowledge names its job by a tag (slice and place index)
+       instead of the packet ID. If a place were freed at its verdict while
+       its carry write was still unacknowledged, a new job could take the
+       place, and the late acknowledge would clear the new job's pending
+       flag. The new job's flow would then be released before its own carry
+       was written, and the next packet on another slice would read a stale
+       carry.
+     - medium
+     - A place is freed only when its verdict is taken, and a slice gives up
+       the verdict of its head job only after that job's acknowledge, so a
+       place is freed after both. The checker asserts it
+       (``a_place_freed_after_ack``), and that every acknowledge names a
+       place in use with its carry write outstanding
+       (``a_ack_names_pending_place``).
+     - ``dispatch_random``, ``dispatch_random_seed5`` and
+       ``dispatch_random_pnr``, phase "acknowledges after the verdict":
+       acknowledges held 100 to 300 cycles past the scan while verdicts are
+       ready at once, in order within a slice and interleaved across slices.
+       About half of the 4,000 jobs are acknowledged after their verdict was
+       ready, the phase fails below a third, and the testbench fails a job
+       whose tag names a place still held. Both assertions are on in every
+       test that builds the dispatcher

@@ -111,18 +111,21 @@ asserted.
      - out
      - ``pkt_id_t``, ``carry_t``
      - the carry, in request order, with no backpressure
-   * - ``carry_write_valid[s]``, ``carry_write_id[s]``, ``carry_write[s]``
+   * - ``carry_write_valid[s]``, ``carry_write_id[s]``,
+       ``carry_write_tag[s]``, ``carry_write[s]``
      - in
      - per slice
-     - a slice's carry-out, a one-cycle pulse with no ready. Each slice has a
-       one-entry holding register, and the tracker takes one carry write per
-       cycle, so a slice must leave ``SLICES`` cycles between two carry writes
-   * - ``carry_ack_valid``, ``carry_ack_id``, ``carry_ack_flow``
+     - a slice's carry-out with the job's tag, a one-cycle pulse with no
+       ready. Each slice has a one-entry holding register, and the tracker
+       takes one carry write per cycle, so a slice must leave ``SLICES``
+       cycles between two carry writes
+   * - ``carry_ack_valid``, ``carry_ack_id``, ``carry_ack_tag``,
+       ``carry_ack_flow``
      - out
-     - ``pkt_id_t``, ``flow_handle_t``
+     - ``pkt_id_t``, ``job_tag_t``, ``flow_handle_t``
      - the carry write of that packet is in the carry array. A carry read
-       issued from the next cycle on returns it. The dispatcher holds the flow
-       from scan start until this pulse
+       issued from the next cycle on returns it. ``carry_ack_tag`` is the
+       write's tag, by which the dispatcher ends its hold on the flow
    * - ``completion_valid``, ``completion_ready``, ``completion``
      - in
      - ``flow_completion_t``

@@ -966,6 +966,63 @@ clear and ``state`` zero. ``last_chunk_valid`` is clear whenever the lane's
 last chunk is not in the chunk detector or the lane has seen no chunk, and
 ``last_chunk`` is then zero.
 
+Carry write and acknowledge
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Inside the block a slice writes the carry-out of every job with
+``carry_out_en`` set to the flow tracker, which stores it in the flow's
+context entry and then acknowledges it to the dispatcher. The dispatcher
+holds the flow from the job until that acknowledge, so a job of the same
+flow on another slice always reads the carry the flow wrote last.
+
+Every job carries a tag, which the dispatcher gives it: the slice and the
+job's place among the ``SLICE_JOBS`` (64) places the dispatcher keeps for
+that slice. The slice returns the tag with the carry-out, the carry pacer
+and the tracker pass it on unchanged, and the acknowledge brings it back.
+The dispatcher then clears the pending flag of that place by its index. No
+unit compares an acknowledge with the packet IDs of the jobs in flight.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 14 38
+
+   * - Signals
+     - From
+     - Type
+     - Meaning
+   * - ``job.tag``
+     - dispatcher
+     - ``job_tag_t``
+     - place of the job: ``slice`` (``SLICE_W`` bits, 4 at full size and 1
+       in the ``make pnr`` build) and ``index`` (``JOB_INDEX_W``, 6 bits)
+   * - ``carry_valid``, ``carry_id``, ``carry_tag``, ``carry``
+     - engine slice
+     - ``pkt_id_t``, ``job_tag_t``, ``carry_t``
+     - carry-out of one job, a one-cycle pulse after its last event stage,
+       with the job's packet ID and tag
+   * - ``carry_write_valid[s]``, ``carry_write_id[s]``,
+       ``carry_write_tag[s]``, ``carry_write[s]``
+     - carry pacer
+     - per slice
+     - the same write, paced to at most one every ``SLICES + 1`` cycles per
+       slice, into the tracker's holding register of slice ``s``
+   * - ``carry_ack_valid``, ``carry_ack_id``, ``carry_ack_tag``,
+       ``carry_ack_flow``
+     - flow tracker
+     - ``pkt_id_t``, ``job_tag_t``, ``flow_handle_t``
+     - the write is in the carry array, two cycles after it leaves its
+       holding register. At most one acknowledge a cycle, with the write's ID
+       and tag as they came in
+
+A place is taken when the dispatcher issues the job and freed when the
+job's verdict is taken. The dispatcher lets a slice give up a verdict only
+once the acknowledge of that job has come, so a place is freed only after
+both, and a late acknowledge never names a place that a newer job has
+taken. The dispatcher's checker asserts both rules
+(``a_place_freed_after_ack``, ``a_ack_names_pending_place``). Acknowledges
+of one slice come in the order of its jobs, and those of different slices
+can interleave in any order.
+
 Table load and epochs
 ---------------------
 

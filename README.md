@@ -57,8 +57,8 @@ detectors and an output detector keyed by state.
   a descriptor queue of 8,192 entries in front of the flow tracker, so a
   tracker that waits on DRAM fills the buffer and never closes ingress by
   itself, and a dispatcher with per-flow order, flow holds until the carry
-  write is acknowledged, and late binding of packets to the least-loaded
-  slice. The fate of an unscanned packet is kept by head cell, so it stays
+  write is acknowledged (the acknowledge names the job by its tag), and late
+  binding of packets to the least-loaded slice. The fate of an unscanned packet is kept by head cell, so it stays
   with its packet when the flow tracker reorders packets of different flows.
 - Engine slices (10 at full size) on the rebuilt matching tables: four
   positions a cycle, TriBiCa chunk, short, pair, suffix and output
@@ -153,7 +153,7 @@ model at 150 ns (60 cycles) with reordered responses.
 | 4,096 new flows of minimum-size packets, flow tracker alone | 2.69 cycles a packet (148.8 Mpps) | 2.04 cycles on an empty index, 2.60 with the record pool empty | `make test` (`flow_new_flows`, `flow_new_flows_full`) |
 | Flow index placement, 1,000,000 live flows, five seeds | no displacement | no stash use, no displacement, fullest row 6 of 8 | `make test` (`test_placement.py`) |
 | Chain step alone at full size (continuation RAM, compare, 16 ranges, select), ASAP7 slow corner, 2.5 ns | no negative slack | +445 ps by the estimate, +597 ps with ideal clocks | `make synth` (`chain_step`) |
-| Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +6 ps, packet buffer +47 ps, egress +571 ps, flow tracker +53 ps; the flow tracker misses with ideal clocks, -169 ps | `make synth` |
+| Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +16 ps (-49 ps with ideal clocks), packet buffer +47 ps, egress +571 ps, flow tracker +53 ps; the flow tracker misses with ideal clocks, -169 ps | `make synth` |
 | Full top with the flow tracker, ten slices, engine slice kept | no negative slack | not run on this RTL; last run -28 ps by the estimate, -160 ps with ideal clocks | `make synth` (`top`) |
 | `make pnr` top with the flow tracker, two slices | no negative slack | +3 ps by the estimate, -434 ps with ideal clocks, run on the flow tracker before its tags moved into RAM | `make synth` (`top_pnr`) |
 | Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 17 of 17 runs meet setup and hold at both corners with no DRC violation and no unrouted net (13 units at full size; release scheduler, packet buffer, chain lane and scan engine at `make pnr` sizes); all but the egress on the RTL before this release's buffer and slice changes | `make pnr` |
@@ -175,11 +175,11 @@ single units, not of the block (see `syn/results.rst`).
 This is not release 1.0. Every feature of the requirements is built, but
 per-flow order can still break at a limit of the flow tracker (more than
 eight lookups going back to the index after false matches at once, found by
-reasoning), and the sign-off is not met: the flow tracker misses the clock
-with ideal clocks, the full top was not synthesized on this RTL, the engine
-slice, flow tracker, verdict unit, chain resolver and the whole block are
-not laid out, the synthesized top has not passed a top-level test, and
-release and dispatch order are proved only to a bounded depth.
+reasoning), and the sign-off is not met: the flow tracker and the dispatcher
+miss the clock with ideal clocks, the full top was not synthesized on this
+RTL, the engine slice, flow tracker, verdict unit, chain resolver and the
+whole block are not laid out, the synthesized top has not passed a top-level
+test, and release and dispatch order are proved only to a bounded depth.
 
 ## Known issues
 
@@ -227,9 +227,17 @@ release and dispatch order are proved only to a bounded depth.
   slot a packet (0.359 packets a cycle against one per scan time). A run of
   packets of 4 bytes or less at one a cycle fills the 32 places, and the
   slice then waits for verdicts (found by reasoning).
-- The dispatcher keeps 64 jobs per slice in flops and matches every carry
-  acknowledge across them (118,014 cells against 26,858 before), and it
-  gives one slice at most one job every three cycles.
+- The dispatcher gives one slice at most one job every four cycles
+  (`dispatch_random`), because the choice sees the slice's ready through a
+  register and holds the slice until its job has arrived. A slice scans a
+  stream of 12 bytes or less faster than that, so a short-packet load
+  reaches 148.8 Mpps only while two or more slices take jobs. A faster feed
+  needs the slice to report its free queue places, a change of the slice's
+  interface. With the carry acknowledge now taken by job tag, the
+  dispatcher is 24,905 cells (118,014 when it matched acknowledges against
+  every job's packet ID), +16 ps by the estimate but -49 ps with ideal
+  clocks, from the slices' load counts through the least-loaded choice into
+  the job counts (`make synth`, run `dispatcher`).
 - In the top-level tests with slow and stalled DRAM the 8,192-entry queue in
   front of the tracker absorbs the backlog, so the buffer never passes its
   threshold there and the overload policy at the tracker's head (counters
