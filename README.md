@@ -234,10 +234,11 @@ test, and release and dispatch order are proved only to a bounded depth.
   reaches 148.8 Mpps only while two or more slices take jobs. A faster feed
   needs the slice to report its free queue places, a change of the slice's
   interface. With the carry acknowledge now taken by job tag, the
-  dispatcher is 24,905 cells (118,014 when it matched acknowledges against
+  dispatcher is 24,905 cells (118,153 when it matched acknowledges against
   every job's packet ID), +16 ps by the estimate but -49 ps with ideal
-  clocks, from the slices' load counts through the least-loaded choice into
-  the job counts (`make synth`, run `dispatcher`).
+  clocks (-11 ps before), from the slices' load counts through the
+  least-loaded choice into the job counts (`make synth`, run `dispatcher`).
+  The fix is a registered slice choice.
 - In the top-level tests with slow and stalled DRAM the 8,192-entry queue in
   front of the tracker absorbs the backlog, so the buffer never passes its
   threshold there and the overload policy at the tracker's head (counters
