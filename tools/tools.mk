@@ -94,7 +94,7 @@ PNR_RUNS ?= \
   parser,mgd_parser,rtl/parser/parser.f \
   release_pnr,mgd_release,rtl/release/release.f,-D,MGD_CFG_PNR \
   packet_buffer,mgd_packet_buffer,rtl/buffer/buffer.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
-  verdict_unit,mgd_verdict_unit,rtl/verdict/verdict.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
+  verdict_unit,mgd_verdict_unit,rtl/verdict/verdict.f,-D,MGD_CFG_PNR,-U,18,-S,syn/mgd_tree.sdc \
   scan_engine,mgd_scan_engine,rtl/engine/engine.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
   chain_lane,mgd_chain_lane,rtl/engine/engine.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
   chain_resolver,mgd_chain_resolver,rtl/engine/engine.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc
