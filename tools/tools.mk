@@ -111,9 +111,11 @@ PNR_GATE_TESTS ?= \
   chain_lane,tb_gate_chain_lane,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_chain_lane.sv \
   chain_resolver,tb_gate_chain_resolver,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_chain_resolver.sv
 
-# One top-level test on the synthesized netlist of the make pnr top, left by
-# make synth SYNTH_ONLY=top_pnr: synth run,file list,testbench top,plusargs.
-# It runs last, and with PNR_ONLY only if that names top_gate.
+# One top-level test on the synthesized netlist of the make pnr top, as
+# two-state code in Verilator: synth run,file list,testbench top,plusargs.
+# The run of SYNTH_RUNS of that name is synthesized again first when its
+# netlist is missing or older than a file in rtl/ or syn/. The test runs
+# last, and with PNR_ONLY only if that names top_gate.
 PNR_TOP_TEST ?= top_pnr,dv/gate/tb_top_gate.f,tb_top,+case=flow_split_slices,+seed=45,+dram_latency=60,+dram_reorder=1
 
 pnr:
@@ -133,7 +135,16 @@ pnr:
 	done; \
 	if [ -n "$(PNR_TOP_TEST)" ] && { [ -z "$(PNR_ONLY)" ] || [[ " $(PNR_ONLY) " == *" top_gate "* ]]; }; then \
 	  IFS=, read -r -a words <<<"$(PNR_TOP_TEST)"; \
-	  POPPY="$(POPPY)" tools/gate_top_poppy.sh "$${words[@]}" || status=1; \
+	  for run in $(SYNTH_RUNS); do \
+	    IFS=, read -r -a synth_words <<<"$$run"; \
+	    netlist=build/synth/$${words[0]}/netlist.v; \
+	    if [ "$${synth_words[0]}" = "$${words[0]}" ] && \
+	        { [ ! -f $$netlist ] || [ -n "$$(find rtl syn -newer $$netlist -print -quit)" ]; }; then \
+	      echo "== synth $${words[0]} for the top-level test"; \
+	      GATESYN="$(GATESYN)" tools/synth.sh "$${synth_words[@]}" || status=1; \
+	    fi; \
+	  done; \
+	  tools/gate_top.sh "$${words[@]}" || status=1; \
 	fi; \
 	echo "name|top|synthesis_cells|layout_cells|macros|die_um|die_area_um2|setup_WC_ps|hold_WC_ps|setup_BC_ps|hold_BC_ps|drc|unrouted_nets|equivalence|synthesis_s|layout_s|equivalence_s|total_s|peak_MB|registers|ram_bits|setup_path_WC|hold_path_WC|setup_path_BC|hold_path_BC"; \
 	cat build/pnr/summary.txt; \

@@ -1,0 +1,138 @@
+#!/usr/bin/env bash
+# One top-level test on the synthesized netlist of a make synth run, as
+# two-state code in Verilator
+#
+# usage: gate_top.sh SYNTH_RUN FILE_LIST TESTBENCH_TOP PLUSARG ..
+set -euo pipefail
+
+usage="usage: gate_top.sh SYNTH_RUN FILE_LIST TESTBENCH_TOP PLUSARG .."
+run=${1:?$usage}
+file_list=${2:?$usage}
+tb_top=${3:?$usage}
+shift 3
+
+cd "$(dirname "$0")/.."
+verilator=${VERILATOR:-verilator}
+jobs=${GATE_TOP_JOBS:-2}
+cells=${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow}/platforms/asap7/verilog/stdcell
+synth=build/synth/$run
+out=build/pnr/top_gate
+netlist=$synth/netlist.v
+[ -f "$netlist" ] || { echo "gate-top: no netlist in $synth, run make synth SYNTH_ONLY=$run first" >&2; exit 1; }
+[ -f "$synth/macros.txt" ] || { echo "gate-top: no macro list in $synth" >&2; exit 1; }
+rm -rf "$out"
+mkdir -p "$out"
+
+seed=1
+for arg in "$@"; do
+  case $arg in
+    +seed=*) seed=${arg#+seed=} ;;
+  esac
+done
+
+# Models of the macro cells, one per shape: a registered read whose data
+# holds until the next read
+python3 - "$synth/macros.txt" "$out/macros.v" <<'PYTHON' || exit 1
+import re
+import sys
+
+listing, models_path = sys.argv[1:3]
+ports = {
+    "sp": ["clk", "ce_in", "we_in", "addr_in", "wd_in", "rd_out"],
+    "1r1w": ["clk", "ren_in", "raddr_in", "rdata_out", "wen_in", "waddr_in", "wdata_in"],
+}
+lines = []
+for line in open(listing):
+    match = re.match(r"mgd_macro_(sp|1r1w)_(\d+)x(\d+) ", line)
+    if not match:
+        continue
+    kind, depth, width = match.group(1), int(match.group(2)), int(match.group(3))
+    address = max(1, (depth - 1).bit_length())
+    lines.append(f"module mgd_macro_{kind}_{depth}x{width}({', '.join(ports[kind])});")
+    lines.append("  input clk;")
+    if kind == "sp":
+        lines += ["  input ce_in;", "  input we_in;", f"  input [{address - 1}:0] addr_in;",
+                  f"  input [{width - 1}:0] wd_in;", f"  output reg [{width - 1}:0] rd_out;",
+                  f"  reg [{width - 1}:0] memory [0:{depth - 1}];",
+                  "  always @(posedge clk)", "    if (ce_in) begin",
+                  "      if (we_in) memory[addr_in] <= wd_in;",
+                  "      else rd_out <= memory[addr_in];", "    end"]
+    else:
+        lines += ["  input ren_in;", f"  input [{address - 1}:0] raddr_in;",
+                  f"  output reg [{width - 1}:0] rdata_out;", "  input wen_in;",
+                  f"  input [{address - 1}:0] waddr_in;", f"  input [{width - 1}:0] wdata_in;",
+                  f"  reg [{width - 1}:0] memory [0:{depth - 1}];",
+                  "  always @(posedge clk) begin", "    if (wen_in) memory[waddr_in] <= wdata_in;",
+                  "    if (ren_in) rdata_out <= memory[raddr_in];", "  end"]
+    lines.append("endmodule")
+if not lines:
+    sys.exit("gate-top: no macro shape in " + listing)
+open(models_path, "w").write("\n".join(lines) + "\n")
+PYTHON
+
+# Register models
+# Verilator evaluates the kit's sequential primitives as combinational
+# tables, so one register can see the next one's new value in the same
+# edge. The registers the netlist uses get plain edge-triggered models
+# instead, and a register cell without one stops the run.
+used=$(grep -oE '\b(DFF|DHL|DLL|ICG|SDF)[A-Za-z0-9]*_ASAP7_75t_R\b' "$netlist" | sort -u)
+{
+  echo '`timescale 1ns/10ps'
+  for cell in $used; do
+    case $cell in
+      DFFHQNx[123]_ASAP7_75t_R)
+        printf 'module %s (QN, D, CLK);\n  output reg QN;\n  input D, CLK;\n' "$cell"
+        printf '  always @(posedge CLK) QN <= ~D;\nendmodule\n' ;;
+      DFFHQx4_ASAP7_75t_R)
+        printf 'module %s (Q, D, CLK);\n  output reg Q;\n  input D, CLK;\n' "$cell"
+        printf '  always @(posedge CLK) Q <= D;\nendmodule\n' ;;
+      DFFASRHQNx1_ASAP7_75t_R)
+        # A low SETN wins over a low RESETN, as in the kit's table
+        printf 'module %s (QN, D, RESETN, SETN, CLK);\n  output reg QN;\n' "$cell"
+        printf '  input D, RESETN, SETN, CLK;\n'
+        printf '  always @(posedge CLK or negedge RESETN or negedge SETN)\n'
+        printf '    if (!SETN) QN <= 1'"'"'b0;\n    else if (!RESETN) QN <= 1'"'"'b1;\n'
+        printf '    else QN <= ~D;\nendmodule\n' ;;
+      *)
+        echo "gate-top: no register model for $cell" >&2
+        exit 1 ;;
+    esac
+  done
+} >"$out/registers.v"
+libraries=()
+for library in "$cells"/asap7sc7p5t_*_RVT_TT_*.v; do
+  case $library in
+    *_SEQ_*) ;;
+    *) libraries+=("$library") ;;
+  esac
+done
+
+# Build
+# Registers and macro contents start at random values from the seed
+log=$out/gate_top.log
+start=$(date +%s)
+status=0
+/usr/bin/time -f "build peak_kb %M seconds %e" -o "$out/memory.txt" \
+  "$verilator" --binary --timing --x-initial unique --x-assign unique \
+  -Wno-fatal -Wno-lint -Wno-style --top-module "$tb_top" --Mdir "$out/obj" --build-jobs "$jobs" \
+  -f "$file_list" "$netlist" "$out/macros.v" "$out/registers.v" "${libraries[@]}" "$cells/empty.v" \
+  >"$out/build.log" 2>&1 || status=$?
+build_seconds=$(($(date +%s) - start))
+if [ $status -ne 0 ] || [ ! -x "$out/obj/V$tb_top" ]; then
+  grep -E '%Error|error:' "$out/build.log" | head -n 20
+  echo "FAIL $run top-level test on the synthesized netlist (build failed after ${build_seconds}s, see $out/build.log)"
+  exit 1
+fi
+
+# Run
+start=$(date +%s)
+/usr/bin/time -f "run peak_kb %M seconds %e" -a -o "$out/memory.txt" \
+  "$out/obj/V$tb_top" +verilator+rand+reset+2 "+verilator+seed+$seed" "$@" >"$log" 2>&1 || status=$?
+seconds=$(($(date +%s) - start))
+last=$(grep -v -e '^\s*$' -e '^- ' "$log" | tail -n 1)
+if [ $status -ne 0 ] || [ "$last" != "TEST PASSED" ]; then
+  grep -v -e '^- ' "$log" | tail -n 20
+  echo "FAIL $run top-level test on the synthesized netlist (exit $status after ${seconds}s, see $log)"
+  exit 1
+fi
+echo "PASS $run top-level test on the synthesized netlist (build ${build_seconds}s, run ${seconds}s)"
