@@ -14,6 +14,7 @@ shift 3
 cd "$(dirname "$0")/.."
 verilator=${VERILATOR:-verilator}
 jobs=${GATE_TOP_JOBS:-2}
+memory_kb=${GATE_TOP_MEMORY_KB:-8000000}
 cells=${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow}/platforms/asap7/verilog/stdcell
 synth=build/synth/$run
 out=build/pnr/top_gate
@@ -108,14 +109,16 @@ for library in "$cells"/asap7sc7p5t_*_RVT_TT_*.v; do
 done
 
 # Build
-# Registers and macro contents start at random values from the seed
+# Registers and macro contents start at random values from the seed. The
+# memory limit keeps the build from starving the other jobs on the machine;
+# running out ends it with an error instead.
 log=$out/gate_top.log
 start=$(date +%s)
 status=0
-/usr/bin/time -f "build peak_kb %M seconds %e" -o "$out/memory.txt" \
+(ulimit -v "$memory_kb" && exec /usr/bin/time -f "build peak_kb %M seconds %e" -o "$out/memory.txt" \
   "$verilator" --binary --timing --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --top-module "$tb_top" --Mdir "$out/obj" --build-jobs "$jobs" \
-  -f "$file_list" "$netlist" "$out/macros.v" "$out/registers.v" "${libraries[@]}" "$cells/empty.v" \
+  -f "$file_list" "$netlist" "$out/macros.v" "$out/registers.v" "${libraries[@]}" "$cells/empty.v") \
   >"$out/build.log" 2>&1 || status=$?
 build_seconds=$(($(date +%s) - start))
 if [ $status -ne 0 ] || [ ! -x "$out/obj/V$tb_top" ]; then
