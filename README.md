@@ -155,11 +155,11 @@ model at 150 ns (60 cycles) with reordered responses.
 | Chain step alone at full size (continuation RAM, compare, 16 ranges, select), ASAP7 slow corner, 2.5 ns | no negative slack | +445 ps by the estimate, +597 ps with ideal clocks | `make synth` (`chain_step`) |
 | Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +6 ps, packet buffer +47 ps, egress +571 ps, flow tracker +53 ps; the flow tracker misses with ideal clocks, -169 ps | `make synth` |
 | Full top with the flow tracker, ten slices, engine slice kept | no negative slack | not run on this RTL; last run -28 ps by the estimate, -160 ps with ideal clocks | `make synth` (`top`) |
-| `make pnr` top with the flow tracker, two slices | no negative slack | +3 ps by the estimate, -434 ps with ideal clocks, run on the flow tracker before its tags moved into RAM | `make synth` (`top_pnr`) |
-| Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 17 of 17 runs meet setup and hold at both corners with no DRC violation and no unrouted net (13 units at full size; release scheduler, packet buffer, chain lane and scan engine at `make pnr` sizes); all but the egress on the RTL before this release's buffer and slice changes | `make pnr` |
-| Routed netlists against their RTL | equivalent | 17 of 17 equivalent | `make pnr` |
-| Routed units started from X, control outputs after reset | every control output known | 6 of 6 tested: scan policy, egress, release scheduler, packet buffer, chain lane and scan engine | `make pnr` |
-| One top-level test on the synthesized `make pnr` top | passes | not run to the end | `make pnr` |
+| `make pnr` top with the flow tracker, two slices | no negative slack | +6 ps by the estimate, -726 ps with ideal clocks (the flow tracker's miss-wait entries from the cache's displaced record; the parser's header walk at -225 ps), on the RTL of commit 2d312af | `make synth` (`top_pnr`) |
+| Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 18 of 18 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net (13 units at full size; release scheduler, packet buffer, chain lane, scan engine and verdict unit at `make pnr` sizes); the verdict unit (+1,045.2 ps setup and +18.1 ps hold at worst) on the RTL of commit 2d312af, the egress on this release's RTL, the rest on the RTL before this release's buffer and slice changes; the chain resolver at `make pnr` sizes did not finish (-3,776 ps after placement, stopped out of memory in timing repair) | `make pnr` |
+| Routed netlists against their RTL | equivalent | 18 of 18 equivalent | `make pnr` |
+| Routed units started from X, control outputs after reset | every control output known | 7 of 7 tested: scan policy, egress, release scheduler, packet buffer, chain lane, scan engine and verdict unit | `make pnr` |
+| One top-level test on the synthesized `make pnr` top | passes | not run: the two-state build of the 1,277,165-cell netlist reached 8.3 GB while still reading it and was stopped | `make pnr` |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
 | Formal proofs | proved | 10 of 10 pass: 4 full proofs; release order, dispatch order, epoch switch, slice epoch and the urgent-read bound (two environments) bounded at 17, 16, 17, 12 and 20 cycles; 15 of 17 deliberate faults caught | `make formal` |
 | Line and branch coverage of `rtl/` | 90% | lines 99.3%, branches 99.0% (Verilator coverage points, 188 tests); 35 of 35 cover points hit | `make ci` (`coverage-report`) |
@@ -177,8 +177,8 @@ per-flow order can still break at a limit of the flow tracker (more than
 eight lookups going back to the index after false matches at once, found by
 reasoning), and the sign-off is not met: the flow tracker misses the clock
 with ideal clocks, the full top was not synthesized on this RTL, the engine
-slice, flow tracker, verdict unit, chain resolver and the whole block are
-not laid out, the synthesized top has not passed a top-level test, and
+slice, flow tracker, chain resolver and the whole block are not laid
+out, the synthesized top has not passed a top-level test, and
 release and dispatch order are proved only to a bounded depth.
 
 ## Known issues
@@ -194,22 +194,36 @@ release and dispatch order are proved only to a bounded depth.
 - The full top was not synthesized on this RTL. Its last run, before the
   table sweep and the changes of this release, missed by the estimate
   (-28 ps) on the kept slice's data input. A flat run needs about 15 GB and
-  was not made. The `make pnr` top (+3 ps by the estimate, -434 ps with
-  ideal clocks) was run on the flow tracker before its tags moved into RAM,
-  and its parser header walk misses with ideal clocks too (-64 ps).
+  was not made. The `make pnr` top meets by the estimate (+6 ps) and misses
+  with ideal clocks (-726 ps), with all of its 200 worst endpoints in the
+  flow tracker's miss-wait entries, from the cache's displaced record
+  register. Its parser header walk misses with ideal clocks too (-225 ps)
+  (`make synth SYNTH_ONLY=top_pnr`, RTL of commit 2d312af).
 - Layout (`make pnr`, unit by unit): units with large RAM macros get large
   dies whose clock tree reaches the registers 280 to 860 ps after the clock
   port, so their port delays are counted from the clock at their registers
   (`syn/mgd_tree.sdc`, read after the constraints). With that every unit
   laid out meets setup and hold at both corners. The layouts other than the
-  egress are of the RTL before this release's buffer admission and slice
-  changes. The
-  verdict unit and chain resolver at `make pnr` sizes, the engine slice, the
-  flow tracker and the whole block are not laid out. The RAM macros are
-  abstracts scaled from the ASAP7 fakeram.
+  egress and the verdict unit are of the RTL before this release's buffer
+  admission and slice changes. The engine slice, the flow tracker and the
+  whole block are not laid out. The RAM macros are abstracts scaled from
+  the ASAP7 fakeram.
+- The chain resolver at `make pnr` sizes misses in layout. On its die of
+  1,903 um the chain loop has -3,776 ps of slack after placement, and timing
+  repair grew past 10.6 GB and was ended when the machine ran out of memory
+  (`make pnr PNR_ONLY=chain_resolver`, RTL of commit 2d312af). The likely
+  cause, found by reasoning from the placed path, is the handover of a
+  continued flow, which passes each lane's new state straight through a
+  rotation into another lane's RAM address in the same cycle, so the step
+  logic of the four lanes is tied to RAMs up to 1.9 mm apart. A register in
+  that handover would cost a start slot when a packet of the same flow
+  follows at once, and it has not been added.
 - `tb_top_gate`: the top-level test on the synthesized `make pnr` top (case
-  `flow_split_slices`) did not run to the end in the four-state simulator
-  (over 2,300 s), so it fails in `make pnr`.
+  `flow_split_slices`) fails in `make pnr`. Its two-state build of the
+  1,277,165-cell netlist reached 8.3 GB within 46 s, while still reading
+  it, and was stopped. A unit netlist of 95,043 cells took 728 s and 2.3 GB
+  to convert, so the top would need hours and about 30 GB. Earlier
+  four-state runs did not finish in 2,300 s.
 - In the chain lane the valid flags inside the carry outputs
   (`state_valid`, `last_chunk_valid`) come from registers with no reset, so
   they stay unknown after reset until the first packet. They are read only
