@@ -72,11 +72,13 @@ open(models_path, "w").write("\n".join(lines) + "\n")
 PYTHON
 
 # Register models
-# Verilator evaluates the kit's sequential primitives as combinational
-# tables, so one register can see the next one's new value in the same
-# edge. The registers the netlist uses get plain edge-triggered models
-# instead, and a register cell without one stops the run.
-used=$(grep -oE '\b(DFF|DHL|DLL|ICG|SDF)[A-Za-z0-9]*_ASAP7_75t_R\b' "$netlist" | sort -u)
+# With the kit's register models, written with sequential primitives, a
+# register in Verilator took the previous register's new value on the same
+# edge in a two-register trial. The registers the netlist uses get plain
+# edge-triggered models instead, and a register cell without one stops the
+# run.
+used=$(grep -oE '\b(DFF|DHL|DLL|ICG|SDF)[A-Za-z0-9]*_ASAP7_75t_R\b' "$netlist" | sort -u || true)
+[ -n "$used" ] || { echo "gate-top: no register cell in $netlist" >&2; exit 1; }
 {
   echo '`timescale 1ns/10ps'
   for cell in $used; do
@@ -122,7 +124,7 @@ status=0
   >"$out/build.log" 2>&1 || status=$?
 build_seconds=$(($(date +%s) - start))
 if [ $status -ne 0 ] || [ ! -x "$out/obj/V$tb_top" ]; then
-  grep -E '%Error|error:' "$out/build.log" | head -n 20
+  grep -E '%Error|error:' "$out/build.log" | head -n 20 || true
   echo "FAIL $run top-level test on the synthesized netlist (build failed after ${build_seconds}s, see $out/build.log)"
   exit 1
 fi
@@ -132,9 +134,9 @@ start=$(date +%s)
 /usr/bin/time -f "run peak_kb %M seconds %e" -a -o "$out/memory.txt" \
   "$out/obj/V$tb_top" +verilator+rand+reset+2 "+verilator+seed+$seed" "$@" >"$log" 2>&1 || status=$?
 seconds=$(($(date +%s) - start))
-last=$(grep -v -e '^\s*$' -e '^- ' "$log" | tail -n 1)
+last=$(grep -v -e '^\s*$' -e '^- ' "$log" | tail -n 1 || true)
 if [ $status -ne 0 ] || [ "$last" != "TEST PASSED" ]; then
-  grep -v -e '^- ' "$log" | tail -n 20
+  grep -v -e '^- ' "$log" | tail -n 20 || true
   echo "FAIL $run top-level test on the synthesized netlist (exit $status after ${seconds}s, see $log)"
   exit 1
 fi

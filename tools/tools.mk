@@ -114,7 +114,8 @@ PNR_GATE_TESTS ?= \
 # One top-level test on the synthesized netlist of the make pnr top, as
 # two-state code in Verilator: synth run,file list,testbench top,plusargs.
 # The run of SYNTH_RUNS of that name is synthesized again first when its
-# netlist is missing or older than a file in rtl/ or syn/. The test runs
+# netlist is missing or older than a source, list or constraints file in
+# rtl/ or syn/. The test runs
 # last, and with PNR_ONLY only if that names top_gate.
 PNR_TOP_TEST ?= top_pnr,dv/gate/tb_top_gate.f,tb_top,+case=flow_split_slices,+seed=45,+dram_latency=60,+dram_reorder=1
 
@@ -139,7 +140,8 @@ pnr:
 	    IFS=, read -r -a synth_words <<<"$$run"; \
 	    netlist=build/synth/$${words[0]}/netlist.v; \
 	    if [ "$${synth_words[0]}" = "$${words[0]}" ] && \
-	        { [ ! -f $$netlist ] || [ -n "$$(find rtl syn -newer $$netlist -print -quit)" ]; }; then \
+	        { [ ! -f $$netlist ] || [ -n "$$(find rtl syn -newer $$netlist \
+	          \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.sdc' \) -print -quit)" ]; }; then \
 	      echo "== synth $${words[0]} for the top-level test"; \
 	      GATESYN="$(GATESYN)" tools/synth.sh "$${synth_words[@]}" || status=1; \
 	    fi; \
