@@ -23,6 +23,7 @@ BUILD_JOBS ?= $(shell echo $$(( $(NPROC) < 4 ? $(NPROC) : 4 )))
 # A subset for a quick run, for example make test TEST_FILTER='^parser_'
 TEST_FILTER ?=
 MUTANT_IDS ?=
+comma := ,
 TEST_MUTANTS ?=
 
 # Runs a command for every top of every list in $(1), with $$sources and
@@ -49,7 +50,7 @@ done; \
 exit $$status
 endef
 
-.PHONY: ci lint test coverage coverage-report model formal mutants clean
+.PHONY: ci lint test coverage coverage-report model formal mutants mutant-proofs clean
 
 # Every check of CI runs side by side with its lines prefixed by its name and
 # printed at once, so that a log cut off early still shows each failure. Each
@@ -147,6 +148,12 @@ formal:
 mutants:
 	MAKEFLAGS= python3 dv/mutants/run.py -j $(JOBS) --build-jobs $(BUILD_JOBS) \
 	  $(if $(MUTANT_IDS),--ids '$(MUTANT_IDS)')
+
+# Equivalence proofs of the surviving mutants whose status starts with
+# "proved:", or of MUTANT_IDS. The mutant runner also runs a row's proof
+# whenever the row survives its test.
+mutant-proofs:
+	python3 dv/mutants/prove_equivalent.py $(if $(MUTANT_IDS),$(subst $(comma), ,$(MUTANT_IDS)),--proved)
 
 clean:
 	rm -rf build

@@ -51,7 +51,7 @@ are also kept in ``build/ci/verdicts.txt``, and each target's own output in
 known failures`` and, in CI, the totals of the mutants.
 
 The ``test`` target fails on any failed test or generator, any mutant verdict
-other than killed, waived or open, and a mutant table with more than two
+other than killed, proved, waived or open, and a mutant table with more than two
 waived rows. ``coverage-report`` fails as described under Coverage.
 
 Order of the work
@@ -122,6 +122,9 @@ verdicts are:
    * - killed
      - The test failed with the mutant and passes without it. A failure line,
        a failed assertion and the testbench's cycle watchdog all count.
+   * - proved
+     - The test passed, the row's status starts with ``proved:``, and the
+       row's equivalence proof, which the runner starts at once, passed.
    * - waived
      - The test passed, and the row's status starts with ``waived:`` and
        gives the reason. At most two rows may be waived.
@@ -129,16 +132,17 @@ verdicts are:
      - The test passed, and the row's status starts with ``open:`` with its
        reason. The row stands in the README's known issues.
    * - survived
-     - The test passed and the row is neither waived nor open. This fails CI.
+     - The test passed and the row is neither waived nor open, or it is
+       marked proved and its proof failed or timed out. This fails CI.
    * - does not build, timed out, line gone, no verdict
      - The copy did not build, the test reached its CPU limit, the line no
        longer holds the old text, or the test does not pass without the
        mutant. Each fails CI and none is a kill.
 
-A survivor that may be equivalent can be proved so with eqy, outside CI, for
-the units that ``dv/mutants/prove_equivalent.py`` has a setup for (the
-verdict unit so far). For example ``python3 dv/mutants/prove_equivalent.py
-M034`` copies the files it needs twice under ``build/mutants/equivalence/``,
+A survivor that may be equivalent can be proved so with eqy, for the units
+that ``dv/mutants/prove_equivalent.py`` has a setup for (the verdict unit so
+far). For example ``python3 dv/mutants/prove_equivalent.py M034`` copies the
+files it needs twice under ``build/mutants/equivalence/``,
 applies the row to one copy and compares both from reset. Nets of the same
 name are matched and cut the designs into parts, except the packet framing
 flags, the tags they capture and the sums that read them, which are proved
@@ -154,6 +158,22 @@ can spare, so both copies have 20 events a cycle in groups of two, 4
 recorded events and 4 port ranges. The tree then has 16 leaves and 4 levels
 as at full size, and the framing logic has one stage a level whatever the
 sizes.
+
+A row that the proof closes gets a status starting with ``proved:``, which
+names the make target of the proof (``make mutant-proofs``, which proves
+every such row, or those of ``MUTANT_IDS``) and the sizes it runs at. The
+mutant runner counts such a row only when its proof passes in the same run.
+When the mutant survives its test, the runner runs
+``dv/mutants/prove_equivalent.py`` on the row straight away, in the slot of
+the mutant, and the verdict is proved or survived by the proof's result. A
+row that only named its target would keep counting after a change to the
+unit had broken the proof, and nobody would notice until the target was run
+again by hand. The price is the proof's run time in every run that includes
+the row. M034 is the only such row. Its proof has 361 partitions and took
+818 seconds on one core, beside one other proof
+(``python3 dv/mutants/prove_equivalent.py M034``, the command that ``make
+mutant-proofs`` runs), which is too long for the formal target, so it runs
+only in the ``test`` target as part of its mutant.
 
 New rows come from ``dv/mutants/draw.py``, which draws lines at random with
 ``shuf`` from the fixed source ``dv/mutants/seed.txt`` and appends one row a

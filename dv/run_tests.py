@@ -45,7 +45,7 @@ NO_COVERAGE_LISTS = ["dv/tb/tb_top.f"]
 COVERAGE_DIR = ROOT / "build/coverage"
 PASS_LINE = "TEST PASSED"
 # Mutant verdicts that do not fail the run
-MUTANT_GOOD = ("KILLED", "WAIVED", "OPEN")
+MUTANT_GOOD = ("KILLED", "PROVED", "WAIVED", "OPEN")
 TIMES = ROOT / "dv/run_times.txt"
 # Order of work for a build, test or mutant that dv/run_times.txt does not list
 DEFAULT_SECONDS = 60

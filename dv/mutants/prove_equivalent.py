@@ -7,6 +7,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
@@ -49,30 +50,51 @@ SETUPS = {
 }
 
 
-def read_row(mutant):
+def read_rows():
     lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
-    return next((row for row in csv.DictReader(lines) if row["id"] == mutant), None)
+    return list(csv.DictReader(lines))
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("mutant", help="row id, of a unit in " + ", ".join(sorted(SETUPS)))
+    parser.add_argument("mutants", nargs="*",
+                        help="row ids, of units in " + ", ".join(sorted(SETUPS)))
+    parser.add_argument("--proved", action="store_true",
+                        help="every row whose status starts with 'proved:'")
     parser.add_argument("-j", type=int, default=1, dest="jobs", help="partitions proved at once")
     parser.add_argument("--resume", action="store_true",
                         help="keep the partitions that an earlier run of the same mutant proved")
     args = parser.parse_args()
-    row = read_row(args.mutant)
+    rows = {row["id"]: row for row in read_rows()}
+    ids = list(args.mutants)
+    if args.proved:
+        ids += [key for key, row in rows.items() if row["status"].startswith("proved:")
+                and key not in ids]
+    if not ids:
+        print(f"FAIL no row of {TABLE.relative_to(ROOT)} to prove")
+        return 1
+    status = 0
+    for mutant in ids:
+        began = time.monotonic()
+        code = prove(mutant, rows.get(mutant), args)
+        print(f"  {mutant} took {time.monotonic() - began:.0f} s", flush=True)
+        status |= code
+    return status
+
+
+def prove(mutant, row, args):
+    """Prove one row, print one verdict line, and return 0 when it is proved."""
     if row is None:
-        print(f"FAIL {args.mutant}: no such row in {TABLE.relative_to(ROOT)}")
+        print(f"FAIL {mutant}: no such row in {TABLE.relative_to(ROOT)}")
         return 1
     if row["unit"] not in SETUPS:
-        print(f"FAIL {args.mutant}: no proof setup for the {row['unit']} unit")
+        print(f"FAIL {mutant}: no proof setup for the {row['unit']} unit")
         return 1
     proof = SETUPS[row["unit"]]
 
     # Both designs are copies of the sources at the reduced sizes, and the
     # gate design has the row applied
-    work = WORK / args.mutant
+    work = WORK / mutant
     if not args.resume:
         shutil.rmtree(work, ignore_errors=True)
     gold = work / "gold"
@@ -84,14 +106,14 @@ def main():
         for name, old, new in proof["reduce"]:
             text = (base / name).read_text()
             if text.count(old) != 1:
-                print(f"FAIL {args.mutant}: {name} does not hold '{old}' exactly once")
+                print(f"FAIL {mutant}: {name} does not hold '{old}' exactly once")
                 return 1
             (base / name).write_text(text.replace(old, new))
     target = gate / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].rstrip("\n") != row["old"]:
-        print(f"FAIL {args.mutant}: {row['file']}:{number} no longer holds the old text")
+        print(f"FAIL {mutant}: {row['file']}:{number} no longer holds the old text")
         return 1
     lines[number - 1] = row["new"] + "\n"
     target.write_text("".join(lines))
@@ -111,9 +133,9 @@ def main():
     # must agree wherever the RTL's value is known.
     config += ["", "[collect *]", "join *", "", "[strategy simple]", "use sat", "depth 1", "",
                "[strategy pdr]", "use sby", "engine abc pdr", ""]
-    config_path = work / f"{args.mutant}.eqy"
+    config_path = work / f"{mutant}.eqy"
     if args.resume and config_path.exists() and config_path.read_text() != "\n".join(config):
-        print(f"FAIL {args.mutant}: the setup changed since the earlier run, so it cannot be resumed")
+        print(f"FAIL {mutant}: the setup changed since the earlier run, so it cannot be resumed")
         return 1
     config_path.write_text("\n".join(config))
     log = work / "eqy.log"
@@ -124,11 +146,12 @@ def main():
                               cwd=work).returncode
     text = log.read_text(errors="replace")
     if code == 0 and re.search(r"Successfully proved designs equivalent", text):
-        print(f"PASS {args.mutant}: eqy proved {row['file']}:{row['line']} with the mutant "
-              f"equivalent to the RTL at the outputs of {proof['top']}, at the reduced sizes")
+        print(f"PASS {mutant}: eqy proved {row['file']}:{row['line']} with the mutant "
+              f"equivalent to the RTL at the outputs of {proof['top']}, at the reduced sizes",
+              flush=True)
         return 0
     failed = [line.strip() for line in text.splitlines() if "Failed to prove" in line]
-    print(f"FAIL {args.mutant}: eqy exit status {code}, see {log.relative_to(ROOT)}")
+    print(f"FAIL {mutant}: eqy exit status {code}, see {log.relative_to(ROOT)}")
     for line in failed[:10]:
         print(f"  {line}")
     return 1

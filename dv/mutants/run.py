@@ -8,6 +8,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
@@ -23,6 +24,8 @@ CPU_SECONDS = {}
 # own $error and $fatal lines, and the scoreboards' ERROR and FAIL lines. A
 # mutant's run ends at the first of them.
 FAILURE_LINE = re.compile(r"^(%Error|%Fatal|ERROR\b|FAIL: )")
+# Wall-clock limit of a survivor's equivalence proof
+PROOF_TIMEOUT = 3600
 
 
 def read_rows(table):
@@ -73,11 +76,31 @@ def judge(row, test, key, base, args):
     reason, more = run_tests.run(test, binary, args, log=copy / "run.log",
                                  coverage_file=copy / "coverage.dat", stop=FAILURE_LINE)
     CPU_SECONDS[row["id"]] += more
+    if reason is None and row["status"].startswith("proved:"):
+        return prove(row, test)
     if reason is None:
         return "SURVIVED", f"{test.name} passed"
     if reason.startswith("time-out"):
         return "TIMED OUT", f"{test.name}: {reason}, which is no kill"
     return "KILLED", f"{test.name}: {reason}"
+
+
+def prove(row, test):
+    """A survivor marked proved counts only when its proof passes again in this run."""
+    began = time.monotonic()
+    command = [sys.executable, str(ROOT / "dv/mutants/prove_equivalent.py"), row["id"]]
+    try:
+        run = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
+                             timeout=PROOF_TIMEOUT)
+        lines = [line for line in run.stdout.splitlines() if line.startswith(("PASS ", "FAIL "))]
+        outcome = lines[0] if lines else f"no verdict line, exit status {run.returncode}"
+    except subprocess.TimeoutExpired:
+        run = None
+        outcome = f"timed out after {PROOF_TIMEOUT} s"
+    CPU_SECONDS[row["id"]] += time.monotonic() - began
+    if run is not None and run.returncode == 0 and outcome.startswith("PASS "):
+        return "PROVED", f"{test.name} passed; {outcome[5:]}"
+    return "SURVIVED", f"{test.name} passed and the equivalence proof failed: {outcome}"
 
 
 def select(table, units_text=None, ids_text=None):
@@ -116,8 +139,8 @@ def totals(selected, verdicts):
     for row, (verdict, detail) in zip(selected, verdicts):
         verdict = settle(row, verdict, detail)[0]
         counts[verdict] = counts.get(verdict, 0) + 1
-    order = ["KILLED", "SURVIVED", "WAIVED", "OPEN", "DOES NOT BUILD", "TIMED OUT", "LINE GONE",
-             "NO VERDICT"]
+    order = ["KILLED", "PROVED", "SURVIVED", "WAIVED", "OPEN", "DOES NOT BUILD", "TIMED OUT",
+             "LINE GONE", "NO VERDICT"]
     return "mutants: " + ", ".join(f"{counts.get(name, 0)} {name.lower()}" for name in order)
 
 
@@ -126,7 +149,7 @@ def report(selected, verdicts, closing=True):
     failed = False
     for row, (verdict, detail) in zip(selected, verdicts):
         verdict, detail = settle(row, verdict, detail)
-        failed |= verdict not in ("KILLED", "WAIVED", "OPEN")
+        failed |= verdict not in ("KILLED", "PROVED", "WAIVED", "OPEN")
         where = f"{row['unit']} {row['file']}:{row['line']}"
         print(f"{verdict} {row['id']} ({where}) {detail}")
     if closing:
