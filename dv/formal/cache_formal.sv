@@ -175,15 +175,30 @@ module cache_formal
     end
   end
 
-  // Valid bits and tags as the tag rows hold them, from their write port
+  // Probes into the cache, the only internal names this environment reads:
+  // the write port of the tag rows and the in-flight count of each entry
+  logic [FLOW_WAYS-1:0] probe_tag_write;
+  logic [FLOW_SET_W-1:0] probe_tag_write_set;
+  way_tag_t probe_tag_write_data;
+  logic [ENTRIES-1:0] probe_in_flight;
+
+  assign probe_tag_write = u_cache.u_tags.tag_write;
+  assign probe_tag_write_set = u_cache.u_tags.tag_write_set;
+  assign probe_tag_write_data = u_cache.u_tags.tag_write_data;
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_probe
+    assign probe_in_flight[entry] = u_cache.in_flight_q[entry] != '0;
+  end
+
+  // Valid bits and tags as the tag rows hold them
   logic [ENTRIES-1:0] valid_q;
   logic [ENTRIES-1:0][TAG_W-1:0] tag_q;
 
   always_ff @(posedge clk) begin
     for (int unsigned way = 0; way < FLOW_WAYS; way++) begin
-      if (u_cache.u_tags.tag_write[way]) begin
-        valid_q[{u_cache.u_tags.tag_write_set, 2'(way)}] <= u_cache.u_tags.tag_write_data.valid;
-        tag_q[{u_cache.u_tags.tag_write_set, 2'(way)}]   <= u_cache.u_tags.tag_write_data.tag;
+      if (probe_tag_write[way]) begin
+        valid_q[{probe_tag_write_set, 2'(way)}] <= probe_tag_write_data.valid;
+        tag_q[{probe_tag_write_set, 2'(way)}]   <= probe_tag_write_data.tag;
       end
     end
   end
@@ -197,7 +212,7 @@ module cache_formal
       owned_q <= '0;
     end else begin
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        owned_q[entry] <= valid_q[entry] && (u_cache.in_flight_q[entry] != '0);
+        owned_q[entry] <= valid_q[entry] && probe_in_flight[entry];
       end
     end
   end

@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """Apply each deliberate test bug of dv/formal/faults.txt to a copy of the RTL and rerun its proof."""
 import argparse
+import os
 import re
+import signal
 import shutil
 import subprocess
 import sys
@@ -47,12 +49,17 @@ def main():
         target.write_text(text.replace(old, new))
 
         began = time.monotonic()
+        # The proof runs in a session of its own, so that a time-out also
+        # stops the solvers that sby started
+        run = subprocess.Popen(["sby", "-f", "-d", f"run_{proof}", f"dv/formal/{proof}.sby"],
+                               cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, start_new_session=True,
+                               env={"TMPDIR": "/tmp", "PATH": "/usr/local/bin:/usr/bin:/bin"})
         try:
-            run = subprocess.run(["sby", "-f", "-d", f"run_{proof}", f"dv/formal/{proof}.sby"],
-                                 cwd=work, capture_output=True, text=True, timeout=args.timeout,
-                                 env={"TMPDIR": "/tmp", "PATH": "/usr/local/bin:/usr/bin:/bin"})
-            log = run.stdout
+            log = run.communicate(timeout=args.timeout)[0]
         except subprocess.TimeoutExpired:
+            os.killpg(run.pid, signal.SIGKILL)
+            run.communicate()
             log = "DONE (TIMEOUT"
         seconds = time.monotonic() - began
         (work / f"{proof}.log").write_text(log)

@@ -214,6 +214,34 @@ module release_formal
     if (rst_n) c_chain_released : cover (chain_releases_q == 3'd3);
   end
 
+  // The same chain with every successor released by its own operation from
+  // the hand-off queue. A verdict taken while the predecessor's release is
+  // in the pipeline still finds the hand-off record, so only a verdict taken
+  // two cycles before the release notice counts.
+  logic [CELLS-1:0] verdict_old_q;
+  logic [CELLS-1:0] queued_q;
+  logic [2:0] queued_releases_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_old_q <= '0;
+      queued_q <= '0;
+      queued_releases_q <= '0;
+    end else begin
+      verdict_old_q <= verdict_q;
+      if (link_take) verdict_old_q[link.id.head] <= 1'b0;
+      if (link_take) queued_q[link.id.head] <= 1'b0;
+      if (notice_frees && verdict_old_q[notice_successor]) queued_q[notice_successor] <= 1'b1;
+      if (release_notice_valid && queued_q[release_notice_id.head] && queued_releases_q != '1) begin
+        queued_releases_q <= queued_releases_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) c_chain_queued : cover (queued_releases_q == 3'd3);
+  end
+
   // Released once, after the predecessor it was linked behind
   always_ff @(posedge clk) begin
     if (rst_n && release_notice_valid) begin
