@@ -15,8 +15,9 @@ checkers in ``dv/checkers``, so every Verilator test and the four-state runs
 below check them as well.
 
 The proofs read the RTL unchanged. Where a proof runs at a reduced size, its
-``.sby`` file edits the copy of ``mgd_pkg.sv`` in the proof's own work folder
-and checks that the edit took. Yosys's SystemVerilog reader (``read_slang``)
+``.sby`` file edits the copy of ``mgd_pkg.sv`` (and for the cache proofs
+``mgd_flow_pkg.sv``) in the proof's own work folder and checks that the edit
+took. Yosys's SystemVerilog reader (``read_slang``)
 takes only immediate assertions or a clocked ``assert property`` of one
 expression, so the environments use immediate assertions, and the checkers
 hold the concurrent form under the same assertion names.
@@ -73,10 +74,18 @@ or an error still does.
      - ``a_owned_kept`` (an entry with packets in flight keeps its valid bit
        and tag into the next cycle, so it is neither evicted, aged out nor
        taken over)
-     - 2 sets of 4 ways over 8 records, 2 misses, 4 head cells
+     - 2 sets of 4 ways over 8 records, 2 misses, 4 head cells, an aging
+       step every 2 cycles
      - abc pdr
      - full
-     - 142
+     - 93 (alone)
+   * - ``cache_age``
+     - ``mgd_flow_cache``
+     - ``a_owned_kept``, to a depth that holds two passes of the aging sweep
+     - as ``cache``
+     - abc bmc3
+     - bounded, 28 cycles
+     - 175 (alone)
    * - ``side``
      - ``mgd_flow_side``
      - ``a_carry_ack_bound`` (a carry write is acknowledged within SLICES + 2
@@ -155,7 +164,36 @@ average between 15 and 25. The whole target, with the four-state runs, took
 line ``# time-out:``, and a proof that stops counts as failed. The
 ``epoch`` proof names 1,800 seconds, because in a CI run beside the
 simulations it did not reach 17 cycles within 600 (it took 684 seconds in
-the run above, and 315 seconds alone at a load average of about 12).
+the run above, and 315 seconds alone at a load average of about 12). The
+rows marked alone were run after their sizes changed, one at a time with
+``dv/formal/run.sh NAME`` beside one other proof, and not yet in a CI run.
+
+Aging sweep
+-----------
+
+The cache proof shows that an entry with packets in flight keeps its valid
+bit and tag. The aging sweep can break that only over two of its passes,
+because it first marks a used entry unused and frees it on a later visit,
+and a packet in flight marks its entry used. With 8 entries and one step
+every 4 cycles, as the testbench build has it, the second visit comes about
+40 cycles after reset. pdr did not find F13 within 600 seconds, and a
+bounded run of 14 cycles was far too short.
+
+Both cache proofs therefore set ``AGE_STEP_CYCLES`` to 2 in their copy of
+``mgd_flow_pkg.sv``. The step only has to outlast the read of the next
+entry's tag row, which takes one cycle, so 2 is the shortest step the RTL
+supports, and the full-size step of 64 cycles differs only in how long the
+sweep waits. At that step F13 fails ``a_owned_kept`` with bmc3, reported in
+cycle 25. The tag rows are cleared in cycles 1 and 2, a packet enters in
+cycle 3, installs entry 0 in cycle 6 and is counted on it from cycle 7, when
+the sweep unmarks the entry although the packet is still in flight. The
+sweep then visits the other seven entries every second cycle, frees entry 0 in cycle 23, and the tag write shows in cycle
+24. pdr with F13 at the same step ran 22 minutes without a result, so
+``cache`` stays the full proof, and ``cache_age`` runs the same environment
+with bmc3 to 28 cycles, two cycles past the trace, to decide the fault. If
+the sweep comes to need more than one cycle to see an entry's state, the
+step in both ``.sby`` files must grow with it, and the depth of
+``cache_age`` by about 8 cycles for every cycle added to the step.
 
 Epoch switch and table loads
 ----------------------------
@@ -187,11 +225,9 @@ epoch counts is not checked, because four head cells never fill them. They
 are 6 bits wide (``BUSY_W``, sized from the 42 packets a slice can hold),
 and the slice checker's ``a_epoch_count_range`` watches them in simulation.
 
-``slice_epoch`` is bounded at 12 cycles. Its cover point
-``c_verdict_beside_other_epoch`` (a packet taken, scanned and given its
-verdict while a packet of the other epoch is in the slice) is first reached
-at cycle 8 in cover mode, so the bound holds a whole packet and four cycles
-more. pdr ran 13 minutes on it without deciding.
+pdr ran 13 minutes on ``slice_epoch`` without deciding, so it is bounded
+like ``epoch``. The depth of both is explained under `Depth of the bounded
+proofs`_.
 
 The table manager registers the busy flags of both epochs
 (``epoch_busy_q``) and picks the target's flag after the flop. A registered
@@ -217,11 +253,11 @@ load reads and writes nothing of that epoch until they leave, and that its
 first read then follows within 8 cycles (5 in the run).
 
 With the flags split by epoch, bmc3 finds no failure in 17 cycles, which
-holds the 16-cycle trace above, so the proof runs to that depth. Each cycle
-takes several times as long as the one before it (30 seconds for cycle 16
-and 244 for cycle 17 in one run), so a run to 20 cycles does not end within
-the 600-second limit, and abc pdr on the same proof was stopped after 34
-minutes, undecided at frame 16 with one assertion proved.
+holds the trace above. Each cycle takes several times as long as the one
+before it (30 seconds for cycle 16 and 244 for cycle 17 in one run), so a
+run to 20 cycles does not end within the 600-second limit, and abc pdr on
+the same proof was stopped after 34 minutes, undecided at frame 16 with one
+assertion proved.
 
 Urgent reads and the writer
 ---------------------------
@@ -258,9 +294,8 @@ be the bank of the engine that had waited longest.
 Admission now needs room for a jumbo frame outside the two fullest banks, and
 the writer first avoids banks whose urgent reads have waited 8, 4 or 2
 cycles. With both rules, bmc3 finds no wait past 11 cycles in either proof to
-20 cycles, which holds both earlier traces with five cycles to spare. Deeper
-runs did not end within the per-proof time-out, so the bound is proved to 20
-cycles only.
+20 cycles. Deeper runs did not end within the per-proof time-out, so the
+bound is proved to 20 cycles only (see `Depth of the bounded proofs`_).
 
 Note that the environment lets an engine read in any cycle. A real engine
 learns each next cell from the read before it, two cycles later, so it reads
@@ -282,22 +317,174 @@ sizes above, and ended undecided (release at frame 14, order at frame 13). It
 ran 25 minutes again with 1-bit generations and lengths, which shrinks the
 tables, and again decided neither (frames 14 and 12). k-induction cannot
 close without such an invariant, since a wrong table entry can sit unread
-for any number of cycles. So both proofs stay bounded, and their depth is chosen to hold the
-longest chain of dependent operations over the four head cells.
+for any number of cycles. So both proofs stay bounded, and their depth is
+chosen to hold the longest chain of dependent operations over the four head
+cells, as the next section explains.
 
-That chain is one flow of four packets, each linked behind the one before,
-where each packet's release or finish makes the next one ready. In the
-release scheduler it takes four links, four verdicts and three releases
-through the hand-off queue. The cover point ``c_chain_released`` (three
-packets released after the predecessor they were linked behind) is first
-reached at cycle 16 in cover mode (smtbmc, yices), after the reset cycle and
-the four-cycle sweep, and the proof runs 17 cycles. In the order tables it
-takes four links and three finishes that each make the next packet
-eligible. ``c_chain_appended`` is first reached at cycle 14, and the proof
-runs 16. Every interleaving of links, verdicts and finishes that fits in the
-bound is checked, and F4 to F9 are all found within it. A fault that needs more than
-that (a head cell reused after its chain, or the generation of a head
-wrapping after four reuses) is not covered.
+Depth of the bounded proofs
+---------------------------
+
+A bounded proof finds a fault only if the fault shows within its depth. For
+each bounded proof we name the longest chain of events it has to hold, count
+the cycles of each step from the RTL, and check the count against a cover
+point or a trace where we have one. Cycles are numbered as the solver reports
+them, from 0 for the reset cycle. A proof of depth 17 checks cycles 0 to 16.
+The environments check their assertions in clocked blocks, so an assertion
+looks at the values of one cycle and is reported in the next, and the same
+holds for a cover point. The last cycle in the table below is the cycle in
+which the last assertion of the chain is reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Depth
+     - Longest chain
+     - Last cycle
+     - Spare cycles
+   * - ``release``
+     - 17
+     - one flow of four packets, each successor released by its own
+       operation from the hand-off queue
+     - 19
+     - none, the chain does not fit (see below)
+   * - ``order``
+     - 16
+     - one flow of four packets, each made eligible by its predecessor's
+       finish
+     - 13
+     - 2
+   * - ``epoch``
+     - 17
+     - two loads back to back, with a packet taken in the cycle of the first
+       switch
+     - 16
+     - 0
+   * - ``slice_epoch``
+     - 12
+     - a packet taken, scanned and given its verdict while a packet of the
+       other epoch is in the slice
+     - 8
+     - 3
+   * - ``urgent``, ``urgent_spread``
+     - 20
+     - an urgent read that waits 12 cycles, one more than the bound, from the
+       first cycle in which a read can start
+     - 15
+     - 4
+   * - ``cache_age``
+     - 28
+     - two visits of the aging sweep to an entry that a packet holds (see
+       `Aging sweep`_)
+     - 25
+     - 2
+
+Release scheduler
+^^^^^^^^^^^^^^^^^
+
+The scheduler clears its four descriptors in cycles 1 to 4 and takes one
+operation a cycle from cycle 5. An operation taken in cycle t reads its
+tables in t, writes them in t + 1 and, if it releases its packet, sends the
+release notice in t + 2. A release whose successor already has its verdict
+pushes the successor into the hand-off queue in t + 1, and the queue offers
+it in t + 2, where it is taken ahead of any link or verdict. Each hop
+through the queue therefore takes two cycles.
+
+When each verdict comes after the predecessor has gone, the chain needs
+eight operations: four links and four verdicts, each verdict finding the
+hand-off record of the release before it. In the trace of
+``c_chain_released`` in cover mode (smtbmc, yices) the links are taken in
+cycles 5, 6, 8 and 11 and the verdicts in 7, 9, 10 and 12, the third chained
+release notice is in cycle 14, its assertions are reported in cycle 15, and
+the cover point in cycle 16.
+
+When every successor has its verdict before its predecessor goes, the
+chain needs eleven operations: four links, four verdicts and three releases
+from the queue. Each verdict must be in before the release of the packet
+ahead of it, so the fourth packet's link and verdict must come before the
+second queue operation. That operation comes four cycles after the first
+packet's verdict, and one of those cycles goes to the first queue
+operation, so the eight links and verdicts fit only if the first packet's
+verdict waits until cycle 10. Its release then pushes the second packet in
+cycle 11, and the queue operations follow in cycles 12, 14 and 16. The last release is in
+cycle 17, its notice in 18, and its assertions are reported in cycle 19. A
+chain with two releases from the queue ends earlier, with its last notice in
+cycle 15. We checked these counts with bmc3 on a copy of the environment in
+which an assertion fails once ``c_chain_queued``'s count of queued releases
+reaches one, and again for two. They failed first in cycles 14 and 17, which
+matches release notices in cycles 12 and 15 as counted above.
+
+So the proof at 17 cycles holds every chain through hand-off records and
+chains with up to two releases from the queue, but not the third release
+from the queue. A depth of 20 would hold it, but in the same runs bmc3 took
+28 seconds for cycle 15 and 99 for cycle 16, about three and a half times
+more for each cycle, so 20 cycles would take over an hour. The third release
+from the queue is listed under `Not proved`_.
+
+Dispatch order
+^^^^^^^^^^^^^^
+
+The order tables clear their four entries in cycles 1 to 4 and take one link
+or finish a cycle from cycle 5. An operation reads in the cycle it is taken
+and writes, or appends, in the next. The environment lets a finish come only
+in the cycle after the packet's append, so each hop of the chain takes two
+cycles. The first packet is linked in cycle 5 and appended in 6, and the
+finishes of the first three packets are taken in cycles 7, 9 and 11, with
+the other three links in cycles 6, 8 and 10. The last append is in cycle 12,
+and its assertions are reported in cycle 13. ``c_chain_appended`` counts it
+a cycle later and is reported in cycle 14. bmc3 on a copy of the environment
+with that cover point turned into an assertion fails first in cycle 14, with
+the links, finishes and appends in exactly these cycles.
+
+Both order proofs check every interleaving of links, verdicts and finishes
+that fits in their depth, and F4 to F9 are all found within it. A fault that
+needs more than that, such as a head cell reused after its chain or the
+generation of a head wrapping after four reuses, is not covered.
+
+Epoch switch
+^^^^^^^^^^^^
+
+The first load takes its start in cycle 1, waits in ``LOAD_WAIT_EPOCH`` in
+2, streams in 3 (the free word count lets a stream end in its first cycle),
+and settles in 4 to 7, where it switches to epoch 1. A packet taken in
+epoch 0 in cycle 7 is counted in cycle 8, which is also the first idle
+cycle. The second load takes its start in 8, waits in 9, streams in 10,
+settles in 11 to 14 and switches to epoch 0 in 14. The new epoch is visible
+in cycle 15, and ``a_switch_idle_epoch`` is reported in cycle 16, which is
+where the proof failed with the single busy flag. A longer stream only
+delays the switch, and the writes of a stream can start two cycles after it
+does, well inside the bound. A third load repeats the same steps with the
+epochs swapped, so we take two loads as the longest chain. bmc3 on a copy of
+the environment with an assertion against the second switch fails first in
+cycle 16, with the load in each state in exactly the cycles above. The depth
+leaves no spare cycle.
+
+Slice epoch
+^^^^^^^^^^^
+
+The slice takes jobs from cycle 2, and the active epoch may change in any
+cycle. A packet's first window leaves the feeder four cycles after its take,
+and its verdict may leave in the cycle after its last window. In the trace
+that we checked with bmc3 (the cover point ``c_verdict_beside_other_epoch``
+turned into an assertion in a copy of the environment), a one-window packet
+is taken in epoch 1 in cycle 2, a packet of epoch 0 in cycle 4, the first
+packet's window comes in cycle 6 and its verdict in 7, and the failure is
+reported in cycle 8. The same chain holds for a packet of up to four windows
+within the depth of 12, and the later windows of a longer packet are checked
+up to cycle 10.
+
+Urgent reads
+^^^^^^^^^^^^
+
+Engines and egress may read from cycle 2. A read that is not granted from
+then on has waited 12 cycles in cycle 14, and ``a_urgent_wait_bound`` is
+reported in cycle 15. Both earlier failures took exactly that long, so they
+needed no setup before the wait. In 20 cycles a watched wait can start as
+late as cycle 6, so it starts from any state that the cycles before it can
+build. The proof does not hold a wait
+that starts after another urgent read has already waited 5 cycles or more,
+so the writer's rule for reads that waited 8 cycles takes effect only during
+the watched wait, never before it.
 
 Environment
 -----------
@@ -346,13 +533,18 @@ Not proved
   dispatcher's ports. The order proof covers the flow order tables only.
 - Full proofs of release and dispatch order, which are bounded as stated
   above.
+- In the release scheduler, the third release of a chain of four packets
+  whose successors all leave through the hand-off queue. Its notice comes in
+  cycle 18, and the release proof runs 17 cycles.
+- The cache proofs at the full-size aging step of 64 cycles, or the 4
+  cycles of the testbench build. Both run the sweep every 2 cycles.
 - The epoch of the lookups after the window stage, and the width of the
   slice's epoch counts (6 bits) at 42 packets in a slice, which the proof's
-  four head cells never fill. The slice's epoch stamping
-  is proved to 12 cycles only, and the table manager's side of the epoch
-  switch to 17 cycles, as stated above.
-- The 11-cycle urgent-read bound past 20 cycles, which is proved bounded as
-  described above.
+  four head cells never fill. The slice's epoch stamping is proved to 12
+  cycles only, and the table manager's side of the epoch switch to 17
+  cycles, which holds two loads with no cycle to spare.
+- The 11-cycle urgent-read bound past 20 cycles, and so for a wait that
+  starts after cycle 6 or after another urgent read has waited 5 cycles.
 
 Four-state runs
 ---------------
@@ -447,12 +639,10 @@ of them from ``dv/formal/faults.txt`` (or the ids given), outside CI.
      - the victim choice treats every way as idle
      - ``a_owned_kept``
    * - F13
-     - ``cache``
-     - the aging sweep frees an entry with packets in flight
-     - not caught: pdr did not finish in 600 s, and a bounded run of 14
-       cycles finds nothing. The sweep marks a used entry unused on one pass
-       and frees it on a later one, which we expect to take longer than 14
-       cycles.
+     - ``cache_age``
+     - the aging sweep ignores packets in flight, so it unmarks an owned
+       entry on one pass and frees it on the next
+     - ``a_owned_kept`` (bmc3, cycle 25)
    * - F14
      - ``side``
      - the carry writes are drained in fixed slice order instead of

@@ -161,9 +161,9 @@ model at 150 ns (60 cycles) with reordered responses.
 | Routed units started from X, control outputs after reset | every control output known | 6 of 6 tested: scan policy, egress, release scheduler, packet buffer, chain lane and scan engine | `make pnr` |
 | One top-level test on the synthesized `make pnr` top | passes | not run to the end | `make pnr` |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
-| Formal proofs | proved | 10 of 10 pass: 4 full proofs; release order, dispatch order, epoch switch, slice epoch and the urgent-read bound (two environments) bounded at 17, 16, 17, 12 and 20 cycles; 15 of 17 deliberate faults caught | `make formal` |
+| Formal proofs | proved | 11 proofs, 4 full; release order, dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17, 16, 17, 12, 20 and 28 cycles; 16 of 17 deliberate faults caught. The last CI run passed the first 10; since then `cache` (aging step of 2 cycles, 93 s), `cache_age` (new, 175 s) and `release` (175 s) passed alone, and F12 and F13 were caught alone | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
 | Line and branch coverage of `rtl/` | 90% | lines 99.3%, branches 99.0% (Verilator coverage points, 188 tests); 35 of 35 cover points hit | `make ci` (`coverage-report`) |
-| Mutants killed | all but at most 2 waived | 44 rows: 39 killed, 2 waived as equivalent, 3 open | `make ci` (`test`) |
+| Mutants killed | all but at most 2 waived | 44 rows: 39 killed, 2 waived as equivalent, 3 open in the last CI run; M034 has since been proved equivalent, its proof passing in the same run (810 s with its build and test), which leaves 2 open | `make ci` (`test`), `make mutants MUTANT_IDS=M034` |
 | Murphi message and pipeline models | no error | no error, 3,249,680 and 533,180 states (models unchanged since) | `make model` |
 | CI run on 8 cores | half an hour | 39 min 4 s (2,344 s) from a clean clone, with nothing else running | `.ci/run` |
 
@@ -275,16 +275,20 @@ release and dispatch order are proved only to a bounded depth.
   Its cases FT-25 to FT-27 have unit tests. Neither model covers the tag
   row RAM, the overload policy at the tracker's head or the stale records.
 - `make formal` proves release and dispatch order, the epoch switch, the
-  slice's epoch stamping and the 11-cycle urgent-read bound only to bounded
-  depths (17, 16, 17, 12 and 20 cycles), and the carry-acknowledge bound at
-  two slices only. Two of its 17 deliberate faults are not caught (an aging
-  sweep that frees an in-flight entry, undecided; carry writes drained in a
-  fixed order, which meets the specified bound under the carry pacer).
-- Mutants M034, M038 and M043 survive and are open in
-  `dv/mutants/mutants.csv`, each with its reason. M034 is proved equivalent
-  by eqy only at reduced sizes (`dv/mutants/prove_equivalent.py`, outside
-  CI), and it stays open because two rows are already waived. M038 and M043
-  have no killing test yet.
+  slice's epoch stamping, the 11-cycle urgent-read bound and the cache's
+  ownership rule over two aging passes only to bounded depths (17, 16, 17,
+  12, 20 and 28 cycles), the carry-acknowledge bound at two slices only, and
+  both cache proofs with the aging sweep stepping every 2 cycles instead of
+  64. The release proof does not reach the third release of a four-packet
+  chain that leaves entirely through the hand-off queue (its notice comes in
+  cycle 18), and the epoch proof holds its two-load chain with no cycle to
+  spare. One of its 17 deliberate faults is not caught (carry writes drained
+  in a fixed order, which meets the specified bound under the carry pacer).
+- Mutants M038 and M043 survive and are open in `dv/mutants/mutants.csv`,
+  each with its reason, and have no killing test yet. M034 survives and is
+  proved equivalent by eqy at reduced sizes. The mutant runner counts it only
+  when that proof passes again in the same run, which adds about 14 minutes
+  on one core to every run that includes the verdict unit's mutants.
 - Alerts: one record takes about 10 cycles to write, and a longer run of
   alerts than the 64-record queue absorbs is dropped and counted (counter
   54). A write response left from before a reset is ignored only if no new
