@@ -104,6 +104,14 @@ or an error still does.
      - abc bmc3
      - bounded, 17 cycles
      - 386
+   * - ``release_chain``
+     - ``mgd_release``
+     - as ``release``, for one flow of four packets linked in turn on head
+       cells 0 to 3
+     - as ``release``
+     - abc bmc3
+     - bounded, 22 cycles
+     - 131 (alone)
    * - ``order``
      - ``mgd_dispatch_order``
      - ``a_append_in_flow_order`` (a packet becomes eligible for scan only after its
@@ -348,6 +356,11 @@ which the last assertion of the chain is reported.
        operation from the hand-off queue
      - 19
      - none, the chain does not fit (see below)
+   * - ``release_chain``
+     - 22
+     - as ``release``
+     - 19
+     - 2
    * - ``order``
      - 16
      - one flow of four packets, each made eligible by its predecessor's
@@ -418,8 +431,23 @@ So the proof at 17 cycles holds every chain through hand-off records and
 chains with up to two releases from the queue, but not the third release
 from the queue. A depth of 20 would hold it, but in the same runs bmc3 took
 28 seconds for cycle 15 and 99 for cycle 16, about three and a half times
-more for each cycle, so 20 cycles would take over an hour. The third release
-from the queue is listed under `Not proved`_.
+more for each cycle, so 20 cycles would take over an hour.
+
+``release_chain`` closes that gap for the chain itself. It runs the same
+environment with ``RELEASE_ONE_FLOW`` defined, which lets only four links
+through, on head cells 0, 1, 2 and 3 in turn, each behind the packet linked
+before it. Verdicts, their order and the egress and drop outputs stay free.
+bmc3 then takes 131 seconds for 22 cycles. A copy of it with, in addition,
+no direct verdicts, egress and drop always ready, and the queued count
+turned into an assertion failed first in cycle 20, with the links in cycles
+5, 6, 8 and 11, the verdicts in 7, 9, 10 and 13, the queue operations in
+12, 14 and 16 and the last release notice in 18, as counted above. F4
+applied to ``release_chain`` fails ``a_release_in_flow_order`` in cycle 10.
+Any four distinct head cells are a renaming of cells 0 to 3, and the
+scheduler only indexes its tables by head and compares heads for equality,
+so we expect the fixed order to lose no chain of four fresh heads, but we
+have not proved that symmetry. Other flows beside the chain, and a chain
+whose heads are reused, are left to ``release`` and its 17 cycles.
 
 Dispatch order
 ^^^^^^^^^^^^^^
@@ -534,8 +562,9 @@ Not proved
 - Full proofs of release and dispatch order, which are bounded as stated
   above.
 - In the release scheduler, the third release of a chain of four packets
-  whose successors all leave through the hand-off queue. Its notice comes in
-  cycle 18, and the release proof runs 17 cycles.
+  whose successors all leave through the hand-off queue, except for one flow
+  alone on head cells 0 to 3 in turn (``release_chain``). Its notice comes
+  in cycle 18, and the release proof runs 17 cycles.
 - The cache proofs at the full-size aging step of 64 cycles, or the 4
   cycles of the testbench build. Both run the sweep every 2 cycles.
 - The epoch of the lookups after the window stage, and the width of the

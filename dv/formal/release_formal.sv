@@ -150,6 +150,31 @@ module release_formal
     end
   end
 
+`ifdef RELEASE_ONE_FLOW
+  // One flow of four packets on head cells 0 to 3 in turn, each linked
+  // behind the one before, which keeps the run short enough to reach the
+  // third release from the hand-off queue
+  pkt_id_t last_id_q;
+  logic [2:0] links_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      links_q <= '0;
+    end else if (link_take) begin
+      links_q <= links_q + 1'b1;
+      last_id_q <= link.id;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && link_valid) begin
+      assume (links_q < 3'd4 && 32'(link.id.head) == 32'(links_q));
+      assume (link.pred_valid == (links_q != '0));
+      assume (links_q == '0 || link.pred == last_id_q);
+    end
+  end
+`endif
+
   // Packets ready to leave: verdict in and predecessor gone. While one is
   // ready, some packet leaves within RELEASE_WAIT_MAX cycles unless the drop
   // output is held off.

@@ -161,7 +161,7 @@ model at 150 ns (60 cycles) with reordered responses.
 | Routed units started from X, control outputs after reset | every control output known | 6 of 6 tested: scan policy, egress, release scheduler, packet buffer, chain lane and scan engine | `make pnr` |
 | One top-level test on the synthesized `make pnr` top | passes | not run to the end | `make pnr` |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
-| Formal proofs | proved | 11 proofs, 4 full; release order, dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17, 16, 17, 12, 20 and 28 cycles; 16 of 17 deliberate faults caught. The last CI run passed the first 10; since then `cache` (aging step of 2 cycles, 93 s), `cache_age` (new, 175 s) and `release` (175 s) passed alone, and F12 and F13 were caught alone | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
+| Formal proofs | proved | 12 proofs, 4 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; 16 of 17 deliberate faults caught. The last CI run passed the first 10; since then `cache` (aging step of 2 cycles, 93 s), `cache_age` (new, 175 s), `release` (175 s) and `release_chain` (new, 131 s) passed alone, and F12 and F13 were caught alone | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
 | Line and branch coverage of `rtl/` | 90% | lines 99.3%, branches 99.0% (Verilator coverage points, 188 tests); 35 of 35 cover points hit | `make ci` (`coverage-report`) |
 | Mutants killed | all but at most 2 waived | 44 rows: 39 killed, 2 waived as equivalent, 3 open in the last CI run; M034 has since been proved equivalent, its proof passing in the same run (810 s with its build and test), which leaves 2 open | `make ci` (`test`), `make mutants MUTANT_IDS=M034` |
 | Murphi message and pipeline models | no error | no error, 3,249,680 and 533,180 states (models unchanged since) | `make model` |
@@ -276,13 +276,14 @@ release and dispatch order are proved only to a bounded depth.
   row RAM, the overload policy at the tracker's head or the stale records.
 - `make formal` proves release and dispatch order, the epoch switch, the
   slice's epoch stamping, the 11-cycle urgent-read bound and the cache's
-  ownership rule over two aging passes only to bounded depths (17, 16, 17,
-  12, 20 and 28 cycles), the carry-acknowledge bound at two slices only, and
+  ownership rule over two aging passes only to bounded depths (17 and 22,
+  16, 17, 12, 20 and 28 cycles), the carry-acknowledge bound at two slices only, and
   both cache proofs with the aging sweep stepping every 2 cycles instead of
   64. The release proof does not reach the third release of a four-packet
   chain that leaves entirely through the hand-off queue (its notice comes in
-  cycle 18), and the epoch proof holds its two-load chain with no cycle to
-  spare. One of its 17 deliberate faults is not caught (carry writes drained
+  cycle 18), which `release_chain` reaches only for one flow alone on head
+  cells 0 to 3, and the epoch proof holds its two-load chain with no cycle
+  to spare. One of its 17 deliberate faults is not caught (carry writes drained
   in a fixed order, which meets the specified bound under the carry pacer).
 - Mutants M038 and M043 survive and are open in `dv/mutants/mutants.csv`,
   each with its reason, and have no killing test yet. M034 survives and is
