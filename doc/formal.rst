@@ -180,9 +180,10 @@ Aging sweep
 -----------
 
 The cache proof shows that an entry with packets in flight keeps its valid
-bit and tag. The aging sweep can break that only over two of its passes,
-because it first marks a used entry unused and frees it on a later visit,
-and a packet in flight marks its entry used. With 8 entries and one step
+bit and tag. A sweep that ignored packets in flight, as F13 does, would
+break that only over two of its passes, because it first marks a used entry
+unused and frees it on a later visit, and a packet in flight marks its entry
+used. With 8 entries and one step
 every 4 cycles, as the testbench build has it, the second visit comes about
 40 cycles after reset. pdr did not find F13 within 600 seconds, and a
 bounded run of 14 cycles was far too short.
@@ -195,8 +196,8 @@ sweep waits. At that step F13 fails ``a_owned_kept`` with bmc3, reported in
 cycle 25. The tag rows are cleared in cycles 1 and 2, a packet enters in
 cycle 3, installs entry 0 in cycle 6 and is counted on it from cycle 7, when
 the sweep unmarks the entry although the packet is still in flight. The
-sweep then visits the other seven entries every second cycle, frees entry 0 in cycle 23, and the tag write shows in cycle
-24. pdr with F13 at the same step ran 22 minutes without a result, so
+sweep then visits the other seven entries every second cycle, frees entry 0
+in cycle 23, and the tag write shows in cycle 24. pdr with F13 at the same step ran 22 minutes without a result, so
 ``cache`` stays the full proof, and ``cache_age`` runs the same environment
 with bmc3 to 28 cycles, two cycles past the trace, to decide the fault. If
 the sweep comes to need more than one cycle to see an entry's state, the
