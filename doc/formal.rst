@@ -531,13 +531,16 @@ the neighbouring units guarantee:
   ingress closed until then. From then on every input is free in every
   cycle, so the property holds whatever the index, the miss table, the
   DRAM side and the side path send. The tag rows start from any contents.
+  ``cache_age`` has the same environment.
 - ``side``: a slice writes its carry no earlier than the second cycle after
   reset, leaves SLICES + 1 cycles between two writes (as the carry pacer
   does), and names a packet that has no other write waiting. All other
   inputs are free.
 - ``release``: a link names a head cell with no packet in the scheduler, a
   packet gets at most one successor, and each packet gets one verdict after
-  its link. Egress and drop ready are free.
+  its link. Egress and drop ready are free. ``release_chain`` adds that
+  only four links come, on head cells 0 to 3 in turn, each behind the
+  packet linked before it.
 - ``order``: a link names a head cell that is neither held nor still waiting
   to become eligible, a packet gets at most one successor, and a packet is
   finished once, after its predecessor finished and after it became
