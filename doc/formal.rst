@@ -78,14 +78,14 @@ or an error still does.
        step every 2 cycles
      - abc pdr
      - full
-     - 93 (alone)
+     - 59 (alone)
    * - ``cache_age``
      - ``mgd_flow_cache``
      - ``a_owned_kept``, to a depth that holds two passes of the aging sweep
      - as ``cache``
      - abc bmc3
      - bounded, 28 cycles
-     - 175 (alone)
+     - 139 (alone)
    * - ``side``
      - ``mgd_flow_side``
      - ``a_carry_ack_bound`` (a carry write is acknowledged within SLICES + 2
@@ -111,7 +111,7 @@ or an error still does.
      - as ``release``
      - abc bmc3
      - bounded, 22 cycles
-     - 131 (alone)
+     - 168 (alone)
    * - ``order``
      - ``mgd_dispatch_order``
      - ``a_append_in_flow_order`` (a packet becomes eligible for scan only after its
@@ -173,8 +173,10 @@ line ``# time-out:``, and a proof that stops counts as failed. The
 ``epoch`` proof names 1,800 seconds, because in a CI run beside the
 simulations it did not reach 17 cycles within 600 (it took 684 seconds in
 the run above, and 315 seconds alone at a load average of about 12). The
-rows marked alone were run after their sizes changed, one at a time with
-``dv/formal/run.sh NAME`` beside one other proof, and not yet in a CI run.
+rows marked alone are new or changed since that CI run, and their seconds
+come from one run of all twelve proofs one after another on the current RTL
+(``FORMAL_JOBS=1 dv/formal/run.sh``), which passed every proof in 971
+seconds in all. The formal target has not been run in CI with them yet.
 
 Aging sweep
 -----------
@@ -438,7 +440,7 @@ more for each cycle, so 20 cycles would take over an hour.
 environment with ``RELEASE_ONE_FLOW`` defined, which lets only four links
 through, on head cells 0, 1, 2 and 3 in turn, each behind the packet linked
 before it. Verdicts, their order and the egress and drop outputs stay free.
-bmc3 then takes 131 seconds for 22 cycles. A copy of it with, in addition,
+bmc3 then takes 131 to 168 seconds for 22 cycles. A copy of it with, in addition,
 no direct verdicts, egress and drop always ready, and the queued count
 turned into an assertion failed first in cycle 20, with the links in cycles
 5, 6, 8 and 11, the verdicts in 7, 9, 10 and 13, the queue operations in

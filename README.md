@@ -161,7 +161,7 @@ model at 150 ns (60 cycles) with reordered responses.
 | Routed units started from X, control outputs after reset | every control output known | 6 of 6 tested: scan policy, egress, release scheduler, packet buffer, chain lane and scan engine | `make pnr` |
 | One top-level test on the synthesized `make pnr` top | passes | not run to the end | `make pnr` |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
-| Formal proofs | proved | 12 proofs, 4 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; 16 of 17 deliberate faults caught. The last CI run passed the first 10; since then `cache` (aging step of 2 cycles, 93 s), `cache_age` (new, 175 s), `release` (175 s) and `release_chain` (new, 131 s) passed alone, and F12 and F13 were caught alone | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
+| Formal proofs | proved | 12 proofs, 4 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; 16 of 17 deliberate faults caught. The last CI run passed the 10 proofs it had; all 12 passed since, one after another on the current RTL (971 s, `FORMAL_JOBS=1 dv/formal/run.sh`), with `cache` at an aging step of 2 cycles and `cache_age` and `release_chain` new, and F4 to F6, F12 and F13 were caught again (`dv/formal/faults.py`) | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
 | Line and branch coverage of `rtl/` | 90% | lines 99.3%, branches 99.0% (Verilator coverage points, 188 tests); 35 of 35 cover points hit | `make ci` (`coverage-report`) |
 | Mutants killed | all but at most 2 waived | 44 rows: 39 killed, 2 waived as equivalent, 3 open in the last CI run; M034 has since been proved equivalent, its proof passing in the same run (810 s with its build and test), which leaves 2 open | `make ci` (`test`), `make mutants MUTANT_IDS=M034` |
 | Murphi message and pipeline models | no error | no error, 3,249,680 and 533,180 states (models unchanged since) | `make model` |
