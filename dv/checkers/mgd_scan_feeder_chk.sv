@@ -22,6 +22,11 @@ module mgd_scan_feeder_chk
     input logic [          8:0] scan_cells_left_q,
     input logic [          8:0] scan_stream_cells,
     input logic [          3:0] slot_count_q,
+    input logic [          3:0] held_cells,
+    input logic [          2:0] walk_busy,
+    input logic [          5:0] walk_rank,
+    input logic                 link_to_waiting,
+    input logic                 fold_arrive,
     input logic                 cell_push,
     input logic [          1:0] cell_pop_count,
     input logic [          9:0] lookahead_q,
@@ -34,6 +39,7 @@ module mgd_scan_feeder_chk
 
   localparam int unsigned CELL_SLOTS = 8;
   localparam int unsigned WINDOW = 7;
+  localparam int unsigned WALKERS = 3;
 
   logic [6:0] bytes_needed;
   logic [6:0] window_end;
@@ -61,7 +67,7 @@ module mgd_scan_feeder_chk
   assert property (@(posedge clk) disable iff (!rst_n) 32'(slot_count_q) <= CELL_SLOTS);
   a_push_has_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cell_push |-> (32'(slot_count_q) + 1 - 32'(cell_pop_count)) <= CELL_SLOTS);
+      cell_push |-> (32'(slot_count_q) + 32'(held_cells) + 1 - 32'(cell_pop_count)) <= CELL_SLOTS);
   a_pop_has_cells :
   assert property (@(posedge clk) disable iff (!rst_n) 4'(cell_pop_count) <= slot_count_q);
   a_last_pops_rest :
@@ -75,7 +81,39 @@ module mgd_scan_feeder_chk
   assert property (@(posedge clk) disable iff (!rst_n) arrive_valid == buffer_data_valid);
   a_slots_with_reads :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(slot_count_q) + 32'(stream_reads_q) <= CELL_SLOTS);
+      32'(slot_count_q) + 32'(held_cells) + 32'(stream_reads_q) <= CELL_SLOTS);
+
+  // Busy walks hold the ranks from 0 up, each its own
+  logic ranks_dense;
+
+  always_comb begin
+    int busy;
+    busy = 0;
+    ranks_dense = 1'b1;
+    for (int w = 0; w < WALKERS; w++) begin
+      busy += int'(walk_busy[w]);
+    end
+    for (int w = 0; w < WALKERS; w++) begin
+      if (walk_busy[w] && (int'(walk_rank[2*w+:2]) >= busy)) ranks_dense = 1'b0;
+      for (int v = 0; v < w; v++) begin
+        if (walk_busy[w] && walk_busy[v] && (walk_rank[2*w+:2] == walk_rank[2*v+:2]))
+          ranks_dense = 1'b0;
+      end
+    end
+  end
+
+  a_ranks_dense :
+  assert property (@(posedge clk) disable iff (!rst_n) ranks_dense);
+
+  // Every link goes back to a walk that waits for it, and no cell is held
+  // apart from the scan once every walk is done and every read is in
+  a_link_to_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_data_valid |-> link_to_waiting);
+  a_held_cells_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (walk_busy == '0) && (stream_reads_q == '0) |-> held_cells == '0);
+  c_fold_with_held :
+  cover property (@(posedge clk) disable iff (!rst_n) fold_arrive && (held_cells != '0));
 
   // Read request held until granted
   a_read_held :
@@ -143,6 +181,11 @@ bind mgd_scan_feeder mgd_scan_feeder_chk u_mgd_scan_feeder_chk (
     .scan_cells_left_q   (scan_cells_left_q),
     .scan_stream_cells   (scan_desc_q.stream_cells),
     .slot_count_q        (slot_count_q),
+    .held_cells          (tier_cells_q[0] + tier_cells_q[1]),
+    .walk_busy           (walk_busy),
+    .walk_rank           (walk_rank_q),
+    .link_to_waiting     (!arrive_tag.link || (walk_state_q[arrive_tag.walker] == WALK_WAIT)),
+    .fold_arrive         (cell_push && arrive_tag.fold),
     .cell_push           (cell_push),
     .cell_pop_count      (cell_pop_count),
     .lookahead_q         (lookahead_q),

@@ -236,10 +236,17 @@ module mgd_scan_feeder
   // ---------------------------------------------------------------------------
   // Cell walk
 
-  // The walk takes a job in the same cycle as it queues the read of its first
-  // cell, and only waits on a read whose data names the packet's next cell.
-  // A packet of one cell (or none) thus leaves the job queue every cycle, and
-  // the reads of several packets are in flight at once.
+  // A packet of several cells is walked one link at a time, and a link comes
+  // back three cycles after its read is queued. Three walks therefore run at
+  // once, ranked by age, so that a run of short frames keeps the read port
+  // busy. A packet whose stream lies in one cell needs no walk, and its read
+  // is queued in the cycle it leaves the job queue. Stream cells are numbered
+  // by tickets in packet order as the jobs are taken, and each cell lands in
+  // the slot of its ticket however the reads of the walks interleave.
+  localparam int unsigned WALKERS = 3;
+  localparam int unsigned WALKER_W = $clog2(WALKERS);
+  localparam int unsigned TICKET_W = CELL_INDEX_W + 5;
+
   typedef enum logic [1:0] {
     WALK_IDLE,
     WALK_WAIT,
@@ -247,8 +254,24 @@ module mgd_scan_feeder
   } walk_state_e;
 
   typedef struct packed {
+    logic [CELL_INDEX_W-1:0] index;
+    logic [CELL_INDEX_W-1:0] first;
+    logic [CELL_INDEX_W-1:0] last;
+    logic [CELL_OFFSET_W-1:0] first_offset;
+    logic [CELL_OFFSET_W-1:0] last_offset;
+    logic [TICKET_W-1:0] ticket;
+  } walk_packet_t;
+
+  // A read's tier is the rank of the walk that queued it, or the number of
+  // busy walks for a head read. The last read of a walk folds the tier above
+  // its own into it when it lands.
+  typedef struct packed {
     logic stream;
     logic link;
+    logic fold;
+    logic [WALKER_W-1:0] tier;
+    logic [WALKER_W-1:0] walker;
+    logic [SLOT_W-1:0] slot;
     logic [CELL_OFFSET_W:0] bytes;
   } read_tag_t;
 
@@ -257,20 +280,23 @@ module mgd_scan_feeder
     read_tag_t tag;
   } read_request_t;
 
-  walk_state_e walk_state_q;
-  logic [CELL_W-1:0] walk_cell_q;
-  logic [CELL_INDEX_W-1:0] walk_index_q;
-  logic [CELL_INDEX_W-1:0] walk_first_q;
-  logic [CELL_INDEX_W-1:0] walk_last_q;
-  logic [CELL_OFFSET_W-1:0] walk_first_offset_q;
-  logic [CELL_OFFSET_W-1:0] walk_last_offset_q;
-  logic walk_credit;
-  logic walk_grant;
+  walk_state_e walk_state_q[WALKERS];
+  walk_packet_t walk_packet_q[WALKERS];
+  logic [CELL_W-1:0] walk_cell_q[WALKERS];
+  logic [WALKERS-1:0][WALKER_W-1:0] walk_rank_q;
+  logic [WALKERS-1:0] walk_busy;
+  logic [WALKER_W:0] walk_busy_count;
   logic walk_arrive;
-  logic walk_link_arrive;
+  logic walk_grant;
+  read_tag_t arrive_tag;
+  /* verilator lint_off UNUSEDSIGNAL */  // the checker compares it with the buffer's data valid
+  logic arrive_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic desc_push;
   logic desc_in_ready;
 
+  logic [TICKET_W-1:0] next_ticket_q;
+  logic [TICKET_W-1:0] read_ticket_q;
   logic [SLOT_COUNT_W-1:0] slot_count_q;
   logic [SLOT_COUNT_W-1:0] stream_reads_q;
   logic [LOOKAHEAD_W-1:0] lookahead_q;
@@ -288,44 +314,125 @@ module mgd_scan_feeder
     return high - low + 1'b1;
   endfunction
 
-  // Read requests, from the job at the queue head or from the walk
+  // A stream read may go out once the slot of its ticket has been scanned
+  function automatic logic ticket_has_slot(input logic [TICKET_W-1:0] ticket,
+                                           input logic [TICKET_W-1:0] oldest);
+    logic [TICKET_W-1:0] distance;
+    distance = ticket - oldest;
+    return distance < TICKET_W'(CELL_SLOTS);
+  endfunction
+
+  // Next read of each walk
+  read_request_t walk_request[WALKERS];
+  logic walk_link_arrive[WALKERS];
+  logic walk_ready[WALKERS];
+  logic [WALKERS-1:0] walk_can;
+  logic [WALKERS-1:0] walk_push;
+  logic [CELL_INDEX_W-1:0] walk_index[WALKERS];
+  logic walk_any_push;
+  logic request_in_ready;
+
+  always_comb begin
+    walk_busy_count = '0;
+    for (int w = 0; w < WALKERS; w++) begin
+      logic waiting;
+      waiting = (walk_state_q[w] == WALK_WAIT);
+      walk_busy[w] = (walk_state_q[w] != WALK_IDLE);
+      walk_busy_count = walk_busy_count + (WALKER_W + 1)'(walk_busy[w]);
+      walk_link_arrive[w] = walk_arrive && arrive_tag.link && (arrive_tag.walker == WALKER_W'(w));
+      walk_ready[w] = (waiting && walk_link_arrive[w]) || (walk_state_q[w] == WALK_NEXT);
+      walk_index[w] = waiting ? walk_packet_q[w].index + 1'b1 : walk_packet_q[w].index;
+
+      walk_request[w].address = waiting ? buffer_data_next : walk_cell_q[w];
+      walk_request[w].tag.stream = (walk_index[w] >= walk_packet_q[w].first);
+      walk_request[w].tag.link = (walk_index[w] != walk_packet_q[w].last);
+      walk_request[w].tag.fold = !walk_request[w].tag.link;
+      walk_request[w].tag.tier = walk_rank_q[w];
+      walk_request[w].tag.walker = WALKER_W'(w);
+      walk_request[w].tag.slot = walk_packet_q[w].ticket[SLOT_W-1:0];
+      walk_request[w].tag.bytes = cell_bytes(
+        walk_index[w],
+        walk_packet_q[w].first,
+        walk_packet_q[w].last,
+        walk_packet_q[w].first_offset,
+        walk_packet_q[w].last_offset
+      );
+
+      walk_can[w] = walk_ready[w] && request_in_ready &&
+          (!walk_request[w].tag.stream || ticket_has_slot(walk_packet_q[w].ticket, read_ticket_q));
+    end
+  end
+
+  // The oldest walk goes first, because the scan reaches its cells first
+  always_comb begin
+    for (int w = 0; w < WALKERS; w++) begin
+      walk_push[w] = walk_can[w];
+      for (int v = 0; v < WALKERS; v++) begin
+        if ((v != w) && walk_can[v] && (walk_rank_q[v] < walk_rank_q[w])) begin
+          walk_push[w] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign walk_any_push = (walk_push != '0);
+
+  // Read of the head cell, as the job leaves the queue
   read_request_t request_in;
   read_request_t request_head;
+  read_request_t walk_chosen;
   logic request_push;
-  logic request_in_ready;
   logic request_valid;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   logic [1:0] request_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic head_stream;
+  logic head_link;
+  logic [WALKER_W-1:0] head_walker;
+  logic head_has_slot;
   logic head_take;
-  logic next_push;
-  logic walk_next;
-  logic [CELL_W-1:0] next_cell;
-  logic [CELL_INDEX_W-1:0] next_index;
-  logic next_stream;
 
-  assign walk_credit = (32'(slot_count_q) + 32'(stream_reads_q)) < CELL_SLOTS;
   assign head_stream = (take_first_cell == '0);
-  assign queue_pop = queue_valid && (walk_state_q == WALK_IDLE) && desc_in_ready &&
-      (!take_has_cells || (request_in_ready && (!head_stream || walk_credit)));
-  assign head_take = queue_pop && take_has_cells;
-  assign next_push = walk_next && request_in_ready && (!next_stream || walk_credit);
-  assign request_push = head_take || next_push;
-  assign desc_push = queue_pop;
-
-  // The next cell's read is queued as its address arrives, or later from the register
-  assign walk_next = ((walk_state_q == WALK_WAIT) && walk_link_arrive) ||
-      (walk_state_q == WALK_NEXT);
-  assign next_cell = (walk_state_q == WALK_WAIT) ? buffer_data_next : walk_cell_q;
-  assign next_index = (walk_state_q == WALK_WAIT) ? walk_index_q + 1'b1 : walk_index_q;
-  assign next_stream = (next_index >= walk_first_q);
+  assign head_link = (take_last_cell != '0);
+  assign head_has_slot = !head_stream || ticket_has_slot(next_ticket_q, read_ticket_q);
 
   always_comb begin
-    if (walk_state_q == WALK_IDLE) begin
+    head_walker = '0;
+    for (int w = WALKERS - 1; w >= 0; w--) begin
+      if (!walk_busy[w]) begin
+        head_walker = WALKER_W'(w);
+      end
+    end
+  end
+
+  // A job with cells needs a free walk even when it has one cell, so that the
+  // tier of its read stays below the number of walks.
+  assign queue_pop = queue_valid && desc_in_ready && (!take_has_cells ||
+      ((walk_busy != '1) && !walk_any_push && request_in_ready && head_has_slot));
+  assign head_take = queue_pop && take_has_cells;
+  assign request_push = head_take || walk_any_push;
+  assign desc_push = queue_pop;
+
+  always_comb begin
+    walk_chosen = walk_request[0];
+    for (int w = 1; w < WALKERS; w++) begin
+      if (walk_push[w]) begin
+        walk_chosen = walk_request[w];
+      end
+    end
+  end
+
+  always_comb begin
+    if (walk_any_push) begin
+      request_in = walk_chosen;
+    end else begin
       request_in.address = queue_out.job.id.head;
       request_in.tag.stream = head_stream;
-      request_in.tag.link = (take_last_cell != '0);
+      request_in.tag.link = head_link;
+      request_in.tag.fold = 1'b0;
+      request_in.tag.tier = WALKER_W'(walk_busy_count);
+      request_in.tag.walker = head_walker;
+      request_in.tag.slot = next_ticket_q[SLOT_W-1:0];
       request_in.tag.bytes = cell_bytes(
         '0,
         take_first_cell,
@@ -333,12 +440,6 @@ module mgd_scan_feeder
         take_stream_start[CELL_OFFSET_W-1:0],
         take_stream_end[CELL_OFFSET_W-1:0]
       );
-    end else begin
-      request_in.address = next_cell;
-      request_in.tag.stream = next_stream;
-      request_in.tag.link = (next_index != walk_last_q);
-      request_in.tag.bytes = cell_bytes(next_index, walk_first_q, walk_last_q, walk_first_offset_q,
-                                        walk_last_offset_q);
     end
   end
 
@@ -363,11 +464,6 @@ module mgd_scan_feeder
   assign walk_grant = buffer_read_valid && buffer_read_ready;
 
   // Tags of the reads in flight, back with the data
-  read_tag_t arrive_tag;
-  /* verilator lint_off UNUSEDSIGNAL */  // the checker compares it with the buffer's data valid
-  logic arrive_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   mgd_engine_delay #(
       .DEPTH(BUFFER_READ_LATENCY),
       .WIDTH($bits(read_tag_t))
@@ -381,7 +477,6 @@ module mgd_scan_feeder
   );
 
   assign walk_arrive = buffer_data_valid;
-  assign walk_link_arrive = walk_arrive && arrive_tag.link;
 
   // Start alignment of the saved carry's packet, for the lane rotation
   always_ff @(posedge clk) begin
@@ -391,88 +486,153 @@ module mgd_scan_feeder
   end
   assign carry_mismatch_pulse = queue_pop && take_desc.packet.carry_mismatch;
 
+  // Walk states and ranks. A new walk ranks below the busy ones, and a walk
+  // that queues its last read moves every younger walk up a rank.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_state_q <= WALK_IDLE;
+      for (int w = 0; w < WALKERS; w++) begin
+        walk_state_q[w] <= WALK_IDLE;
+      end
+      walk_rank_q <= '0;
     end else begin
-      unique case (walk_state_q)
-        WALK_IDLE: begin
-          if (head_take && request_in.tag.link) begin
-            walk_state_q <= WALK_WAIT;
-          end
+      for (int w = 0; w < WALKERS; w++) begin
+        if (head_take && head_link && (head_walker == WALKER_W'(w))) begin
+          walk_state_q[w] <= WALK_WAIT;
+          walk_rank_q[w]  <= WALKER_W'(walk_busy_count);
+        end else if (walk_push[w]) begin
+          walk_state_q[w] <= walk_request[w].tag.link ? WALK_WAIT : WALK_IDLE;
+        end else if (walk_ready[w]) begin
+          walk_state_q[w] <= WALK_NEXT;
         end
-        WALK_WAIT, WALK_NEXT: begin
-          if (next_push) begin
-            walk_state_q <= request_in.tag.link ? WALK_WAIT : WALK_IDLE;
-          end else if (walk_next) begin
-            walk_state_q <= WALK_NEXT;
-          end
+        if (walk_busy[w] && (request_in.tag.fold && walk_any_push) &&
+            (walk_rank_q[w] > request_in.tag.tier)) begin
+          walk_rank_q[w] <= walk_rank_q[w] - 1'b1;
         end
-        default: walk_state_q <= WALK_IDLE;
-      endcase
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (head_take) begin
-      walk_index_q <= '0;
-      walk_first_q <= take_first_cell;
-      walk_last_q <= take_last_cell;
-      walk_first_offset_q <= take_stream_start[CELL_OFFSET_W-1:0];
-      walk_last_offset_q <= take_stream_end[CELL_OFFSET_W-1:0];
-    end else if ((walk_state_q == WALK_WAIT) && walk_link_arrive) begin
-      walk_cell_q  <= buffer_data_next;
-      walk_index_q <= next_index;
+    for (int w = 0; w < WALKERS; w++) begin
+      if (head_take && head_link && (head_walker == WALKER_W'(w))) begin
+        walk_packet_q[w].index <= '0;
+        walk_packet_q[w].first <= take_first_cell;
+        walk_packet_q[w].last <= take_last_cell;
+        walk_packet_q[w].first_offset <= take_stream_start[CELL_OFFSET_W-1:0];
+        walk_packet_q[w].last_offset <= take_stream_end[CELL_OFFSET_W-1:0];
+        walk_packet_q[w].ticket <= next_ticket_q + TICKET_W'(head_stream);
+      end else begin
+        if ((walk_state_q[w] == WALK_WAIT) && walk_link_arrive[w]) begin
+          walk_cell_q[w] <= buffer_data_next;
+          walk_packet_q[w].index <= walk_index[w];
+        end
+        if (walk_push[w] && walk_request[w].tag.stream) begin
+          walk_packet_q[w].ticket <= walk_packet_q[w].ticket + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Next ticket to hand out
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_ticket_q <= '0;
+    end else if (queue_pop) begin
+      next_ticket_q <= next_ticket_q + TICKET_W'(take_desc.stream_cells);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Cell queue
 
+  // The scan only counts cells that follow on without a gap, tier 0. Cells of
+  // higher tiers are held apart until every older read has landed, so the
+  // look-ahead that makes a read urgent never counts data beyond a missing
+  // cell.
   logic [DATA_W-1:0] cell_data_q[CELL_SLOTS];
-  logic [SLOT_W-1:0] slot_write_q;
-  logic [SLOT_W-1:0] slot_read_q;
+  logic [SLOT_COUNT_W-1:0] tier_cells_q[WALKERS-1];
+  logic [LOOKAHEAD_W-1:0] tier_bytes_q[WALKERS-1];
+  logic [SLOT_COUNT_W-1:0] tier_cells_next[WALKERS];
+  logic [LOOKAHEAD_W-1:0] tier_bytes_next[WALKERS];
+  logic [SLOT_W-1:0] slot_read;
   logic [SLOT_W-1:0] slot_next;
   logic cell_push;
   logic [1:0] cell_pop_count;
   logic [2:0] scan_consumed;
 
-  function automatic logic [SLOT_W-1:0] slot_add(input logic [SLOT_W-1:0] slot,
-                                                 input logic [1:0] step);
-    logic [SLOT_W:0] sum;
-    sum = (SLOT_W + 1)'(slot) + (SLOT_W + 1)'(step);
-    return (sum >= (SLOT_W + 1)'(CELL_SLOTS)) ? SLOT_W'(sum - (SLOT_W + 1)'(CELL_SLOTS)) :
-        SLOT_W'(sum);
-  endfunction
+  // Ticket arithmetic wraps the slots, so their number must be a power of two
+  if (CELL_SLOTS != (1 << SLOT_W)) begin : g_slot_check
+    $error("mgd_scan_feeder needs a power-of-two number of cell slots");
+  end
 
   assign cell_push = walk_arrive && arrive_tag.stream;
-  assign slot_next = slot_add(slot_read_q, 2'd1);
+  assign slot_read = read_ticket_q[SLOT_W-1:0];
+  assign slot_next = slot_read + 1'b1;
+
+  // Tier 0 holds what arrives for the scan in this cycle, the others what is
+  // held. A fold merges the tier above into the folding tier and moves the
+  // higher ones down.
+  always_comb begin
+    logic [SLOT_COUNT_W-1:0] cells[WALKERS];
+    logic [ LOOKAHEAD_W-1:0] bytes[WALKERS];
+    for (int t = 0; t < WALKERS; t++) begin
+      cells[t] = '0;
+      bytes[t] = '0;
+      if (t > 0) begin
+        cells[t] = tier_cells_q[t-1];
+        bytes[t] = tier_bytes_q[t-1];
+      end
+      if (cell_push && (arrive_tag.tier == WALKER_W'(t))) begin
+        cells[t] = cells[t] + 1'b1;
+        bytes[t] = bytes[t] + LOOKAHEAD_W'(arrive_tag.bytes);
+      end
+    end
+    for (int t = 0; t < WALKERS; t++) begin
+      tier_cells_next[t] = cells[t];
+      tier_bytes_next[t] = bytes[t];
+      if (cell_push && arrive_tag.fold && (WALKER_W'(t) >= arrive_tag.tier)) begin
+        if (t + 1 < WALKERS) begin
+          tier_cells_next[t] = (WALKER_W'(t) == arrive_tag.tier) ? cells[t] + cells[t+1] :
+              cells[t+1];
+          tier_bytes_next[t] = (WALKER_W'(t) == arrive_tag.tier) ? bytes[t] + bytes[t+1] :
+              bytes[t+1];
+        end else if (WALKER_W'(t) != arrive_tag.tier) begin
+          tier_cells_next[t] = '0;
+          tier_bytes_next[t] = '0;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (cell_push) begin
-      cell_data_q[slot_write_q] <= buffer_data;
+      cell_data_q[arrive_tag.slot] <= buffer_data;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_write_q <= '0;
-      slot_read_q <= '0;
+      read_ticket_q <= '0;
       slot_count_q <= '0;
       stream_reads_q <= '0;
       lookahead_q <= '0;
-    end else begin
-      if (cell_push) begin
-        slot_write_q <= slot_add(slot_write_q, 2'd1);
+      for (int t = 0; t < WALKERS - 1; t++) begin
+        tier_cells_q[t] <= '0;
+        tier_bytes_q[t] <= '0;
       end
-      slot_read_q <= slot_add(slot_read_q, cell_pop_count);
-      slot_count_q <= slot_count_q + SLOT_COUNT_W'(cell_push) - SLOT_COUNT_W'(cell_pop_count);
+    end else begin
+      read_ticket_q <= read_ticket_q + TICKET_W'(cell_pop_count);
+      slot_count_q <= slot_count_q + tier_cells_next[0] - SLOT_COUNT_W'(cell_pop_count);
       stream_reads_q <= stream_reads_q + SLOT_COUNT_W'(request_push && request_in.tag.stream) -
           SLOT_COUNT_W'(cell_push);
-      lookahead_q <= lookahead_q + LOOKAHEAD_W'(cell_push ? arrive_tag.bytes : '0) -
-          LOOKAHEAD_W'(scan_consumed);
+      lookahead_q <= lookahead_q + tier_bytes_next[0] - LOOKAHEAD_W'(scan_consumed);
+      for (int t = 0; t < WALKERS - 1; t++) begin
+        tier_cells_q[t] <= tier_cells_next[t+1];
+        tier_bytes_q[t] <= tier_bytes_next[t+1];
+      end
     end
   end
+
 
   // ---------------------------------------------------------------------------
   // Descriptor queue between the walk and the scan
@@ -583,7 +743,7 @@ module mgd_scan_feeder
   always_comb begin
     window_cells = '0;
     for (int i = 0; i < CELL_SLOTS; i++) begin
-      if (slot_read_q == SLOT_W'(i)) begin
+      if (slot_read == SLOT_W'(i)) begin
         window_cells[DATA_W-1:0] = cell_data_q[i];
       end
       if (slot_next == SLOT_W'(i)) begin
