@@ -606,7 +606,7 @@ def continue_random(case):
         last_flow = flow
 
 
-def short_rate(case, tcp_max=10):
+def short_rate(case, tcp_max=10, count=2000):
     """2,000 frames of one cell back to back: UDP payloads of 0 to 18 bytes and TCP payloads
     of 0 to 10 bytes behind plain headers, new flows, flows that resume from the tracker's
     carry, and flows continued from the slice's saved carry with up to 40 packets of other
@@ -619,7 +619,7 @@ def short_rate(case, tcp_max=10):
     tracked = list(range(700, 716))
     held = None
     between = 0
-    while len(case.jobs) < 2000:
+    while len(case.jobs) < count:
         udp = rng.random() < 0.5
         length = rng.randrange(19) if udp else rng.randrange(tcp_max + 1)
         payload = matcher.make_payload(rng, signatures, length, rng.choice(matcher.PAYLOAD_STYLES))
@@ -655,20 +655,54 @@ def short_rate_two_cells(case):
         case.add(matcher.make_payload(case.rng, signatures, 11, "text"), offset=54)
 
 
+# TCP payload offsets from plain headers up to two VLAN tags with IPv4 and TCP
+# options of 40 bytes each
+LONG_HEADERS = (54, 58, 66, 78, 94, 102, 118, 126, 134, 142)
+
+
+def short_rate_long(case, cells):
+    """The mix of short_rate_two_cells, ending in a run of 60 frames of the given number of
+    cells behind headers of 54 to 142 bytes, new and tracked flows. A frame reads each of its
+    cells, so its payload gives it at least as many scan cycles as cells."""
+    short_rate(case, tcp_max=18, count=1940)
+    rng = case.rng
+    signatures = case.images[0].tables.signatures
+    tracked = list(range(900, 908))
+    while len(case.jobs) < 2000:
+        offset = rng.choice(LONG_HEADERS)
+        shortest = max(config.CELL_BYTES * (cells - 1) + 1 - offset, 4 * cells - 3)
+        longest = config.CELL_BYTES * cells - offset
+        length = rng.randrange(shortest, longest + 1)
+        payload = matcher.make_payload(rng, signatures, length, rng.choice(matcher.PAYLOAD_STYLES))
+        flow = rng.choice(tracked) if rng.random() < 0.5 else None
+        case.add(payload, flow=flow, offset=offset)
+
+
+def short_rate_three_cells(case):
+    short_rate_long(case, 3)
+
+
+def short_rate_four_cells(case):
+    short_rate_long(case, 4)
+
+
 CASE_BUILDERS = {"directed": directed, "dr01": dr01, "carry": carries, "epoch": epoch_switch,
                  "random": random_mix, "review_endings": review_endings,
                  "review_distinct": review_distinct, "review_carry": review_carry,
                  "continue_split": continue_split, "continue_between": continue_between,
                  "continue_epoch": continue_epoch, "continue_seq": continue_seq,
                  "continue_random": continue_random, "short_rate": short_rate,
-                 "short_rate_two_cells": short_rate_two_cells}
+                 "short_rate_two_cells": short_rate_two_cells,
+                 "short_rate_three_cells": short_rate_three_cells,
+                 "short_rate_four_cells": short_rate_four_cells}
 
 # Fixed seeds, so that a new case leaves the others alone
 CASE_SEEDS = {"carry": 1000, "directed": 1001, "dr01": 1002, "epoch": 1003, "random": 1004,
               "review_carry": 1005, "review_distinct": 1006, "review_endings": 1007,
               "continue_between": 1100, "continue_epoch": 1101, "continue_random": 1102,
               "continue_seq": 1103, "continue_split": 1104, "short_rate": 1200,
-              "short_rate_two_cells": 1201}
+              "short_rate_two_cells": 1201, "short_rate_three_cells": 1202,
+              "short_rate_four_cells": 1203}
 
 CASE_IMAGES = {"review_endings": (REVIEW_SETS, "evil_nested_pnr"),
                "review_distinct": ("distinct_20_pnr", "distinct_128_pnr"),
