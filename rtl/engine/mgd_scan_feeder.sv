@@ -1,12 +1,12 @@
 // Scan feeder: job queue, cell fetch and the four-position stream window.
 //
 // We stamp each job with the active epoch as it is taken, then walk its cell
-// list in job order, skipping header cells, into an eight-cell queue that runs
-// ahead of the scan and on into the following packets, with the reads of
-// several packets in flight at once. A packet starts only once its
-// first three cells (or all of them) are queued, so from then on the window
-// moves four stream positions a cycle until the packet ends, and the next
-// packet can follow in the very next cycle. Carried bytes are put in front of
+// list, skipping header cells, into an eight-cell queue that runs ahead of
+// the scan and on into the following packets, with up to three packets
+// walked at once. A packet starts only once its first three cells (or all of
+// them) are queued, so from then on the window moves four stream positions a
+// cycle until the packet ends, and the next packet can follow in the very
+// next cycle. Carried bytes are put in front of
 // the payload by overwriting the header bytes just before it. A job that
 // continues the flow takes its carry from the slice's own saved carry (the
 // last packet scanned with carry-out enabled) instead of its carry-in: the
@@ -239,10 +239,16 @@ module mgd_scan_feeder
   // A packet of several cells is walked one link at a time, and a link comes
   // back three cycles after its read is queued. Three walks therefore run at
   // once, ranked by age, so that a run of short frames keeps the read port
-  // busy. A packet whose stream lies in one cell needs no walk, and its read
-  // is queued in the cycle it leaves the job queue. Stream cells are numbered
+  // busy. A packet of one cell needs no walk, and its read is queued in the
+  // cycle it leaves the job queue. Stream cells are numbered
   // by tickets in packet order as the jobs are taken, and each cell lands in
   // the slot of its ticket however the reads of the walks interleave.
+  //
+  // A packet of more than START_CELLS stream cells can start its scan before
+  // its last cells are in, and the urgent-read bound only covers its own
+  // reads. It is therefore walked alone: it waits for every walk to finish,
+  // and no other job with cells leaves the queue until its last read is
+  // queued.
   localparam int unsigned WALKERS = 3;
   localparam int unsigned WALKER_W = $clog2(WALKERS);
   localparam int unsigned TICKET_W = CELL_INDEX_W + 5;
@@ -390,11 +396,14 @@ module mgd_scan_feeder
   logic head_link;
   logic [WALKER_W-1:0] head_walker;
   logic head_has_slot;
+  logic head_alone;
   logic head_take;
+  logic alone_q;
 
   assign head_stream = (take_first_cell == '0);
   assign head_link = (take_last_cell != '0);
   assign head_has_slot = !head_stream || ticket_has_slot(next_ticket_q, read_ticket_q);
+  assign head_alone = (take_desc.stream_cells > (CELL_INDEX_W + 1)'(START_CELLS));
 
   always_comb begin
     head_walker = '0;
@@ -408,7 +417,8 @@ module mgd_scan_feeder
   // A job with cells needs a free walk even when it has one cell, so that the
   // tier of its read stays below the number of walks.
   assign queue_pop = queue_valid && desc_in_ready && (!take_has_cells ||
-      ((walk_busy != '1) && !walk_any_push && request_in_ready && head_has_slot));
+      ((head_alone ? (walk_busy == '0) : (walk_busy != '1)) && !alone_q && !walk_any_push &&
+      request_in_ready && head_has_slot));
   assign head_take = queue_pop && take_has_cells;
   assign request_push = head_take || walk_any_push;
   assign desc_push = queue_pop;
@@ -494,7 +504,13 @@ module mgd_scan_feeder
         walk_state_q[w] <= WALK_IDLE;
       end
       walk_rank_q <= '0;
+      alone_q <= 1'b0;
     end else begin
+      if (head_take && head_link && head_alone) begin
+        alone_q <= 1'b1;
+      end else if (walk_any_push && request_in.tag.fold) begin
+        alone_q <= 1'b0;
+      end
       for (int w = 0; w < WALKERS; w++) begin
         if (head_take && head_link && (head_walker == WALKER_W'(w))) begin
           walk_state_q[w] <= WALK_WAIT;
