@@ -174,21 +174,51 @@ A slice takes a job from the dispatcher into a queue of two, stamps it with
 the active epoch and checks its carry tags as it is taken. The cell walk
 then turns each job into a scan descriptor and queues a read of its first
 cell in the same cycle, so a packet whose payload lies in one cell leaves
-the job queue every cycle. The walk waits only for reads whose data names
-the packet's next cell, and the reads of several packets are in flight at
-once. Up to eight descriptors and eight cells (counting reads in flight)
-wait ahead of the scan. A packet starts once its first three cells, or all
-of them, are queued, and from then on the window moves four stream
-positions a cycle. The next packet starts in the cycle after the last
-window, so a packet of ``L`` stream bytes takes ``max(1, ceil(L/4))``
+the job queue every cycle. Up to eight descriptors and eight cells (counting
+reads in flight) wait ahead of the scan. A packet starts once its first
+three cells, or all of them, are queued, and from then on the window moves
+four stream positions a cycle. The next packet starts in the cycle after the
+last window, so a packet of ``L`` stream bytes takes ``max(1, ceil(L/4))``
 cycles of the slice whatever came before it.
 
-That holds for packets whose stream lies in one cell, which covers every
-minimum-size frame. A packet of two cells takes the walk four cycles,
-because the read of its second cell waits for the first cell's link. A
-long run of two-cell frames that scan in three cycles (TCP frames of 65 or
-66 bytes) therefore loses one cycle a packet, which ``slice_short_rate_two_cells``
-shows and the known failures list.
+A packet of several cells is walked one link at a time. The read of a cell
+gives its data and the number of the next cell, which comes back three
+cycles after the read was queued, so one packet alone would keep the read
+port busy only every third cycle. We therefore walk three packets at once.
+The walks are ranked by age and the oldest queues its reads first, and a job
+with cells to read leaves the job queue only while a walk is free. For
+example, three frames of two cells each (A, B and C) are read as A0, B0, C0,
+A1, B1 and C1 in six cycles, and the next frame follows in the seventh.
+
+The reads of the walks interleave, but the scan must see the cells in
+packet order. Every stream cell is given a ticket in packet order as its job
+leaves the queue, and the cell lands in the slot of its ticket (the ticket
+modulo eight). A read is queued only once its slot has been scanned. Each
+read also carries a tier, the rank of the walk that queued it, or the
+number of busy walks for a packet's first read. Tier 0 cells count towards
+the scan at once. The cells of higher tiers are held in per-tier counts,
+and the last read of a walk merges the tier above its own into it when it
+lands. The scan's start rule and the look-ahead that makes a read urgent
+therefore count only cells that follow on without a gap.
+
+A packet of more than three stream cells is walked alone. It can start its
+scan before its last cells are in, and the urgent-read bound of the packet
+buffer only keeps it fed if no read of a later packet waits in front of its
+own. Such a job waits until no walk is busy, and no other job with cells
+leaves the queue until its last read is queued. This costs no rate, because
+a packet of four stream cells scans for at least 33 cycles and its walk
+takes about ten.
+
+A frame needs a read for each of its cells, header cells included, so a
+frame that has more cells than scan cycles is held to one cell a cycle (the
+interface specification, section Scanning). Behind plain TCP headers of 54
+bytes a frame of two cells holds at least 11 payload bytes and scans for
+three cycles, so the limit only bites on a few payload bytes behind longer
+headers. ``slice_short_rate_two_cells``, ``slice_short_rate_three_cells``
+and ``slice_short_rate_four_cells`` end in runs of 40 two-cell frames of 11
+payload bytes and of 60 three- and four-cell frames behind headers of 54 to
+142 bytes, each with at least as many scan cycles as cells, and fail on any
+start slot missed.
 
 Every record of a packet (carried chunks and states, packet fields, tail
 bytes and the lanes' carry after the last step) rides a delay line of

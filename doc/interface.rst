@@ -284,6 +284,14 @@ been measured in simulation. The scan reads the payload from the buffer, so
 a scanned packet's payload offset is at least 3 (every parsed TCP or UDP
 payload starts at byte 42 or later).
 
+A slice starts a packet every ``max(1, ceil(L / 4))`` cycles, whatever came
+before it, and holds up to 32 packets between scan start and verdict. It
+reads one buffer cell a cycle, and a packet needs every cell from its first
+frame byte to its last stream byte, so a packet that needs more cells than
+it has scan cycles is held to one cell a cycle instead. That only happens
+for a payload of a few bytes that ends past the first cell (for example 3
+payload bytes at offset 62, or 4 at offset 142).
+
 Rules and verdict
 ~~~~~~~~~~~~~~~~~
 

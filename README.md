@@ -149,6 +149,7 @@ model at 150 ns (60 cycles) with reordered responses.
 | Twelve jumbo flows over ten slices | no loss | 96 of 96 frames out | `make test` (`top_flow_twelve_jumbos`) |
 | Scan cycles less `max(1, ceil(L/4))`, over every packet of a run | constant | 43 cycles for every packet | `make test` (`top_*`, `slice_*`, `engine_*`) |
 | One slice, 2,000 one-cell frames of 0 to 18 payload bytes, mixed and continued flows | one packet per scan time | 0.440 packets a cycle, one per scan time (2.27 scan cycles a packet), 32 in flight at most | `make test` (`slice_short_rate`) |
+| One slice, the same mix with two-cell frames, ending in 40 two-cell frames of 11 bytes, or in 60 three- or four-cell frames behind 54 to 142 header bytes with at least as many scan cycles as cells | one packet per scan time | no start slot missed: 0.361, 0.302 and 0.277 packets a cycle (2.77, 3.31 and 3.62 scan cycles a packet) | `make test` (`slice_short_rate_two_cells`, `_three_cells`, `_four_cells`) |
 | Linked minimum-size packets through the release scheduler | 148.8 Mpps | 200 Mpps, one every two cycles | `make test` (`release_rate`) |
 | 4,096 new flows of minimum-size packets, flow tracker alone | 2.69 cycles a packet (148.8 Mpps) | 2.04 cycles on an empty index, 2.60 with the record pool empty | `make test` (`flow_new_flows`, `flow_new_flows_full`) |
 | Flow index placement, 1,000,000 live flows, five seeds | no displacement | no stash use, no displacement, fullest row 6 of 8 | `make test` (`test_placement.py`) |
@@ -221,12 +222,13 @@ release and dispatch order are proved only to a bounded depth.
   (`top_alert_line_rate`, `top_rate_small`). The cause is not traced. A
   slice alone takes one-cell frames at one per scan time, and the ten-slice
   `top_alert_line_rate_ten` keeps 104 cycles.
-- `slice_short_rate_two_cells`: the cell walk waits for a frame's first cell
-  to name its second, so a frame of two cells takes the walk four cycles,
-  and a run of two-cell frames that scan in three cycles misses a start
-  slot a packet (0.359 packets a cycle against one per scan time). A run of
-  packets of 4 bytes or less at one a cycle fills the 32 places, and the
-  slice then waits for verdicts (found by reasoning).
+- A run of packets of 4 bytes or less at one a cycle fills the slice's 32
+  places, and the slice then waits for verdicts (found by reasoning).
+- A slice reads one buffer cell a cycle, so a frame with more cells than
+  scan cycles (a few payload bytes ending past the first cell, such as 3
+  bytes at offset 62) starts at one cell a cycle rather than one per scan
+  time. This is the specification's limit, and no test runs such frames
+  back to back.
 - The dispatcher keeps 64 jobs per slice in flops and matches every carry
   acknowledge across them (118,014 cells against 26,858 before), and it
   gives one slice at most one job every three cycles.
