@@ -216,9 +216,10 @@ bytes a frame of two cells holds at least 11 payload bytes and scans for
 three cycles, so the limit only bites on a few payload bytes behind longer
 headers. ``slice_short_rate_two_cells``, ``slice_short_rate_three_cells``
 and ``slice_short_rate_four_cells`` end in runs of 40 two-cell frames of 11
-payload bytes and of 60 three- and four-cell frames behind headers of 54 to
-142 bytes, each with at least as many scan cycles as cells, and fail on any
-start slot missed.
+payload bytes and of 60 three- and four-cell frames behind TCP headers of 54
+bytes up to the parser's limit of 256. Half of the latter carry the fewest
+payload bytes that give a frame as many scan cycles as cells, so they run at
+the read port's limit, and the tests fail on any start slot missed.
 
 Every record of a packet (carried chunks and states, packet fields, tail
 bytes and the lanes' carry after the last step) rides a delay line of

@@ -655,24 +655,22 @@ def short_rate_two_cells(case):
         case.add(matcher.make_payload(case.rng, signatures, 11, "text"), offset=54)
 
 
-# TCP payload offsets from plain headers up to two VLAN tags with IPv4 and TCP
-# options of 40 bytes each
-LONG_HEADERS = (54, 58, 66, 78, 94, 102, 118, 126, 134, 142)
-
-
 def short_rate_long(case, cells):
     """The mix of short_rate_two_cells, ending in a run of 60 frames of the given number of
-    cells behind headers of 54 to 142 bytes, new and tracked flows. A frame reads each of its
-    cells, so its payload gives it at least as many scan cycles as cells."""
+    cells, new and tracked flows. The TCP headers take 54 bytes up to the parser's limit of
+    256 (long IPv6 extension headers), and half the payloads are the shortest that keep the
+    frame at that many cells and give it as many scan cycles as cells, which is all the one
+    read a cycle of the slice allows."""
     short_rate(case, tcp_max=18, count=1940)
     rng = case.rng
     signatures = case.images[0].tables.signatures
     tracked = list(range(900, 908))
+    fewest = 4 * (cells - 1) + 1
     while len(case.jobs) < 2000:
-        offset = rng.choice(LONG_HEADERS)
-        shortest = max(config.CELL_BYTES * (cells - 1) + 1 - offset, 4 * cells - 3)
+        offset = rng.randrange(54, config.CELL_BYTES * cells - fewest + 1, 4)
+        shortest = max(config.CELL_BYTES * (cells - 1) + 1 - offset, fewest)
         longest = config.CELL_BYTES * cells - offset
-        length = rng.randrange(shortest, longest + 1)
+        length = shortest if rng.random() < 0.5 else rng.randrange(shortest, longest + 1)
         payload = matcher.make_payload(rng, signatures, length, rng.choice(matcher.PAYLOAD_STYLES))
         flow = rng.choice(tracked) if rng.random() < 0.5 else None
         case.add(payload, flow=flow, offset=offset)
