@@ -201,13 +201,15 @@ and the last read of a walk merges the tier above its own into it when it
 lands. The scan's start rule and the look-ahead that makes a read urgent
 therefore count only cells that follow on without a gap.
 
-A packet of more than three stream cells is walked alone. It can start its
-scan before its last cells are in, and the urgent-read bound of the packet
-buffer only keeps it fed if no read of a later packet waits in front of its
-own. Such a job waits until no walk is busy, and no other job with cells
-leaves the queue until its last read is queued. This costs no rate, because
-a packet of four stream cells scans for at least 33 cycles and its walk
-takes about ten.
+A packet of more than three stream cells can start its scan before its last
+cells are in, and the urgent-read bound of the packet buffer only keeps it
+fed if no read of a later packet waits in front of its own. Every packet of
+127 payload bytes or more, which covers all of those, is therefore walked
+alone. Such a job waits until no walk is busy, and no other job with cells
+leaves the queue until its last read is queued. The test is on the payload
+length alone, because the cell count comes out of the descriptor
+arithmetic too late for the pop. This costs no rate, because such a packet
+scans for at least 32 cycles and its walk takes about ten.
 
 A frame needs a read for each of its cells, header cells included, so a
 frame that has more cells than scan cycles is held to one cell a cycle (the

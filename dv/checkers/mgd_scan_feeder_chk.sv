@@ -27,6 +27,7 @@ module mgd_scan_feeder_chk
     input logic [          5:0] walk_rank,
     input logic                 link_to_waiting,
     input logic                 fold_arrive,
+    input logic                 window_end_kept,
     input logic                 cell_push,
     input logic [          1:0] cell_pop_count,
     input logic [          9:0] lookahead_q,
@@ -109,6 +110,8 @@ module mgd_scan_feeder_chk
   // apart from the scan once every walk is done and every read is in
   a_link_to_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) buffer_data_valid |-> link_to_waiting);
+  a_window_end_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) window_end_kept);
   a_held_cells_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
       (walk_busy == '0) && (stream_reads_q == '0) |-> held_cells == '0);
@@ -186,6 +189,7 @@ bind mgd_scan_feeder mgd_scan_feeder_chk u_mgd_scan_feeder_chk (
     .walk_rank           (walk_rank_q),
     .link_to_waiting     (!arrive_tag.link || (walk_state_q[arrive_tag.walker] == WALK_WAIT)),
     .fold_arrive         (cell_push && arrive_tag.fold),
+    .window_end_kept     (read_row_next_q == read_ticket_q[TICKET_W-1:SLOT_W] + 1'b1),
     .cell_push           (cell_push),
     .cell_pop_count      (cell_pop_count),
     .lookahead_q         (lookahead_q),

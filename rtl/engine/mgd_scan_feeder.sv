@@ -240,18 +240,22 @@ module mgd_scan_feeder
   // back three cycles after its read is queued. Three walks therefore run at
   // once, ranked by age, so that a run of short frames keeps the read port
   // busy. A packet of one cell needs no walk, and its read is queued in the
-  // cycle it leaves the job queue. Stream cells are numbered
-  // by tickets in packet order as the jobs are taken, and each cell lands in
-  // the slot of its ticket however the reads of the walks interleave.
+  // cycle it leaves the job queue. Stream cells are numbered by tickets in
+  // packet order as the jobs are taken, and each cell lands in the slot of
+  // its ticket however the reads of the walks interleave.
   //
   // A packet of more than START_CELLS stream cells can start its scan before
   // its last cells are in, and the urgent-read bound only covers its own
   // reads. It is therefore walked alone: it waits for every walk to finish,
   // and no other job with cells leaves the queue until its last read is
-  // queued.
+  // queued. We pick such packets by payload length alone, which keeps the
+  // cell arithmetic off the path to the queue pop. Four stream cells hold at
+  // least ALONE_BYTES payload bytes whatever the offset and carry, and a
+  // shorter packet walked alone only loses a little lead on its long scan.
   localparam int unsigned WALKERS = 3;
   localparam int unsigned WALKER_W = $clog2(WALKERS);
   localparam int unsigned TICKET_W = CELL_INDEX_W + 5;
+  localparam int unsigned ALONE_BYTES = 2 * CELL_BYTES + 2 - CARRY_BYTES;
 
   typedef enum logic [1:0] {
     WALK_IDLE,
@@ -303,6 +307,8 @@ module mgd_scan_feeder
 
   logic [TICKET_W-1:0] next_ticket_q;
   logic [TICKET_W-1:0] read_ticket_q;
+  logic [TICKET_W-1:0] read_ticket_next;
+  logic [TICKET_W-SLOT_W-1:0] read_row_next_q;
   logic [SLOT_COUNT_W-1:0] slot_count_q;
   logic [SLOT_COUNT_W-1:0] stream_reads_q;
   logic [LOOKAHEAD_W-1:0] lookahead_q;
@@ -320,12 +326,20 @@ module mgd_scan_feeder
     return high - low + 1'b1;
   endfunction
 
-  // A stream read may go out once the slot of its ticket has been scanned
+  // A stream read may go out once the slot of its ticket has been scanned,
+  // that is while the ticket is less than eight past the cell under the scan.
+  // No ticket ever falls behind the scan, so compares of the upper bits with
+  // the scan's row and the row after it decide that, and no subtraction sits
+  // on the way to the pop.
   function automatic logic ticket_has_slot(input logic [TICKET_W-1:0] ticket,
-                                           input logic [TICKET_W-1:0] oldest);
-    logic [TICKET_W-1:0] distance;
-    distance = ticket - oldest;
-    return distance < TICKET_W'(CELL_SLOTS);
+                                           input logic [TICKET_W-1:0] oldest,
+                                           input logic [TICKET_W-SLOT_W-1:0] next_row);
+    logic same;
+    logic following;
+    same = (ticket[TICKET_W-1:SLOT_W] == oldest[TICKET_W-1:SLOT_W]);
+    following = (ticket[TICKET_W-1:SLOT_W] == next_row) &&
+        (ticket[SLOT_W-1:0] < oldest[SLOT_W-1:0]);
+    return same || following;
   endfunction
 
   // Next read of each walk
@@ -365,7 +379,8 @@ module mgd_scan_feeder
       );
 
       walk_can[w] = walk_ready[w] && request_in_ready &&
-          (!walk_request[w].tag.stream || ticket_has_slot(walk_packet_q[w].ticket, read_ticket_q));
+          (!walk_request[w].tag.stream || ticket_has_slot(walk_packet_q[w].ticket, read_ticket_q,
+                                                          read_row_next_q));
     end
   end
 
@@ -402,8 +417,10 @@ module mgd_scan_feeder
 
   assign head_stream = (take_first_cell == '0);
   assign head_link = (take_last_cell != '0);
-  assign head_has_slot = !head_stream || ticket_has_slot(next_ticket_q, read_ticket_q);
-  assign head_alone = (take_desc.stream_cells > (CELL_INDEX_W + 1)'(START_CELLS));
+  assign head_has_slot = !head_stream || ticket_has_slot(
+      next_ticket_q, read_ticket_q, read_row_next_q
+  );
+  assign head_alone = (queue_out.job.payload_len >= PKT_LEN_W'(ALONE_BYTES));
 
   always_comb begin
     head_walker = '0;
@@ -583,6 +600,7 @@ module mgd_scan_feeder
 
   assign cell_push = walk_arrive && arrive_tag.stream;
   assign slot_read = read_ticket_q[SLOT_W-1:0];
+  assign read_ticket_next = read_ticket_q + TICKET_W'(cell_pop_count);
   assign slot_next = slot_read + 1'b1;
 
   // Tier 0 holds what arrives for the scan in this cycle, the others what is
@@ -629,6 +647,7 @@ module mgd_scan_feeder
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_ticket_q <= '0;
+      read_row_next_q <= (TICKET_W - SLOT_W)'(1);
       slot_count_q <= '0;
       stream_reads_q <= '0;
       lookahead_q <= '0;
@@ -637,7 +656,8 @@ module mgd_scan_feeder
         tier_bytes_q[t] <= '0;
       end
     end else begin
-      read_ticket_q <= read_ticket_q + TICKET_W'(cell_pop_count);
+      read_ticket_q <= read_ticket_next;
+      read_row_next_q <= read_ticket_next[TICKET_W-1:SLOT_W] + 1'b1;
       slot_count_q <= slot_count_q + tier_cells_next[0] - SLOT_COUNT_W'(cell_pop_count);
       stream_reads_q <= stream_reads_q + SLOT_COUNT_W'(request_push && request_in.tag.stream) -
           SLOT_COUNT_W'(cell_push);
