@@ -1,6 +1,7 @@
 // Modules inlined: the whole top then compiles and runs faster than kept apart
 -finline
 +define+MGD_CFG_PNR
++define+MGD_TB_PRELOAD
 +define+MGD_SLICES=10
 -f rtl/mgd_top.f
 -f dv/checkers/checkers.f
@@ -8,4 +9,5 @@
 dv/tb/mgd_tb_if.sv
 dv/tb/mgd_tb_pkg.sv
 dv/tb/tb_flow_probe.sv
+dv/tb/tb_table_preload.sv
 dv/tb/tb_top.sv

@@ -303,6 +303,7 @@ module tb_top;
   // Policy settings, written after every reset
   bit flow_seeds;
   bit no_image;
+  bit table_preload;
   bit fail_closed;
   int overload_threshold = -1;
 
@@ -443,6 +444,39 @@ module tb_top;
 
   task automatic start_table_load(int unsigned length);
     run_table_load(IMAGE_BASE, length, 1);
+  endtask
+
+  // Preload of the image into the idle epoch of every slice, with the table manager
+  // left in the last settle cycle of a good load, so that the switch, the result,
+  // the generation and the done interrupt come from the design as after a real load
+  task automatic preload_table(int unsigned length);
+`ifdef MGD_TB_PRELOAD
+    logic [31:0] status;
+    tb_table_preload_pkg::image = new[length / 16];
+    foreach (tb_table_preload_pkg::image[w])
+    tb_table_preload_pkg::image[w] = host_model.read_word(IMAGE_BASE + 16 * w);
+    registers.write(REG_TABLE_ADDR_LO, IMAGE_BASE[31:0]);
+    registers.write(REG_TABLE_ADDR_HI, IMAGE_BASE[63:32]);
+    registers.write(REG_TABLE_LEN, length);
+    @(negedge clk);
+    tb_table_preload_pkg::preload(!dut.u_table_manager.active_epoch);
+    repeat (8) @(posedge clk);
+    registers.read(REG_TABLE_STATUS, status);
+    image_generation++;
+    if (status[8] || status[3:0] != 4'd1 || status[31:16] != image_generation)
+      fail($sformatf("TABLE_STATUS %h after the preload", status));
+
+    // A load over the host port outlasts the sweeps after reset, so traffic waits
+    // for STATUS.ready here as it would behind a real load
+    do begin
+      repeat (100) @(posedge clk);
+      registers.read(REG_STATUS, status);
+    end while (!status[0] && tb_cycle - reset_released < 1_000_000);
+    if (!status[0]) fail("STATUS.ready still low 1,000,000 cycles after reset");
+    $display("STATUS.ready %0d cycles after reset", tb_cycle - reset_released);
+`else
+    $fatal(1, "+table_preload needs a build with MGD_TB_PRELOAD and its bound helpers");
+`endif
   endtask
 
   // A bad copy of the loaded image must leave the active epoch in use, record its cause
@@ -1073,6 +1107,7 @@ module tb_top;
     host_hold_writes = $test$plusargs("host_hold_writes");
     tready_room_check = $test$plusargs("tready_room_check");
     no_image = $test$plusargs("no_image");
+    table_preload = $test$plusargs("table_preload");
     fail_closed = $test$plusargs("fail_closed");
 
     tb_cycle = 0;
@@ -1124,7 +1159,9 @@ module tb_top;
     if (id != 32'h4D474401) fail($sformatf("ID reads %h", id));
     configure_ring();
     apply_settings();
-    if (!no_image) start_table_load(image_length);
+    if (!no_image && table_preload) preload_table(image_length);
+    else if (!no_image) start_table_load(image_length);
+    $display("table loaded %0d cycles after reset", tb_cycle - reset_released);
     if (bad_image != "") check_bad_image(bad_image, image_length);
 
     if (epoch_switch_after >= 0) source.hold_from = epoch_switch_after + 1;
