@@ -85,8 +85,27 @@ $(addprefix ci-,$(CI_TARGETS)): ci-%:
 # Coverage merges the data of the test run that ends before it
 ci-coverage-report: ci-test
 
+# Verilator and slang read every top side by side, each into its own log, and
+# the logs are printed in order once all have ended
 lint:
-	@$(call for_each_top,$(LINT_LISTS),verilator --lint-only -Wall --quiet $$sources --top-module $$top && slang -q -Werror $$sources --top $$top)
+	@rm -rf build/lint; mkdir -p build/lint; \
+	($(call for_each_top,$(LINT_LISTS),echo "$$top $$list $$sources" >>build/lint/tops.txt)) \
+	  >build/lint/tops.log || { cat build/lint/tops.log; exit 1; }; \
+	while read -r top list sources; do \
+	  name=build/lint/$$top-$$(basename $$list .f); \
+	  (began=$$SECONDS; verilator --lint-only -Wall --quiet $$sources --top-module $$top \
+	     >$$name.verilator.log 2>&1; echo "$$? $$((SECONDS - began))" >$$name.verilator.status) & \
+	  (began=$$SECONDS; slang -q -Werror $$sources --top $$top \
+	     >$$name.slang.log 2>&1; echo "$$? $$((SECONDS - began))" >$$name.slang.status) & \
+	done <build/lint/tops.txt; \
+	wait; status=0; \
+	for log in build/lint/*-*.log; do \
+	  run=$$(basename $${log%.log}); \
+	  read -r code seconds <$${log%.log}.status || { code=missing; seconds=0; }; \
+	  cat $$log; echo "-- $$run $$seconds s"; \
+	  if [ "$$code" != 0 ]; then echo "FAILED $$run (exit status $$code)"; status=1; fi; \
+	done; \
+	exit $$status
 
 RUN_TESTS = python3 dv/run_tests.py -j $(JOBS) --build-jobs $(BUILD_JOBS) \
   --generate dv/unit/slice/gen_slice.py $(if $(TEST_FILTER),--filter '$(TEST_FILTER)')
