@@ -32,7 +32,8 @@ Checks
    * - Target
      - Check
    * - ``lint``
-     - Verilator ``-Wall`` and slang on each shipped build.
+     - Verilator ``-Wall`` and slang on each shipped build, all side by side,
+       each into its own log under ``build/lint/``.
    * - ``elab``
      - The whole design read by synthesis, with no latch, loop, undriven or
        multiply driven net.
@@ -83,11 +84,20 @@ build, or a minute, and a build given as a whole is taken as one tenth
 Verilator and nine tenths compiler. The estimate is only as good as the
 table, whose times change with the load of the machine.
 
+The ten-slice top is the largest build. It is inlined whole, and its ten
+slices are ten modules to Verilator, because each instance is given its own
+``SLICE_INDEX``. Keeping the slice apart (``no_inline``) therefore still
+gave ten copies of its code, and more C++ than the inlined build (691 MB
+against 649 MB from Verilator). A hierarchical build was not tried, because
+it builds a block once for each set of parameters as well. So the build
+stays inlined.
+
 Mutants
 -------
 
 The rows of ``dv/mutants/mutants.csv`` are deliberate test bugs. Each names a
-line of ``rtl/``, its replacement and the test that should catch it. In CI
+line of ``rtl/``, its replacement and the test that should catch it, on the
+smallest build that holds the line and a test that kills it. In CI
 the test runner runs every row of the units listed in
 ``dv/mutants/enabled.txt`` (``make test TEST_MUTANTS=1``), and ``make
 mutants`` runs them alone, with ``MUTANT_IDS`` for a subset.
@@ -107,6 +117,16 @@ can change a header that most files include. M034 changed one of the 24 C++
 files of ``tb_verdict``, but M019, which stops the engine slice's verdict
 queue, changed 65 of the 519 files of ``tb_engine`` with headers among them,
 and make compiled nearly all of them again.
+
+So a mutant costs about a whole build of its testbench, and each row names
+a test on the smallest build that kills it. The loader mutant M039 runs on
+``tribica_lookup``, where it was built and killed in 98 s, against 604 s on
+``engine_smoke`` in ``dv/run_times.txt``. M019 and M022 were also tried on
+the single-slice testbench (``dv/unit/slice``). Both recompiled all of its
+535 files there. M022 was killed in 593 s against 608 s on
+``engine_smoke``, and the run of M019 was stopped after 6 CPU minutes
+without a verdict, because the slice testbench's watchdog waits 3,000,000
+cycles. So both stay on the engine testbench.
 
 The mutant's test then runs from the tree and ends at the first line that
 the testbenches print only on their way to failing: a Verilator ``%Error``
@@ -258,6 +278,83 @@ generator.
    * - ``top_rate_small``
      - two slices, 4,096 minimum-size frames over 64 cached flows at
        148.8 Mpps, no loss
+
+Table load at the start of a test
+---------------------------------
+
+After reset a test writes the ring and policy registers and then loads the
+table image. Over the host port the 1,377,104-byte image of the ``make pnr``
+tables takes 146,882 cycles, which is most of a short test. For example
+``top_headers`` runs about 170,000 cycles, of which its 43 frames take about
+3,600 and the 20,000 quiet cycles that close every case take the rest.
+
+So most top-level tests preload the image instead (``+table_preload``). The
+testbench reads the image back from the host-memory model and writes it
+straight into the idle epoch of every table RAM of every slice, packed as
+that table's loader packs it. The helpers that do this are bound into the
+TriBiCa lookups, the list memories, the chain steps, the scan lanes and the
+table manager (``dv/tb/tb_table_preload.sv``, built in with
+``MGD_TB_PRELOAD``). The table manager gets the epoch's seeds and port
+ranges and is left in the last settle cycle of a good load, so the design
+itself switches the epoch, counts the generation, sets ``TABLE_STATUS`` to
+good and raises the load-done interrupt, as at the end of a real load. The
+address and length registers are written through the register port. The
+test then waits for ``STATUS.ready``, which a real load always outlasts. At
+``make pnr`` sizes it rises about 8,200 cycles after reset, when the release
+scheduler's sweep of the buffer cells ends. The flow index clear takes 1,024
+of those cycles.
+
+These tests keep the real load, because the load or what follows a reset is
+what they check:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Tests
+     - Checked
+   * - ``top_bad_image_header``, ``top_bad_image_length``,
+       ``top_bad_image_crc``
+     - the header, length and CRC checks of a load
+   * - ``top_flow_epoch_switch``
+     - a second load and the epoch switch under traffic
+   * - ``top_reset_in_traffic``, ``top_reset_idle``,
+       ``top_flow_reset_resume``, ``top_flow_reset_mid``,
+       ``top_flow_reset_pending``, ``top_flow_random_1``,
+       ``top_flow_random_2``
+     - reset, the clears and sweeps after it, and the load again
+   * - ``top_no_image_open``, ``top_no_image_closed``
+     - no image at all
+
+Every build keeps the flow index at its full size for the build (1,024 rows
+at ``make pnr`` sizes). Its clear runs beside the longer sweep of the release
+scheduler, so fewer rows would not shorten a test, and the tests of the
+clear would then need a second two-slice build.
+
+Both ways gave the same frames, verdicts, carry writes and flow tracker
+counters, and every counter that the model predicts matched exactly, in the
+three tests below. The figures are single runs of the two-slice build of
+``make test`` (``dv/tb/tb_top_small.f``), started by hand with each test's
+plusargs at a load average near 20 on 8 cores. The simulation ran at 2,500
+to 3,700 cycles a CPU second. The ten-slice build was verilated with the
+preload, but its tests were not yet run with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Test
+     - Real load, cycles and CPU seconds
+     - Preload, cycles and CPU seconds
+   * - ``top_headers``
+     - 170,500 and 63.6
+     - 31,500 and 12.4
+   * - ``top_flow_tcp_cases``
+     - 167,500 and 61.1
+     - 29,000 and 11.3
+   * - ``top_flow_evict_remiss``
+     - 181,000 and 60.2
+     - 42,500 and 13.9
 
 Coverage
 --------

@@ -121,8 +121,11 @@ Murphi models (rumur from Debian), `make synth` synthesizes the units and
 both tops, and `make pnr` lays out the units listed in `tools/tools.mk`.
 None of these three is part of CI. Functional top-level tests run the `make
 pnr` build with its two slices (`dv/tb/tb_top_small.f`), and the tests that
-measure the targets run all ten slices (`dv/tb/tb_top.f`). The commands of
-the synthesis and simulation tools stand in `tools/`.
+measure the targets run all ten slices (`dv/tb/tb_top.f`). Most top-level
+tests preload the table image into the slices from the testbench rather than
+load it over the host port, and the tests of the load, the epoch switch and
+resets keep the real load. The commands of the synthesis and simulation tools
+stand in `tools/`.
 
 In CI every testbench except the ten-slice top is built once with line,
 branch and user coverage, and those builds give both the test verdicts and
