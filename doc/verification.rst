@@ -336,8 +336,10 @@ counters, and every counter that the model predicts matched exactly, in the
 three tests below. The figures are single runs of the two-slice build of
 ``make test`` (``dv/tb/tb_top_small.f``), started by hand with each test's
 plusargs at a load average near 20 on 8 cores. The simulation ran at 2,500
-to 3,700 cycles a CPU second. The ten-slice build was verilated with the
-preload, but its tests were not yet run with it.
+to 3,700 cycles a CPU second. All 45 two-slice tests that take the preload
+were then run with it by the test runner at ``-j 2``: 43 passed and the two
+known failures failed as listed, in 895 CPU seconds in all. The ten-slice
+build was verilated with the preload, but its tests were not yet run with it.
 
 .. list-table::
    :header-rows: 1
