@@ -25,11 +25,13 @@ module mgd_flow_age
     /* verilator lint_off UNUSEDSIGNAL */  // only zero is told apart
     input  logic     [ENTRIES-1:0][IN_FLIGHT_W-1:0] in_flight_q,
     /* verilator lint_on UNUSEDSIGNAL */
-    // Entries C0 and C1 hold this cycle
+    // Entries C0 and C1 hold this cycle, and their late writes
     input  logic                                    c1_valid,
     input  logic     [ENTRY_W-1:0]                  c1_entry,
     input  logic                                    late_valid,
     input  logic     [ENTRY_W-1:0]                  late_entry,
+    input  logic                                    c1_write,
+    input  logic     [ENTRY_W-1:0]                  c1_write_entry,
     // Step
     output logic     [ENTRY_W-1:0]                  age_entry_q,
     output logic                                    age_unmark,
@@ -50,7 +52,7 @@ module mgd_flow_age
       !replay_loading && !side_carry_read && !side_range_read;
   assign age_idle = age_row[age_entry_q[1:0]].valid && !pending_q[age_entry_q] &&
       in_flight_q[age_entry_q] == 0 && !(c1_valid && c1_entry == age_entry_q) &&
-      !(late_valid && late_entry == age_entry_q);
+      !(late_valid && late_entry == age_entry_q) && !(c1_write && c1_write_entry == age_entry_q);
   assign age_step = age_slot && !(age_idle && !used_q[age_entry_q] && dirty_q[age_entry_q] &&
       !writeback_free);
   assign age_unmark = age_step && age_idle;

@@ -1,8 +1,9 @@
 // C1 stage of the context cache. C1 compares the stored key with the
 // packet's, applies the TCP case table, takes ownership of the entry and
 // links the packet behind the flow's last one. A key mismatch, or a lookup
-// held behind an earlier one of its rows, goes back to the index. Fills
-// write the lookup array here, and evictions build their write-back record.
+// held behind an earlier one of its rows, goes back to the index. A fill
+// arrives with the first lookup parked on it and is checked from the DRAM
+// record itself, and evictions build their write-back record.
 module mgd_flow_c1
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
@@ -15,6 +16,7 @@ module mgd_flow_c1
     // Op taken in C0
     input logic take_fill,
     input logic take_replay,
+    input logic fill_error,
     input flow_record_t fill_record,
     /* verilator lint_on UNUSEDSIGNAL */
     input flow_op_t replay_op,
@@ -41,6 +43,8 @@ module mgd_flow_c1
     input logic late_fresh_q,
     input logic [ENTRY_W-1:0] late_entry_q,
     input logic [FLOW_GEN_W-1:0] late_generation_q,
+    input logic c1_write_q,
+    input logic [ENTRY_W-1:0] c1_write_entry_q,
     // Context arrays
     input logic [$bits(flow_key_t)+$bits(flow_tcp_t)-1:0] l_read_raw,
     input flow_range_t range_read_data,
@@ -84,6 +88,8 @@ module mgd_flow_c1
 
   // C1 registers
   logic [FLOW_RECORD_W-1:0] c1_record_q;
+  logic c1_fill_q;
+  logic c1_fill_error_q;
   flow_key_t c1_fill_key_q;
   flow_tcp_t c1_fill_tcp_q;
   logic c1_writeback_q;
@@ -123,11 +129,11 @@ module mgd_flow_c1
 
   always_ff @(posedge clk) begin
     c1_writeback_q <= writeback;
-    if (take_fill) begin
-      c1_kind_q <= KIND_FILL;
-      c1_fill_key_q <= fill_record.key;
-      c1_fill_tcp_q <= fill_record.tcp;
-    end else if (take_replay) begin
+    c1_fill_q <= take_fill;
+    c1_fill_error_q <= fill_error;
+    c1_fill_key_q <= fill_record.key;
+    c1_fill_tcp_q <= fill_record.tcp;
+    if (take_fill || take_replay) begin
       c1_kind_q <= KIND_HIT;
       c1_op_q <= replay_op;
       c1_record_q <= replay_record;
@@ -154,6 +160,16 @@ module mgd_flow_c1
         c1_set_flags_q[way] <= '0;
       end
     end
+    // A fill writes its generation and flags in this cycle
+    if (take_fill) begin
+      c1_set_generation_q[c1_entry_next[1:0]] <= fill_record.generation;
+      c1_set_flags_q[c1_entry_next[1:0]] <= {
+        fill_record.carry_ok && !fill_error,
+        fill_record.range_valid && !fill_error,
+        fill_record.drop_flow && !fill_error,
+        1'b0
+      };
+    end
   end
 
 
@@ -167,7 +183,10 @@ module mgd_flow_c1
 
   always_comb begin
     {c1_key, c1_tcp} = l_read_raw;
-    if (l_last_valid_q && l_last_entry_q == c1_entry_q) begin
+    if (c1_fill_q) begin
+      c1_key = c1_fill_key_q;
+      c1_tcp = c1_fill_tcp_q;
+    end else if (l_last_valid_q && l_last_entry_q == c1_entry_q) begin
       c1_key = l_last_key_q;
       c1_tcp = l_last_tcp_q;
     end
@@ -221,9 +240,15 @@ module mgd_flow_c1
   assign now = time_ns[TIME_SHIFT+:TIME_W];
   assign key_match = c1_key == c1_op_q.key;
   assign c1_lookup = c1_valid_q && (c1_kind_q == KIND_HIT || c1_kind_q == KIND_INSTALL);
+  // The entry's own flops lag C1 by a cycle, so the write of the op ahead is
+  // forwarded into every read of them here
+  logic c1_write_same;
+
+  assign c1_write_same = c1_write_q && c1_write_entry_q == c1_entry_q;
   // A record read with an error response is claimed by the first lookup
   // replayed on it, without a key compare, and restarts as a new flow
-  assign untrusted = c1_kind_q == KIND_HIT && untrusted_q[c1_entry_q];
+  assign untrusted = c1_kind_q == KIND_HIT &&
+      (c1_fill_q ? c1_fill_error_q : untrusted_q[c1_entry_q] && !c1_write_same);
   assign c1_mismatch = c1_valid_q && c1_kind_q == KIND_HIT && !key_match && !untrusted && !c1_held;
   // A packet that has already rejected REJECTS candidates and meets one more
   // false match passes untracked instead of going back to the index. Equal
@@ -296,7 +321,9 @@ module mgd_flow_c1
   // read, so C1 checks both the new notice and the one in this stage
   assign notice_last_id = (last_forward_q && last_forward_entry_q == notice_last_entry_q) ?
       last_forward_id_q : pkt_id_t'(last_notice_raw);
-  assign notice_last = notice_last_q && last_valid_q[notice_last_entry_q] &&
+  assign notice_last = notice_last_q &&
+      (last_valid_q[notice_last_entry_q] ||
+       (c1_write_q && c1_write_entry_q == notice_last_entry_q)) &&
       notice_last_id == notice_last_id_q;
 
   // The expiry time is registered, so C1 needs one subtract. Idle times past
@@ -317,7 +344,7 @@ module mgd_flow_c1
 
   assign idle_past_expiry = expiry_q - c1_tcp.last_seen;
   assign timed_out = c1_kind_q == KIND_HIT && timeout_on_q && idle_past_expiry != 0 &&
-      !idle_past_expiry[TIME_W-1] && in_flight_q[c1_entry_q] == 0;
+      !idle_past_expiry[TIME_W-1] && in_flight_q[c1_entry_q] == 0 && !c1_write_same;
   assign restart = timed_out || untrusted;
   assign fresh = c1_kind_q == KIND_INSTALL || restart;
   assign is_tcp = c1_op_q.desc.pkt_class == CLASS_TCP;
@@ -326,31 +353,34 @@ module mgd_flow_c1
   assign seq_end = seq + 32'(c1_op_q.desc.payload_len);
   // The generation of the C1 entry comes from the ways captured in C0, so the
   // packet table write needs no read of the whole array. An install takes
-  // the generation it was given in C0, and a restart in the cycle before on
-  // the same entry is forwarded.
+  // the generation it was given in C0, and a restart in either of the two
+  // cycles before on the same entry is forwarded, because the generation
+  // flops take it a cycle after C1.
   logic [FLOW_GEN_W-1:0] c1_install_generation_q;
-  logic restart_last_q;
-  logic [ENTRY_W-1:0] restart_last_entry_q;
-  logic [FLOW_GEN_W-1:0] restart_last_generation_q;
+  logic [1:0] restart_last_q;
+  logic [1:0][ENTRY_W-1:0] restart_last_entry_q;
+  logic [1:0][FLOW_GEN_W-1:0] restart_last_generation_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      restart_last_q <= 1'b0;
+      restart_last_q <= '0;
     end else begin
-      restart_last_q <= c1_update && restart;
+      restart_last_q <= {restart_last_q[0], c1_update && restart};
     end
   end
 
   always_ff @(posedge clk) begin
     c1_install_generation_q <= next_generation_q;
-    restart_last_entry_q <= c1_entry_q;
-    restart_last_generation_q <= next_generation_q;
+    restart_last_entry_q <= {restart_last_entry_q[0], c1_entry_q};
+    restart_last_generation_q <= {restart_last_generation_q[0], next_generation_q};
   end
 
   assign c1_generation = restart ? next_generation_q :
       c1_kind_q == KIND_INSTALL ? c1_install_generation_q :
-      (restart_last_q && restart_last_entry_q == c1_entry_q) ? restart_last_generation_q :
-      c1_set_generation_q[c1_entry_q[1:0]];
+      (restart_last_q[0] && restart_last_entry_q[0] == c1_entry_q) ?
+      restart_last_generation_q[0] :
+      (restart_last_q[1] && restart_last_entry_q[1] == c1_entry_q) ?
+      restart_last_generation_q[1] : c1_set_generation_q[c1_entry_q[1:0]];
 
   always_comb begin
     tcp_next = c1_tcp;
@@ -379,7 +409,7 @@ module mgd_flow_c1
     end
   end
 
-  assign pred_valid = !fresh && last_valid_q[c1_entry_q] &&
+  assign pred_valid = !fresh && (last_valid_q[c1_entry_q] || c1_write_same) &&
       !(notice_dec && notice_entry == c1_entry_q && notice_id == c1_last) &&
       !(notice_last && notice_last_entry_q == c1_entry_q);
 
@@ -389,12 +419,12 @@ module mgd_flow_c1
     l_write_entry = c1_entry_q;
     l_write_key = c1_op_q.key;
     l_write_tcp = tcp_next;
-    if (c1_valid_q && c1_kind_q == KIND_FILL) begin
+    if (c1_update) begin
+      l_write = 1'b1;
+    end else if (c1_valid_q && c1_fill_q) begin
       l_write = 1'b1;
       l_write_key = c1_fill_key_q;
       l_write_tcp = c1_fill_tcp_q;
-    end else if (c1_update) begin
-      l_write = 1'b1;
     end
   end
 

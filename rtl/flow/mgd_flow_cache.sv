@@ -1,10 +1,11 @@
 // Context cache of the flow tracker, 4-way set-associative over record
-// numbers. Ops reach C0 from three lanes (fills, replays of joined lookups,
-// then index results) and every tag, miss and ownership decision is made
-// there, against the tag stage's register of the head op's set. C1 compares
-// the key, applies the TCP case table and takes ownership. A lookup that can
-// not proceed waits in front of C0 while fills, replays and the side path go
-// on, so a set whose ways are all in flight always drains.
+// numbers. Ops reach C0 from three lanes (fills with their first parked
+// lookup, replays of the other joined lookups, then index results) and every
+// tag, miss and ownership decision is made there, against the tag stage's
+// register of the head op's set. C1 compares the key, applies the TCP case
+// table and takes ownership. A lookup that can not proceed waits in front of
+// C0 while fills, replays and the side path go on, so a set whose ways are
+// all in flight always drains.
 module mgd_flow_cache
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
@@ -36,9 +37,7 @@ module mgd_flow_cache
     input  logic                              fill_error,
     input  logic          [       MISS_W-1:0] fill_miss,
     input  logic          [      ENTRY_W-1:0] fill_entry,
-    /* verilator lint_off UNUSEDSIGNAL */  // padding bits
     input  flow_record_t                      fill_record,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                              fill_take,
     input  logic                              writeback_free,
     output logic                              writeback_reserve,
@@ -120,7 +119,11 @@ module mgd_flow_cache
   logic [FLOW_GEN_W-1:0] next_generation_q;
   logic late_valid_q;
   logic late_fresh_q;
+  logic late_allocate_q;
+  logic late_miss_q;
   logic [ENTRY_W-1:0] late_entry_q;
+  logic c1_write_q;
+  logic [ENTRY_W-1:0] c1_write_entry_q;
   logic [FLOW_GEN_W-1:0] late_generation_q;
 
   // C1 state
@@ -153,6 +156,15 @@ module mgd_flow_cache
   logic age_writeback;
 
   // Parking
+  logic park_fill_valid;
+  logic park_fill_error;
+  logic [ENTRY_W-1:0] park_fill_entry;
+  /* verilator lint_off UNUSEDSIGNAL */  // padding bits
+  flow_record_t park_fill_record;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // its entry is the fill's own
+  parked_t park_fill_first;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic park_append;
   logic [MISS_W-1:0] park_append_miss;
   parked_t park_write_data;
@@ -237,6 +249,43 @@ module mgd_flow_cache
   assign carry_read_data = carry_t'(carry_array_raw);
   assign range_read_data = flow_range_t'(range_array_raw);
 
+  // Second copies of the carry and range arrays, read only for write-backs.
+  // With one copy a dirty eviction needed both read ports in C0's cycle and
+  // waited out every carry request and completion of the side path, which at
+  // 148.8 Mpps of misses took more C0 cycles than the misses themselves.
+  logic victim_read;
+  logic [ENTRY_W-1:0] victim_read_entry;
+  logic [CARRY_W-1:0] victim_carry_raw;
+  logic [$bits(flow_range_t)-1:0] victim_range_raw;
+
+  mgd_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(CARRY_W)
+  ) u_carry_victim_array (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read_en   (victim_read),
+      .read_addr (victim_read_entry),
+      .read_data (victim_carry_raw),
+      .write_en  (carry_array_write),
+      .write_addr(carry_array_write_entry),
+      .write_data(carry_array_write_data)
+  );
+
+  mgd_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH($bits(flow_range_t))
+  ) u_range_victim_array (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read_en   (victim_read),
+      .read_addr (victim_read_entry),
+      .read_data (victim_range_raw),
+      .write_en  (range_array_write),
+      .write_addr(range_array_write_entry),
+      .write_data(range_array_write_data)
+  );
+
   // C0: decision for the index lane
   typedef enum logic [3:0] {
     ACT_WAIT,
@@ -252,10 +301,14 @@ module mgd_flow_cache
 
   decision_e decision;
 
-  // Victim way of a set
+  // Victim way of a set. The op in C1 and the ownership write a cycle behind
+  // it have not reached the head register yet, so their entries are never
+  // victims.
   function automatic logic c1_holds(input logic [ENTRY_W-1:0] entry, input logic c1_valid,
-                                    input kind_e kind, input logic [ENTRY_W-1:0] c1_entry);
-    return c1_valid && (kind == KIND_HIT || kind == KIND_INSTALL) && c1_entry == entry;
+                                    input kind_e kind, input logic [ENTRY_W-1:0] c1_entry,
+                                    input logic write, input logic [ENTRY_W-1:0] write_entry);
+    return c1_valid && (kind == KIND_HIT || kind == KIND_INSTALL) && c1_entry == entry ||
+        write && write_entry == entry;
   endfunction
 
   logic [FLOW_RECORD_W-1:0] c0_record;
@@ -326,7 +379,7 @@ module mgd_flow_cache
         c0_victim_any = 1'b1;
         c0_victim_way = 2'(way);
       end else if (!found_invalid && !head_q.pending[way] && head_q.idle[way] && !c1_holds(
-              {c0_set, 2'(way)}, c1_valid_q, c1_kind_q, c1_entry_q
+              {c0_set, 2'(way)}, c1_valid_q, c1_kind_q, c1_entry_q, c1_write_q, c1_write_entry_q
           ) && !(found_clean && head_q.dirty[way])) begin
         c0_victim_any = 1'b1;
         c0_victim_way = 2'(way);
@@ -344,20 +397,20 @@ module mgd_flow_cache
   logic set_full;
   logic displace_busy;
 
-  assign writeback_ok = !c0_victim_dirty ||
-      (writeback_free && !side_carry_read && !side_range_read);
+  assign writeback_ok = !c0_victim_dirty || writeback_free;
   // Only a key compare can send an op back to the index
   assign room_ok = out_room && rematch_room;
   assign displace_busy = busy_result || (c0_hit && (head_q.pending[c0_hit_way] ||
       !head_q.idle[c0_hit_way] || c1_holds(
-      c0_hit_entry, c1_valid_q, c1_kind_q, c1_entry_q
+      c0_hit_entry, c1_valid_q, c1_kind_q, c1_entry_q, c1_write_q, c1_write_entry_q
   )));
 
   // While the buffer is past its overload threshold, a lookup that would
-  // read its record from DRAM or install a new flow is shed: it leaves
-  // untracked with the overload policy's fate and takes no way. Hits and
-  // joins go on. A flow with a packet in flight always holds its way, so a
-  // shed packet can not pass an earlier packet of its flow.
+  // install a new flow, or read its record from DRAM on its last candidate,
+  // is shed: it leaves untracked with the overload policy's fate and takes
+  // no way. Hits and joins go on. A miss with more candidates behind it
+  // reads its record as usual, because the flow's own record may be one of
+  // them and cached with a packet in flight.
   always_comb begin
     decision = ACT_WAIT;
     set_full = 1'b0;
@@ -373,7 +426,7 @@ module mgd_flow_cache
           decision = room_ok ? ACT_HIT : ACT_WAIT;
         end else if (c0_hit) begin
           decision = park_free ? ACT_JOIN : ACT_WAIT;
-        end else if (overload_active) begin
+        end else if (overload_active && !in_result.more) begin
           decision = out_room ? ACT_SHED : ACT_WAIT;
         end else begin
           set_full = !c0_victim_any;
@@ -398,9 +451,8 @@ module mgd_flow_cache
   end
 
   // Lane choice: fills, then replays, then the index lane
-  assign take_fill = fill_valid && !side_carry_write && !side_range_write;
+  assign take_fill = park_fill_valid && room_ok && !side_carry_write && !side_range_write;
   assign take_replay = !take_fill && replay_valid_q && room_ok;
-  assign fill_take = take_fill;
   assign in_take = !take_fill && !take_replay && (decision != ACT_WAIT) && (decision != ACT_ROTATE);
 
 
@@ -409,21 +461,22 @@ module mgd_flow_cache
       ((decision == ACT_HIT || decision == ACT_JOIN || decision == ACT_TAKEOVER) ? c0_hit_entry : c0_victim_entry);
   assign eviction = in_take && (decision == ACT_MISS || decision == ACT_INSTALL) && c0_victim_dirty;
 
-  // Array ports: side first
+  // Array ports: the side path reads one copy and write-backs the other, and
+  // both take every write, the side path's first
   assign l_read = lane_hit || eviction || age_writeback;
   assign l_read_entry = age_writeback ? age_entry_q : lane_entry;
-  assign carry_array_read = carry_read || eviction || age_writeback;
-  assign carry_array_read_entry = side_carry_read ? carry_read_entry :
-      age_writeback ? age_entry_q : c0_victim_entry;
-  assign range_array_read = range_read || eviction || age_writeback;
-  assign range_array_read_entry = side_range_read ? range_read_entry :
-      age_writeback ? age_entry_q : c0_victim_entry;
+  assign carry_array_read = carry_read;
+  assign carry_array_read_entry = carry_read_entry;
+  assign range_array_read = range_read;
+  assign range_array_read_entry = range_read_entry;
+  assign victim_read = eviction || age_writeback;
+  assign victim_read_entry = age_writeback ? age_entry_q : c0_victim_entry;
   assign carry_array_write = carry_write || take_fill;
-  assign carry_array_write_entry = side_carry_write ? carry_write_entry : fill_entry;
-  assign carry_array_write_data = side_carry_write ? carry_write_data : fill_record.carry;
+  assign carry_array_write_entry = side_carry_write ? carry_write_entry : park_fill_entry;
+  assign carry_array_write_data = side_carry_write ? carry_write_data : park_fill_record.carry;
   assign range_array_write = set_range || take_fill;
-  assign range_array_write_entry = side_range_write ? set_entry : fill_entry;
-  assign range_array_write_data = side_range_write ? set_range_data : fill_record.range;
+  assign range_array_write_entry = side_range_write ? set_entry : park_fill_entry;
+  assign range_array_write_data = side_range_write ? set_range_data : park_fill_record.range;
 
 
   // Miss allocation, write-back reservation, parking
@@ -498,14 +551,14 @@ module mgd_flow_cache
   logic [FLOW_SET_W-1:0] capture_set;
   logic c1_valid_next;
 
-  assign capture_set = take_fill ? fill_entry[ENTRY_W-1:2] :
+  assign capture_set = take_fill ? park_fill_entry[ENTRY_W-1:2] :
       take_replay ? replay_q.entry[ENTRY_W-1:2] : in_valid ? c0_set : age_entry_q[ENTRY_W-1:2];
   logic [ENTRY_W-1:0] c1_entry_next;
   kind_e index_kind;
 
   assign c1_valid_next = take_fill || take_replay ||
       (in_take && decision != ACT_JOIN && decision != ACT_MISS);
-  assign c1_entry_next = take_fill ? fill_entry : take_replay ? replay_q.entry :
+  assign c1_entry_next = take_fill ? park_fill_entry : take_replay ? replay_q.entry :
       !in_valid ? age_entry_q :
       (decision == ACT_HIT || decision == ACT_TAKEOVER) ? c0_hit_entry : c0_victim_entry;
   assign index_kind = (decision == ACT_PASS || decision == ACT_SHED) ? KIND_PASS :
@@ -556,17 +609,22 @@ module mgd_flow_cache
       .install            (c0_install),
       .install_entry      (lane_entry),
       .take_fill          (take_fill),
-      .fill_entry         (fill_entry),
+      .fill_entry         (park_fill_entry),
       .drain_done         (drain_done),
       .drain_entry        (drain_entry),
-      .c1_update          (c1_update),
-      .c1_entry           (c1_entry_q),
+      .c1_write           (c1_write_q),
+      .c1_write_entry     (c1_write_entry_q),
       .notice_dec         (notice_dec),
       .notice_entry       (notice_entry),
       .set_flag           (side_flag),
       .set_entry          (set_entry),
       .carry_write        (carry_write),
       .carry_write_entry  (carry_write_entry),
+      .late_valid         (late_valid_q),
+      .late_fresh         (late_fresh_q),
+      .late_allocate      (late_allocate_q),
+      .late_miss          (late_miss_q),
+      .late_entry         (late_entry_q),
       .dirty_q            (dirty_q),
       .pending_q          (pending_q),
       .carry_ok_q         (carry_ok_q),
@@ -592,15 +650,16 @@ module mgd_flow_cache
       .take_entry            (lane_entry),
       .allocate              (c0_allocate),
       .allocate_miss         (c0_allocate_miss),
-      .allocate_entry        (c0_victim_entry),
       .late_valid_q          (late_valid_q),
       .late_fresh_q          (late_fresh_q),
+      .late_allocate_q       (late_allocate_q),
+      .late_miss_q           (late_miss_q),
       .late_entry_q          (late_entry_q),
       .late_generation_q     (late_generation_q),
       .take_fill             (take_fill),
-      .fill_error            (fill_error),
-      .fill_entry            (fill_entry),
-      .fill_record           (fill_record),
+      .fill_error            (park_fill_error),
+      .fill_entry            (park_fill_entry),
+      .fill_record           (park_fill_record),
       .drain_done            (drain_done),
       .drain_entry           (drain_entry),
       .age_unmark            (age_unmark),
@@ -608,6 +667,8 @@ module mgd_flow_cache
       .c1_update             (c1_update),
       .restart               (restart),
       .c1_entry              (c1_entry_q),
+      .c1_write_q            (c1_write_q),
+      .c1_write_entry_q      (c1_write_entry_q),
       .notice_dec            (notice_dec),
       .notice_entry          (notice_entry),
       .notice_last           (notice_last),
@@ -641,7 +702,7 @@ module mgd_flow_cache
       .rst_n          (rst_n),
       .ready          (ready),
       .in_valid       (in_valid),
-      .fill_valid     (fill_valid),
+      .fill_valid     (park_fill_valid),
       .replay_valid   (replay_valid_q),
       .replay_loading (replay_loading_q),
       .side_carry_read(side_carry_read),
@@ -656,6 +717,8 @@ module mgd_flow_cache
       .c1_entry       (c1_entry_q),
       .late_valid     (late_valid_q),
       .late_entry     (late_entry_q),
+      .c1_write       (c1_write_q),
+      .c1_write_entry (c1_write_entry_q),
       .age_entry_q    (age_entry_q),
       .age_unmark     (age_unmark),
       .age_free       (age_free),
@@ -670,9 +733,18 @@ module mgd_flow_cache
       .park_append_miss(park_append_miss),
       .park_write_data (park_write_data),
       .park_free       (park_free),
+      .dram_fill_valid (fill_valid),
+      .dram_fill_error (fill_error),
+      .dram_fill_miss  (fill_miss),
+      .dram_fill_entry (fill_entry),
+      .dram_fill_record(fill_record),
+      .dram_fill_take  (fill_take),
+      .fill_valid      (park_fill_valid),
+      .fill_error      (park_fill_error),
+      .fill_entry      (park_fill_entry),
+      .fill_record     (park_fill_record),
+      .fill_first      (park_fill_first),
       .take_fill       (take_fill),
-      .fill_miss       (fill_miss),
-      .fill_entry      (fill_entry),
       .take_replay     (take_replay),
       .replay_valid_q  (replay_valid_q),
       .replay_loading_q(replay_loading_q),
@@ -685,10 +757,14 @@ module mgd_flow_cache
   assign miss_release = drain_done;
   assign miss_release_index = drain_miss;
 
-  // Return slots
+  // Return slots. A fill's first lookup counts as a replay.
   flow_op_t replay_op;
+  logic [FLOW_RECORD_W-1:0] replay_record;
+  logic take_parked;
 
-  assign replay_op = replay_q.op;
+  assign replay_op = take_fill ? park_fill_first.op : replay_q.op;
+  assign replay_record = take_fill ? park_fill_first.record : replay_q.record;
+  assign take_parked = take_fill || take_replay;
 
   mgd_flow_returns u_returns (
       .clk             (clk),
@@ -698,7 +774,7 @@ module mgd_flow_cache
       .c1_op_q         (c1_op_q),
       .replay_op       (replay_op),
       .in_op           (in_op),
-      .take_replay     (take_replay),
+      .take_replay     (take_parked),
       .rematch_push    (rematch_push),
       .c1_finish       (c1_finish),
       .c1_held         (c1_held),
@@ -720,9 +796,10 @@ module mgd_flow_cache
       .flow_timeout        (flow_timeout),
       .take_fill           (take_fill),
       .take_replay         (take_replay),
-      .fill_record         (fill_record),
+      .fill_error          (park_fill_error),
+      .fill_record         (park_fill_record),
       .replay_op           (replay_op),
-      .replay_record       (replay_q.record),
+      .replay_record       (replay_record),
       .index_kind          (index_kind),
       .index_shed          (c0_shed),
       .fail_closed         (fail_closed),
@@ -744,9 +821,11 @@ module mgd_flow_cache
       .late_fresh_q        (late_fresh_q),
       .late_entry_q        (late_entry_q),
       .late_generation_q   (late_generation_q),
+      .c1_write_q          (c1_write_q),
+      .c1_write_entry_q    (c1_write_entry_q),
       .l_read_raw          (l_read_raw),
-      .range_read_data     (range_read_data),
-      .carry_read_data     (carry_read_data),
+      .range_read_data     (flow_range_t'(victim_range_raw)),
+      .carry_read_data     (carry_t'(victim_carry_raw)),
       .l_write             (l_write),
       .l_write_entry       (l_write_entry),
       .l_write_key         (l_write_key),
@@ -821,7 +900,7 @@ module mgd_flow_cache
     count_pulse[CNT_FLOW_SET_FULL] = set_full && !set_full_counted_q && !take_fill && !take_replay;
     count_pulse[CNT_FLOW_WRITEBACKS] = eviction || age_writeback;
     count_pulse[CNT_FLOW_AGED] = age_free;
-    count_pulse[CNT_FLOW_READ_ERRORS] = take_fill && fill_error;
+    count_pulse[CNT_FLOW_READ_ERRORS] = take_fill && park_fill_error;
   end
 
 endmodule

@@ -1,8 +1,9 @@
 // Per-entry state of the context cache that C1 and the side path update by
 // entry number: dirty, open miss, in-flight count, flags, generation, last
-// packet valid, read error and the aging sweep's use mark. C0 writes the
-// generation and flags of an entry it takes a cycle late, from registers,
-// and its readers forward that write.
+// packet valid, read error and the aging sweep's use mark. C0 and C1 write
+// the entry they take a cycle late, from registers, so no flop here is
+// written by an entry number decoded in the cycle of its decision, and the
+// readers of these flops forward both late writes.
 module mgd_flow_entries
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
@@ -15,9 +16,10 @@ module mgd_flow_entries
     input  logic         [   ENTRY_W-1:0]                  take_entry,
     input  logic                                           allocate,
     input  logic                                           allocate_miss,
-    input  logic         [   ENTRY_W-1:0]                  allocate_entry,
     output logic                                           late_valid_q,
     output logic                                           late_fresh_q,
+    output logic                                           late_allocate_q,
+    output logic                                           late_miss_q,
     output logic         [   ENTRY_W-1:0]                  late_entry_q,
     output logic         [FLOW_GEN_W-1:0]                  late_generation_q,
     // Fills and drained misses
@@ -36,6 +38,8 @@ module mgd_flow_entries
     input  logic                                           c1_update,
     input  logic                                           restart,
     input  logic         [   ENTRY_W-1:0]                  c1_entry,
+    output logic                                           c1_write_q,
+    output logic         [   ENTRY_W-1:0]                  c1_write_entry_q,
     // Side path
     input  logic                                           notice_dec,
     input  logic         [   ENTRY_W-1:0]                  notice_entry,
@@ -66,19 +70,30 @@ module mgd_flow_entries
     output logic         [FLOW_GEN_W-1:0]                  next_generation_q
 );
 
-  // Late write of C0
+  // Late writes of C0 and C1
+  logic c1_write_restart_q;
+  logic [FLOW_GEN_W-1:0] c1_write_generation_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_valid_q <= 1'b0;
+      late_allocate_q <= 1'b0;
+      c1_write_q <= 1'b0;
     end else begin
       late_valid_q <= take;
+      late_allocate_q <= allocate;
+      c1_write_q <= c1_update;
     end
   end
 
   always_ff @(posedge clk) begin
     late_fresh_q <= take_fresh;
+    late_miss_q <= allocate_miss;
     late_entry_q <= take_entry;
     late_generation_q <= next_generation_q;
+    c1_write_restart_q <= restart;
+    c1_write_entry_q <= c1_entry;
+    c1_write_generation_q <= next_generation_q;
   end
 
   // Completion flags. A flag set by the completion ahead in the cycle of the
@@ -140,13 +155,15 @@ module mgd_flow_entries
         range_valid_q[late_entry_q] <= 1'b0;
         carry_ok_q[late_entry_q] <= 1'b0;
       end
-      if (allocate) begin
-        pending_q[allocate_entry] <= allocate_miss;
-        dirty_q[allocate_entry]   <= !allocate_miss;
+      if (late_allocate_q) begin
+        pending_q[late_entry_q] <= late_miss_q;
+        dirty_q[late_entry_q]   <= !late_miss_q;
+      end
+      if (late_valid_q && late_fresh_q) begin
+        dirty_q[late_entry_q] <= 1'b1;
       end
       if (take && take_fresh) begin
-        dirty_q[take_entry] <= 1'b1;
-        next_generation_q   <= next_generation_q + 1'b1;
+        next_generation_q <= next_generation_q + 1'b1;
       end
       if (take_fill) begin
         drop_flow_q[fill_entry] <= fill_record.drop_flow && !fill_error;
@@ -163,30 +180,32 @@ module mgd_flow_entries
       if (age_unmark) begin
         used_q[age_entry] <= 1'b0;
       end
-      if (c1_update) begin
-        used_q[c1_entry] <= 1'b1;
+      if (c1_write_q) begin
+        used_q[c1_write_entry_q] <= 1'b1;
       end
 
-      // C1 ownership
-      if (c1_update) begin
-        dirty_q[c1_entry] <= 1'b1;
-        last_valid_q[c1_entry] <= 1'b1;
-        untrusted_q[c1_entry] <= 1'b0;
-        if (restart) begin
-          drop_flow_q[c1_entry] <= 1'b0;
-          range_valid_q[c1_entry] <= 1'b0;
-          carry_ok_q[c1_entry] <= 1'b0;
-          next_generation_q <= next_generation_q + 1'b1;
+      // C1 ownership, a cycle after C1
+      if (c1_update && restart) begin
+        next_generation_q <= next_generation_q + 1'b1;
+      end
+      if (c1_write_q) begin
+        dirty_q[c1_write_entry_q] <= 1'b1;
+        last_valid_q[c1_write_entry_q] <= 1'b1;
+        untrusted_q[c1_write_entry_q] <= 1'b0;
+        if (c1_write_restart_q) begin
+          drop_flow_q[c1_write_entry_q] <= 1'b0;
+          range_valid_q[c1_write_entry_q] <= 1'b0;
+          carry_ok_q[c1_write_entry_q] <= 1'b0;
         end
-        in_flight_q[c1_entry] <= in_flight_q[c1_entry] + 1'b1 -
-            IN_FLIGHT_W'(notice_dec && notice_entry == c1_entry);
+        in_flight_q[c1_write_entry_q] <= in_flight_q[c1_write_entry_q] + 1'b1 -
+            IN_FLIGHT_W'(notice_dec && notice_entry == c1_write_entry_q);
       end
 
       // Side updates
-      if (notice_dec && !(c1_update && notice_entry == c1_entry)) begin
+      if (notice_dec && !(c1_write_q && notice_entry == c1_write_entry_q)) begin
         in_flight_q[notice_entry] <= in_flight_q[notice_entry] - 1'b1;
       end
-      if (notice_last && !(c1_update && notice_last_entry == c1_entry)) begin
+      if (notice_last && !(c1_write_q && notice_last_entry == c1_write_entry_q)) begin
         last_valid_q[notice_last_entry] <= 1'b0;
       end
       if (set_drop_flow) begin
@@ -211,8 +230,8 @@ module mgd_flow_entries
     if (take_fill) begin
       generation_q[fill_entry] <= fill_record.generation;
     end
-    if (c1_update && restart) begin
-      generation_q[c1_entry] <= next_generation_q;
+    if (c1_write_q && c1_write_restart_q) begin
+      generation_q[c1_write_entry_q] <= c1_write_generation_q;
     end
   end
 

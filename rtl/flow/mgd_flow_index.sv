@@ -307,12 +307,16 @@ module mgd_flow_index
     end
   end
 
-  // Pick tree, node n has children 2n and 2n+1
+  // Pick tree, node n has children 2n and 2n+1. Beside it, a second tree
+  // tells whether more than one candidate matches.
   logic [2*LEAVES-1:1] node_match;
+  logic [2*LEAVES-1:1] node_more;
   logic [2*LEAVES-1:1][FLOW_RECORD_W-1:0] node_record;
+  logic more;
 
   always_comb begin
     node_match  = '0;
+    node_more   = '0;
     node_record = '0;
     for (int leaf = 0; leaf < CANDIDATES; leaf++) begin
       node_match[LEAVES+leaf]  = candidate_match[leaf];
@@ -320,9 +324,12 @@ module mgd_flow_index
     end
     for (int node = LEAVES - 1; node >= 1; node--) begin
       node_match[node]  = node_match[2*node] || node_match[2*node+1];
+      node_more[node]   = node_more[2*node] || node_more[2*node+1] ||
+          (node_match[2*node] && node_match[2*node+1]);
       node_record[node] = node_match[2*node] ? node_record[2*node] : node_record[2*node+1];
     end
     found = node_match[1];
+    more = node_more[1];
     found_record = node_record[1];
   end
 
@@ -602,6 +609,7 @@ module mgd_flow_index
   always_comb begin
     i1_out_op = i1_op_q;
     i1_out_result.found = found;
+    i1_out_result.more = more;
     i1_out_result.record = found ? found_record : pool_head_q;
     i1_out_result.place = place;
     i1_out_result.place_right = place_right;

@@ -1,7 +1,10 @@
 // Parking of the context cache: lookups that wait for a miss sit in a RAM,
-// linked per miss in arrival order. Filled misses enter a drain queue, and
-// the list at its head replays into C0 one op at a time. A miss closes only
-// when its list is empty and no replay of it is on its way.
+// linked per miss in arrival order. A fill is taken from the DRAM side
+// together with the first lookup of its list, read from the RAM on the way,
+// and waits for C0 in a queue of two. Once C0 has taken the fill its miss
+// enters a drain queue, and the rest of its list replays into C0 one op at
+// a time. A miss closes only when its list is empty and no replay of it is
+// on its way.
 module mgd_flow_park
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
@@ -13,10 +16,20 @@ module mgd_flow_park
     input  logic    [ MISS_W-1:0] park_append_miss,
     input  parked_t               park_write_data,
     output logic                  park_free,
-    // Filled misses
+    // Fills from the DRAM side
+    input  logic                  dram_fill_valid,
+    input  logic                  dram_fill_error,
+    input  logic    [ MISS_W-1:0] dram_fill_miss,
+    input  logic    [ENTRY_W-1:0] dram_fill_entry,
+    input  flow_record_t          dram_fill_record,
+    output logic                  dram_fill_take,
+    // Fills with their first lookup, for C0
+    output logic                  fill_valid,
+    output logic                  fill_error,
+    output logic    [ENTRY_W-1:0] fill_entry,
+    output flow_record_t          fill_record,
+    output parked_t               fill_first,
     input  logic                  take_fill,
-    input  logic    [ MISS_W-1:0] fill_miss,
-    input  logic    [ENTRY_W-1:0] fill_entry,
     // Replays
     input  logic                  take_replay,
     output logic                  replay_valid_q,
@@ -56,6 +69,8 @@ module mgd_flow_park
   logic [PARK_W-1:0] list_tail_q[FLOW_MISSES];
   logic [FLOW_MISSES-1:0] list_busy_q;
   logic [PARK_W-1:0] park_free_slot;
+  logic list_pop;
+  logic [MISS_W-1:0] pop_miss;
 
   always_comb begin
     park_free = 1'b0;
@@ -83,8 +98,76 @@ module mgd_flow_park
       !replay_loading_q && (!replay_valid_q || take_replay);
   assign park_write = park_append;
   assign park_write_slot = park_free_slot;
-  assign park_read = replay_fetch;
-  assign park_read_slot = list_head_q[drain_miss];
+  assign park_read = list_pop;
+  assign park_read_slot = list_head_q[pop_miss];
+
+  // Fill queue. A fill is taken from the DRAM side only when the queue will
+  // have room for it in the cycle its first lookup comes out of the RAM,
+  // counted without this cycle's take to keep C0 off the DRAM handshake.
+  localparam int unsigned FILL_QUEUE = 2;
+
+  logic fill_fetch;
+  logic fill_load_q;
+  logic fill_load_error_q;
+  logic [MISS_W-1:0] fill_load_miss_q;
+  logic [ENTRY_W-1:0] fill_load_entry_q;
+  flow_record_t fill_load_record_q;
+  logic [1:0] fill_count_q;
+  logic fill_head_q;
+  logic fill_tail_q;
+  logic [FILL_QUEUE-1:0] fill_error_q;
+  logic [FILL_QUEUE-1:0][MISS_W-1:0] fill_miss_q;
+  logic [FILL_QUEUE-1:0][ENTRY_W-1:0] fill_entry_q;
+  flow_record_t fill_record_q[FILL_QUEUE];
+  parked_t fill_first_q[FILL_QUEUE];
+  logic [MISS_W-1:0] fill_miss;
+
+  assign fill_fetch = dram_fill_valid && !replay_fetch &&
+      (2'(fill_count_q) + 2'(fill_load_q) < 2'(FILL_QUEUE));
+  assign dram_fill_take = fill_fetch;
+  assign list_pop = replay_fetch || fill_fetch;
+  assign pop_miss = replay_fetch ? drain_miss : dram_fill_miss;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_load_q  <= 1'b0;
+      fill_count_q <= '0;
+      fill_head_q  <= 1'b0;
+      fill_tail_q  <= 1'b0;
+    end else begin
+      fill_load_q  <= fill_fetch;
+      fill_count_q <= fill_count_q + 2'(fill_load_q) - 2'(take_fill);
+      if (fill_load_q) begin
+        fill_tail_q <= !fill_tail_q;
+      end
+      if (take_fill) begin
+        fill_head_q <= !fill_head_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_fetch) begin
+      fill_load_error_q  <= dram_fill_error;
+      fill_load_miss_q   <= dram_fill_miss;
+      fill_load_entry_q  <= dram_fill_entry;
+      fill_load_record_q <= dram_fill_record;
+    end
+    if (fill_load_q) begin
+      fill_error_q[fill_tail_q] <= fill_load_error_q;
+      fill_miss_q[fill_tail_q] <= fill_load_miss_q;
+      fill_entry_q[fill_tail_q] <= fill_load_entry_q;
+      fill_record_q[fill_tail_q] <= fill_load_record_q;
+      fill_first_q[fill_tail_q] <= parked_t'(park_read_raw);
+    end
+  end
+
+  assign fill_valid  = fill_count_q != 0;
+  assign fill_error  = fill_error_q[fill_head_q];
+  assign fill_miss   = fill_miss_q[fill_head_q];
+  assign fill_entry  = fill_entry_q[fill_head_q];
+  assign fill_record = fill_record_q[fill_head_q];
+  assign fill_first  = fill_first_q[fill_head_q];
   assign drain_done = (drain_count_q != 0) && !list_busy_q[drain_miss] &&
       (replay_out_q == 0) && !(park_append && park_append_miss == drain_miss);
 
@@ -111,10 +194,6 @@ module mgd_flow_park
   end
 
   // Lists and drain queue
-  logic list_pop;
-
-  assign list_pop = replay_fetch;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       park_used_q   <= '0;
@@ -124,14 +203,14 @@ module mgd_flow_park
       drain_tail_q  <= '0;
     end else begin
       if (list_pop) begin
-        park_used_q[list_head_q[drain_miss]] <= 1'b0;
+        park_used_q[list_head_q[pop_miss]] <= 1'b0;
       end
       if (park_append) begin
         park_used_q[park_free_slot] <= 1'b1;
       end
-      if (list_pop && !(park_append && park_append_miss == drain_miss) &&
-          list_head_q[drain_miss] == list_tail_q[drain_miss]) begin
-        list_busy_q[drain_miss] <= 1'b0;
+      if (list_pop && !(park_append && park_append_miss == pop_miss) &&
+          list_head_q[pop_miss] == list_tail_q[pop_miss]) begin
+        list_busy_q[pop_miss] <= 1'b0;
       end
       if (park_append) begin
         list_busy_q[park_append_miss] <= 1'b1;
@@ -148,12 +227,12 @@ module mgd_flow_park
 
   always_ff @(posedge clk) begin
     if (list_pop) begin
-      list_head_q[drain_miss] <= park_next_q[list_head_q[drain_miss]];
+      list_head_q[pop_miss] <= park_next_q[list_head_q[pop_miss]];
     end
     if (park_append) begin
       if (!list_busy_q[park_append_miss] ||
-          (list_pop && drain_miss == park_append_miss &&
-           list_head_q[drain_miss] == list_tail_q[drain_miss])) begin
+          (list_pop && pop_miss == park_append_miss &&
+           list_head_q[pop_miss] == list_tail_q[pop_miss])) begin
         list_head_q[park_append_miss] <= park_free_slot;
       end else begin
         park_next_q[list_tail_q[park_append_miss]] <= park_free_slot;

@@ -110,6 +110,7 @@ package mgd_flow_pkg;
   // Index result that travels with the op to the cache stage
   typedef struct packed {
     logic found;
+    logic more;
     logic [FLOW_RECORD_W-1:0] record;
     place_e place;
     logic place_right;

@@ -33,14 +33,20 @@ module mgd_flow_tags
     input  logic      [      ENTRY_W-1:0]                  fill_entry,
     input  logic                                           drain_done,
     input  logic      [      ENTRY_W-1:0]                  drain_entry,
-    input  logic                                           c1_update,
-    input  logic      [      ENTRY_W-1:0]                  c1_entry,
+    input  logic                                           c1_write,
+    input  logic      [      ENTRY_W-1:0]                  c1_write_entry,
     input  logic                                           notice_dec,
     input  logic      [      ENTRY_W-1:0]                  notice_entry,
     input  logic                                           set_flag,
     input  logic      [      ENTRY_W-1:0]                  set_entry,
     input  logic                                           carry_write,
     input  logic      [      ENTRY_W-1:0]                  carry_write_entry,
+    // Late writes of C0 to the per-entry bits
+    input  logic                                           late_valid,
+    input  logic                                           late_fresh,
+    input  logic                                           late_allocate,
+    input  logic                                           late_miss,
+    input  logic      [      ENTRY_W-1:0]                  late_entry,
     // Per-entry state
     input  logic      [      ENTRIES-1:0]                  dirty_q,
     input  logic      [      ENTRIES-1:0]                  pending_q,
@@ -222,9 +228,9 @@ module mgd_flow_tags
     logic [ENTRY_W-1:0] drain_entry;
     logic age_free;
     logic [ENTRY_W-1:0] age_entry;
-    logic c1_update;
+    logic c1_write;
     logic c1_idle_after;
-    logic [ENTRY_W-1:0] c1_entry;
+    logic [ENTRY_W-1:0] c1_write_entry;
     logic notice;
     logic notice_idle_after;
     logic [ENTRY_W-1:0] notice_entry;
@@ -250,9 +256,10 @@ module mgd_flow_tags
         drain_entry: drain_entry,
         age_free: age_free,
         age_entry: age_entry,
-        c1_update: c1_update,
-        c1_idle_after: in_flight_q[c1_entry] == 0 && notice_dec && notice_entry == c1_entry,
-        c1_entry: c1_entry,
+        c1_write: c1_write,
+        c1_idle_after: in_flight_q[c1_write_entry] == 0 && notice_dec &&
+            notice_entry == c1_write_entry,
+        c1_write_entry: c1_write_entry,
         notice: notice_dec,
         notice_idle_after: in_flight_q[notice_entry] == 1,
         notice_entry: notice_entry,
@@ -288,7 +295,7 @@ module mgd_flow_tags
       if (update.age_free && update.age_entry == entry) begin
         next.valid[way] = 1'b0;
       end
-      if (update.c1_update && update.c1_entry == entry) begin
+      if (update.c1_write && update.c1_write_entry == entry) begin
         next.dirty[way] = 1'b1;
         next.idle[way]  = update.c1_idle_after;
       end else if (update.notice && update.notice_entry == entry) begin
@@ -320,7 +327,9 @@ module mgd_flow_tags
       !(read_valid_q && tag_read_set_q[READ_TAG_STAGE] == stay_set);
   assign tag_read_set[READ_TAG_STAGE] = head_reread ? stay_set : in_next_set;
 
-  // The per-entry bits are read by the registered set number
+  // The per-entry bits are read by the registered set number. C0's own
+  // allocation reaches the flops a cycle after the head register took it,
+  // so it is forwarded here.
   always_comb begin
     for (int way = 0; way < FLOW_WAYS; way++) begin
       logic [ENTRY_W-1:0] entry;
@@ -330,6 +339,13 @@ module mgd_flow_tags
       read_ways.dirty[way] = dirty_q[entry];
       read_ways.pending[way] = pending_q[entry];
       read_ways.idle[way] = in_flight_q[entry] == 0;
+      if (late_allocate && late_entry == entry) begin
+        read_ways.dirty[way]   = !late_miss;
+        read_ways.pending[way] = late_miss;
+      end
+      if (late_valid && late_fresh && late_entry == entry) begin
+        read_ways.dirty[way] = 1'b1;
+      end
     end
   end
 
