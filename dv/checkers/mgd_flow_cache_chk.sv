@@ -13,6 +13,13 @@ module mgd_flow_cache_chk
     input tag_row_t                                 age_row,
     input logic      [ENTRIES-1:0]                  pending_q,
     input logic      [ENTRIES-1:0][IN_FLIGHT_W-1:0] in_flight_q,
+    input logic                                     c1_owns,
+    input logic      [ENTRY_W-1:0]                  c1_entry,
+    input logic                                     c1_write,
+    input logic      [ENTRY_W-1:0]                  c1_write_entry,
+    input logic                                     take_fill,
+    input logic      [ENTRY_W-1:0]                  fill_entry,
+    input logic      [ENTRY_W-1:0]                  fill_first_entry,
     input logic                                     rematch_push,
     input logic                                     held,
     input logic      [        1:0]                  rematch_reject_count,
@@ -25,27 +32,40 @@ module mgd_flow_cache_chk
     input logic                                     out_overload,
     input logic                                     overload_active,
     input logic                                     miss_alloc,
+    input logic                                     more_candidates,
     input logic                                     new_flow
 );
 
-  // An entry with packets in flight or an open miss is never given away
+  // An entry with packets in flight or an open miss is never given away. The
+  // in-flight flops take C1's count a cycle late, so the entry of the op in
+  // C1 and of the write behind it count as owned.
+  function automatic logic owned(input logic [ENTRY_W-1:0] entry);
+    return in_flight_q[entry] != 0 || (c1_owns && c1_entry == entry) ||
+        (c1_write && c1_write_entry == entry);
+  endfunction
+
   a_no_evict_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
-      evict && head_q.valid[victim_entry[1:0]] |-> in_flight_q[victim_entry] == 0 &&
+      evict && head_q.valid[victim_entry[1:0]] |-> !owned(victim_entry) &&
       !pending_q[victim_entry]);
   a_age_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      age_free |-> age_row[age_entry[1:0]].valid && in_flight_q[age_entry] == 0 &&
-      !pending_q[age_entry]);
+      age_free |-> age_row[age_entry[1:0]].valid && !owned(age_entry) && !pending_q[age_entry]);
   a_takeover_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      takeover |-> in_flight_q[hit_entry] == 0 && !pending_q[hit_entry]);
+      takeover |-> !owned(hit_entry) && !pending_q[hit_entry]);
 
-  // While overloaded no miss is opened and no new flow takes a way, and a
-  // packet that leaves with the overload fate is untracked
+  // A fill enters C0 with the first lookup parked on its own entry
+  a_fill_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_fill |-> fill_first_entry == fill_entry);
+
+  // While overloaded no new flow takes a way and a miss is opened only on a
+  // candidate with more behind it, and a packet that leaves with the
+  // overload fate is untracked
   a_overload_no_miss :
   assert property (@(posedge clk) disable iff (!rst_n)
-      overload_active |-> !miss_alloc && !new_flow);
+      overload_active |-> (!miss_alloc || more_candidates) && !new_flow);
   a_overload_untracked :
   assert property (@(posedge clk) disable iff (!rst_n) out_push && out_overload |-> !out_tracked);
 
@@ -83,6 +103,13 @@ bind mgd_flow_cache mgd_flow_cache_chk u_flow_cache_chk (
     .age_row(age_row),
     .pending_q(pending_q),
     .in_flight_q(in_flight_q),
+    .c1_owns(c1_valid_q && (c1_kind_q == KIND_HIT || c1_kind_q == KIND_INSTALL)),
+    .c1_entry(c1_entry_q),
+    .c1_write(c1_write_q),
+    .c1_write_entry(c1_write_entry_q),
+    .take_fill(take_fill),
+    .fill_entry(park_fill_entry),
+    .fill_first_entry(park_fill_first.entry),
     .rematch_push(rematch_push),
     .held(c1_held),
     .rematch_reject_count(rematch_op.reject_count),
@@ -95,5 +122,6 @@ bind mgd_flow_cache mgd_flow_cache_chk u_flow_cache_chk (
     .out_overload(out_desc.overload),
     .overload_active(overload_active),
     .miss_alloc(miss_alloc),
+    .more_candidates(in_result.more),
     .new_flow(in_take && (decision == ACT_INSTALL || decision == ACT_TAKEOVER))
 );

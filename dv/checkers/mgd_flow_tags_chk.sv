@@ -17,8 +17,13 @@ module mgd_flow_tags_chk
     input logic      [   ENTRIES-1:0][IN_FLIGHT_W-1:0] in_flight_q,
     input logic                                        notice_dec,
     input logic      [   ENTRY_W-1:0]                  notice_entry,
-    input logic                                        c1_update,
-    input logic      [   ENTRY_W-1:0]                  c1_entry,
+    input logic                                        c1_write,
+    input logic      [   ENTRY_W-1:0]                  c1_write_entry,
+    input logic                                        late_valid,
+    input logic                                        late_fresh,
+    input logic                                        late_allocate,
+    input logic                                        late_miss,
+    input logic      [   ENTRY_W-1:0]                  late_entry,
     input logic                                        in_valid,
     input logic                                        allocate,
     input logic                                        age_free
@@ -70,13 +75,28 @@ module mgd_flow_tags_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (allocate |-> in_valid) and (age_free |-> !in_valid));
 
-  // The head register equals the rows and flops of its set in every cycle
+  // The head register equals the rows and flops of its set in every cycle,
+  // with C0's allocation of the cycle before, which the flops take a cycle
+  // late
+  logic [ENTRIES-1:0] pending_now;
+  logic [ENTRIES-1:0] dirty_now;
+
+  always_comb begin
+    pending_now = pending_q;
+    dirty_now   = dirty_q;
+    if (late_allocate) begin
+      pending_now[late_entry] = late_miss;
+      dirty_now[late_entry]   = !late_miss;
+    end
+    if (late_valid && late_fresh) dirty_now[late_entry] = 1'b1;
+  end
+
   for (genvar way = 0; way < FLOW_WAYS; way++) begin : g_copy
     a_copy_exact :
     assert property (@(posedge clk) disable iff (!rst_n)
         tag_valid_q |-> head_q.valid[way] == valid_q[{tag_set_q, 2'(way)}] &&
-        head_q.pending[way] == pending_q[{tag_set_q, 2'(way)}] &&
-        head_q.dirty[way] == dirty_q[{tag_set_q, 2'(way)}] &&
+        head_q.pending[way] == pending_now[{tag_set_q, 2'(way)}] &&
+        head_q.dirty[way] == dirty_now[{tag_set_q, 2'(way)}] &&
         head_q.idle[way] == (in_flight_q[{tag_set_q, 2'(way)}] == 0) &&
         (!head_q.valid[way] || head_q.tag[way] == tag_q[{tag_set_q, 2'(way)}]));
   end
@@ -114,7 +134,7 @@ module mgd_flow_tags_chk
   a_notice_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
       notice_dec |-> valid_q[notice_entry] &&
-      (in_flight_q[notice_entry] != 0 || (c1_update && c1_entry == notice_entry)));
+      (in_flight_q[notice_entry] != 0 || (c1_write && c1_write_entry == notice_entry)));
 
   c_clear_done :
   cover property (@(posedge clk) disable iff (!rst_n) ready && !ready_q);
@@ -136,8 +156,13 @@ bind mgd_flow_tags mgd_flow_tags_chk u_flow_tags_chk (
     .in_flight_q(in_flight_q),
     .notice_dec(notice_dec),
     .notice_entry(notice_entry),
-    .c1_update(c1_update),
-    .c1_entry(c1_entry),
+    .c1_write(c1_write),
+    .c1_write_entry(c1_write_entry),
+    .late_valid(late_valid),
+    .late_fresh(late_fresh),
+    .late_allocate(late_allocate),
+    .late_miss(late_miss),
+    .late_entry(late_entry),
     .in_valid(in_valid),
     .allocate(allocate),
     .age_free(age_free)

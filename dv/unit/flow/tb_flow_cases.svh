@@ -571,7 +571,7 @@ always @(posedge clk) begin
       notice_cycle_before++;
     end
     if (dut.u_cache.take_fill && dut.u_cache.in_valid && dut.u_cache.in_result.found &&
-        dut.u_cache.in_result.record[FLOW_SET_W-1:0] == dut.u_cache.fill_entry[FLOW_SET_W+1:2]) begin
+        dut.u_cache.in_result.record[FLOW_SET_W-1:0] == dut.u_cache.park_fill_entry[FLOW_SET_W+1:2]) begin
       fill_beside_lookup++;
     end
     if (dut.u_cache.in_valid && !dut.u_cache.in_result.found &&
@@ -1533,6 +1533,150 @@ task automatic case_stale_restart();
   if (counts[CNT_FLOW_STALE_RESTART] != FLOWS) fail("a record answered OKAY restarted its flow");
 endtask
 
+// Established flows whose records are all in DRAM, looked up in random order
+// as fast as the tracker takes minimum-size packets, so nearly every lookup
+// misses. With the DRAM model at 60 cycles the tracker must keep one packet
+// every 2.69 cycles (148.8 Mpps), which needs 23 misses in flight.
+int misses_open_peak;
+bit watch_misses;
+
+always @(posedge clk) begin
+  if (watch_misses && int'(dut.misses_open) > misses_open_peak) begin
+    misses_open_peak <= int'(dut.misses_open);
+  end
+end
+
+task automatic case_miss_rate(int flows, int count);
+  longint misses;
+  longint joins;
+  int cached;
+  real rate;
+  for (int flow = 0; flow < flows; flow++) void'(add_next(flow, 18));
+  wait_done(1_000_000);
+  // Two passes of the aging sweep write back and free every entry
+  stopped = 1;
+  repeat (2 * mgd_flow_pkg::AGE_STEP_CYCLES * FLOW_SETS * FLOW_WAYS + 2000) @(posedge clk);
+  stopped = 0;
+  last_progress = tb_cycle;
+  cached = $countones(dut.u_cache.u_tags.u_flow_tags_chk.valid_q);
+  if (cached != 0) fail($sformatf("%0d entries still cached before the random lookups", cached));
+  misses = counts[CNT_FLOW_MISSES];
+  joins = counts[CNT_FLOW_JOINS];
+  first_send_cycle = -1;
+  misses_open_peak = 0;
+  watch_misses = 1;
+  for (int index = 0; index < count; index++) void'(add_next($urandom_range(flows - 1), 18));
+  wait_done(1_000_000);
+  watch_misses = 0;
+  rate = real'(last_out_cycle - first_send_cycle) / real'(count);
+  misses = counts[CNT_FLOW_MISSES] - misses;
+  joins = counts[CNT_FLOW_JOINS] - joins;
+  $display("%0d lookups over %0d flows in DRAM: %0.2f cycles per packet, %0d misses, %0d joins, %0d misses in flight at the peak",
+           count, flows, rate, misses, joins, misses_open_peak);
+  if (misses < longint'(count) * 3 / 4) fail("most lookups did not miss");
+  if (rate > 2.69) fail($sformatf("%0.2f cycles per packet, 148.8 Mpps needs 2.69", rate));
+  if (misses_open_peak < 23) fail($sformatf("%0d misses in flight at the peak, 148.8 Mpps needs 23",
+                                            misses_open_peak));
+endtask
+
+// Flow F is cached with a packet in scan whose verdict is drop-flow, and its
+// first candidate is flow X's record, idle and no longer cached, with F's
+// fingerprint. Past the overload threshold F's next packet must read X's
+// record, go back and find its own, so it leaves behind the packet in scan
+// and is dropped by the flag, fail-open and fail-closed alike.
+task automatic case_overload_candidate();
+  int first[$];
+  int second[$];
+  int held[$];
+  int used_rows[int];
+  int used_keys[int];
+  int fillers;
+  longint limit;
+  find_false_pairs(2, first, second);
+  if (first.size() < 2) fail("too few fingerprint pairs found");
+  foreach (first[index]) begin
+    flow_place_t place;
+    void'(add_next(first[index], 30));
+    wait_done();
+    void'(add_next(second[index], 30));
+    wait_done();
+    place = flow_place(first[index]);
+    used_rows[place.left] = 1;
+    place = flow_place(second[index]);
+    used_rows[place.left] = 1;
+    used_rows[place.right] = 1;
+  end
+  foreach (second[index]) held.push_back(add_next(second[index], 30, ACTION_DROP_FLOW, 1));
+  // Fillers that meet no false match push the first flows out of the cache
+  fillers = 0;
+  for (int flow = 3_000_000; fillers < 1400; flow++) begin
+    flow_place_t place;
+    int key;
+    place = flow_place(flow);
+    key = place.left * (1 << FLOW_FINGERPRINT_W) + place.fingerprint;
+    if (used_rows.exists(place.left) || used_rows.exists(place.right) || used_keys.exists(key)) begin
+      continue;
+    end
+    used_keys[key] = 1;
+    void'(add_next(flow, 10));
+    fillers++;
+  end
+  limit = tb_cycle + 400_000;
+  while ((send_queue.size() > 0 || finished < sent - held.size()) && tb_cycle < limit) begin
+    @(posedge clk);
+  end
+  foreach (first[index]) begin
+    if (record_cached(flow_record(first[index]))) fail("the first flow of a pair is still cached");
+    if (!record_cached(flow_record(second[index]))) fail("a flow with a packet in scan left the cache");
+  end
+  for (int index = 0; index < 2; index++) begin
+    overload_active <= 1'b1;
+    fail_closed <= 1'(index);
+    repeat (2) @(posedge clk);
+    void'(add_next(second[index], 30));
+    void'(add_next(second[index], 30));
+    repeat (400) @(posedge clk);
+    release_held(held[index]);
+    limit = tb_cycle + 100_000;
+    while ((send_queue.size() > 0 || finished < sent - (1 - index)) && tb_cycle < limit) begin
+      @(posedge clk);
+    end
+    overload_active <= 1'b0;
+    fail_closed <= 1'b0;
+    repeat (2) @(posedge clk);
+  end
+  wait_done();
+  if (counts[CNT_FLOW_OVERLOAD_FORWARD] != 0 || counts[CNT_FLOW_OVERLOAD_DROP] != 0) begin
+    fail("a packet of a cached flow took the overload policy");
+  end
+endtask
+
+// Allocations and release notices of the same way number in different sets
+// in one cycle, over a long random run with notices as early as the side
+// path allows and the victim assertion on
+int way_race_seen;
+
+always @(posedge clk) begin
+  if (watch_races && dut.u_cache.c0_allocate && dut.u_cache.notice_dec &&
+      dut.u_cache.notice_entry[1:0] == dut.u_cache.c0_victim_entry[1:0] &&
+      dut.u_cache.notice_entry[mgd_flow_pkg::ENTRY_W-1:2] !=
+      dut.u_cache.c0_victim_entry[mgd_flow_pkg::ENTRY_W-1:2]) begin
+    way_race_seen++;
+  end
+end
+
+task automatic case_way_race();
+  notice_delay = 0;
+  scan_cycles = 2;
+  watch_races = 1;
+  case_random(3000, 150000, 0);
+  watch_races = 0;
+  check_in_flight_zero();
+  check_misses_closed();
+  $display("allocation beside a notice of the same way in another set %0d times", way_race_seen);
+  if (way_race_seen < 100) fail("too few allocations met a notice of their way number");
+endtask
+
 task automatic run_case(string name);
   desc_percent = 100;
   ready_percent = 100;
@@ -1581,6 +1725,12 @@ task automatic run_case(string name);
     "sweep_race": case_sweep_race();
     "sweep_wait": case_sweep_wait();
     "sweep_reset": case_sweep_reset();
+    "miss_rate": case_miss_rate(7000, 8192);
+    "overload_candidate": case_overload_candidate();
+    "way_race": begin
+      ready_percent = 90;
+      case_way_race();
+    end
     "random": begin
       desc_percent = 70;
       ready_percent = 80;
