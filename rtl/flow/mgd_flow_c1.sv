@@ -99,6 +99,22 @@ module mgd_flow_c1
   logic c1_shed_q;
   logic c1_shed_drop_q;
 
+  // The end of the packet's sequence range is summed on the way into C1, to
+  // keep the adder off the TCP case table
+  /* verilator lint_off UNUSEDSIGNAL */  // sequence, length and flags only
+  flow_op_t capture_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [31:0] c1_seq_end_q;
+  logic [31:0] c1_seq_end_syn_q;
+
+  assign capture_op = (take_fill || take_replay) ? replay_op : in_op;
+
+  always_ff @(posedge clk) begin
+    c1_seq_end_q <= capture_op.desc.tcp_seq + 32'(capture_op.desc.payload_len);
+    c1_seq_end_syn_q <= capture_op.desc.tcp_seq + 32'(capture_op.desc.payload_len) +
+        32'(capture_op.desc.tcp_flags[1]);
+  end
+
   // Release notice stage of the last-packet check
   logic notice_last_q;
   pkt_id_t notice_last_id_q;
@@ -350,7 +366,7 @@ module mgd_flow_c1
   assign is_tcp = c1_op_q.desc.pkt_class == CLASS_TCP;
   assign syn = c1_op_q.desc.tcp_flags[1];
   assign seq = c1_op_q.desc.tcp_seq;
-  assign seq_end = seq + 32'(c1_op_q.desc.payload_len);
+  assign seq_end = c1_seq_end_q;
   // The generation of the C1 entry comes from the ways captured in C0, so the
   // packet table write needs no read of the whole array. An install takes
   // the generation it was given in C0, and a restart in either of the two
@@ -393,7 +409,7 @@ module mgd_flow_c1
       if (syn || tcp_next.tcp_state == 2'd0) begin
         tcp_case = TCP_CASE_INIT;
         tcp_next.tcp_state = 2'd1;
-        tcp_next.expected = seq_end + 32'(syn);
+        tcp_next.expected = c1_seq_end_syn_q;
       end else if (seq == c1_tcp.expected) begin
         tcp_case = TCP_CASE_IN_ORDER;
         tcp_next.expected = seq_end;
@@ -413,16 +429,20 @@ module mgd_flow_c1
       !(notice_dec && notice_entry == c1_entry_q && notice_id == c1_last) &&
       !(notice_last && notice_last_entry_q == c1_entry_q);
 
-  // Lookup array write
+  // Lookup array write. A fill's own outcome is decided from registers (the
+  // key from DRAM against the packet's), so the data select does not wait
+  // for the key compare of a hit.
+  logic fill_keeps_record;
+
+  assign fill_keeps_record = c1_fill_q &&
+      (c1_held || (c1_fill_key_q != c1_op_q.key && !c1_fill_error_q));
+
   always_comb begin
-    l_write = 1'b0;
+    l_write = c1_update || (c1_valid_q && c1_fill_q);
     l_write_entry = c1_entry_q;
     l_write_key = c1_op_q.key;
     l_write_tcp = tcp_next;
-    if (c1_update) begin
-      l_write = 1'b1;
-    end else if (c1_valid_q && c1_fill_q) begin
-      l_write = 1'b1;
+    if (fill_keeps_record) begin
       l_write_key = c1_fill_key_q;
       l_write_tcp = c1_fill_tcp_q;
     end

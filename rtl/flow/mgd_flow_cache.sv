@@ -251,8 +251,7 @@ module mgd_flow_cache
 
   // Second copies of the carry and range arrays, read only for write-backs.
   // With one copy a dirty eviction needed both read ports in C0's cycle and
-  // waited out every carry request and completion of the side path, which at
-  // 148.8 Mpps of misses took more C0 cycles than the misses themselves.
+  // waited out every carry request and completion of the side path.
   logic victim_read;
   logic [ENTRY_W-1:0] victim_read_entry;
   logic [CARRY_W-1:0] victim_carry_raw;
@@ -484,7 +483,9 @@ module mgd_flow_cache
   assign miss_alloc_record = c0_record;
   assign miss_alloc_entry = c0_victim_entry;
   assign writeback_reserve = eviction || age_writeback;
-  assign writeback_record = age_writeback ? record_of(
+  // An eviction needs an op in I2 and the aging sweep steps only without one,
+  // so the op picks the record, as it picks the tag row's write address
+  assign writeback_record = !in_valid ? record_of(
       age_entry_q[ENTRY_W-1:2], age_row[age_entry_q[1:0]].tag
   ) : record_of(
       c0_set, head_q.tag[c0_victim_way]
@@ -900,7 +901,9 @@ module mgd_flow_cache
     count_pulse[CNT_FLOW_SET_FULL] = set_full && !set_full_counted_q && !take_fill && !take_replay;
     count_pulse[CNT_FLOW_WRITEBACKS] = eviction || age_writeback;
     count_pulse[CNT_FLOW_AGED] = age_free;
-    count_pulse[CNT_FLOW_READ_ERRORS] = take_fill && park_fill_error;
+    // Counted as the record leaves the DRAM side, in the cycle the tracker
+    // tells a stale record from a read error
+    count_pulse[CNT_FLOW_READ_ERRORS] = fill_take && fill_error;
   end
 
 endmodule

@@ -88,6 +88,18 @@ module mgd_flow_dram
     end
   end
 
+  // The table base is a static setting, registered so that the address adders
+  // start at flops
+  logic [DRAM_ADDR_W-1:0] table_base_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_base_q <= '0;
+    end else begin
+      table_base_q <= table_base;
+    end
+  end
+
   assign read_data_take = dram_rvalid && response_ready_q;
   assign write_response_take = dram_bvalid && response_ready_q;
   assign write_error = write_response_take && dram_bresp != 2'b00;
@@ -234,7 +246,7 @@ module mgd_flow_dram
       reserve_record_q <= writeback_record;
     end
     if (reserve_q) begin
-      write_address_q[reserve_slot_q] <= record_address(table_base, reserve_record_q);
+      write_address_q[reserve_slot_q] <= record_address(table_base_q, reserve_record_q);
     end
   end
 
@@ -395,7 +407,7 @@ module mgd_flow_dram
   logic [DRAM_ADDR_W-1:0] miss_address_q[SLOTS];
   logic [DRAM_ADDR_W-1:0] read_address;
 
-  assign alloc_address = record_address(table_base, alloc_record_q);
+  assign alloc_address = record_address(table_base_q, alloc_record_q);
   assign read_address = (alloc_q && read_index == alloc_miss_q) ? alloc_address
       : miss_address_q[read_index];
 

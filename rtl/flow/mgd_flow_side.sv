@@ -159,8 +159,7 @@ module mgd_flow_side
   packet_entry_t packet_2_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic tracked_2_q;
-  logic range_last_valid_q;
-  logic [ENTRY_W-1:0] range_last_entry_q;
+  logic range_forward_q;
   flow_range_t range_last_q;
 
   assign completion_take = completion_valid && completion_ready;
@@ -174,11 +173,11 @@ module mgd_flow_side
     if (!rst_n) begin
       completion_1_q <= 1'b0;
       completion_2_q <= 1'b0;
-      range_last_valid_q <= 1'b0;
+      range_forward_q <= 1'b0;
     end else begin
       completion_1_q <= completion_take;
       completion_2_q <= completion_1_q;
-      range_last_valid_q <= set_range;
+      range_forward_q <= set_range && set_entry == range_read_entry;
     end
   end
 
@@ -187,7 +186,6 @@ module mgd_flow_side
     completion_2_q_data <= completion_1_q_data;
     packet_2_q <= table_data[1];
     tracked_2_q <= range_read;
-    range_last_entry_q <= set_entry;
     range_last_q <= set_range_data;
   end
 
@@ -198,8 +196,9 @@ module mgd_flow_side
   logic overlap;
 
   assign completion_entry = entry_of(packet_2_q.record[FLOW_SET_W-1:0], packet_2_q.way);
-  assign range_now = (range_last_valid_q && range_last_entry_q == completion_entry) ?
-      range_last_q : range_read_data;
+  // A range set by the completion ahead is forwarded, with the entry compare
+  // made a stage early against the range read
+  assign range_now = range_forward_q ? range_last_q : range_read_data;
   assign stale = tracked_2_q && completion_generation != packet_2_q.generation;
   assign live = completion_2_q && tracked_2_q && !stale;
   assign verdict_drop = completion_2_q_data.action == ACTION_DROP ||
