@@ -605,7 +605,8 @@ task automatic case_drain_backlog();
   longint misses;
   longint joins;
   // Flows pushed out of the cache, two packets each with the output held, so every miss is
-  // filled with a joined lookup waiting and the drain queue fills up
+  // filled with a joined lookup waiting and all 32 filled misses wait for the cache stage,
+  // which takes a fill only with room for its first lookup's result
   for (int flow = 0; flow < 2048; flow++) void'(add_next(flow, 10));
   wait_done();
   for (int flow = 0; flow < 2048 && chosen.size() < FLOW_MISSES + 8; flow++) begin
@@ -621,8 +622,12 @@ task automatic case_drain_backlog();
   end
   peak = 0;
   repeat (3000) begin
+    int waiting;
     @(posedge clk);
-    if (int'(dut.u_cache.u_park.drain_count_q) > peak) peak = int'(dut.u_cache.u_park.drain_count_q);
+    waiting = int'(dut.u_dram.fill_count_q) + int'(dut.u_dram.fill_loaded_q) +
+        int'(dut.u_dram.fill_valid_q) + int'(dut.u_cache.u_park.fill_load_q) +
+        int'(dut.u_cache.u_park.fill_count_q) + int'(dut.u_cache.u_park.drain_count_q);
+    if (waiting > peak) peak = waiting;
   end
   if (peak != FLOW_MISSES) fail($sformatf("%0d filled misses waited at most, expected %0d", peak,
                                           FLOW_MISSES));
