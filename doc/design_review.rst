@@ -76,7 +76,7 @@ responses.
      - high
      - 1R1W arrays with at most two reads and two writes per packet,
        ownership fields in a register file.
-     - ``flow_new_flows`` (4,096 new flows at 1.97 cycles a packet), ``top_flow_new_4096`` (4,096 new flows at 148.8 Mpps, ten slices), ``top_flow_eight_flows``
+     - ``flow_new_flows`` (4,096 new flows at 1.88 cycles a packet), ``top_flow_new_4096`` (4,096 new flows at 148.8 Mpps, ten slices), ``top_flow_eight_flows``
    * - DR-07
      - Early binding with flow affinity left two jumbo flows on one engine
        at 129% load while others idled, and a full engine queue blocked the

@@ -464,7 +464,7 @@ split across these arrays:
        drop-flow, dropped range valid, carry written, read error,
        generation, use mark
      - tag stage (by registered set), C1, side path
-     - C0, C1, side path
+     - C0 and C1 a cycle late from registers, fills, side path
    * - Last packet
      - two 1R1W RAMs, 21 bits
      - packet ID of the flow's last packet
@@ -476,15 +476,24 @@ split across these arrays:
      - C0 (for C1), eviction
      - C1
    * - Carry array
-     - 1R1W RAM
+     - two 1R1W RAMs with the same writes
      - carry
-     - carry read, eviction
+     - carry read (first copy), write-back of an eviction or the aging
+       sweep (second copy)
      - carry write, fill
    * - Range array
-     - 1R1W RAM
+     - two 1R1W RAMs with the same writes
      - dropped range start and length
-     - completion, eviction
+     - completion (first copy), write-back (second copy)
      - completion, fill
+
+The carry and range arrays are kept twice. The side path reads one copy and
+the write-backs read the other, so a dirty eviction never waits for a port.
+With one copy an eviction needed both read ports in C0's cycle and lost it
+to every carry request and completion. On the RTL with one copy
+``flow_miss_rate`` measured 2.81 cycles a packet, and 2.40 with two. A fill
+still writes both copies in its C0 cycle, so it waits out the side path's
+carry and range writes.
 
 The valid bits and tags of a set sit in one row of RAM, with no reset. Each
 way of the row is a RAM of its own, and the four share the read address, so
@@ -500,8 +509,36 @@ The rest of the entry state, about 30 bits for each of the 4,096 entries,
 stays in flops, because C1 and the side path update it by entry number in
 the same cycle as other writers. The miss decision reads the dirty, miss
 and in-flight bits of a set only through the tag stage register, which
-takes them by a registered set number (see `Lookup pipeline`_). The last
-packet is read at one entry a cycle by C1 and at one by
+takes them by a registered set number (see `Lookup pipeline`_).
+
+No entry flop is written by an entry number that is decoded in the cycle of
+the decision that produces it. C0 keeps the entry it takes, with its
+allocation (miss or install) and fresh flags, in a late register, and the
+flops take the miss bit, the dirty bit, the cleared flags and the generation
+from that register a cycle later. C1 does the same with its ownership
+write: the in-flight count, the dirty, last-packet, read-error and use
+bits, and on a restart the flags and the new generation, reach the flops a
+cycle after C1 from a register of the entry, the restart and the
+generation. Every reader forwards the late writes:
+
+* The tag stage forwards C0's late allocation into the row it reads by set
+  number, because its own registers took the allocation in C0's cycle.
+  C1's late write is applied to all three registers in the cycle the flops
+  take it, like any other update.
+* C0 never picks the entry of the late C1 write as a victim, nor takes it
+  over, and neither does the aging sweep, because the head register does
+  not yet count its packet.
+* C1 forwards the late write into its reads of the in-flight count, the
+  last-packet bit and the read-error bit, and the generation of a restart
+  from either of the two cycles before.
+* A release notice that meets the late write of its entry decrements the
+  count in the same update.
+
+A fill writes its generation and flags in C0's cycle from the fill queue
+register, and C1 takes them for the fill's first lookup from the record
+itself.
+
+The last packet is read at one entry a cycle by C1 and at one by
 release notices, so it sits in two copies of a 1R1W RAM that take the same
 writes. C1's copy is read in C0 with the entry that goes into C1, and a write
 from the cycle before is forwarded. A release notice reads its copy when it
@@ -519,9 +556,11 @@ and C1. I1 moves on when an I2 slot is free, so the cache stage's decision
 never reaches back into the index pipeline. C0 takes one op per cycle from
 three lanes, in this priority:
 
-1. A fill, when its record has arrived from DRAM. It writes the carry and
-   range arrays and the entry state, and C1 writes the lookup array.
-2. A replay of a packet that joined a miss, after that miss has been filled.
+1. A fill, when its record has arrived from DRAM, with the first packet
+   parked on its miss. It writes the carry and range arrays and the entry
+   state, and in C1 the packet is checked against the record from DRAM and
+   the lookup array is written once, with the packet's update.
+2. A replay of a later packet that joined the miss, after the fill.
 3. The op in I2.
 
 Every tag, miss and ownership decision is made in C0. For the op from I2 it
@@ -543,8 +582,11 @@ same cycle. The tag stage works as follows:
    row when the read port moves on.
 
 Every register takes the updates that the flops and rows take at the same
-edge (C0 allocation, C1, fills, drained misses, the aging sweep, release
-notices and side-path flag writes), so it is exact in every cycle. An op
+edge (C1's late write, fills, drained misses, the aging sweep, release
+notices and side-path flag writes), so it is exact in every cycle. C0's
+allocation is the one exception: the registers take it at C0's edge and the
+flops a cycle later, and the read by set number forwards it (see `Context
+cache`_). An op
 whose set is in no register, such as the first op after I2 ran empty, waits
 a cycle. When the head's set changes while it waits, as a displacement
 moves on to the next entry, the head takes the read port for its own set.
@@ -567,15 +609,16 @@ that the second one uses. For the op from I2 the outcomes are:
    * - New flow
      - a way is taken and the record is installed without a DRAM read
        (``FLOW_NEW``), and the index is written
-   * - Candidate not cached, or new flow, while the buffer is overloaded
+   * - Last candidate not cached, or new flow, while the buffer is
+       overloaded
      - no way is taken and the packet leaves untracked (see `Overload`_)
    * - No way free, no miss entry, no parking slot or no free entry in the
        pending-write table
      - the op waits in I2 (``FLOW_SET_FULL`` once per op when no way is free)
 
 A way is free when it is invalid, or idle (no packets in flight, no open
-miss and not held by the op in C1). Invalid ways are taken first, then clean
-idle ones, then dirty idle ones. A dirty victim is read out of the three
+miss, and not held by the op in C1 or by C1's late write). Invalid ways
+are taken first, then clean idle ones, then dirty idle ones. A dirty victim is read out of the three
 arrays in C0 and written back from C1 (``FLOW_WRITEBACKS``).
 
 C1 compares the stored key with the packet's. A mismatch sends the packet back
@@ -598,11 +641,21 @@ Misses
 
 Up to 32 misses are outstanding, one miss entry and AXI read ID each, and
 DRAM may return them in any order. Parked packets sit in a 64-slot parking
-RAM, linked per miss in arrival order. Filled misses drain one at a time:
-their packets replay into C0 in order, and a packet that reaches C0 while the
-miss is still open joins the end of the list. The miss closes, and the way's
-miss bit clears, only when the list is empty and no replay is on its way. A
-packet of the flow that comes later therefore hits after every replay.
+RAM, linked per miss in arrival order. When a record arrives, the parking
+RAM is read at the head of its miss's list on the way to C0, and the fill
+waits for C0 with that first packet in a queue of two. A fill is taken from
+the DRAM side only while the queue will have room for it a cycle later, so
+the queue never refuses the RAM's data. The fill and its first packet then
+take one C0 cycle together, so a miss costs two C0 cycles in all (the
+lookup that opens it and the fill), and the C0 load at 148.8 Mpps with
+every packet missing is 74%.
+
+Filled misses drain one at a time: their other packets replay into C0 in
+order, and a packet that reaches C0 while the miss is still open joins the
+end of the list. The miss closes, and the way's miss bit clears, only when
+the list is empty and no replay is on its way. A packet of the flow that
+comes later therefore hits after every replay. The parking RAM has one read
+port, which a replay takes ahead of a fill.
 
 Write-backs
 ~~~~~~~~~~~
@@ -635,20 +688,32 @@ the waiting lookup then proceeds.
 Overload
 ~~~~~~~~
 
-While ``overload_active`` is set, a lookup that misses the cache sheds its
-lookup instead of opening a DRAM read or installing a new flow. It leaves C1
+While ``overload_active`` is set, a lookup that misses the cache on its last
+candidate, or would install a new flow, sheds its lookup instead of opening
+a DRAM read or taking a way. The index marks a result whose candidate is
+not the last one with a fingerprint match left after the packet's rejects
+(``more``, from a second pick tree beside the first). It leaves C1
 in its turn with ``tracked`` and ``scan`` clear, ``overload`` set and
 ``overload_drop`` equal to ``fail_closed``, takes no way, no miss entry and
 no index entry, and is counted in ``FLOW_OVERLOAD_FORWARD`` or
-``FLOW_OVERLOAD_DROP``. This covers a found record that is not cached and a
-new flow of any placement (row, stash or displacement). Hits and joins of an
-open miss go on as usual, so a flow that is cached keeps being tracked.
+``FLOW_OVERLOAD_DROP``. This covers a found record that is not cached and
+is the last candidate, and a new flow of any placement (row, stash or
+displacement). Hits, joins of an open miss and misses on an earlier
+candidate go on as usual, so a flow that is cached keeps being tracked.
+
+A miss on an earlier candidate is not shed because the flow's own record
+can be a later candidate. For example, flow F is cached with a 9 KB packet
+in scan, and an idle record of flow X with F's fingerprint comes first in
+F's rows. F's next packet misses on X's record, reads it, fails the key
+compare, goes back to the index and hits F's entry, so it leaves behind the
+packet in scan and takes F's drop-flow flag. Had it been shed on X's
+record, it would have left unscanned ahead of that packet.
 
 Per-flow order holds, because a flow with a packet that has not had its
-release notice always holds its cache entry, so a packet that misses has no
-earlier packet of its flow in flight. A packet that the scan policy already
-left unscanned (``desc_scan`` clear) and that misses while overloaded also
-leaves untracked, but with its own fate: ``overload`` stays clear and it is
+release notice always holds its cache entry, so a packet that misses on its
+last candidate has no earlier packet of its flow in flight. A packet that
+the scan policy already left unscanned (``desc_scan`` clear) and that misses
+while overloaded also leaves untracked, but with its own fate: ``overload`` stays clear and it is
 counted in neither counter. A shed lookup that held a return slot frees it.
 For example, with ``fail_closed`` set, the first packet of a new TCP flow
 that arrives while the buffer is past its threshold leaves with
@@ -975,7 +1040,12 @@ These limits of the built design are known:
   through false matches`_).
 * The per-entry state other than valid and tag stays in flops (dirty, open
   miss, in-flight count, flags, generation and use mark), about 120,000 of
-  them at full size.
+  them at full size, which C0 and C1 write a cycle late from registers. The
+  generation is among them, not in the tag row RAM with valid and tag,
+  because C1's restart of a timed-out or untrusted flow changes it and the
+  row RAM takes writes from C0 and the aging sweep only.
+* A fill writes the carry and range arrays in its C0 cycle, so it waits out
+  every carry write and completion write of the side path.
 * New flows that evict dirty records are paced by the DRAM's write
   responses once 64 write-backs are in flight. With responses up to 1,000
   cycles late this is far slower than line rate for minimum-size packets
@@ -1091,12 +1161,26 @@ clock when its estimated slack is negative.
      - +11
      - -177
      - 412
-   * - as built: DRAM addresses held per write-back and per miss
+   * - DRAM addresses held per write-back and per miss
      - 1,029,323
      - 164,416
      - +53
      - -169
      - 422
+   * - fill with its first lookup, C0 and C1 write the entry flops a cycle
+       late, write-back copies of the carry and range arrays
+     - 1,000,991
+     - 167,530
+     - +10
+     - -75
+     - 935
+   * - as built: sequence end summed before C1, range forward compared a
+       stage early, table base registered
+     - 991,544
+     - 167,635
+     - +31
+     - -294
+     - 611
 
 All rows were measured on the same machine with the same tools. The last
 three ran while the machine was loaded far past its cores, so their run
@@ -1328,6 +1412,23 @@ head register with ideal clocks are not listed either. C1's paths got
 worse by 130 ps although neither C1 nor the entry flops changed. We take
 it as the run-to-run spread noted above and have not checked it further.
 
+The last two rows are the cache changes of this release (see `Context
+cache`_ and `Misses`_). With C0's and C1's entry writes registered, no path
+from C1's entry register into the entry flops is listed any more. The first
+of the two runs met by the estimate (+10 ps) and missed by 75 ps with ideal
+clocks on 72 endpoints, 63 of them from C1's op register through the TCP
+case table into the lookup array's write data. Summing the sequence end on
+the way into C1 and picking a fill's write data from registers removed
+those, and the side path's range forward, the age sweep's write-back record
+and the table base were moved off their paths too. The last run meets by
+the estimate (+31 ps), but with ideal clocks 197 endpoints miss, all from
+I2's result register through C0's miss decision and the compare with the
+pending write-backs into the DRAM side's miss table (worst -294 ps at
+``u_dram.miss_wait_entry_q``). That RTL did not change between the two runs,
+and the first did not list it. The next step is to write the miss table a
+cycle late from the registered allocation, with the compare made from that
+register.
+
 Tests
 -----
 
@@ -1397,6 +1498,29 @@ row in I2 and no install writing a row in the same cycle.
        after it (DR-28)
    * - ``flow_new_flows``
      - 4,096 new flows back to back on an empty index (FT-22, DR-25)
+   * - ``flow_miss_rate``
+     - 7,000 established flows, written back and freed by the aging sweep
+       until no entry is cached, then 8,192 minimum-size packets of random
+       flows back to back, so nearly every lookup misses: at most 2.69
+       cycles a packet and at least 23 misses in flight at the peak (DR-33).
+       At the ``make pnr`` size the pool holds 8,192 records, so this is a
+       shorter run of the case of 65,536 flows at full size, which was not
+       run. With 7,000 flows over the 1,024 entries of this size about one
+       lookup in seven still hits
+   * - ``flow_overload_candidate``
+     - two pairs of flows of one left row and fingerprint. The second flow
+       of each pair is cached with a packet in scan whose verdict is
+       drop-flow, and the first flow's record, its first candidate, has been
+       pushed out of the cache. Past the overload threshold, fail-open for
+       the first pair and fail-closed for the second, two more packets of
+       the second flow read the first flow's record, go back and hit their
+       own. They are tracked, leave behind the packet in scan and are
+       dropped by the flag, and no packet takes the overload policy (DR-32)
+   * - ``flow_way_race``
+     - random traffic over 3,000 flows with release notices as early as the
+       side path allows. Fails unless a C0 allocation met a release notice
+       of the same way number in another set at least 100 times. The victim
+       assertion is on, as in every test (DR-34)
    * - ``flow_reject_limit``
      - equal hash seeds, six groups of five flows of one row and fingerprint:
        the fifth flow of each passes untracked after four false matches
@@ -1467,9 +1591,10 @@ row in I2 and no install writing a row in the same cycle.
        then both again (FT-19)
    * - ``flow_drain_backlog``
      - 40 evicted flows with two packets each while the output is held, so
-       all 32 misses are filled and wait in the drain queue. Checks the
-       misses and joins, that no miss or pending entry is left, and the
-       flows again
+       all 32 misses are filled and wait for the cache stage, which takes a
+       fill only with room for its first lookup's result. Checks the misses
+       and joins, that no miss or pending entry is left, and the flows
+       again
    * - ``flow_empty_rows``
      - 8,192 new flows that keep off both rows of one further flow empty
        the pool, then that flow finds no record and nothing to displace and
@@ -1541,20 +1666,25 @@ row in I2 and no install writing a row in the same cycle.
      - Target
      - Measured by
    * - 4,096 new flows back to back, empty index
-     - 2.04 cycles per packet, no DRAM read
+     - 1.88 cycles per packet, no DRAM read
      - 2.69 (148.8 Mpps)
      - ``make test`` (``flow_new_flows``)
    * - 4,096 new flows, pool empty after 100
-     - 2.60 cycles per packet, 3,996 displacements
+     - 2.13 cycles per packet, 3,996 displacements
      - 2.69 (148.8 Mpps)
      - ``make test`` (``flow_new_flows_full``)
+   * - 8,192 packets of 7,000 established flows, every record in DRAM,
+       random order
+     - 2.40 cycles per packet, 7,033 misses, 32 misses in flight at the peak
+     - 2.69 (148.8 Mpps) and 23 misses in flight
+     - ``make test`` (``flow_miss_rate``)
    * - as above, write responses up to 400 cycles late
-     - 3.60 cycles per packet (6.19 with the 32 write-back slots before)
+     - 3.55 cycles per packet (6.19 with the 32 write-back slots before)
      - none (148.8 Mpps is set for 150 ns of DRAM latency)
      - ``make test`` (``flow_displace_writeback``)
    * - 2,000 new flows that each evict a dirty record, write responses up
        to 1,000 cycles late
-     - 9.90 cycles per packet, 64 write-backs outstanding at most (the DRAM
+     - 9.94 cycles per packet, 64 write-backs outstanding at most (the DRAM
        model's limit)
      - none (148.8 Mpps is set for 150 ns of DRAM latency)
      - ``make test`` (``flow_writeback_pace``)

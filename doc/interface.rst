@@ -1012,12 +1012,17 @@ stop being scanned in two places:
 * At arrival. A TCP or UDP packet whose descriptor enters the flow
   tracker's queue while the buffer is past the threshold is not scanned. It
   is counted in counter 25 when forwarded and in counter 26 when dropped.
-* At the flow tracker's head. A packet whose flow record is not in the
-  context cache, looked up while the buffer is past the threshold, is not
-  scanned either, and takes no DRAM read and no cache entry. It is counted
-  in counter 59 when forwarded and in counter 60 when dropped. Order is
-  kept, because a flow with a packet still in the block always holds its
-  cache entry, so such a packet has no earlier packet of its flow in flight.
+* At the flow tracker's head. A packet whose lookup misses the context
+  cache on its last candidate (no other record of the packet's index rows
+  and stash with its fingerprint is left to try), looked up while the
+  buffer is past the threshold, is not scanned either, and takes no DRAM
+  read and no cache entry. A new flow is treated the same way. It is
+  counted in counter 59
+  when forwarded and in counter 60 when dropped. Order is kept, because a
+  flow with a packet still in the block always holds its cache entry, so
+  such a packet has no earlier packet of its flow in flight. A miss on an
+  earlier candidate reads its record as usual, because the flow's own
+  record may be a later candidate that is cached with a packet in scan.
 
 With ``CONTROL.fail_closed`` clear the packet is forwarded with status 2 (not
 scanned), and with the bit set it is dropped. Both places read the bit when
@@ -1256,7 +1261,8 @@ range (37). Alert records have their own drop counters (32 and 54).
    * - 58
      - flow context cache entries freed by the aging sweep
    * - 59, 60
-     - packets that missed the flow context cache while the buffer was past
+     - packets that missed the flow context cache on their last candidate,
+       or started a new flow, while the buffer was past
        ``OVERLOAD_THRESHOLD`` and took the overload policy at the flow
        tracker, forwarded unscanned (59) or dropped (60)
    * - 61

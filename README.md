@@ -92,9 +92,11 @@ detectors and an output detector keyed by state.
   before ingress opens. The 4,096-entry write-back context cache keeps its
   tags in set-indexed row RAMs read a cycle ahead (cleared after reset with
   the index) and has an aging sweep. While the buffer is past its threshold
-  a miss or new flow takes the overload policy at the tracker's head. Up to
-  32 DRAM misses are outstanding with reordered responses, later packets
-  join a miss, and 64 write-backs can be in flight, with a re-miss of the
+  a miss on a lookup's last candidate, or a new flow, takes the overload
+  policy at the tracker's head. Up to 32 DRAM misses are outstanding with
+  reordered responses, a fill enters the cache stage with its first waiting
+  packet (two cache-stage cycles a miss), later packets join a miss, and
+  64 write-backs can be in flight, with a re-miss of the
   same record waiting for its response. DRAM error responses are counted
   and the flow restarted, also on the next miss of a record whose write-back
   failed. The tracker applies the TCP sequence cases, carry, drop-flow and
@@ -150,10 +152,11 @@ model at 150 ns (60 cycles) with reordered responses.
 | Scan cycles less `max(1, ceil(L/4))`, over every packet of a run | constant | 43 cycles for every packet | `make test` (`top_*`, `slice_*`, `engine_*`) |
 | One slice, 2,000 one-cell frames of 0 to 18 payload bytes, mixed and continued flows | one packet per scan time | 0.440 packets a cycle, one per scan time (2.27 scan cycles a packet), 32 in flight at most | `make test` (`slice_short_rate`) |
 | Linked minimum-size packets through the release scheduler | 148.8 Mpps | 200 Mpps, one every two cycles | `make test` (`release_rate`) |
-| 4,096 new flows of minimum-size packets, flow tracker alone | 2.69 cycles a packet (148.8 Mpps) | 2.04 cycles on an empty index, 2.60 with the record pool empty | `make test` (`flow_new_flows`, `flow_new_flows_full`) |
+| 4,096 new flows of minimum-size packets, flow tracker alone | 2.69 cycles a packet (148.8 Mpps) | 1.88 cycles on an empty index, 2.13 with the record pool empty | `make test` (`flow_new_flows`, `flow_new_flows_full`) |
+| Minimum-size packets of established flows whose records are all in DRAM, random order, DRAM at 60 cycles, flow tracker alone | 2.69 cycles a packet and 23 misses in flight | 2.40 cycles a packet, 32 misses in flight at the peak (8,192 packets over 7,000 flows at the `make pnr` size; the run over 65,536 flows at full size was not made) | `make test` (`flow_miss_rate`) |
 | Flow index placement, 1,000,000 live flows, five seeds | no displacement | no stash use, no displacement, fullest row 6 of 8 | `make test` (`test_placement.py`) |
 | Chain step alone at full size (continuation RAM, compare, 16 ranges, select), ASAP7 slow corner, 2.5 ns | no negative slack | +445 ps by the estimate, +597 ps with ideal clocks | `make synth` (`chain_step`) |
-| Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +6 ps, packet buffer +47 ps, egress +571 ps, flow tracker +53 ps; the flow tracker misses with ideal clocks, -169 ps | `make synth` |
+| Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +6 ps, packet buffer +47 ps, egress +571 ps, flow tracker +31 ps; the flow tracker misses with ideal clocks, -294 ps | `make synth` |
 | Full top with the flow tracker, ten slices, engine slice kept | no negative slack | not run on this RTL; last run -28 ps by the estimate, -160 ps with ideal clocks | `make synth` (`top`) |
 | `make pnr` top with the flow tracker, two slices | no negative slack | +3 ps by the estimate, -434 ps with ideal clocks, run on the flow tracker before its tags moved into RAM | `make synth` (`top_pnr`) |
 | Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 17 of 17 runs meet setup and hold at both corners with no DRC violation and no unrouted net (13 units at full size; release scheduler, packet buffer, chain lane and scan engine at `make pnr` sizes); all but the egress on the RTL before this release's buffer and slice changes | `make pnr` |
@@ -184,13 +187,15 @@ release and dispatch order are proved only to a bounded depth.
 ## Known issues
 
 - The flow tracker meets 2.5 ns at full size by the synthesis estimate
-  (+53 ps) but misses by 169 ps with ideal clocks, from C1's entry register
-  into the per-entry flops (generation, drop-flow, range and carry flags).
-  This release moved the cache's valid bits and tags into a set-indexed row
-  RAM read a cycle ahead (207,772 registers down to 162,874, and -83 ps by
-  the estimate before) and took the DRAM address adder off the address
-  registers. The next step is to move the per-entry flags into the row RAM
-  as well (`make synth`, run `flow_tracker`).
+  (+31 ps) but misses by 294 ps with ideal clocks, from I2's result through
+  the cache's miss decision and the compare with the pending write-backs
+  into the DRAM side's miss table (`make synth SYNTH_ONLY=flow_tracker`).
+  The cache's C0 and C1 now write the per-entry flops a cycle late from
+  registers, which removed the paths from C1's entry register into them
+  (-169 ps before). The run before the last missed by 75 ps on other paths,
+  since fixed, and did not list this one, whose RTL did not change. The next
+  step is to write the miss table a cycle late from the registered
+  allocation.
 - The full top was not synthesized on this RTL. Its last run, before the
   table sweep and the changes of this release, missed by the estimate
   (-28 ps) on the kept slice's data input. A flat run needs about 15 GB and
@@ -234,7 +239,7 @@ release and dispatch order are proved only to a bounded depth.
   front of the tracker absorbs the backlog, so the buffer never passes its
   threshold there and the overload policy at the tracker's head (counters
   59 and 60) is exercised only by the unit tests (`flow_overload`,
-  `dispatch_random`).
+  `flow_overload_candidate`, `dispatch_random`).
 - The table sweep frees at most one index entry every
   `FLOW_SWEEP_INTERVAL` cycles (plus about five), only records the context
   cache has let go of, and none while its 128-entry free list is full, so
@@ -252,7 +257,10 @@ release and dispatch order are proved only to a bounded depth.
   lookup when all are taken either deadlocks behind I2 or needs a new kind
   of lookup, and the FT-27 test passed on the RTL before the return slots
   too. The per-entry state other than valid bits and tags is about
-  120,000 flops. The stale-record bits are a RAM of 1,048,576 by 1 bit with
+  120,000 flops, which C0 and C1 write a cycle late from registers. The
+  generation is among them, not in the tag row RAM as the architecture
+  places it, because C1's restart of a timed-out or untrusted flow changes
+  it. The stale-record bits are a RAM of 1,048,576 by 1 bit with
   no reset, which is safe only because a record reaches DRAM through a
   write-back alone (argued, not proved).
 - The table SRAM is 42.8 Mbit per lane and epoch, about 428 MB for the
