@@ -445,7 +445,10 @@ of them from ``dv/formal/faults.txt`` (or the ids given), outside CI.
    * - F12
      - ``cache``
      - the victim choice treats every way as idle
-     - ``a_owned_kept``
+     - ``a_owned_kept`` (pdr, frame 22, in 971 s with ``--timeout 1500``).
+       With the default 600 s it times out. On the RTL before the cache's
+       entry writes were registered the same run found it at frame 11 in
+       347 s.
    * - F13
      - ``cache``
      - the aging sweep frees an entry with packets in flight

@@ -287,7 +287,10 @@ release and dispatch order are proved only to a bounded depth.
   depths (17, 16, 17, 12 and 20 cycles), and the carry-acknowledge bound at
   two slices only. Two of its 17 deliberate faults are not caught (an aging
   sweep that frees an in-flight entry, undecided; carry writes drained in a
-  fixed order, which meets the specified bound under the carry pacer).
+  fixed order, which meets the specified bound under the carry pacer). A
+  third, a victim choice that treats every way as idle, is caught only past
+  the default time-out of `dv/formal/faults.py` (971 s against 600 s),
+  because the cache's registered entry writes doubled its trace.
 - Mutants M034, M038 and M043 survive and are open in
   `dv/mutants/mutants.csv`, each with its reason. M034 is proved equivalent
   by eqy only at reduced sizes (`dv/mutants/prove_equivalent.py`, outside
