@@ -492,7 +492,7 @@ module mgd_flow_tracker
       .index_hold_wait       (index_hold_wait),
       .c1_held               (c1_held),
       .hold_take             (hold_take),
-      .take_replay           (take_replay),
+      .take_parked           (take_replay),
       .replay_op             (replay_op),
       .c1_valid_q            (c1_valid),
       .c1_kind_q             (c1_kind),

@@ -92,9 +92,11 @@ detectors and an output detector keyed by state.
   before ingress opens. The 4,096-entry write-back context cache keeps its
   tags in set-indexed row RAMs read a cycle ahead (cleared after reset with
   the index) and has an aging sweep. While the buffer is past its threshold
-  a miss or new flow takes the overload policy at the tracker's head. Up to
-  32 DRAM misses are outstanding with reordered responses, later packets
-  join a miss, and 64 write-backs can be in flight, with a re-miss of the
+  a miss on a lookup's last candidate, or a new flow, takes the overload
+  policy at the tracker's head. Up to 32 DRAM misses are outstanding with
+  reordered responses, a fill enters the cache stage with its first waiting
+  packet (two cache-stage cycles a miss), later packets join a miss, and
+  64 write-backs can be in flight, with a re-miss of the
   same record waiting for its response. DRAM error responses are counted
   and the flow restarted, also on the next miss of a record whose write-back
   failed. The tracker applies the TCP sequence cases, carry, drop-flow and
@@ -153,10 +155,11 @@ model at 150 ns (60 cycles) with reordered responses.
 | One slice, 2,000 one-cell frames of 0 to 18 payload bytes, mixed and continued flows | one packet per scan time | 0.440 packets a cycle, one per scan time (2.27 scan cycles a packet), 32 in flight at most | `make test` (`slice_short_rate`) |
 | One slice, the same mix with two-cell frames, ending in 40 two-cell frames of 11 bytes, or in 60 three- or four-cell frames behind 54 to 242 header bytes, half of them with as many scan cycles as cells | one packet per scan time | no start slot missed: 0.361, 0.332 and 0.314 packets a cycle (2.77, 3.01 and 3.18 scan cycles a packet) | `make test` (`slice_short_rate_two_cells`, `_three_cells`, `_four_cells`) |
 | Linked minimum-size packets through the release scheduler | 148.8 Mpps | 200 Mpps, one every two cycles | `make test` (`release_rate`) |
-| 4,096 new flows of minimum-size packets, flow tracker alone | 2.69 cycles a packet (148.8 Mpps) | 2.04 cycles on an empty index, 2.57 with the record pool empty | `make test` (`flow_new_flows`, `flow_new_flows_full`) |
+| 4,096 new flows of minimum-size packets, flow tracker alone | 2.69 cycles a packet (148.8 Mpps) | 1.88 cycles on an empty index, 2.13 with the record pool empty | `make test` (`flow_new_flows`, `flow_new_flows_full`) |
+| Minimum-size packets of established flows whose records are all in DRAM, random order, DRAM at 60 cycles, flow tracker alone | 2.69 cycles a packet and 23 misses in flight | 2.40 cycles a packet, 32 misses in flight at the peak (8,192 packets over 7,000 flows at the `make pnr` size; the run over 65,536 flows at full size was not made) | `make test` (`flow_miss_rate`) |
 | Flow index placement, 1,000,000 live flows, five seeds | no displacement | no stash use, no displacement, fullest row 6 of 8 | `make test` (`test_placement.py`) |
 | Chain step alone at full size (continuation RAM, compare, 16 ranges, select), ASAP7 slow corner, 2.5 ns | no negative slack | +445 ps by the estimate, +597 ps with ideal clocks | `make synth` (`chain_step`) |
-| Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +16 ps (-49 ps with ideal clocks), packet buffer +47 ps, egress +571 ps, flow tracker +53 ps; the flow tracker misses with ideal clocks, -169 ps (flow tracker on the RTL before the 64 return slots) | `make synth` |
+| Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +16 ps (-49 ps with ideal clocks), packet buffer +47 ps, egress +571 ps, flow tracker +31 ps; the flow tracker misses with ideal clocks, -294 ps (flow tracker before the 64 return slots) | `make synth` |
 | Full top with the flow tracker, ten slices, engine slice kept | no negative slack | not run on this RTL; last run -28 ps by the estimate, -160 ps with ideal clocks | `make synth` (`top`) |
 | `make pnr` top with the flow tracker, two slices | no negative slack | +6 ps by the estimate, -726 ps with ideal clocks (the flow tracker's miss-wait entries from the cache's displaced record; the parser's header walk at -225 ps), on the RTL of commit 2d312af | `make synth` (`top_pnr`) |
 | Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 18 of 18 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net (13 units at full size; release scheduler, packet buffer, chain lane, scan engine and verdict unit at `make pnr` sizes); the verdict unit (+1,045.2 ps setup and +18.1 ps hold at worst) on the RTL of commit 2d312af, the egress on this release's RTL, the rest on the RTL before this release's buffer and slice changes; the chain resolver at `make pnr` sizes did not finish (-3,776 ps after placement, stopped out of memory in timing repair) | `make pnr` |
@@ -186,13 +189,15 @@ release and dispatch order are proved only to a bounded depth.
 ## Known issues
 
 - The flow tracker meets 2.5 ns at full size by the synthesis estimate
-  (+53 ps) but misses by 169 ps with ideal clocks, from C1's entry register
-  into the per-entry flops (generation, drop-flow, range and carry flags).
-  This release moved the cache's valid bits and tags into a set-indexed row
-  RAM read a cycle ahead (207,772 registers down to 162,874, and -83 ps by
-  the estimate before) and took the DRAM address adder off the address
-  registers. The next step is to move the per-entry flags into the row RAM
-  as well (`make synth`, run `flow_tracker`).
+  (+31 ps) but misses by 294 ps with ideal clocks, from I2's result through
+  the cache's miss decision and the compare with the pending write-backs
+  into the DRAM side's miss table (`make synth SYNTH_ONLY=flow_tracker`).
+  The cache's C0 and C1 now write the per-entry flops a cycle late from
+  registers, which removed the paths from C1's entry register into them
+  (-169 ps before). The run before the last missed by 75 ps on other paths,
+  since fixed, and did not list this one, whose RTL did not change. The next
+  step is to write the miss table a cycle late from the registered
+  allocation.
 - The full top was not synthesized on this RTL. Its last run, before the
   table sweep and the changes of this release, missed by the estimate
   (-28 ps) on the kept slice's data input. A flat run needs about 15 GB and
@@ -260,7 +265,7 @@ release and dispatch order are proved only to a bounded depth.
   front of the tracker absorbs the backlog, so the buffer never passes its
   threshold there and the overload policy at the tracker's head (counters
   59 and 60) is exercised only by the unit tests (`flow_overload`,
-  `dispatch_random`).
+  `flow_overload_candidate`, `dispatch_random`).
 - The table sweep frees at most one index entry every
   `FLOW_SWEEP_INTERVAL` cycles (plus about five), only records the context
   cache has let go of, and none while its 128-entry free list is full, so
@@ -272,7 +277,10 @@ release and dispatch order are proved only to a bounded depth.
   row lock can hold a lookup in I1 while the install ahead waits for a way.
   A packet passes untracked after a fourth false match, unordered against
   its flow (the specification's limit, counted in `FLOW_COLLISIONS`). The
-  per-entry state other than valid bits and tags is about 120,000 flops.
+  per-entry state other than valid bits and tags is about 120,000 flops,
+  which C0 and C1 write a cycle late from registers. The generation is
+  among them, not in the tag row RAM as the architecture places it,
+  because C1's restart of a timed-out or untrusted flow changes it.
   The stale-record bits are a RAM of 1,048,576 by 1 bit with no reset,
   which is safe only because a record reaches DRAM through a write-back
   alone (argued, not proved).
@@ -315,6 +323,9 @@ release and dispatch order are proved only to a bounded depth.
   cells 0 to 3, and the epoch proof holds its two-load chain with no cycle
   to spare. One of its 17 deliberate faults is not caught (carry writes drained
   in a fixed order, which meets the specified bound under the carry pacer).
+  A victim choice that treats every way as idle (F12) is caught only past
+  the default time-out of `dv/formal/faults.py` (971 s against 600 s),
+  because the cache's registered entry writes doubled its trace.
 - Mutant M038 survives and is open in `dv/mutants/mutants.csv` with its
   reason, and has no killing test yet. M043 left the table with its line,
   the rematch queue's room check, which the return slots removed. M034 survives and is
