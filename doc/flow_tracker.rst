@@ -1746,7 +1746,7 @@ row in I2 and no install writing a row in the same cycle.
      - 2.69 (148.8 Mpps) and 23 misses in flight
      - ``make test`` (``flow_miss_rate``)
    * - as above, write responses up to 400 cycles late
-     - 3.55 cycles per packet (6.19 with the 32 write-back slots before)
+     - 3.54 cycles per packet (6.19 with the 32 write-back slots before)
      - none (148.8 Mpps is set for 150 ns of DRAM latency)
      - ``make test`` (``flow_displace_writeback``)
    * - 2,000 new flows that each evict a dirty record, write responses up
