@@ -12,7 +12,9 @@ then revised, and a review of that revision gave DR-22 to DR-26. A review
 of the flow tracker's cache tags in a RAM, the 32 packets a slice keeps in
 flight and the deeper queue in front of the tracker gave DR-27 to DR-30.
 The design as built already handled DR-29 and DR-30. The review of the
-third revision, after the flow tracker's rework, gave DR-35 on the
+third revision, after the flow tracker's rework, gave DR-31 to DR-34 on
+ordering through false matches, the cost of a miss, the overload policy at
+the tracker's head and the cache's per-entry writes, and DR-35 on the
 dispatcher's carry acknowledge.
 
 A test named here exists in the repository. A test marked "known failure"
@@ -295,6 +297,78 @@ responses.
        written and the rest counted in counter 54). The two-slice test is a
        known failure on its latency bound, because two slices fall behind
        the line rate of minimum-size frames
+   * - DR-31
+     - Flow F's first candidate is another flow's cached record with F's
+       fingerprint. F's first packet false-matches it, goes back and parks on
+       a miss for F's own record, and the next eight packets of F hit the
+       other record and are held on every trip round the index. The
+       four-entry rematch queue, I0, I1 and both places of I2 fill, C0 cannot
+       send the hit at the head of I2 back, and the queue only drains into
+       I0: the tracker hangs. With more than eight lookups on their way back
+       at once, the ninth went back unordered.
+     - high
+     - Every admitted lookup owns one of 64 return slots until it leaves C1
+       with a result, and admission waits for a free slot, so a lookup that
+       goes back always has a place. The slot holds the whole lookup in a
+       RAM, and an age matrix filled at admission gives, for each lookup, the
+       older lookups of its rows and fingerprint. A held lookup waits in its
+       slot until those have left, without circling the index, and slot
+       lookups re-enter ahead of new admissions. The rematch queue is gone.
+       The checker asserts admission into a free slot, a slot for every
+       lookup that goes back and no result while an older lookup of its rows
+       holds a slot.
+     - ``flow_held_behind_miss`` (DRAM at 60 cycles), ``_slow`` (160 cycles,
+       400 ns), ``_busy`` (output ready 30% of cycles), with 21 lookups back
+       at once, and ``flow_return_burst`` (23 back at once, one install per
+       new flow). On the RTL before the slots these four fail only on their
+       check that more than eight lookups go back at once (7 at most there),
+       because that tracker admitted nothing while a lookup sat in its
+       rematch queue, and the hang was not reproduced
+   * - DR-32
+     - F is cached with a jumbo packet in scan, and an idle, uncached record
+       with F's fingerprint is F's first candidate. Past the overload
+       threshold, F's next packet misses on that record and is shed at the
+       tracker's head, so it leaves unscanned ahead of the packet in scan and
+       past F's drop-flow flag.
+     - high
+     - The index marks a result that has more candidates behind it, and the
+       overload policy at the head takes only a new flow or a miss on the
+       last candidate. A miss on an earlier candidate reads the record,
+       fails the key compare and goes back.
+     - ``flow_overload_candidate`` (fail-open and fail-closed; fails on the
+       RTL before the change, where the packet is shed)
+   * - DR-33
+     - One million flows of minimum-size packets, so nearly every lookup
+       misses. A miss took three C0 cycles (lookup, fill, replay), 1.12 C0
+       cycles a cycle at 148.8 Mpps, so the tracker topped out near
+       133 Mpps and the buffer reached its threshold.
+     - high
+     - A fill enters C0 together with the first packet parked on its miss,
+       which C1 checks against the DRAM record itself, so a miss costs two C0
+       cycles. Second copies of the carry and range arrays, read only for
+       write-backs, keep a dirty eviction from waiting out the side path.
+     - ``flow_miss_rate`` (8,192 packets over 7,000 flows whose records are
+       all in DRAM, at the ``make pnr`` size: 2.40 cycles a packet and 32
+       misses in flight at the peak; 3.64 cycles on the RTL before the
+       change)
+   * - DR-34
+     - C0 allocates set 5 way 2 in the cycle in which a release notice takes
+       set 900 way 2 to zero packets in flight. With idle, dirty and pending
+       in the tag row RAM, both would need its single write port for way 2,
+       and a release notice takes no backpressure.
+     - high
+     - The row RAM keeps valid and tag, written by C0 and the aging sweep
+       only. Idle, dirty, pending and the generation are per-entry flops
+       that C0 and C1 write a cycle late from registers, forwarded to every
+       reader of the entry, and an entry with such a write pending is never
+       a victim. The generation stays in the flops rather than in the row RAM
+       because C1 changes it when it restarts a timed-out or untrusted flow.
+       The checker asserts that no entry with packets in flight or an open
+       miss is evicted, taken over or aged out.
+     - ``flow_way_race`` (allocations and release notices on the same way of
+       different sets in the same cycle, 30,040 times in one run, with
+       ``a_no_evict_in_flight`` on). The race cannot arise on the RTL before
+       the change, which kept these bits out of the row RAM
    * - DR-35
      - The carry acknowledge names its job by a tag (slice and place index)
        instead of the packet ID. If a place were freed at its verdict while
