@@ -8,4 +8,5 @@
 dv/tb/mgd_tb_if.sv
 dv/tb/mgd_tb_pkg.sv
 dv/tb/tb_flow_probe.sv
+dv/tb/tb_rate_probe.sv
 dv/tb/tb_top.sv
