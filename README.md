@@ -218,9 +218,15 @@ release and dispatch order are proved only to a bounded depth.
 - Two slices (`make pnr` build) fall behind 148.8 Mpps of minimum-size
   frames over 64 or 256 flows: no frame is lost, but the largest latency is
   5,138 and 5,391 cycles against the 1,200-cycle bound of the tests
-  (`top_alert_line_rate`, `top_rate_small`). The cause is not traced. A
-  slice alone takes one-cell frames at one per scan time, and the ten-slice
-  `top_alert_line_rate_ten` keeps 104 cycles.
+  (`top_alert_line_rate`, `top_rate_small`). The dispatcher gives a slice
+  one job every 8 cycles when the job needs the flow's carry from the
+  tracker: it asks for the carry 4 cycles after the slice's previous job,
+  the answer comes 3 cycles later and the job a cycle after that, and the
+  next read waits for the job. Two slices then take 0.25 packets a cycle
+  against the 0.372 offered, though each could take 0.44 one-cell frames a
+  cycle, and up to 1,325 jobs wait in the dispatcher while the slices never
+  refuse one (`tb_rate_probe`). With ten slices the same spacing gives 1.25
+  jobs a cycle, so `top_alert_line_rate_ten` keeps 104 cycles.
 - `slice_short_rate_two_cells`: the cell walk waits for a frame's first cell
   to name its second, so a frame of two cells takes the walk four cycles,
   and a run of two-cell frames that scan in three cycles misses a start
