@@ -45,6 +45,7 @@ class tb_scoreboard;
   tb_stats latency;
   tb_stats latency_target_sizes;
   tb_stats latency_from_wire;
+  longint frame_latency[int];
 
   // The latency target covers packets up to 1,518 bytes with the FCS
   localparam int unsigned TARGET_FRAME_BYTES = 1514;
@@ -292,6 +293,7 @@ class tb_scoreboard;
     end
     if (ingress[candidate].last_in_cycle >= 0) begin
       latency.add(packet.first_out_cycle - ingress[candidate].last_in_cycle);
+      frame_latency[candidate] = packet.first_out_cycle - ingress[candidate].last_in_cycle;
       if (packet.data.size() <= TARGET_FRAME_BYTES) begin
         latency_target_sizes.add(packet.first_out_cycle - ingress[candidate].last_in_cycle);
         latency_from_wire.add(packet.first_out_cycle - ingress[candidate].last_wire_cycle);

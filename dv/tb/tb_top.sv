@@ -50,6 +50,7 @@ module tb_top;
   localparam int unsigned COUNTER_TCP_IN_ORDER = 52;
   localparam int unsigned COUNTER_ALERT_QUEUE_DROP = 54;
   localparam int unsigned COUNTER_FLOW_WRITE_ERRORS = 57;
+  localparam int unsigned COUNTER_FLOW_AGED = 58;
   localparam int unsigned COUNTER_FLOW_OVERLOAD_FORWARD = 59;
   localparam int unsigned COUNTER_FLOW_OVERLOAD_DROP = 60;
   localparam int unsigned COUNTER_STAT_GROUP = 64;
@@ -240,6 +241,24 @@ module tb_top;
   // Slice use and jumbo latency checks
   int min_handovers = -1;
   longint latency_max = -1;
+
+  // Steady state at line rate: the p99.9 latency of the last window of frames may not
+  // exceed that of the first, so a backlog that grows through the run fails
+  int steady_window = -1;
+
+  // Fingerprint seed equal to the left-row seed, so that flows of one left row share a
+  // fingerprint once three more hash bits agree
+  bit equal_seeds;
+
+  // Counter 58 read when this frame starts to arrive, and required to be nonzero
+  int aged_before_frame = -1;
+  bit aged_checked;
+
+  // OVERLOAD_THRESHOLD written to 0 once every frame is in and the DRAM stall has begun,
+  // so that only the tracker's head can shed; shed_min is the least it must shed
+  bit shed_after_input;
+  bit shed_started;
+  longint shed_min = -1;
 
   // Idle period skipped on the time input once the frames up to idle_after have left,
   // with the frames behind them held at the source until then
@@ -489,7 +508,9 @@ module tb_top;
   endtask
 
   task automatic apply_settings();
-    if (flow_seeds) foreach (FLOW_SEEDS[i]) registers.write(REG_FLOW_SEED0 + 16'(4 * i), FLOW_SEEDS[i]);
+    if (flow_seeds)
+      foreach (FLOW_SEEDS[i])
+      registers.write(REG_FLOW_SEED0 + 16'(4 * i), equal_seeds && i == 2 ? FLOW_SEEDS[0] : FLOW_SEEDS[i]);
     if (flow_timeout >= 0) registers.write(REG_FLOW_TIMEOUT, flow_timeout);
     if (flow_sweep_interval >= 0) registers.write(REG_FLOW_SWEEP_INTERVAL, flow_sweep_interval);
     if (fail_closed) registers.write(REG_CONTROL, 32'h3);
@@ -746,6 +767,8 @@ module tb_top;
       if (coalesce_count != 0 || coalesce_time != 0) check_coalescing();
       if (!ring_hold) drain_alerts();
       stall_dram_when_due();
+      check_aged_when_due();
+      shed_when_due();
       if (host_model.writes_held && source.finished() && scoreboard.outstanding() == 0 &&
           !scoreboard.policy_may_drop) begin
         host_model.writes_held = 0;
@@ -763,6 +786,67 @@ module tb_top;
           tb_cycle >= dram_model.stall_from + reset_after_stall)
         break;
     end
+  endtask
+
+  task automatic check_aged_when_due();
+    longint unsigned aged;
+    if (aged_before_frame < 0 || aged_checked) return;
+    if (frames[aged_before_frame].first_in_cycle < 0) return;
+    aged_checked = 1;
+    registers.read_counter(COUNTER_FLOW_AGED, aged);
+    $display("frame %0d arriving at cycle %0d with %0d entries aged out of the cache",
+             aged_before_frame, frames[aged_before_frame].first_in_cycle, aged);
+    if (aged == 0) fail($sformatf("no cache entry aged out before frame %0d", aged_before_frame));
+  endtask
+
+  task automatic shed_when_due();
+    if (!shed_after_input || shed_started || !source.finished() || !dram_model.stalled()) return;
+    shed_started = 1;
+    registers.write(REG_OVERLOAD_THRESHOLD, 0);
+    $display("overload threshold 0 at cycle %0d, every frame in, %0d DRAM reads outstanding",
+             tb_cycle, dram_model.reads_outstanding());
+  endtask
+
+  // Shedding after the last frame is in leaves nothing to the policy at arrival
+  task automatic check_head_shedding();
+    longint unsigned arrival_forward, arrival_drop, head_forward, head_drop;
+    registers.read_counter(COUNTER_OVERLOAD_FORWARD, arrival_forward);
+    registers.read_counter(COUNTER_OVERLOAD_DROP, arrival_drop);
+    registers.read_counter(COUNTER_FLOW_OVERLOAD_FORWARD, head_forward);
+    registers.read_counter(COUNTER_FLOW_OVERLOAD_DROP, head_drop);
+    $display("shed at the tracker's head: counter 59 %0d, 60 %0d, at least %0d expected",
+             head_forward, head_drop, shed_min);
+    if (!shed_started) fail("the threshold was never lowered inside the DRAM stall");
+    if (arrival_forward + arrival_drop != 0)
+      fail($sformatf("counters 25 and 26 are %0d and %0d with every frame in before the threshold fell",
+                     arrival_forward, arrival_drop));
+    if (fail_closed ? head_forward != 0 : head_drop != 0)
+      fail($sformatf("counters 59 and 60 are %0d and %0d with fail_closed %0d", head_forward,
+                     head_drop, fail_closed));
+    if (head_forward + head_drop < shed_min)
+      fail($sformatf("%0d lookups shed at the tracker's head, at least %0d expected",
+                     head_forward + head_drop, shed_min));
+  endtask
+
+  // Nearest-rank p99.9 latency of the first and last windows of frames, by frame index
+  task automatic check_steady_state();
+    tb_stats first = new("first window");
+    tb_stats last = new("last window");
+    int count = frames.size();
+    longint early, late;
+    for (int i = 0; i < steady_window && i < count; i++)
+    if (scoreboard.frame_latency.exists(i)) first.add(scoreboard.frame_latency[i]);
+    for (int i = count - steady_window; i < count; i++)
+    if (i >= 0 && scoreboard.frame_latency.exists(i)) last.add(scoreboard.frame_latency[i]);
+    early = first.percentile(0.999);
+    late = last.percentile(0.999);
+    $display("steady state: p99.9 latency %0d cycles over the first %0d frames, %0d over the last %0d",
+             early, first.samples.size(), late, last.samples.size());
+    if (first.samples.size() != steady_window || last.samples.size() != steady_window)
+      fail($sformatf("latency windows hold %0d and %0d frames, expected %0d each",
+                     first.samples.size(), last.samples.size(), steady_window));
+    else if (late > early)
+      fail($sformatf("p99.9 latency grew from %0d to %0d cycles over the run", early, late));
   endtask
 
   task automatic stall_dram_when_due();
@@ -896,12 +980,16 @@ module tb_top;
                      written, dropped, alerts_kept));
   endtask
 
+  // Cases too large to commit are written under build/cases/ before the run
   task automatic open_case(string name);
-    string pcap, side, expected;
-    expected = {"dv/tests/cases/", name, ".expect"};
+    string pcap, side, expected, folder = "dv/tests/cases/";
+    int fd = $fopen({folder, name, ".expect"}, "r");
+    if (fd == 0) folder = "build/cases/";
+    else $fclose(fd);
+    expected = {folder, name, ".expect"};
     pcap = case_pcap(expected, name);
-    side = {"dv/tests/cases/", pcap, ".ingress.txt"};
-    pcap = {"dv/tests/cases/", pcap, ".pcap"};
+    side = {folder, pcap, ".ingress.txt"};
+    pcap = {folder, pcap, ".pcap"};
     frames.delete();
     tb_pcap::load(pcap, side, frames);
     scoreboard = new({"scoreboard ", name});
@@ -1023,6 +1111,10 @@ module tb_top;
       scoreboard.expected_counter.delete(32);
     end
     check_counters();
+    if (shed_after_input) check_head_shedding();
+    if (aged_before_frame >= 0 && !aged_checked)
+      fail($sformatf("frame %0d never arrived, so the aged entries were not read", aged_before_frame));
+    if (steady_window > 0) check_steady_state();
     check_scan_profile();
     check_slices();
     scoreboard.latency.print();
@@ -1054,6 +1146,11 @@ module tb_top;
     void'($value$plusargs("reset_after_frames=%d", reset_after_frames));
     void'($value$plusargs("min_handovers=%d", min_handovers));
     void'($value$plusargs("latency_max=%d", latency_max));
+    void'($value$plusargs("steady_window=%d", steady_window));
+    equal_seeds = $test$plusargs("equal_seeds");
+    void'($value$plusargs("aged_before_frame=%d", aged_before_frame));
+    shed_after_input = $test$plusargs("shed_after_input");
+    void'($value$plusargs("shed_min=%d", shed_min));
     void'($value$plusargs("index_rows=%d", index_rows));
     flow_seeds = !$test$plusargs("reset_seeds");
     void'($value$plusargs("idle_after=%d", idle_after));
