@@ -49,7 +49,7 @@ done; \
 exit $$status
 endef
 
-.PHONY: ci lint test coverage coverage-report model formal mutants clean
+.PHONY: ci lint test rate coverage coverage-report model formal mutants clean
 
 # Every check of CI runs side by side with its lines prefixed by its name and
 # printed at once, so that a log cut off early still shows each failure. Each
@@ -89,7 +89,8 @@ lint:
 	@$(call for_each_top,$(LINT_LISTS),verilator --lint-only -Wall --quiet $$sources --top-module $$top && slang -q -Werror $$sources --top $$top)
 
 RUN_TESTS = python3 dv/run_tests.py -j $(JOBS) --build-jobs $(BUILD_JOBS) \
-  --generate dv/unit/slice/gen_slice.py $(if $(TEST_FILTER),--filter '$(TEST_FILTER)')
+  --generate dv/unit/slice/gen_slice.py --generate dv/tests/gen/gen_rate_cases.py \
+  $(if $(TEST_FILTER),--filter '$(TEST_FILTER)')
 
 # The reference model's own tests run on one core beside the simulations and
 # print when they end.
@@ -107,6 +108,14 @@ test:
 	  else status=1; cat build/pytest.log; echo "FAIL reference model tests: $$(tail -n 1 build/pytest.log)"; fi; \
 	fi; \
 	exit $$status
+
+# The long line-rate runs of the ten-slice top, outside CI. make test runs shorter
+# versions of the same cases with the same checks.
+rate:
+	@mkdir -p build; \
+	python3 dv/tests/gen/gen_rate_cases.py --long >build/gen_rate_long.log 2>&1 || \
+	  { cat build/gen_rate_long.log; echo "GENERATOR FAILED dv/tests/gen/gen_rate_cases.py --long"; exit 1; }; \
+	MAKEFLAGS= $(RUN_TESTS) --tests-file dv/tb/rate_tests.txt --summary build/sim/rate_summary.txt
 
 # Line and branch coverage of rtl/ and the checkers' cover points, from every
 # test except the ten-slice top's (see dv/run_tests.py). coverage-report only

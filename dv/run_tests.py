@@ -76,10 +76,11 @@ def fail_setup(message):
     sys.exit(1)
 
 
-def read_tests():
+def read_tests(lists=None):
     tests = []
     seen = {}
-    for path in sorted(ROOT.glob("dv/**/tests.txt")):
+    paths = sorted(ROOT.glob("dv/**/tests.txt")) if lists is None else [ROOT / path for path in lists]
+    for path in paths:
         for number, line in enumerate(path.read_text().splitlines(), 1):
             words = line.split()
             if not words or words[0].startswith("#"):
@@ -725,16 +726,18 @@ def main():
                              "of --times")
     parser.add_argument("--times", type=Path, default=TIMES,
                         help="table of job times that orders the work (default: dv/run_times.txt)")
+    parser.add_argument("--tests-file", action="append", metavar="FILE",
+                        help="read the tests of this list instead of dv/**/tests.txt")
     parser.add_argument("--generate", action="append", metavar="SCRIPT",
                         help="Python script that writes test inputs, run before any test starts")
     args = parser.parse_args()
     args.load_at_start = load_average()
 
-    tests = read_tests()
+    tests = read_tests(args.tests_file)
     known = read_known_failures()
     names = {test.name for test in tests}
     for name in known:
-        if name not in names:
+        if name not in names and not args.tests_file:
             print(f"note: dv/known_failures.txt names {name}, which no tests.txt defines")
     if args.filter:
         tests = [test for test in tests if re.search(args.filter, test.name)]
