@@ -190,12 +190,11 @@ for exactly, and the counters are checked against what came out:
    * - Counters
      - Check
    * - 25, 59
-     - counter 25 equals the packets that left unscanned, and 59 is at most
-       25 (the tracker's share of the overload policy)
+     - counters 25 (at arrival) and 59 (at the tracker's head) add up to the
+       packets that left unscanned
    * - 26, 60, 23
-     - with ``fail_closed`` clear, 26 and 60 are 0. With it set, 26 plus
-       the drop verdicts (23) equal the frames that did not leave, and 60 is
-       at most 26
+     - with ``fail_closed`` clear, 26 and 60 are 0. With it set, 26, 60 and
+       the drop verdicts (23) add up to the frames that did not leave
    * - 21 to 24, 39, 64 to 95
      - the model's verdicts of the packets that were scanned
    * - 4 to 7
@@ -258,6 +257,52 @@ generator.
    * - ``top_rate_small``
      - two slices, 4,096 minimum-size frames over 64 cached flows at
        148.8 Mpps, no loss
+   * - ``top_rate_min_eight``, ``top_rate_jumbo_eight``,
+       ``top_rate_uniform_eight``
+     - ten slices, eight flows in turn at line rate: 4,096 frames of 64
+       bytes, 16 frames of 9,216 bytes per flow, and 1,024 frames of sizes
+       drawn uniformly from 64 to 9,216 bytes. No loss and the model's
+       outcome exactly. A minimum-size frame may take at most the 1,200-cycle
+       latency target and a jumbo its 2,291 scan cycles more, and
+       ``+steady_window`` fails the test when the p99.9 latency of the last
+       quarter of the frames exceeds that of the first quarter
+   * - ``top_flow_dram_pass``
+     - ten slices, 4,096 flows (four times the ``make pnr`` cache) set up
+       once and then 8,192 minimum-size frames over them in random order at
+       148.8 Mpps with the DRAM at 150 ns and reordering, so nearly every
+       lookup reads DRAM. The flow count is scaled to the ``make pnr`` cache
+       of 1,024 entries and pool of 8,192 records.
+       No loss and every verdict checked
+   * - ``top_flow_shed_order_open``, ``top_flow_shed_order_closed``
+     - flow F's first index candidate is another flow's record that has aged
+       out of the cache while F's jumbo, which ends in a drop-flow signature,
+       is in scan and F's next packets find the buffer past its threshold
+       F's packets must leave in order and the drop-flow verdict
+       must hold, with ``CONTROL.fail_closed`` clear or set. The generator
+       gives the other flow F's left row and fingerprint under a fingerprint
+       seed equal to the left-row seed (``+equal_seeds``), which software may
+       write. The test fails unless counter 58 shows an entry aged out of the
+       cache before the jumbo arrives (``+aged_before_frame``)
+   * - ``top_flow_head_shed_open``, ``top_flow_head_shed_closed``
+     - 2,048 returning flows whose lookups wait at the tracker's head behind
+       a DRAM stall, and ``OVERLOAD_THRESHOLD`` lowered to 0 once every frame
+       is in (``+shed_after_input``), so only the head sheds. Counters 25 and
+       26 must stay 0, 59 or 60 must account for every frame that left
+       unscanned or not at all, and at least 976 lookups must be shed
+       (``+shed_min``: 2,048 less 1,024 cached, 32 open misses and 16 past
+       the decision)
+
+The cases of these last four rows are too large to commit, and
+``dv/tests/gen/gen_rate_cases.py`` writes them at test time. ``make rate`` runs the long versions of
+the line-rate cases from ``dv/tb/rate_tests.txt``, outside CI: 16,384 frames
+of 64 bytes and 48 jumbos per flow, with the latency compared over the first
+and last 4,096 (or 96) frames, and 4,096 frames of uniform sizes.
+
+``dv/tb/tb_rate_probe.sv`` is bound into the top and watches the ports of the
+tracker, dispatcher and slices as the top connects them. When the traffic
+of a top-level test goes quiet it prints how long packets waited between
+each pair of them, the jobs waiting in the dispatcher, each slice's jobs,
+empty cycles and job spacing, and the carry reads and acknowledges.
 
 Coverage
 --------
