@@ -274,15 +274,19 @@ generator.
        of 1,024 entries and pool of 8,192 records.
        No loss and every verdict checked
    * - ``top_flow_shed_order_open``, ``top_flow_shed_order_closed``
-     - flow F's first index candidate is another flow's record that has aged
-       out of the cache while F's jumbo, which ends in a drop-flow signature,
-       is in scan and F's next packets find the buffer past its threshold
-       F's packets must leave in order and the drop-flow verdict
-       must hold, with ``CONTROL.fail_closed`` clear or set. The generator
-       gives the other flow F's left row and fingerprint under a fingerprint
-       seed equal to the left-row seed (``+equal_seeds``), which software may
-       write. The test fails unless counter 58 shows an entry aged out of the
-       cache before the jumbo arrives (``+aged_before_frame``)
+     - flow F's first index candidate is another flow's record (G), and F's
+       packets arrive past the buffer's threshold while F's jumbo, which ends
+       in a drop-flow signature, is in scan. F's packets must leave in order
+       and the drop-flow verdict must hold, with ``CONTROL.fail_closed``
+       clear or set. The generator gives G F's left row and fingerprint under
+       a fingerprint seed equal to the left-row seed (``+equal_seeds``), which
+       software may write. G ages out of the cache first (counter 58 must be
+       nonzero before the jumbo arrives, ``+aged_before_frame``), so F's next
+       packet misses on G and reads it back. Note that G is then cached again
+       when F's packets arrive past the threshold, because every lookup of F
+       passes G first, so the case does not reach a miss on an earlier
+       candidate while the buffer is past its threshold. Top-level traffic
+       cannot evict G in the few cycles between F's jumbo and its next packet
    * - ``top_flow_head_shed_open``, ``top_flow_head_shed_closed``
      - 2,048 returning flows whose lookups wait at the tracker's head behind
        a DRAM stall, and ``OVERLOAD_THRESHOLD`` lowered to 0 once every frame
