@@ -51,6 +51,7 @@ module tb_top;
   localparam int unsigned COUNTER_ALERT_QUEUE_DROP = 54;
   localparam int unsigned COUNTER_FLOW_WRITE_ERRORS = 57;
   localparam int unsigned COUNTER_FLOW_AGED = 58;
+  localparam int unsigned COUNTER_FLOW_LOOKUPS = 40;
   localparam int unsigned COUNTER_FLOW_OVERLOAD_FORWARD = 59;
   localparam int unsigned COUNTER_FLOW_OVERLOAD_DROP = 60;
   localparam int unsigned COUNTER_STAT_GROUP = 64;
@@ -807,9 +808,10 @@ module tb_top;
              tb_cycle, dram_model.reads_outstanding());
   endtask
 
-  // Shedding after the last frame is in leaves nothing to the policy at arrival
+  // Shedding after the last frame is in leaves nothing to the policy at arrival. A shed
+  // lookup leaves untracked, so it is missing from counter 40.
   task automatic check_head_shedding();
-    longint unsigned arrival_forward, arrival_drop, head_forward, head_drop;
+    longint unsigned arrival_forward, arrival_drop, head_forward, head_drop, lookups;
     registers.read_counter(COUNTER_OVERLOAD_FORWARD, arrival_forward);
     registers.read_counter(COUNTER_OVERLOAD_DROP, arrival_drop);
     registers.read_counter(COUNTER_FLOW_OVERLOAD_FORWARD, head_forward);
@@ -826,6 +828,14 @@ module tb_top;
     if (head_forward + head_drop < shed_min)
       fail($sformatf("%0d lookups shed at the tracker's head, at least %0d expected",
                      head_forward + head_drop, shed_min));
+    if (scoreboard.expected_counter.exists(COUNTER_FLOW_LOOKUPS)) begin
+      registers.read_counter(COUNTER_FLOW_LOOKUPS, lookups);
+      if (lookups + head_forward + head_drop != scoreboard.expected_counter[COUNTER_FLOW_LOOKUPS])
+        fail($sformatf("counter 40 is %0d and %0d lookups were shed, the model has %0d lookups",
+                       lookups, head_forward + head_drop,
+                       scoreboard.expected_counter[COUNTER_FLOW_LOOKUPS]));
+      scoreboard.expected_counter.delete(COUNTER_FLOW_LOOKUPS);
+    end
   endtask
 
   // Nearest-rank p99.9 latency of the first and last windows of frames, by frame index
@@ -1110,8 +1120,8 @@ module tb_top;
       scoreboard.expected_counter.delete(31);
       scoreboard.expected_counter.delete(32);
     end
-    check_counters();
     if (shed_after_input) check_head_shedding();
+    check_counters();
     if (aged_before_frame >= 0 && !aged_checked)
       fail($sformatf("frame %0d never arrived, so the aged entries were not read", aged_before_frame));
     if (steady_window > 0) check_steady_state();
