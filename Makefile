@@ -110,12 +110,14 @@ test:
 	exit $$status
 
 # The long line-rate runs of the ten-slice top, outside CI. make test runs shorter
-# versions of the same cases with the same checks.
+# versions of the same cases with the same checks. A long run takes more CPU time
+# than the test target allows a test.
 rate:
 	@mkdir -p build; \
 	python3 dv/tests/gen/gen_rate_cases.py --long >build/gen_rate_long.log 2>&1 || \
 	  { cat build/gen_rate_long.log; echo "GENERATOR FAILED dv/tests/gen/gen_rate_cases.py --long"; exit 1; }; \
-	MAKEFLAGS= $(RUN_TESTS) --tests-file dv/tb/rate_tests.txt --summary build/sim/rate_summary.txt
+	MAKEFLAGS= $(RUN_TESTS) --tests-file dv/tb/rate_tests.txt --timeout 7200 \
+	  --summary build/sim/rate_summary.txt
 
 # Line and branch coverage of rtl/ and the checkers' cover points, from every
 # test except the ten-slice top's (see dv/run_tests.py). coverage-report only
