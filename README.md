@@ -147,6 +147,10 @@ model at 150 ns (60 cycles) with reordered responses.
 | 4,096 new flows of 64-byte frames back to back (148.8 Mpps) | no loss | 4,096 of 4,096 frames out, p99.9 99 cycles | `make test` (`top_flow_new_4096`) |
 | Every 64-byte frame alerts at 148.8 Mpps, host writes held | no loss, no wait on the alert DMA | 4,096 of 4,096 frames out, largest latency 104 cycles, 65 records written and 4,031 counted as dropped | `make test` (`top_alert_line_rate_ten`) |
 | Twelve jumbo flows over ten slices | no loss | 96 of 96 frames out | `make test` (`top_flow_twelve_jumbos`) |
+| Eight flows of 64-byte frames in turn at 148.8 Mpps, 4,096 frames, ten slices | largest latency 1,200 cycles, no growth | no frame lost, largest latency 98 cycles, p99.9 98 over the first and the last 1,024 frames; 146 of 384 alert records dropped on the alert queue (known failure) | `make test` (`top_rate_min_eight`) |
+| Eight flows of 9,216-byte frames in turn at line rate, 16 per flow, ten slices | no loss, latency within 2,291 scan cycles plus 1,200, no growth | 128 of 128 frames out, largest latency 2,404 cycles, p99.9 2,404 over the first and the last 32 frames | `make test` (`top_rate_jumbo_eight`) |
+| 4,096 flows in DRAM, 8,192 minimum-size frames in random order at 148.8 Mpps, ten slices | no loss | 12,288 of 12,288 frames out, every verdict as the model; the tracker took 3.1 cycles a packet over the run (6,156 record reads), so the queue in front of it held up to 5,358 cycles of backlog | `make test` (`top_flow_dram_pass`) |
+| Jobs a slice takes when each job reads its carry, two slices, 64 flows at 148.8 Mpps | one per scan time (2.27 cycles a one-cell frame) | one every 7.96 cycles (4 cycles to the carry read, 3 to its response, 1 to the job), 0.25 packets a cycle for both slices | `make test` (`top_rate_small`, rate probe) |
 | Scan cycles less `max(1, ceil(L/4))`, over every packet of a run | constant | 43 cycles for every packet | `make test` (`top_*`, `slice_*`, `engine_*`) |
 | One slice, 2,000 one-cell frames of 0 to 18 payload bytes, mixed and continued flows | one packet per scan time | 0.440 packets a cycle, one per scan time (2.27 scan cycles a packet), 32 in flight at most | `make test` (`slice_short_rate`) |
 | Linked minimum-size packets through the release scheduler | 148.8 Mpps | 200 Mpps, one every two cycles | `make test` (`release_rate`) |
@@ -227,6 +231,16 @@ release and dispatch order are proved only to a bounded depth.
   cycle, and up to 1,325 jobs wait in the dispatcher while the slices never
   refuse one (`tb_rate_probe`). With ten slices the same spacing gives 1.25
   jobs a cycle, so `top_alert_line_rate_ten` keeps 104 cycles.
+- On a pass over 4,096 flows whose records are mostly in DRAM, the flow
+  tracker takes about 3.1 cycles a packet at the top level (12,288 packets
+  in 38,118 cycles, 6,156 record reads), against the 2.69 of 148.8 Mpps. No
+  frame is lost, because the queue in front of the tracker holds the
+  backlog, but frames wait up to 5,358 cycles (`top_flow_dram_pass`, rate
+  probe).
+- With alerts at one every 28.7 cycles on average (`top_rate_min_eight`)
+  the alert DMA drops 146 of 384 records on its queue, although the host
+  master may write one record every eight cycles. The host model takes
+  every write at once and answers 100 to 300 cycles later.
 - `slice_short_rate_two_cells`: the cell walk waits for a frame's first cell
   to name its second, so a frame of two cells takes the walk four cycles,
   and a run of two-cell frames that scan in three cycles misses a start
