@@ -149,8 +149,10 @@ def shed_order_cases(rounds=6):
     """Flow G is installed first, and flow F, on G's left row with G's fingerprint, right
     behind it, so G is F's first candidate. F sends a packet every round, so its entry
     stays while G's ages out of the cache. Then F sends a jumbo that ends in a drop-flow
-    signature, with four packets of two cells right behind it while the jumbo holds the
-    buffer past the threshold, and one more once the jumbo has gone."""
+    signature, with three packets of 15 cells right behind it, and one more once the jumbo
+    has gone. The jumbo's 144 cells stay below the testbench's threshold of 150, and the
+    jumbo with a packet behind it passes it. At 5% of the line rate the three arrive
+    within 1,900 cycles of the jumbo, inside its 2,291 scan cycles."""
     rng = random.Random(233)
     owner = TcpFlow("10.77.0.1", "10.250.0.9", 41000, 80, seq=rng.getrandbits(32))
     twin = fingerprint_twin(owner, rng)
@@ -163,8 +165,8 @@ def shed_order_cases(rounds=6):
     frames += spacer(10, "lets F's packet leave")
     body = filler(rng, room(MAX_FRAME) - 8) + b"KILLFLOW"
     frames.append(owner.segment(body, note="F jumbo with drop-flow"))
-    for index in range(4):
-        frames.append(owner.segment(filler(rng, 50), note=f"F behind the jumbo {index}"))
+    for index in range(3):
+        frames.append(owner.segment(filler(rng, 900), note=f"F behind the jumbo {index}"))
     frames += unscanned_jumbos(2, "wire time while the jumbo scans")
     frames += spacer(10, "lets the jumbos leave")
     frames.append(owner.segment(filler(rng, 6), note="F after the jumbo"))
