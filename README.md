@@ -150,6 +150,8 @@ model at 150 ns (60 cycles) with reordered responses.
 | Eight flows of 64-byte frames in turn at 148.8 Mpps, 4,096 frames, ten slices | largest latency 1,200 cycles, no growth | no frame lost, largest latency 98 cycles, p99.9 98 over the first and the last 1,024 frames; 146 of 384 alert records dropped on the alert queue (known failure) | `make test` (`top_rate_min_eight`) |
 | Eight flows of 9,216-byte frames in turn at line rate, 16 per flow, ten slices | no loss, latency within 2,291 scan cycles plus 1,200, no growth | 128 of 128 frames out, largest latency 2,404 cycles, p99.9 2,404 over the first and the last 32 frames | `make test` (`top_rate_jumbo_eight`) |
 | 4,096 flows in DRAM, 8,192 minimum-size frames in random order at 148.8 Mpps, ten slices | no loss | 12,288 of 12,288 frames out, every verdict as the model; the tracker took 3.1 cycles a packet over the run (6,156 record reads), so the queue in front of it held up to 5,358 cycles of backlog | `make test` (`top_flow_dram_pass`) |
+| Eight flows of 64-byte frames in turn at 148.8 Mpps, 16,384 frames, ten slices | largest latency 1,200 cycles, no growth | no frame lost, largest latency 98 cycles, p99.9 98 over the first and the last 4,096 frames; 800 of 1,536 alert records dropped on the alert queue | `make rate` plusargs (`top_rate_min_eight_long`), run on the `make test` build |
+| Lookups shed at the tracker's head, threshold lowered inside a DRAM stall, 2,048 returning flows, two slices | at least 976 | 1,247 (fail-open, counter 59) and 1,248 (fail-closed, counter 60), counters 25 and 26 at 0 | `make test` (`top_flow_head_shed_open`, `top_flow_head_shed_closed`) |
 | Jobs a slice takes when each job reads its carry, two slices, 64 flows at 148.8 Mpps | one per scan time (2.27 cycles a one-cell frame) | one every 7.96 cycles (4 cycles to the carry read, 3 to its response, 1 to the job), 0.25 packets a cycle for both slices | `make test` (`top_rate_small`, rate probe) |
 | Scan cycles less `max(1, ceil(L/4))`, over every packet of a run | constant | 43 cycles for every packet | `make test` (`top_*`, `slice_*`, `engine_*`) |
 | One slice, 2,000 one-cell frames of 0 to 18 payload bytes, mixed and continued flows | one packet per scan time | 0.440 packets a cycle, one per scan time (2.27 scan cycles a packet), 32 in flight at most | `make test` (`slice_short_rate`) |
@@ -252,9 +254,13 @@ release and dispatch order are proved only to a bounded depth.
   gives one slice at most one job every three cycles.
 - In the top-level tests with slow and stalled DRAM the 8,192-entry queue in
   front of the tracker absorbs the backlog, so the buffer never passes its
-  threshold there and the overload policy at the tracker's head (counters
-  59 and 60) is exercised only by the unit tests (`flow_overload`,
-  `dispatch_random`).
+  threshold there. The overload policy at the tracker's head (counters 59
+  and 60) is reached at the top level only by lowering the threshold inside
+  a DRAM stall (`top_flow_head_shed_open`, `top_flow_head_shed_closed`).
+  There counter 40 counts the shed lookups, which leave untracked, and with
+  fail-closed 32 dropped frames, as many as the record reads open when the
+  threshold fell, are counted in none of counters 23, 26 and 60 (both
+  known failures).
 - The table sweep frees at most one index entry every
   `FLOW_SWEEP_INTERVAL` cycles (plus about five), only records the context
   cache has let go of, and none while its 128-entry free list is full, so
