@@ -151,24 +151,23 @@ def shed_order_cases(rounds=6):
     stays while G's ages out of the cache. Then F sends a jumbo that ends in a drop-flow
     signature, with three packets of 15 cells right behind it, and one more once the jumbo
     has gone. The jumbo's 144 cells stay below the testbench's threshold of 150, and the
-    jumbo with a packet behind it passes it. At 5% of the line rate the three arrive
-    within 1,900 cycles of the jumbo, inside its 2,291 scan cycles."""
+    jumbo with a packet behind it passes it. Runs of minimum-size non-IP frames let the
+    buffer drain before every packet of F that must find it below the threshold."""
     rng = random.Random(233)
     owner = TcpFlow("10.77.0.1", "10.250.0.9", 41000, 80, seq=rng.getrandbits(32))
     twin = fingerprint_twin(owner, rng)
     frames = [twin.segment(filler(rng, 6), note="G installs")]
     frames.append(owner.segment(filler(rng, 6), note="F false-matches G and installs"))
     for index in range(rounds):
-        frames += unscanned_jumbos(6, "wire time while G ages")
-        frames += spacer(10, "lets the jumbos leave")
+        frames += unscanned_jumbos(120, "wire time while G ages")
+        frames += spacer(200, "lets the jumbos leave")
         frames.append(owner.segment(filler(rng, 6), note=f"F keeps its entry {index}"))
-    frames += spacer(10, "lets F's packet leave")
+    frames += spacer(200, "lets F's packet leave")
     body = filler(rng, room(MAX_FRAME) - 8) + b"KILLFLOW"
     frames.append(owner.segment(body, note="F jumbo with drop-flow"))
     for index in range(3):
         frames.append(owner.segment(filler(rng, 900), note=f"F behind the jumbo {index}"))
-    frames += unscanned_jumbos(2, "wire time while the jumbo scans")
-    frames += spacer(10, "lets the jumbos leave")
+    frames += spacer(1500, "lets the jumbo and the packets behind it leave")
     frames.append(owner.segment(filler(rng, 6), note="F after the jumbo"))
     return frames
 
