@@ -260,9 +260,9 @@ generator.
    * - ``top_rate_min_eight``, ``top_rate_jumbo_eight``,
        ``top_rate_uniform_eight``
      - ten slices, eight flows in turn at line rate: 4,096 frames of 64
-       bytes, 16 frames of 9,216 bytes per flow, and 512 frames of sizes
-       drawn uniformly from 64 to 9,216 bytes (1,024 took more than the 900
-       CPU seconds the runner gives a test). No loss and the model's
+       bytes, 16 frames of 9,216 bytes per flow, and 256 frames of sizes
+       drawn uniformly from 64 to 9,216 bytes (512 took 904 CPU seconds,
+       above the 900 the runner gives a test). No loss and the model's
        outcome exactly. A minimum-size frame may take at most the 1,200-cycle
        latency target and a jumbo its 2,291 scan cycles more, and
        ``+steady_window`` fails the test when the p99.9 latency of the last

@@ -213,7 +213,7 @@ CASES = {
     "rate_min_eight_long": ("rate_min_eight_long", lambda: minimum_eight_cases(16384), {}),
     "rate_jumbo_eight": ("rate_jumbo_eight", lambda: jumbo_eight_cases(128), {}),
     "rate_jumbo_eight_long": ("rate_jumbo_eight_long", lambda: jumbo_eight_cases(384), {}),
-    "rate_uniform_eight": ("rate_uniform_eight", lambda: uniform_eight_cases(512), {}),
+    "rate_uniform_eight": ("rate_uniform_eight", lambda: uniform_eight_cases(256), {}),
     "rate_uniform_eight_long": ("rate_uniform_eight_long",
                                 lambda: uniform_eight_cases(4096), {}),
     "flow_dram_pass": ("flow_dram_pass", lambda: dram_flow_cases(4096, 8192), {}),
