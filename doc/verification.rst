@@ -301,7 +301,10 @@ The cases of these last four rows are too large to commit, and
 ``dv/tests/gen/gen_rate_cases.py`` writes them at test time. ``make rate`` runs the long versions of
 the line-rate cases from ``dv/tb/rate_tests.txt``, outside CI: 16,384 frames
 of 64 bytes and 48 jumbos per flow, with the latency compared over the first
-and last 4,096 (or 96) frames, and 4,096 frames of uniform sizes.
+and last 4,096 (or 96) frames, and 4,096 frames of uniform sizes. So far
+only the 16,384-frame case has been run, with its plusargs on the ``make
+test`` build (725 CPU seconds). The long jumbo and uniform runs have not
+been made.
 
 ``dv/tb/tb_rate_probe.sv`` is bound into the top and watches the ports of the
 tracker, dispatcher and slices as the top connects them. When the traffic
