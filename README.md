@@ -154,6 +154,13 @@ model at 150 ns (60 cycles) with reordered responses.
 | 4,096 new flows of 64-byte frames back to back (148.8 Mpps) | no loss | 4,096 of 4,096 frames out, p99.9 99 cycles | `make test` (`top_flow_new_4096`) |
 | Every 64-byte frame alerts at 148.8 Mpps, host writes held | no loss, no wait on the alert DMA | 4,096 of 4,096 frames out, largest latency 104 cycles, 65 records written and 4,031 counted as dropped | `make test` (`top_alert_line_rate_ten`) |
 | Twelve jumbo flows over ten slices | no loss | 96 of 96 frames out | `make test` (`top_flow_twelve_jumbos`) |
+| Eight flows of 64-byte frames in turn at 148.8 Mpps, 4,096 frames, ten slices | largest latency 1,200 cycles, no growth | no frame lost, largest latency 98 cycles, p99.9 98 over the first and the last 1,024 frames; 146 of 384 alert records dropped on the alert queue (known failure) | `make test` (`top_rate_min_eight`) |
+| Eight flows of 9,216-byte frames in turn at line rate, 16 per flow, ten slices | no loss, latency within 2,291 scan cycles plus 1,200, no growth | 128 of 128 frames out, largest latency 2,404 cycles, p99.9 2,404 over the first and the last 32 frames | `make test` (`top_rate_jumbo_eight`) |
+| Eight flows of sizes drawn uniformly from 64 to 9,216 bytes in turn at line rate, 256 frames, ten slices | no loss | 256 of 256 frames out, as the model (p50 2,204, largest 5,591 cycles) | `make test` (`top_rate_uniform_eight`) |
+| 4,096 flows in DRAM, 8,192 minimum-size frames in random order at 148.8 Mpps, ten slices | no loss | 12,288 of 12,288 frames out, every verdict as the model; the tracker took 3.1 cycles a packet over the run (6,156 record reads), so the queue in front of it held up to 5,358 cycles of backlog | `make test` (`top_flow_dram_pass`) |
+| Eight flows of 64-byte frames in turn at 148.8 Mpps, 16,384 frames, ten slices | largest latency 1,200 cycles, no growth | no frame lost, largest latency 98 cycles, p99.9 98 over the first and the last 4,096 frames; 800 of 1,536 alert records dropped on the alert queue | `make rate` plusargs (`top_rate_min_eight_long`), run on the `make test` build |
+| Lookups shed at the tracker's head, threshold lowered inside a DRAM stall, 2,048 returning flows, two slices | at least 976 | 1,247 (fail-open, counter 59) and 1,248 (fail-closed, counter 60), counters 25 and 26 at 0 | `make test` (`top_flow_head_shed_open`, `top_flow_head_shed_closed`) |
+| Jobs a slice takes when each job reads its carry, two slices, 64 flows at 148.8 Mpps | one per scan time (2.27 cycles a one-cell frame) | one every 7.96 cycles (4 cycles to the carry read, 3 to its response, 1 to the job), 0.25 packets a cycle for both slices | `make test` (`top_rate_small`, rate probe) |
 | Scan cycles less `max(1, ceil(L/4))`, over every packet of a run | constant | 43 cycles for every packet | `make test` (`top_*`, `slice_*`, `engine_*`) |
 | One slice, 2,000 one-cell frames of 0 to 18 payload bytes, mixed and continued flows | one packet per scan time | 0.440 packets a cycle, one per scan time (2.27 scan cycles a packet), 32 in flight at most | `make test` (`slice_short_rate`) |
 | One slice, the same mix with two-cell frames, ending in 40 two-cell frames of 11 bytes, or in 60 three- or four-cell frames behind 54 to 242 header bytes, half of them with as many scan cycles as cells | one packet per scan time | no start slot missed: 0.361, 0.332 and 0.314 packets a cycle (2.77, 3.01 and 3.18 scan cycles a packet) | `make test` (`slice_short_rate_two_cells`, `_three_cells`, `_four_cells`) |
@@ -242,9 +249,25 @@ release and dispatch order are proved only to a bounded depth.
 - Two slices (`make pnr` build) fall behind 148.8 Mpps of minimum-size
   frames over 64 or 256 flows: no frame is lost, but the largest latency is
   5,138 and 5,391 cycles against the 1,200-cycle bound of the tests
-  (`top_alert_line_rate`, `top_rate_small`). The cause is not traced. A
-  slice alone takes one-cell frames at one per scan time, and the ten-slice
-  `top_alert_line_rate_ten` keeps 104 cycles.
+  (`top_alert_line_rate`, `top_rate_small`). The dispatcher gives a slice
+  one job every 8 cycles when the job needs the flow's carry from the
+  tracker: it asks for the carry 4 cycles after the slice's previous job,
+  the answer comes 3 cycles later and the job a cycle after that, and the
+  next read waits for the job. Two slices then take 0.25 packets a cycle
+  against the 0.372 offered, though each could take 0.44 one-cell frames a
+  cycle, and up to 1,325 jobs wait in the dispatcher while the slices never
+  refuse one (`tb_rate_probe`). With ten slices the same spacing gives 1.25
+  jobs a cycle, so `top_alert_line_rate_ten` keeps 104 cycles.
+- On a pass over 4,096 flows whose records are mostly in DRAM, the flow
+  tracker takes about 3.1 cycles a packet at the top level (12,288 packets
+  in 38,118 cycles, 6,156 record reads), against the 2.69 of 148.8 Mpps. No
+  frame is lost, because the queue in front of the tracker holds the
+  backlog, but frames wait up to 5,358 cycles (`top_flow_dram_pass`, rate
+  probe).
+- With alerts at one every 28.7 cycles on average (`top_rate_min_eight`)
+  the alert DMA drops 146 of 384 records on its queue, although the host
+  master may write one record every eight cycles. The host model takes
+  every write at once and answers 100 to 300 cycles later.
 - A run of packets of 4 bytes or less at one a cycle fills the slice's 32
   places, and the slice then waits for verdicts (found by reasoning).
 - A slice reads one buffer cell a cycle, so a frame with more cells than
@@ -266,9 +289,13 @@ release and dispatch order are proved only to a bounded depth.
   The fix is a registered slice choice.
 - In the top-level tests with slow and stalled DRAM the 8,192-entry queue in
   front of the tracker absorbs the backlog, so the buffer never passes its
-  threshold there and the overload policy at the tracker's head (counters
-  59 and 60) is exercised only by the unit tests (`flow_overload`,
-  `flow_overload_candidate`, `dispatch_random`).
+  threshold there. The overload policy at the tracker's head (counters 59
+  and 60) is reached at the top level only by lowering the threshold inside
+  a DRAM stall (`top_flow_head_shed_open`, `top_flow_head_shed_closed`).
+  There counter 40 counts the shed lookups, which leave untracked, and with
+  fail-closed 32 dropped frames, as many as the record reads open when the
+  threshold fell, are counted in none of counters 23, 26 and 60 (both
+  known failures).
 - The table sweep frees at most one index entry every
   `FLOW_SWEEP_INTERVAL` cycles (plus about five), only records the context
   cache has let go of, and none while its 128-entry free list is full, so
