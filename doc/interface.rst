@@ -1432,9 +1432,10 @@ second cycle after the write is accepted.
 Verdicts never wait for the host. Records wait in a queue of 64 records,
 and one more is held while it is written. A record that finds the queue
 full is dropped, counted in counter 54 and sets ``IRQ_STATUS[3]``. The host
-master writes at most one record every eight cycles, so a long run of alert
-verdicts faster than that, or a host that is slow to take writes, fills the
-queue. For example, 81 alert verdicts on consecutive cycles while the host
+master writes at most one record every eight cycles and keeps up to 40
+records in flight, so that rate holds while write responses return within
+320 cycles. A long run of alert verdicts faster than that, or a host that is
+slow to take writes or to answer them, fills the queue. For example, 81 alert verdicts on consecutive cycles while the host
 holds ``awready`` low keep 65 records and count 16 in counter 54.
 
 Interrupt coalescing

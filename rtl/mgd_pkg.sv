@@ -659,7 +659,9 @@ package mgd_pkg;
   localparam int unsigned ALERT_ENTRY_BYTES = 64;
   localparam int unsigned ALERT_RECORD_BYTES = 2 * ALERT_ENTRY_BYTES;
   localparam int unsigned ALERT_QUEUE_DEPTH = 64;
-  localparam int unsigned ALERT_INFLIGHT = 4;
+  // Records in flight on the host master: one record every eight cycles
+  // holds while write responses return within 320 cycles
+  localparam int unsigned ALERT_INFLIGHT = 40;
 
   // Fields of a packet that an alert needs, kept from parse time
   typedef struct packed {
