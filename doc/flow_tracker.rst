@@ -992,7 +992,8 @@ gets two events in one cycle.
    * - Counter
      - Counts
    * - ``FLOW_LOOKUPS`` (40)
-     - tracked descriptors that left the tracker
+     - TCP and UDP descriptors that left the tracker, whether they left
+       tracked, passed untracked or were shed at the tracker's head
    * - ``FLOW_HITS`` (41)
      - packets that left tracked on a record found in the cache without a
        DRAM read. Each packet counts once, when it leaves C1, so a false

@@ -864,8 +864,9 @@ module tb_top;
                      head_forward + head_drop, shed_min));
     if (scoreboard.expected_counter.exists(COUNTER_FLOW_LOOKUPS)) begin
       registers.read_counter(COUNTER_FLOW_LOOKUPS, lookups);
-      if (lookups + head_forward + head_drop != scoreboard.expected_counter[COUNTER_FLOW_LOOKUPS])
-        fail($sformatf("counter 40 is %0d and %0d lookups were shed, the model has %0d lookups",
+      // Counter 40 counts a shed lookup like any other
+      if (lookups != scoreboard.expected_counter[COUNTER_FLOW_LOOKUPS])
+        fail($sformatf("counter 40 is %0d with %0d lookups shed, the model has %0d lookups",
                        lookups, head_forward + head_drop,
                        scoreboard.expected_counter[COUNTER_FLOW_LOOKUPS]));
       scoreboard.expected_counter.delete(COUNTER_FLOW_LOOKUPS);
