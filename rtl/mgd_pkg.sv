@@ -274,8 +274,15 @@ package mgd_pkg;
     logic [CELL_W-1:0] head;
   } pkt_id_t;
 
-  // Job places the dispatcher keeps per slice. A slice holds up to 42 jobs
-  // (two in its job queue, eight descriptors and 32 packets from scan start
+  // Places in a slice's job queue, each one a credit of the dispatcher. A
+  // job with a carry read returns its credit about nine cycles after the
+  // credit was spent, and the dispatcher issues one job every two cycles, so
+  // five places keep a slice at that rate and the sixth covers a pop that
+  // waits a cycle for the cell walk.
+  localparam int unsigned JOB_QUEUE_DEPTH = 6;
+
+  // Job places the dispatcher keeps per slice. A slice holds up to 46 jobs
+  // (six in its job queue, eight descriptors and 32 packets from scan start
   // to verdict), so the places never hold a slice back. A power of two,
   // because the place ring's pointers wrap by overflow.
   localparam int unsigned SLICE_JOBS = 64;

@@ -85,6 +85,7 @@ module epoch_formal
 
   // Engine slice, with its lanes, resolver and verdict unit cut by the .sby script
   logic job_ready;
+  logic job_credit;
   logic buffer_read_valid;
   logic [CELL_W-1:0] buffer_read_cell;
   logic buffer_read_urgent;
@@ -105,6 +106,7 @@ module epoch_formal
       .rst_n                   (rst_n),
       .job_valid               (job_valid),
       .job_ready               (job_ready),
+      .job_credit              (job_credit),
       .job                     (job),
       .active_epoch            (active_epoch),
       .epoch_image_gen         (epoch_image_gen),
@@ -204,6 +206,7 @@ module slice_epoch_formal
 
   logic [EPOCHS-1:0] epoch_busy;
   logic job_ready;
+  logic job_credit;
   logic buffer_read_valid;
   logic [CELL_W-1:0] buffer_read_cell;
   logic buffer_read_urgent;
@@ -224,6 +227,7 @@ module slice_epoch_formal
       .rst_n                   (rst_n),
       .job_valid               (job_valid),
       .job_ready               (job_ready),
+      .job_credit              (job_credit),
       .job                     (job),
       .active_epoch            (active_epoch),
       .epoch_image_gen         (epoch_image_gen),

@@ -72,9 +72,9 @@ package mgd_engine_pkg;
   // every one-cycle packet in between
   localparam int unsigned DESC_QUEUE_DEPTH = 8;
 
-  // Jobs from take to verdict out: the job queue, the descriptors and the
-  // packets between scan start and verdict
-  localparam int unsigned JOB_QUEUE_DEPTH = 2;
+  // Jobs from take to verdict out: the job queue (JOB_QUEUE_DEPTH, set with
+  // the dispatcher's credits), the descriptors and the packets between scan
+  // start and verdict
   localparam int unsigned SLICE_PACKETS = JOB_QUEUE_DEPTH + DESC_QUEUE_DEPTH + VERDICT_QUEUE_DEPTH;
 
   // One scan cycle of the window stage and every stage after it. The carry

@@ -20,6 +20,7 @@ module mgd_engine_slice
     input logic job_valid,
     output logic job_ready,
     input scan_job_t job,
+    output logic job_credit,
     // Epochs and tables
     input logic active_epoch,
     input logic [IMAGE_GEN_W-1:0] epoch_image_gen[EPOCHS],
@@ -79,6 +80,7 @@ module mgd_engine_slice
 
   logic job_take;
   logic job_take_epoch;
+  logic job_pop;
   logic scan_start_allow;
   logic scan_start;
   scan_meta_t window_meta;
@@ -96,6 +98,7 @@ module mgd_engine_slice
       .epoch_image_gen     (epoch_image_gen),
       .job_take            (job_take),
       .job_take_epoch      (job_take_epoch),
+      .job_pop             (job_pop),
       .carry_mismatch_pulse(carry_mismatch_pulse),
       .buffer_read_valid   (buffer_read_valid),
       .buffer_read_cell    (buffer_read_cell),
@@ -115,6 +118,17 @@ module mgd_engine_slice
       .window_tail         (window_tail),
       .detect              (detect)
   );
+
+  // The dispatcher counts the job queue's free places. A pop returns one a
+  // cycle later from a flop, which keeps the cell walk off the dispatcher's
+  // issue path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_credit <= 1'b0;
+    end else begin
+      job_credit <= job_pop;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Chain and suffix resolver

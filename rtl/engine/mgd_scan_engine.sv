@@ -15,6 +15,7 @@ module mgd_scan_engine
     input  logic          [IMAGE_GEN_W-1:0] epoch_image_gen     [EPOCHS],
     output logic                            job_take,
     output logic                            job_take_epoch,
+    output logic                            job_pop,
     output logic                            carry_mismatch_pulse,
     // Packet buffer
     output logic                            buffer_read_valid,
@@ -52,6 +53,7 @@ module mgd_scan_engine
       .epoch_image_gen     (epoch_image_gen),
       .job_take            (job_take),
       .job_take_epoch      (job_take_epoch),
+      .job_pop             (job_pop),
       .carry_mismatch_pulse(carry_mismatch_pulse),
       .buffer_read_valid   (buffer_read_valid),
       .buffer_read_cell    (buffer_read_cell),

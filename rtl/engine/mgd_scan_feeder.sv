@@ -26,6 +26,7 @@ module mgd_scan_feeder
     input  logic          [   IMAGE_GEN_W-1:0] epoch_image_gen     [EPOCHS],
     output logic                               job_take,
     output logic                               job_take_epoch,
+    output logic                               job_pop,
     output logic                               carry_mismatch_pulse,
     // Packet buffer
     output logic                               buffer_read_valid,
@@ -170,6 +171,7 @@ module mgd_scan_feeder
 
   assign job_take = job_valid && job_ready;
   assign job_take_epoch = active_epoch;
+  assign job_pop = queue_pop;
 
   // ---------------------------------------------------------------------------
   // Descriptor of the job at the queue head

@@ -22,6 +22,8 @@ module tb_engine;
   logic [IMAGE_GEN_W-1:0] epoch_image_gen[EPOCHS];
   logic job_take;
   logic job_take_epoch;
+  logic job_credit;
+  logic job_pop;
   logic carry_mismatch_pulse;
   logic buffer_read_valid;
   logic [CELL_W-1:0] buffer_read_cell;
@@ -82,6 +84,7 @@ module tb_engine;
       .rst_n                   (rst_n),
       .job_valid               (job_valid),
       .job_ready               (job_ready),
+      .job_credit              (job_credit),
       .job                     (job),
       .active_epoch            (active_epoch),
       .epoch_image_gen         (epoch_image_gen),
@@ -126,6 +129,7 @@ module tb_engine;
       .epoch_image_gen     (epoch_image_gen),
       .job_take            (job_take),
       .job_take_epoch      (job_take_epoch),
+      .job_pop             (job_pop),
       .carry_mismatch_pulse(carry_mismatch_pulse),
       .buffer_read_valid   (buffer_read_valid),
       .buffer_read_cell    (buffer_read_cell),

@@ -52,6 +52,7 @@ module tb_engine_slice;
   // DUT ports
   logic job_valid;
   logic job_ready;
+  logic job_credit;
   scan_job_t job;
   logic active_epoch;
   logic [IMAGE_GEN_W-1:0] epoch_image_gen[EPOCHS];
@@ -86,6 +87,7 @@ module tb_engine_slice;
       .rst_n(rst_n),
       .job_valid(job_valid),
       .job_ready(job_ready),
+      .job_credit(job_credit),
       .job(job),
       .active_epoch(active_epoch),
       .epoch_image_gen(epoch_image_gen),
@@ -266,6 +268,31 @@ module tb_engine_slice;
           errors++;
         end
       end
+    end
+  end
+
+  // Job queue credits as the dispatcher counts them: a slice with a credit
+  // left must have room for a job. The queue opens in the cycle after reset,
+  // before any job can reach it from the dispatcher.
+  int credits;
+  bit credits_live;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      credits <= JOB_QUEUE_DEPTH;
+      credits_live <= 1'b0;
+    end else begin
+      credits_live <= 1'b1;
+      automatic int next = credits - int'(job_valid && job_ready) + int'(job_credit);
+      if (next < 0 || next > int'(JOB_QUEUE_DEPTH)) begin
+        $display("ERROR: %0d job queue credits, %0d places", next, JOB_QUEUE_DEPTH);
+        errors++;
+      end
+      if (credits_live && credits > 0 && !job_ready) begin
+        $display("ERROR: %0d credits left but the job queue is full", credits);
+        errors++;
+      end
+      credits <= next;
     end
   end
 
@@ -498,6 +525,11 @@ module tb_engine_slice;
 
     if (scans_done != job_count) begin
       $display("ERROR: %0d scan-done pulses for %0d jobs", scans_done, job_count);
+      errors++;
+    end
+    if (credits != int'(JOB_QUEUE_DEPTH)) begin
+      $display("ERROR: %0d job queue credits after the last verdict, %0d places", credits,
+               JOB_QUEUE_DEPTH);
       errors++;
     end
     if (mismatch_pulses != meta[META_MISMATCHES]) begin
