@@ -10,7 +10,8 @@ module mgd_dispatch_select_chk
     input logic [SLICES-1:0] slice_done,
     input logic [SLICES-1:0] select_onehot,
     input logic              select_any,
-    input logic [LOAD_W-1:0] load         [SLICES]
+    input logic [LOAD_W-1:0] load         [SLICES],
+    input logic [SLICES-1:0] order        [SLICES]
 );
 
   localparam logic [LOAD_W-1:0] LOAD_MAX = '1;
@@ -45,6 +46,12 @@ module mgd_dispatch_select_chk
   assert property (@(posedge clk) disable iff (!rst_n) select_any == (job_ready != '0));
 
   for (genvar k = 0; k < SLICES; k++) begin : g_slice
+    for (genvar j = 0; j < SLICES; j++) begin : g_pair
+      if (j != k) begin : g_other
+        a_order_antisymmetric :
+        assert property (@(posedge clk) disable iff (!rst_n) order[k][j] != order[j][k]);
+      end
+    end
     a_least_loaded :
     assert property (@(posedge clk) disable iff (!rst_n) select_onehot[k] |-> least_loaded(
         k, job_ready, loads
@@ -67,5 +74,6 @@ bind mgd_dispatch_select mgd_dispatch_select_chk u_select_chk (
     .slice_done(slice_done),
     .select_onehot(select_onehot),
     .select_any(select_any),
-    .load(load_q)
+    .load(load_q),
+    .order(before_q)
 );

@@ -2,7 +2,9 @@
 module mgd_dispatcher_chk
   import mgd_pkg::*;
   import mgd_dispatch_pkg::*;
-(
+#(
+    localparam int unsigned CREDIT_W = $clog2(JOB_QUEUE_DEPTH + 1)
+) (
     input logic                                clk,
     input logic                                rst_n,
     input logic                                sweep_done,
@@ -14,6 +16,10 @@ module mgd_dispatcher_chk
     input logic             [      SLICES-1:0] job_valid,
     input logic             [      SLICES-1:0] job_ready,
     input scan_job_t                           job,
+    input logic             [      SLICES-1:0] job_credit,
+    input logic             [      SLICES-1:0] select_onehot,
+    input logic                                job_go,
+    input logic             [CREDIT_W-1:0]     credit              [SLICES],
     input logic             [      SLICES-1:0] slice_finish_ok,
     input logic             [      SLICES-1:0] slice_done,
     input logic                                carry_read_valid,
@@ -118,7 +124,7 @@ module mgd_dispatcher_chk
   a_job_known :
   assert property (@(posedge clk) disable iff (!rst_n) (job_valid != '0) |-> !$isunknown(job));
 
-  // A job goes to one slice, which was reserved for it and takes it
+  // A job goes to one slice, which has a queue place for it and takes it
   a_job_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(job_valid));
   a_job_taken :
@@ -127,6 +133,22 @@ module mgd_dispatcher_chk
   assert property (@(posedge clk) disable iff (!rst_n) (job_valid != '0) |-> $onehot(
       job.protocols
   ));
+
+  // Credits: a slice's credits never go below zero or above its job queue
+  // places, so a job always finds a place in the queue
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_credit
+    a_credit_range :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(credit[slice]) <= JOB_QUEUE_DEPTH);
+    a_credit_no_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        job_go && select_onehot[slice] |-> credit[slice] != '0);
+    a_credit_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        job_credit[slice] && !(job_go && select_onehot[slice])
+        |-> 32'(credit[slice]) < JOB_QUEUE_DEPTH);
+    c_credits_out :
+    cover property (@(posedge clk) disable iff (!rst_n) credit[slice] == '0);
+  end
 
   // A continued job brings no carry, and a read carry belongs to its job
   a_continue_no_carry :
@@ -226,6 +248,10 @@ bind mgd_dispatcher mgd_dispatcher_chk u_dispatcher_chk (
     .job_valid(job_valid),
     .job_ready(job_ready),
     .job(job),
+    .job_credit(job_credit),
+    .select_onehot(select_onehot),
+    .job_go(job_go),
+    .credit(slice_credit_q),
     .slice_finish_ok(slice_finish_ok),
     .slice_done(slice_done),
     .carry_read_valid(carry_read_valid),

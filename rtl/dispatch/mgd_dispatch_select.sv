@@ -1,8 +1,10 @@
 // Least-loaded choice among the slices that can take a job
 //
-// Each slice's load is its count of packets from job to verdict. A tree of
-// compares picks the ready slice with the smallest load, and the left (lower
-// index) side wins a tie at every node, so ties go to the lowest index.
+// Each slice's load is its count of packets from job to verdict. The load
+// order of every pair of slices is compared a cycle ahead, from the loads
+// the counts take next, and kept in registers, so the choice compares no
+// counts. A ready slice wins when it goes before every other ready slice,
+// and a tie goes to the lower index.
 module mgd_dispatch_select
   import mgd_pkg::*;
   import mgd_dispatch_pkg::*;
@@ -16,65 +18,54 @@ module mgd_dispatch_select
     output logic              select_any
 );
 
-  localparam int unsigned LEAVES = 1 << $clog2(SLICES);
-  localparam int unsigned LEVELS = $clog2(LEAVES);
-  localparam int unsigned INDEX_W = (LEVELS > 0) ? LEVELS : 1;
-
-  typedef struct packed {
-    logic valid;
-    logic [LOAD_W-1:0] load;
-    logic [INDEX_W-1:0] index;
-  } candidate_t;
-
   logic [LOAD_W-1:0] load_q[SLICES];
-  candidate_t tree[LEVELS+1][LEAVES];
+  logic [LOAD_W-1:0] load_next[SLICES];
+  logic [SLICES-1:0] before_q[SLICES];
 
   // Outstanding packets per slice
   for (genvar k = 0; k < SLICES; k++) begin : g_load
+    always_comb begin
+      load_next[k] = load_q[k];
+      if (job_taken[k] && !slice_done[k]) begin
+        load_next[k] = load_q[k] + 1'b1;
+      end else if (slice_done[k] && !job_taken[k]) begin
+        load_next[k] = load_q[k] - 1'b1;
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         load_q[k] <= '0;
-      end else if (job_taken[k] != slice_done[k]) begin
-        load_q[k] <= job_taken[k] ? load_q[k] + 1'b1 : load_q[k] - 1'b1;
+      end else begin
+        load_q[k] <= load_next[k];
       end
     end
   end
 
-  // Compare tree
-  always_comb begin
-    for (int unsigned leaf = 0; leaf < LEAVES; leaf++) begin
-      tree[0][leaf] = '0;
-      if (leaf < SLICES) begin
-        tree[0][leaf].valid = job_ready[leaf];
-        tree[0][leaf].load  = load_q[leaf];
-        tree[0][leaf].index = INDEX_W'(leaf);
-      end
-    end
-    for (int unsigned level = 0; level < LEVELS; level++) begin
-      for (int unsigned node = 0; node < LEAVES; node++) begin
-        tree[level+1][node] = '0;
-        if (node < (LEAVES >> (level + 1))) begin
-          if (tree[level][2*node].valid &&
-              (!tree[level][2*node+1].valid ||
-               (tree[level][2*node].load <= tree[level][2*node+1].load))) begin
-            tree[level+1][node] = tree[level][2*node];
-          end else begin
-            tree[level+1][node] = tree[level][2*node+1];
-          end
+  // Pair order: before_q[k][j] is set when slice k goes before slice j
+  for (genvar k = 0; k < SLICES; k++) begin : g_order
+    for (genvar j = 0; j < SLICES; j++) begin : g_pair
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          before_q[k][j] <= (k <= j);
+        end else if (k < j) begin
+          before_q[k][j] <= load_next[k] <= load_next[j];
+        end else if (k > j) begin
+          before_q[k][j] <= load_next[k] < load_next[j];
+        end else begin
+          before_q[k][j] <= 1'b1;
         end
       end
     end
   end
 
+  // Choice
   always_comb begin
-    select_onehot = '0;
     for (int unsigned k = 0; k < SLICES; k++) begin
-      if (tree[LEVELS][0].valid && (tree[LEVELS][0].index == INDEX_W'(k))) begin
-        select_onehot[k] = 1'b1;
-      end
+      select_onehot[k] = job_ready[k] && ((before_q[k] | ~job_ready) == '1);
     end
   end
 
-  assign select_any = tree[LEVELS][0].valid;
+  assign select_any = |job_ready;
 
 endmodule

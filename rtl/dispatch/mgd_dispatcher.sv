@@ -5,7 +5,9 @@
 // flow order tables, which put it on the ready list once its flow has
 // nothing in scan. A slice with room takes the older of the next packet of
 // the flow it scanned last (continuing that flow with its own carry) and the
-// head of the ready list, and the least-loaded such slice wins. A flow stays
+// head of the ready list, and the least-loaded such slice wins. A slice has
+// room while it has credits, one for each free place in its job queue, so
+// several of its jobs can be on their way with their carry reads. A flow stays
 // held from job to verdict and carry acknowledge. Every job holds a place in
 // its slice's ring until its verdict, and the carry acknowledge names that
 // place by the job's tag. Unscanned packets of a flow leave through the same
@@ -30,6 +32,7 @@ module mgd_dispatcher
     output logic             [SLICES-1:0] job_valid,
     input  logic             [SLICES-1:0] job_ready,
     output scan_job_t                     job,
+    input  logic             [SLICES-1:0] job_credit,
     output logic             [SLICES-1:0] slice_finish_ok,
     input  logic             [SLICES-1:0] slice_done,
     // carry of a flow that moves to another slice
@@ -59,6 +62,7 @@ module mgd_dispatcher
   localparam int unsigned JOB_COUNT_W = $clog2(SLICE_JOBS + 1);
   localparam int unsigned PLACE_W = $clog2(SLICES * SLICE_JOBS);
   localparam int unsigned SLICE_INDEX_W = (SLICES > 1) ? $clog2(SLICES) : 1;
+  localparam int unsigned CREDIT_W = $clog2(JOB_QUEUE_DEPTH + 1);
 
   typedef struct packed {
     release_link_t link;
@@ -131,9 +135,7 @@ module mgd_dispatcher
   logic [SLICES-1:0] holds_carry_q;
   logic [SLICES-1:0] cand_valid_q;
   successor_t cand_q[SLICES];
-  logic [SLICES-1:0] reserved_q;
-  logic [SLICES-1:0] job_ready_q;
-  logic [SLICES-1:0] delivered_q;
+  logic [CREDIT_W-1:0] slice_credit_q[SLICES];
   logic [SLICES-1:0] head_closed_q;
 
   // Issue
@@ -146,8 +148,8 @@ module mgd_dispatcher
   logic [SLICES-1:0] want;
   logic [SLICES-1:0] select_onehot;
   logic select_any;
-  logic job_credit;
-  logic direct_credit;
+  logic job_room;
+  logic direct_room;
   logic direct_go;
   logic job_go;
   logic issue_continuing;
@@ -388,7 +390,7 @@ module mgd_dispatcher
 
   always_comb begin
     for (int unsigned slice = 0; slice < SLICES; slice++) begin
-      slice_room[slice] = job_ready_q[slice] && !reserved_q[slice]
+      slice_room[slice] = (slice_credit_q[slice] != '0)
           && (slice_job_count_q[slice] < JOB_COUNT_W'(SLICE_JOBS));
       cand_usable[slice] = cand_valid_q[slice] && last_job_open[slice];
       cand_older[slice] = cand_q[slice].entry.arrival - ready_entry.arrival
@@ -408,11 +410,11 @@ module mgd_dispatcher
       .select_any(select_any)
   );
 
-  assign job_credit = (32'(job_count) + 32'(i1_job_q) < JOB_DEPTH)
+  assign job_room = (32'(job_count) + 32'(i1_job_q) < JOB_DEPTH)
       && (32'(request_count) + 32'(i1_job_q) < JOB_DEPTH);
-  assign direct_credit = 32'(direct_count) + 32'(i1_direct_q) < DIRECT_DEPTH;
-  assign direct_go = head_direct && direct_credit;
-  assign job_go = select_any && job_credit && !direct_go;
+  assign direct_room = 32'(direct_count) + 32'(i1_direct_q) < DIRECT_DEPTH;
+  assign direct_go = head_direct && direct_room;
+  assign job_go = select_any && job_room && !direct_go;
   assign issue_continuing = |(select_onehot & take_cand);
   assign ready_take = direct_go || (job_go && !issue_continuing);
 
@@ -447,13 +449,11 @@ module mgd_dispatcher
     logic issue_here;
     logic second_here;
     logic ack_here;
-    logic deliver_here;
     logic [JOB_PTR_W-1:0] previous_tail;
 
     assign issue_here = job_go && select_onehot[slice];
     assign second_here = i1_job_q && (i1_slice_q == SLICE_INDEX_W'(slice));
     assign ack_here = carry_ack_valid && (carry_ack_tag.slice == SLICE_W'(slice));
-    assign deliver_here = job_valid[slice] && job_ready[slice];
     assign previous_tail = slice_job_tail_q[slice] - 1'b1;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -461,9 +461,7 @@ module mgd_dispatcher
         slice_job_head_q[slice] <= '0;
         slice_job_tail_q[slice] <= '0;
         slice_job_count_q[slice] <= '0;
-        reserved_q[slice] <= 1'b0;
-        job_ready_q[slice] <= 1'b0;
-        delivered_q[slice] <= 1'b0;
+        slice_credit_q[slice] <= CREDIT_W'(JOB_QUEUE_DEPTH);
         head_closed_q[slice] <= 1'b0;
         cand_valid_q[slice] <= 1'b0;
         holds_carry_q[slice] <= 1'b0;
@@ -480,18 +478,10 @@ module mgd_dispatcher
         end
         slice_job_count_q[slice] <= slice_job_count_q[slice] + JOB_COUNT_W'(issue_here)
             - JOB_COUNT_W'(slice_done[slice]);
-        // The choice sees the slice's ready of the last cycle, so the slice
-        // stays reserved for one cycle after its job arrives, when that ready
-        // may still be the one from before the job.
-        job_ready_q[slice] <= job_ready[slice];
-        delivered_q[slice] <= deliver_here;
+        slice_credit_q[slice] <= slice_credit_q[slice] - CREDIT_W'(issue_here)
+            + CREDIT_W'(job_credit[slice]);
         head_closed_q[slice] <= !slice_done[slice] && (slice_job_count_q[slice] != '0)
             && !slice_job_pending_q[slice][slice_job_head_q[slice]];
-        if (issue_here) begin
-          reserved_q[slice] <= 1'b1;
-        end else if (delivered_q[slice]) begin
-          reserved_q[slice] <= 1'b0;
-        end
 
         // A probe answer and a link can both name the successor of the
         // last job, and then name the same packet.
@@ -661,8 +651,8 @@ module mgd_dispatcher
 
   assign response_head = carry_response_t'(response_out);
 
-  // Job output from registers. The slice was free when it was chosen and
-  // is reserved until this job reaches it, so it always takes the job.
+  // Job output from registers. The job spent a credit of its slice at
+  // issue, so it has a place in the slice's queue and is always taken.
   assign job_head = job_out_t'(job_out_data);
   assign carry_ok = !job_head.needs_carry || response_valid;
 

@@ -214,6 +214,7 @@ module mgd_top
   // Engine slices
   logic [SLICES-1:0] slice_job_valid;
   logic [SLICES-1:0] slice_job_ready;
+  logic [SLICES-1:0] slice_job_credit;
   scan_job_t dispatch_job;
   logic [SLICES-1:0] slice_done;
   logic [SLICES-1:0] slice_read_valid;
@@ -591,6 +592,7 @@ module mgd_top
       .fate            (fate),
       .job_valid       (slice_job_valid),
       .job_ready       (slice_job_ready),
+      .job_credit      (slice_job_credit),
       .job             (dispatch_job),
       .slice_finish_ok (slice_finish_ok),
       .slice_done      (slice_done),
@@ -619,6 +621,7 @@ module mgd_top
         .rst_n                   (core_rst_n),
         .job_valid               (slice_job_valid[slice]),
         .job_ready               (slice_job_ready[slice]),
+        .job_credit              (slice_job_credit[slice]),
         .job                     (dispatch_job),
         .active_epoch            (table_active_epoch),
         .epoch_image_gen         (table_epoch_image_gen),

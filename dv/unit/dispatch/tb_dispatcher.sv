@@ -17,10 +17,9 @@ module tb_dispatcher;
   import mgd_dispatch_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 1_000_000;
-  localparam int unsigned SLICE_QUEUE = 2;
-  // Jobs an engine slice holds at most: two queued, eight descriptors and 32
-  // packets from scan start to verdict
-  localparam int unsigned SLICE_HOLD = 42;
+  // Jobs an engine slice holds at most: its job queue, eight descriptors and
+  // 32 packets from scan start to verdict
+  localparam int unsigned SLICE_HOLD = JOB_QUEUE_DEPTH + 40;
   localparam int NONE = -1;
 
   logic clk;
@@ -65,6 +64,7 @@ module tb_dispatcher;
   logic [SLICES-1:0] job_valid;
   logic [SLICES-1:0] job_ready;
   scan_job_t job;
+  logic [SLICES-1:0] job_credit;
   logic [SLICES-1:0] slice_finish_ok;
   logic [SLICES-1:0] slice_done;
   logic carry_read_valid;
@@ -139,6 +139,7 @@ module tb_dispatcher;
       .job_valid(job_valid),
       .job_ready(job_ready),
       .job(job),
+      .job_credit(job_credit),
       .slice_finish_ok(slice_finish_ok),
       .slice_done(slice_done),
       .carry_read_valid(carry_read_valid),
@@ -237,6 +238,8 @@ module tb_dispatcher;
   int slice_saved_value[SLICES];
   int unsigned slice_jobs[SLICES];
   int unsigned slice_holding[SLICES];
+  bit slice_popped[SLICES];
+  int unsigned slice_queue_peak;
   int unsigned slice_count_peak;
   int slice_job_cycle[SLICES];
   int unsigned slice_gap_min;
@@ -275,6 +278,7 @@ module tb_dispatcher;
   int unsigned policy_percent;
   int unsigned scan_percent;
   int unsigned scan_cycles;
+  int unsigned pop_percent;
   int unsigned ack_latency;
   int unsigned ack_hold;
   int unsigned verdict_latency;
@@ -504,15 +508,16 @@ module tb_dispatcher;
     end
   end
 
-  // Slice models: a two-deep input queue, one packet in scan and at most
-  // SLICE_HOLD jobs from job to verdict. A slice stays ready while it has
-  // room, as the dispatcher expects.
+  // Slice models: a job queue of JOB_QUEUE_DEPTH places, one packet in scan
+  // and at most SLICE_HOLD jobs from job to verdict. A slice is ready while
+  // its queue has room, and returns a credit in the cycle after each pop.
   always @(negedge clk) begin
     int unsigned pick;
     int chosen;
     for (int k = 0; k < SLICES; k++) begin
-      job_ready[k] <= rst_n && !slices_closed && (slice_queue[k].size() < SLICE_QUEUE) &&
-          (slice_holding[k] < SLICE_HOLD);
+      job_ready[k] <= rst_n && (slice_queue[k].size() < JOB_QUEUE_DEPTH);
+      job_credit[k] <= rst_n && slice_popped[k];
+      slice_popped[k] = 1'b0;
     end
     chosen = NONE;
     pick   = $urandom % SLICES;
@@ -723,6 +728,10 @@ module tb_dispatcher;
 
       // Jobs
       for (int k = 0; k < SLICES; k++) begin
+        if (job_valid[k] && !job_ready[k]) begin
+          $error("job to slice %0d with its %0d queue places full", k, JOB_QUEUE_DEPTH);
+          errors++;
+        end
         if (job_valid[k] && job_ready[k]) begin
           int n;
           scan_job_t expect_job;
@@ -791,6 +800,9 @@ module tb_dispatcher;
           pkt[n].continued = job.continue_flow;
           pkt[n].carry_used = job.carry_in.valid ? int'(job.carry_in.next_seq) : NONE;
           slice_queue[k].push_back(n);
+          if (32'(slice_queue[k].size()) > slice_queue_peak) begin
+            slice_queue_peak = slice_queue[k].size();
+          end
           slice_jobs[k]++;
           slice_holding[k]++;
           if (job.continue_flow) continued_jobs++;
@@ -855,9 +867,12 @@ module tb_dispatcher;
             slice_scanning[k] = NONE;
           end
         end
-        if (slice_scanning[k] == NONE && slice_queue[k].size() != 0 && !slices_stalled) begin
+        if (slice_scanning[k] == NONE && slice_queue[k].size() != 0 && !slices_stalled
+            && !slices_closed && slice_holding[k] - slice_queue[k].size() < SLICE_HOLD - JOB_QUEUE_DEPTH
+            && ($urandom % 100) < pop_percent) begin
           int n;
           n = slice_queue[k].pop_front();
+          slice_popped[k] = 1'b1;
           start_scan(k, n);
           slice_scanning[k] = n;
           slice_left[k] = $urandom % scan_cycles;
@@ -953,6 +968,7 @@ module tb_dispatcher;
       slice_saved_flow[k] = NONE;
       slice_saved_value[k] = 0;
       slice_holding[k] = 0;
+      slice_popped[k] = 1'b0;
       ack_queue[k].delete();
       ack_due[k].delete();
       foreach (place_owner[k][i]) place_owner[k][i] = NONE;
@@ -1006,6 +1022,7 @@ module tb_dispatcher;
     overload_threshold = '1;
     buffer_cells_used = '0;
     scan_cycles = 1;
+    pop_percent = 100;
     ack_latency = 4;
     ack_hold = 0;
     verdict_latency = 2;
@@ -1053,6 +1070,7 @@ module tb_dispatcher;
       carry_percent    = 20 + $urandom % 81;
       complete_percent = 20 + $urandom % 81;
       scan_cycles      = 1 + $urandom % 60;
+      pop_percent      = 20 + $urandom % 81;
       ack_latency      = 10 + $urandom % 40;
       verdict_latency  = $urandom % 20;
       head_overload_percent = (round % 3 == 0) ? 0 : 5 + $urandom % 20;
@@ -1081,15 +1099,12 @@ module tb_dispatcher;
     phase_cycles = cycles;
     phase_jobs   = jobs;
     slice_gap_min = 1_000_000;
+    slice_queue_peak = 0;
     run_phase("scan at full rate", 4000);
     job_rate = real'(jobs - phase_jobs) / real'(cycles - phase_cycles);
-    $display("jobs at full rate: %0.3f per cycle, %0.1f Mpps at 400 MHz, one slice every %0d cycles at most",
-             job_rate, 400.0 * job_rate, slice_gap_min);
-    // A slice takes at most one job every four cycles, and jobs that wait for
-    // a carry read hold the slices behind them, so two slices do not reach
-    // this rate. They cannot scan 100 Gb/s either, so only the product build
-    // with ten slices is held to it.
-    if (SLICES >= 10 && job_rate < 0.49) begin
+    $display("jobs at full rate: %0.3f per cycle, %0.1f Mpps at 400 MHz, one slice every %0d cycles at most, at most %0d jobs in a slice's queue",
+             job_rate, 400.0 * job_rate, slice_gap_min, slice_queue_peak);
+    if (job_rate < 0.49) begin
       $fatal(1, "fewer than one job every two cycles with every slice free");
     end
 
@@ -1144,7 +1159,7 @@ module tb_dispatcher;
     wait (sent == send_limit);
     repeat (200) @(posedge clk);
     if (32'(dut.u_ready_list.list_count_q) + 32'(dut.u_ready_list.staging_count)
-        + 3 * SLICES < CELLS) begin
+        + (JOB_QUEUE_DEPTH + 1) * SLICES < CELLS) begin
       $fatal(1, "ready list holds only %0d packets", dut.u_ready_list.list_count_q);
     end
     slices_stalled = 1'b0;
@@ -1152,8 +1167,9 @@ module tb_dispatcher;
     driving = 1'b0;
 
     // The same with every slice closed from the start, as when each one is
-    // busy with a jumbo frame, so the ready list takes every packet the
-    // buffer can hold, less the two in its staging queue
+    // busy with a jumbo frame. Each slice takes the jobs its queue holds, and
+    // the ready list takes every other packet the buffer can hold, less the
+    // two in its staging queue.
     quiet_defaults();
     scan_percent = 100;
     flows = CELLS;
@@ -1164,7 +1180,8 @@ module tb_dispatcher;
     driving = 1'b1;
     phase_cycles = cycles;
     phase_jobs = jobs;
-    while (32'(dut.u_ready_list.list_count_q) + 32'(dut.u_ready_list.staging_count) < CELLS) begin
+    while (32'(dut.u_ready_list.list_count_q) + 32'(dut.u_ready_list.staging_count)
+        + (jobs - phase_jobs) < CELLS) begin
       @(posedge clk);
       if (cycles - phase_cycles > 4 * CELLS) begin
         $fatal(1, "ready list holds only %0d of %0d packets with every slice closed",
@@ -1174,8 +1191,9 @@ module tb_dispatcher;
     $display("ready list full: %0d packets in the list, %0d in staging, after %0d cycles",
              dut.u_ready_list.list_count_q, dut.u_ready_list.staging_count, cycles - phase_cycles);
     repeat (50) @(posedge clk);
-    if (jobs != phase_jobs) begin
-      $fatal(1, "a job left while every slice was closed");
+    if (jobs - phase_jobs != SLICES * JOB_QUEUE_DEPTH) begin
+      $fatal(1, "%0d jobs left while every slice was closed, not one for each of the %0d queue places",
+             jobs - phase_jobs, SLICES * JOB_QUEUE_DEPTH);
     end
     slices_closed = 1'b0;
     drain("ready list full");
