@@ -94,7 +94,7 @@ module mgd_scan_feeder
   logic queue_valid;
   logic queue_pop;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  logic [1:0] queue_count;
+  logic [$clog2(JOB_QUEUE_DEPTH + 1)-1:0] queue_count;
   logic [$clog2(DESC_QUEUE_DEPTH+1)-1:0] desc_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
