@@ -188,7 +188,7 @@ also means the completion never overtakes the carry write in the tracker.
 Engine slice
 ------------
 
-A slice takes a job from the dispatcher into a queue of two, stamps it with
+A slice takes a job from the dispatcher into a queue of six, stamps it with
 the active epoch and checks its carry tags as it is taken. The cell walk
 then turns each job into a scan descriptor and queues a read of its first
 cell in the same cycle, so a packet whose payload lies in one cell leaves
@@ -220,16 +220,59 @@ From scan start to verdict takes about 55 cycles, so 32 places keep one
 packet every two cycles. A run of packets of four stream bytes or less given
 one a cycle fills them, and the slice then waits for verdicts to leave.
 
-The dispatcher gives one slice at most one job every four cycles. A job is
-chosen in one cycle, built in the next from the packet RAM, and offered to
-the slice in the third. The choice sees the slice's ready through a
-register, so the slice stays reserved until the cycle after delivery, when
-that register shows the ready after the job. Four cycles a job cover the
-scan time of streams of 13 bytes or more. For shorter streams one slice is
-fed below its scan rate, and the block reaches 148.8 Mpps only with at least
-two slices taking jobs at once (two give one job every two cycles). A faster
-feed needs the slice to report its free queue places, which changes the
-slice's interface.
+The dispatcher feeds the slices by credits. It counts for each slice the
+free places of the slice's job queue (``JOB_QUEUE_DEPTH``, 6), starting
+full, takes one when it issues a job to the slice and gets one back when
+the slice pops a job from its queue. A slice with a credit can be chosen in
+any cycle, so several of its jobs can be on their way at once, each with
+its own carry read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Signal
+     - At the slice
+     - Meaning
+   * - ``job_valid``
+     - input
+     - a job for this slice, sent only against a credit
+   * - ``job``
+     - input
+     - ``scan_job_t``, shared by all slices
+   * - ``job_ready``
+     - output
+     - the job queue has room. It is high whenever the dispatcher holds a
+       credit of the slice, and the dispatcher's checker asserts that every
+       job is taken (``a_job_taken``)
+   * - ``job_credit``
+     - output
+     - one place freed, a one-cycle pulse from a flop in the cycle after
+       the pop
+
+A job is chosen and issued in one cycle, built from the packet RAM in the
+next, and offered from the dispatcher's four-entry job queue in the third,
+or once its carry has come back. A carry read leaves in that third cycle
+and is answered about three cycles later, so a job with a carry reaches
+its slice about six cycles after issue. The slice pops it a cycle later at
+the earliest, and the credit is counted two cycles after the pop, so one
+credit comes round in about nine cycles. At the dispatcher's rate of one
+job every two cycles five places keep a slice fed, and the sixth covers a
+pop that waits a cycle for the cell walk. Jobs without a carry read come
+round in five.
+
+The dispatcher's job queue is shared by all slices and delivers in issue
+order, so a job waiting for its carry holds the jobs behind it for up to
+four cycles. Carry reads are pipelined and answered in order, so the jobs
+behind it usually have their carry by then, and at one job every two
+cycles the queue keeps pace (``dispatch_random`` measures 0.498 jobs a
+cycle over ten slices and 0.495 over two, with carry reads, ``make test``).
+
+The least-loaded choice compares no counts in the issue cycle. The load
+order of every pair of slices is computed from the loads of the next cycle
+and kept in registers, and a slice with a credit and a packet to take wins
+when it goes before every other such slice. The choice is therefore as
+exact as a compare of the current loads, with ties to the lower index.
 
 A job that continues its flow takes the saved carry in the usual way. The
 tags are saved at the job input, the tail bytes at the last window and the
@@ -367,11 +410,13 @@ Budgets
        time (2.27 cycles a packet), with 43 cycles of fixed scan overhead and
        at most 32 packets in flight
    * - Jobs per slice in the dispatcher
-     - 64 places, above the 42 a slice holds (two queued, eight descriptors
+     - 64 places, above the 46 a slice holds (six queued, eight descriptors
        and 32 in flight). A place is freed at the verdict, which waits for
        the carry acknowledge
    * - Jobs to one slice
-     - at most one every four cycles (``dispatch_random``, ``make test``)
+     - one a cycle while it has credits, six credits for its six queue
+       places. The dispatcher issues one job every two cycles in all
+       (``dispatch_random``, ``make test``)
    * - Packet buffer
      - 512 KB, 42 us at 100 Gb/s
    * - Admission reserve

@@ -334,10 +334,11 @@ A cover point is a labelled ``cover property`` in a bound checker. Points in a
    * - ``c_list_near_capacity``, ``c_append_while_pop``, ``c_append_to_emptying_list``
      - dispatcher ready list
      - a ready list within two cells of full, and appends that meet a pop
-   * - ``c_continued``, ``c_carry_read``, ``c_job_with_choice``, ``c_reason``
+   * - ``c_continued``, ``c_carry_read``, ``c_job_with_choice``, ``c_reason``, ``c_credits_out``
      - dispatcher
      - a job that continues the slice's flow, a job that reads its carry,
-       a job that more than one slice can take, and each hold reason
+       a job that more than one slice can take, each hold reason, and a
+       slice with no job queue credit left
    * - ``c_carry_mismatch``
      - engine slice
      - a carry-in whose tags do not match, so the scan starts at the root
@@ -443,7 +444,10 @@ All 35 cover points were hit, ``c_list_near_capacity`` by the dispatcher
 tests, which fill the ready list with every slice closed, and
 ``c_frames_two_apart`` by the parser tests. It replaced
 ``c_frames_back_to_back``, because the parser never starts two frames in
-consecutive cycles (``a_start_spacing``).
+consecutive cycles (``a_start_spacing``). ``c_credits_out`` came after
+that coverage run and has not been counted by it. The dispatcher tests reach
+it whenever the slices are closed, and check that the jobs that leave then
+number exactly the slices' queue places.
 
 A cover point listed in ``dv/known_failures.txt`` as a ``cover:`` line is
 reported as known instead of failing, and a listed point that is hit is
