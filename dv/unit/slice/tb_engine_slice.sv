@@ -282,8 +282,8 @@ module tb_engine_slice;
       credits <= JOB_QUEUE_DEPTH;
       credits_live <= 1'b0;
     end else begin
-      credits_live <= 1'b1;
       automatic int next = credits - int'(job_valid && job_ready) + int'(job_credit);
+      credits_live <= 1'b1;
       if (next < 0 || next > int'(JOB_QUEUE_DEPTH)) begin
         $display("ERROR: %0d job queue credits, %0d places", next, JOB_QUEUE_DEPTH);
         errors++;
