@@ -58,7 +58,8 @@ detectors and an output detector keyed by state.
   tracker that waits on DRAM fills the buffer and never closes ingress by
   itself, and a dispatcher with per-flow order, flow holds until the carry
   write is acknowledged (the acknowledge names the job by its tag), and late
-  binding of packets to the least-loaded slice. The fate of an unscanned packet is kept by head cell, so it stays
+  binding of packets to the least-loaded slice, fed by credits for the six
+  places of each slice's job queue. The fate of an unscanned packet is kept by head cell, so it stays
   with its packet when the flow tracker reorders packets of different flows.
 - Engine slices (10 at full size) on the rebuilt matching tables: four
   positions a cycle, TriBiCa chunk, short, pair, suffix and output
@@ -146,6 +147,9 @@ model at 150 ns (60 cycles) with reordered responses.
 | Loss at 100 Gb/s, eight flows, 64- to 9,216-byte frames | no loss | 640 of 640 frames out (p99.9 2,671 cycles) | `make test` (`top_flow_eight_flows`) |
 | 4,096 new flows of 64-byte frames back to back (148.8 Mpps) | no loss | 4,096 of 4,096 frames out, p99.9 99 cycles | `make test` (`top_flow_new_4096`) |
 | Every 64-byte frame alerts at 148.8 Mpps, host writes held | no loss, no wait on the alert DMA | 4,096 of 4,096 frames out, largest latency 104 cycles, 65 records written and 4,031 counted as dropped | `make test` (`top_alert_line_rate_ten`) |
+| The same on two slices, over 256 flows | no loss, 1,200 cycles | 4,096 of 4,096 frames out, largest latency 108 cycles (p50 104), 65 records written and 4,031 counted as dropped | `make test` (`top_alert_line_rate`) |
+| 64-byte frames at 148.8 Mpps over 64 cached flows, two slices | no loss, 1,200 cycles | 4,096 of 4,096 frames out, largest latency 106 cycles (p50 104) | `make test` (`top_rate_small`) |
+| Jobs from the dispatcher, every slice free, carry reads | one every two cycles | 0.498 a cycle over ten slices, 0.495 over two | `make test` (`dispatch_random`, `dispatch_random_pnr`) |
 | Twelve jumbo flows over ten slices | no loss | 96 of 96 frames out | `make test` (`top_flow_twelve_jumbos`) |
 | Scan cycles less `max(1, ceil(L/4))`, over every packet of a run | constant | 43 cycles for every packet | `make test` (`top_*`, `slice_*`, `engine_*`) |
 | One slice, 2,000 one-cell frames of 0 to 18 payload bytes, mixed and continued flows | one packet per scan time | 0.440 packets a cycle, one per scan time (2.27 scan cycles a packet), 32 in flight at most | `make test` (`slice_short_rate`) |
@@ -153,7 +157,7 @@ model at 150 ns (60 cycles) with reordered responses.
 | 4,096 new flows of minimum-size packets, flow tracker alone | 2.69 cycles a packet (148.8 Mpps) | 2.04 cycles on an empty index, 2.60 with the record pool empty | `make test` (`flow_new_flows`, `flow_new_flows_full`) |
 | Flow index placement, 1,000,000 live flows, five seeds | no displacement | no stash use, no displacement, fullest row 6 of 8 | `make test` (`test_placement.py`) |
 | Chain step alone at full size (continuation RAM, compare, 16 ranges, select), ASAP7 slow corner, 2.5 ns | no negative slack | +445 ps by the estimate, +597 ps with ideal clocks | `make synth` (`chain_step`) |
-| Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +16 ps (-49 ps with ideal clocks), packet buffer +47 ps, egress +571 ps, flow tracker +53 ps; the flow tracker misses with ideal clocks, -169 ps | `make synth` |
+| Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +3 ps (+25 ps with ideal clocks), packet buffer +47 ps, egress +571 ps, flow tracker +53 ps; the flow tracker misses with ideal clocks, -169 ps | `make synth` |
 | Full top with the flow tracker, ten slices, engine slice kept | no negative slack | not run on this RTL; last run -28 ps by the estimate, -160 ps with ideal clocks | `make synth` (`top`) |
 | `make pnr` top with the flow tracker, two slices | no negative slack | +3 ps by the estimate, -434 ps with ideal clocks, run on the flow tracker before its tags moved into RAM | `make synth` (`top_pnr`) |
 | Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 17 of 17 runs meet setup and hold at both corners with no DRC violation and no unrouted net (13 units at full size; release scheduler, packet buffer, chain lane and scan engine at `make pnr` sizes); all but the egress on the RTL before this release's buffer and slice changes | `make pnr` |
@@ -175,8 +179,8 @@ single units, not of the block (see `syn/results.rst`).
 This is not release 1.0. Every feature of the requirements is built, but
 per-flow order can still break at a limit of the flow tracker (more than
 eight lookups going back to the index after false matches at once, found by
-reasoning), and the sign-off is not met: the flow tracker and the dispatcher
-miss the clock with ideal clocks, the full top was not synthesized on this
+reasoning), and the sign-off is not met: the flow tracker misses the clock
+with ideal clocks, the full top was not synthesized on this
 RTL, the engine slice, flow tracker, verdict unit, chain resolver and the
 whole block are not laid out, the synthesized top has not passed a top-level
 test, and release and dispatch order are proved only to a bounded depth.
@@ -215,30 +219,12 @@ test, and release and dispatch order are proved only to a bounded depth.
   they stay unknown after reset until the first packet. They are read only
   with the lane's result strobe, and the gate-level reset test counts the
   event valid bits as the lane's control outputs.
-- Two slices (`make pnr` build) fall behind 148.8 Mpps of minimum-size
-  frames over 64 or 256 flows: no frame is lost, but the largest latency is
-  5,138 and 5,391 cycles against the 1,200-cycle bound of the tests
-  (`top_alert_line_rate`, `top_rate_small`). The cause is not traced. A
-  slice alone takes one-cell frames at one per scan time, and the ten-slice
-  `top_alert_line_rate_ten` keeps 104 cycles.
 - `slice_short_rate_two_cells`: the cell walk waits for a frame's first cell
   to name its second, so a frame of two cells takes the walk four cycles,
   and a run of two-cell frames that scan in three cycles misses a start
   slot a packet (0.359 packets a cycle against one per scan time). A run of
   packets of 4 bytes or less at one a cycle fills the 32 places, and the
   slice then waits for verdicts (found by reasoning).
-- The dispatcher gives one slice at most one job every four cycles
-  (`dispatch_random`), because the choice sees the slice's ready through a
-  register and holds the slice until its job has arrived. A slice scans a
-  stream of 12 bytes or less faster than that, so a short-packet load
-  reaches 148.8 Mpps only while two or more slices take jobs. A faster feed
-  needs the slice to report its free queue places, a change of the slice's
-  interface. With the carry acknowledge now taken by job tag, the
-  dispatcher is 24,905 cells (118,153 when it matched acknowledges against
-  every job's packet ID), +16 ps by the estimate but -49 ps with ideal
-  clocks (-11 ps before), from the slices' load counts through the
-  least-loaded choice into the job counts (`make synth`, run `dispatcher`).
-  The fix is a registered slice choice.
 - In the top-level tests with slow and stalled DRAM the 8,192-entry queue in
   front of the tracker absorbs the backlog, so the buffer never passes its
   threshold there and the overload policy at the tracker's head (counters
