@@ -58,7 +58,8 @@ detectors and an output detector keyed by state.
   tracker that waits on DRAM fills the buffer and never closes ingress by
   itself, and a dispatcher with per-flow order, flow holds until the carry
   write is acknowledged (the acknowledge names the job by its tag), and late
-  binding of packets to the least-loaded slice. The fate of an unscanned packet is kept by head cell, so it stays
+  binding of packets to the least-loaded slice, fed by credits for the six
+  places of each slice's job queue. The fate of an unscanned packet is kept by head cell, so it stays
   with its packet when the flow tracker reorders packets of different flows.
 - Engine slices (10 at full size) on the rebuilt matching tables: four
   positions a cycle, TriBiCa chunk, short, pair, suffix and output
@@ -153,6 +154,9 @@ model at 150 ns (60 cycles) with reordered responses.
 | Loss at 100 Gb/s, eight flows, 64- to 9,216-byte frames | no loss | 640 of 640 frames out (p99.9 2,671 cycles) | `make test` (`top_flow_eight_flows`) |
 | 4,096 new flows of 64-byte frames back to back (148.8 Mpps) | no loss | 4,096 of 4,096 frames out, p99.9 99 cycles | `make test` (`top_flow_new_4096`) |
 | Every 64-byte frame alerts at 148.8 Mpps, host writes held | no loss, no wait on the alert DMA | 4,096 of 4,096 frames out, largest latency 104 cycles, 65 records written and 4,031 counted as dropped | `make test` (`top_alert_line_rate_ten`) |
+| The same on two slices, over 256 flows | no loss, 1,200 cycles | 4,096 of 4,096 frames out, largest latency 108 cycles (p50 104), 65 records written and 4,031 counted as dropped | `make test` (`top_alert_line_rate`) |
+| 64-byte frames at 148.8 Mpps over 64 cached flows, two slices | no loss, 1,200 cycles | 4,096 of 4,096 frames out, largest latency 106 cycles (p50 104) | `make test` (`top_rate_small`) |
+| Jobs from the dispatcher, every slice free, carry reads | one every two cycles | 0.498 a cycle over ten slices, 0.495 over two | `make test` (`dispatch_random`, `dispatch_random_pnr`) |
 | Twelve jumbo flows over ten slices | no loss | 96 of 96 frames out | `make test` (`top_flow_twelve_jumbos`) |
 | Eight flows of 64-byte frames in turn at 148.8 Mpps, 4,096 frames, ten slices | largest latency 1,200 cycles, no growth | no frame lost, largest latency 98 cycles, p99.9 98 over the first and the last 1,024 frames; 146 of 384 alert records dropped on the alert queue (known failure) | `make test` (`top_rate_min_eight`) |
 | Eight flows of 9,216-byte frames in turn at line rate, 16 per flow, ten slices | no loss, latency within 2,291 scan cycles plus 1,200, no growth | 128 of 128 frames out, largest latency 2,404 cycles, p99.9 2,404 over the first and the last 32 frames | `make test` (`top_rate_jumbo_eight`) |
@@ -169,7 +173,7 @@ model at 150 ns (60 cycles) with reordered responses.
 | Minimum-size packets of established flows whose records are all in DRAM, random order, DRAM at 60 cycles, flow tracker alone | 2.69 cycles a packet and 23 misses in flight | 2.40 cycles a packet, 32 misses in flight at the peak (8,192 packets over 7,000 flows at the `make pnr` size; the run over 65,536 flows at full size was not made) | `make test` (`flow_miss_rate`) |
 | Flow index placement, 1,000,000 live flows, five seeds | no displacement | no stash use, no displacement, fullest row 6 of 8 | `make test` (`test_placement.py`) |
 | Chain step alone at full size (continuation RAM, compare, 16 ranges, select), ASAP7 slow corner, 2.5 ns | no negative slack | +445 ps by the estimate, +597 ps with ideal clocks | `make synth` (`chain_step`) |
-| Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +16 ps (-49 ps with ideal clocks), packet buffer +47 ps, egress +571 ps, flow tracker +31 ps; the flow tracker misses with ideal clocks, -294 ps (flow tracker before the 64 return slots) | `make synth` |
+| Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +3 ps (+25 ps with ideal clocks), packet buffer +47 ps, egress +571 ps, flow tracker +50 ps; the flow tracker misses with ideal clocks, -91 ps, from I1's op register into the tag stage's head register | `make synth` |
 | Full top with the flow tracker, ten slices, engine slice kept | no negative slack | not run on this RTL; last run -28 ps by the estimate, -160 ps with ideal clocks | `make synth` (`top`) |
 | `make pnr` top with the flow tracker, two slices | no negative slack | +6 ps by the estimate, -726 ps with ideal clocks (the flow tracker's miss-wait entries from the cache's displaced record; the parser's header walk at -225 ps), on the RTL of commit 2d312af | `make synth` (`top_pnr`) |
 | Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 18 of 18 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net (13 units at full size; release scheduler, packet buffer, chain lane, scan engine and verdict unit at `make pnr` sizes); the verdict unit (+1,045.2 ps setup and +18.1 ps hold at worst) on the RTL of commit 2d312af, the egress on this release's RTL, the rest on the RTL before this release's buffer and slice changes; the chain resolver at `make pnr` sizes did not finish (-3,776 ps after placement, stopped out of memory in timing repair) | `make pnr` |
@@ -189,11 +193,10 @@ single units, not of the block (see `syn/results.rst`).
 ## Release status
 
 This is not release 1.0. Every feature of the requirements is built, but
-the sign-off is not met: the flow tracker and the dispatcher miss the
-clock with ideal clocks (and the tracker's return slots are not
-synthesized), the full top was not synthesized on this RTL, the engine
-slice, flow tracker, chain resolver and the whole block are not laid out,
-the synthesized top has not passed a top-level test, and
+the sign-off is not met: the flow tracker misses the clock with ideal
+clocks, the full top was not synthesized on this RTL, the engine slice,
+flow tracker, chain resolver and the whole block are not laid out, the
+synthesized top has not passed a top-level test, and
 release and dispatch order are proved only to a bounded depth.
 
 ## Known issues
@@ -246,18 +249,6 @@ release and dispatch order are proved only to a bounded depth.
   they stay unknown after reset until the first packet. They are read only
   with the lane's result strobe, and the gate-level reset test counts the
   event valid bits as the lane's control outputs.
-- Two slices (`make pnr` build) fall behind 148.8 Mpps of minimum-size
-  frames over 64 or 256 flows: no frame is lost, but the largest latency is
-  5,138 and 5,391 cycles against the 1,200-cycle bound of the tests
-  (`top_alert_line_rate`, `top_rate_small`). The dispatcher gives a slice
-  one job every 8 cycles when the job needs the flow's carry from the
-  tracker: it asks for the carry 4 cycles after the slice's previous job,
-  the answer comes 3 cycles later and the job a cycle after that, and the
-  next read waits for the job. Two slices then take 0.25 packets a cycle
-  against the 0.372 offered, though each could take 0.44 one-cell frames a
-  cycle, and up to 1,325 jobs wait in the dispatcher while the slices never
-  refuse one (`tb_rate_probe`). With ten slices the same spacing gives 1.25
-  jobs a cycle, so `top_alert_line_rate_ten` keeps 104 cycles.
 - On a pass over 4,096 flows whose records are mostly in DRAM, the flow
   tracker takes about 3.1 cycles a packet at the top level (12,288 packets
   in 38,118 cycles, 6,156 record reads), against the 2.69 of 148.8 Mpps. No
@@ -275,18 +266,6 @@ release and dispatch order are proved only to a bounded depth.
   bytes at offset 62) starts at one cell a cycle rather than one per scan
   time. This is the specification's limit, and no test runs such frames
   back to back.
-- The dispatcher gives one slice at most one job every four cycles
-  (`dispatch_random`), because the choice sees the slice's ready through a
-  register and holds the slice until its job has arrived. A slice scans a
-  stream of 12 bytes or less faster than that, so a short-packet load
-  reaches 148.8 Mpps only while two or more slices take jobs. A faster feed
-  needs the slice to report its free queue places, a change of the slice's
-  interface. With the carry acknowledge now taken by job tag, the
-  dispatcher is 24,905 cells (118,153 when it matched acknowledges against
-  every job's packet ID), +16 ps by the estimate but -49 ps with ideal
-  clocks (-11 ps before), from the slices' load counts through the
-  least-loaded choice into the job counts (`make synth`, run `dispatcher`).
-  The fix is a registered slice choice.
 - In the top-level tests with slow and stalled DRAM the 8,192-entry queue in
   front of the tracker absorbs the backlog, so the buffer never passes its
   threshold there. The overload policy at the tracker's head (counters 59
