@@ -68,8 +68,9 @@ detectors and an output detector keyed by state.
   a cycle all qualified in that cycle, 16 recorded events and exact counts,
   carry with a valid-byte count and tag checks. A slice keeps 32 packets
   between scan start and verdict and forwards its own carry, with no
-  bubble, to a job that continues the flow it scanned last. Scan time
-  depends on payload length alone.
+  bubble, to a job that continues the flow it scanned last. Its cell walk
+  runs ahead of the scan, so frames of up to four cells start one per scan
+  time. Scan time depends on payload length alone.
 - Table compiler for any 8,192 signatures of 1 to 128 bytes within the
   specification's limits, at 18-bit states (262,144 per lane and epoch),
   rejecting by name the key or state that does not fit. Table manager
@@ -81,7 +82,8 @@ detectors and an output detector keyed by state.
   does not stop links and verdicts, and egress, with drop paths that free
   cells without egress.
 - Alert DMA writing two 64-byte ring entries per alert into the host ring,
-  publishing the producer index after the write responses, with interrupt
+  with up to 40 records in flight, publishing the producer index after the
+  write responses, with interrupt
   coalescing by count and by time and counts of records dropped on a full
   ring, a full queue or a write error.
 - AXI4-Lite registers, 64-bit counters per port, per action, per statistics
