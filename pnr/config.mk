@@ -21,6 +21,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDITIONAL_LEFS = $(PNR_MACRO_LEFS)
 export ADDITIONAL_LIBS = $(PNR_MACRO_LIBS)
 export MACRO_PLACE_HALO = 2 2
+# Macros of a block that the macro placer spread too far on its own are
+# placed by a script of that block's name, and the placer places the rest.
+# A second script undoes what the first set up for the placer alone.
+export MACRO_PLACEMENT_TCL = $(wildcard $(PNR_ROOT)/pnr/$(PNR_BLOCK)_macros.tcl)
+export POST_MACRO_PLACE_TCL = $(wildcard $(PNR_ROOT)/pnr/$(PNR_BLOCK)_macros_post.tcl)
 # The macros are abstracts with no layout of their own, so the GDS merge
 # must accept them empty
 export GDS_ALLOW_EMPTY = mgd_macro_.*
