@@ -1,14 +1,9 @@
 # Continuation RAMs of the chain resolver, placed round the core centre
 
-# Each lane's step reads both of its continuation RAMs and drives their
-# address in the same cycle, and a continued flow's handover sends a lane's
-# new state on to another lane's RAM address in that cycle too. Left to the
-# macro placer, the eight RAMs were spread over the die, with one lane's two
-# RAMs over 1 mm apart. We therefore place each lane's two RAMs face to face
-# across a channel, two lanes to a channel and the two channels side by
-# side at the centre, so that the four steps sit within about 800 um of each
-# other. The macro placer arranges the other macros round them, kept out of
-# the channels by placement blockages that are removed again once it is done.
+# Each lane's step drives the address of its own two RAMs and, in a
+# continued flow's handover, of another lane's, all in one cycle. The macro
+# placer alone put one lane's two RAMs over 1 mm apart, so we place each
+# lane's pair face to face across a channel, with both channels at the centre.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
