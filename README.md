@@ -156,7 +156,7 @@ model at 150 ns (60 cycles) with reordered responses.
 | Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +6 ps, packet buffer +47 ps, egress +571 ps, flow tracker +53 ps; the flow tracker misses with ideal clocks, -169 ps | `make synth` |
 | Full top with the flow tracker, ten slices, engine slice kept | no negative slack | not run on this RTL; last run -28 ps by the estimate, -160 ps with ideal clocks | `make synth` (`top`) |
 | `make pnr` top with the flow tracker, two slices | no negative slack | +6 ps by the estimate, -726 ps with ideal clocks (the flow tracker's miss-wait entries from the cache's displaced record; the parser's header walk at -225 ps), on the RTL of commit 2d312af | `make synth` (`top_pnr`) |
-| Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 18 of 18 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net (13 units at full size; release scheduler, packet buffer, chain lane, scan engine and verdict unit at `make pnr` sizes); the verdict unit (+1,045.2 ps setup and +18.1 ps hold at worst) on the RTL of commit 2d312af, the egress on this release's RTL, the rest on the RTL before this release's buffer and slice changes; the chain resolver at `make pnr` sizes did not finish in two layouts on the RTL of commit 2d312af (worst setup -3,776 ps after placement with the macro placer alone; with its continuation RAMs placed together -2,351 ps after placement, -1,182 ps after repair with the clock tree and -719 ps after global routing and -665 ps routed with no DRC violation; sign-off report, equivalence and reset checks not run) | `make pnr` |
+| Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 18 of 18 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net (13 units at full size; release scheduler, packet buffer, chain lane, scan engine and verdict unit at `make pnr` sizes); the verdict unit (+1,045.2 ps setup and +18.1 ps hold at worst) on the RTL of commit 2d312af, the egress on this release's RTL, the rest on the RTL before this release's buffer and slice changes; the chain resolver at `make pnr` sizes did not finish in two layouts on the RTL of commit 2d312af (worst setup -3,776 ps after placement with the macro placer alone; with its continuation RAMs placed together -2,351 ps after placement, -1,182 ps after repair with the clock tree and -665.2 ps routed with no DRC violation or unrouted net, hold met; equivalence and reset checks not run) | `make pnr` |
 | Routed netlists against their RTL | equivalent | 18 of 18 equivalent | `make pnr` |
 | Routed units started from X, control outputs after reset | every control output known | 7 of 7 tested: scan policy, egress, release scheduler, packet buffer, chain lane, scan engine and verdict unit | `make pnr` |
 | One top-level test on the synthesized `make pnr` top | passes | not run: the two-state build of the 1,277,165-cell netlist reached 8.3 GB while still reading it and was stopped | `make pnr` |
@@ -214,10 +214,11 @@ release and dispatch order are proved only to a bounded depth.
   after placement was -3,776 ps, and timing repair made it worse and grew
   to about 14 GB, so that run was stopped. With the eight continuation RAMs
   placed together at the centre (`pnr/mgd_chain_resolver_macros.tcl`) the
-  layout routed with no DRC violation, and the flow's final report gives
-  -665.2 ps at WC, from the result-stage meta line into a lane's chain step
-  (hold +4.9 ps at BC). That run was stopped before its sign-off report,
-  equivalence check and reset check. The cause we see is the handover of a
+  layout routed with no DRC violation and no unrouted net, and signs off
+  at -665.2 ps of setup at WC, from the result-stage meta line into a
+  lane's chain step (setup +636.2 ps at BC, hold +26.1 and +4.9 ps). That
+  run was stopped during its equivalence check, so neither that nor the
+  reset check has run. The cause we see is the handover of a
   continued flow, which passes each lane's new state through a rotation
   into another lane's RAM address in the same cycle, so every lane's step
   is tied to every other lane's RAMs. The next step is a register in that
