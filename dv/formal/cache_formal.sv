@@ -152,7 +152,7 @@ module cache_formal
       .index_hold_wait(index_hold_wait),
       .c1_held(c1_held),
       .hold_take(hold_take),
-      .take_replay(),
+      .take_parked(),
       .replay_op(),
       .c1_valid_q(),
       .c1_kind_q(),

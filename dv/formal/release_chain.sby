@@ -1,6 +1,7 @@
 [options]
 mode bmc
 depth 22
+# time-out: 1800
 
 
 [engines]
