@@ -151,22 +151,21 @@ model at 150 ns (60 cycles) with reordered responses.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Latency, last byte in to first byte out, 99.9th percentile, IMIX at 100 Gb/s, 1,200 frames over 1,024 flows | 1,200 cycles | 613 cycles (p50 235, max 613), no frame lost | `make test` (`top_imix_1024_latency`) |
-| The same over 8 flows | reported beside it | 1,826 cycles (p50 375), no frame lost | `make test` (`top_imix_8_latency`) |
+| Latency, last byte in to first byte out, 99.9th percentile, IMIX at 100 Gb/s, 1,200 frames over 1,024 flows | 1,200 cycles | 641 cycles (p50 244, max 644), no frame lost | `make test` (`top_imix_1024_latency`) |
+| The same over 8 flows | reported beside it | 1,827 cycles (p50 409), no frame lost | `make test` (`top_imix_8_latency`) |
 | Loss at 100 Gb/s, eight flows, 64- to 9,216-byte frames | no loss | 640 of 640 frames out (p99.9 2,671 cycles) | `make test` (`top_flow_eight_flows`) |
-| 4,096 new flows of 64-byte frames back to back (148.8 Mpps) | no loss | 4,096 of 4,096 frames out, p99.9 99 cycles | `make test` (`top_flow_new_4096`) |
-| Every 64-byte frame alerts at 148.8 Mpps, host writes held | no loss, no wait on the alert DMA | 4,096 of 4,096 frames out, largest latency 104 cycles, 65 records written and 4,031 counted as dropped | `make test` (`top_alert_line_rate_ten`) |
+| 4,096 new flows of 64-byte frames back to back (148.8 Mpps) | no loss | 4,096 of 4,096 frames out, p99.9 113 cycles | `make test` (`top_flow_new_4096`) |
+| Every 64-byte frame alerts at 148.8 Mpps, host writes held | no loss, no wait on the alert DMA | 4,096 of 4,096 frames out, largest latency 137 cycles, 65 records written and 4,031 counted as dropped | `make test` (`top_alert_line_rate_ten`) |
 | The same on two slices, over 256 flows | no loss, 1,200 cycles | 4,096 of 4,096 frames out, largest latency 108 cycles (p50 104), 65 records written and 4,031 counted as dropped | `make test` (`top_alert_line_rate`) |
 | 64-byte frames at 148.8 Mpps over 64 cached flows, two slices | no loss, 1,200 cycles | 4,096 of 4,096 frames out, largest latency 106 cycles (p50 104) | `make test` (`top_rate_small`) |
 | Jobs from the dispatcher, every slice free, carry reads | one every two cycles | 0.498 a cycle over ten slices, 0.495 over two | `make test` (`dispatch_random`, `dispatch_random_pnr`) |
 | Twelve jumbo flows over ten slices | no loss | 96 of 96 frames out | `make test` (`top_flow_twelve_jumbos`) |
-| Eight flows of 64-byte frames in turn at 148.8 Mpps, 4,096 frames, ten slices | largest latency 1,200 cycles, no growth | no frame lost, largest latency 98 cycles, p99.9 98 over the first and the last 1,024 frames; 146 of 384 alert records dropped on the alert queue (known failure) | `make test` (`top_rate_min_eight`) |
-| Eight flows of 9,216-byte frames in turn at line rate, 16 per flow, ten slices | no loss, latency within 2,291 scan cycles plus 1,200, no growth | 128 of 128 frames out, largest latency 2,404 cycles, p99.9 2,404 over the first and the last 32 frames | `make test` (`top_rate_jumbo_eight`) |
+| Eight flows of 64-byte frames in turn at 148.8 Mpps, 4,096 frames, ten slices | largest latency 1,200 cycles, no growth | no frame lost, largest latency 152 cycles, p99.9 152 over the first 1,024 frames and 98 over the last 1,024, 384 of 384 alert records written | `make test` (`top_rate_min_eight`) |
+| Eight flows of 9,216-byte frames in turn at line rate, 16 per flow, ten slices | no loss, latency within 2,291 scan cycles plus 1,200, no growth | 128 of 128 frames out, largest latency 2,405 cycles, p99.9 2,405 over the first and the last 32 frames | `make test` (`top_rate_jumbo_eight`) |
 | Eight flows of sizes drawn uniformly from 64 to 9,216 bytes in turn at line rate, 256 frames, ten slices | no loss | 256 of 256 frames out, as the model (p50 2,204, largest 5,591 cycles) | `make test` (`top_rate_uniform_eight`) |
-| 4,096 flows in DRAM, 8,192 minimum-size frames in random order at 148.8 Mpps, ten slices | no loss | 12,288 of 12,288 frames out, every verdict as the model; the tracker took 3.1 cycles a packet over the run (6,156 record reads), so the queue in front of it held up to 5,358 cycles of backlog | `make test` (`top_flow_dram_pass`) |
-| Eight flows of 64-byte frames in turn at 148.8 Mpps, 16,384 frames, ten slices | largest latency 1,200 cycles, no growth | no frame lost, largest latency 98 cycles, p99.9 98 over the first and the last 4,096 frames; 800 of 1,536 alert records dropped on the alert queue | `make rate` plusargs (`top_rate_min_eight_long`), run on the `make test` build |
-| Lookups shed at the tracker's head, threshold lowered inside a DRAM stall, 2,048 returning flows, two slices | at least 976 | 1,247 (fail-open, counter 59) and 1,248 (fail-closed, counter 60), counters 25 and 26 at 0 | `make test` (`top_flow_head_shed_open`, `top_flow_head_shed_closed`) |
-| Jobs a slice takes when each job reads its carry, two slices, 64 flows at 148.8 Mpps | one per scan time (2.27 cycles a one-cell frame) | one every 7.96 cycles (4 cycles to the carry read, 3 to its response, 1 to the job), 0.25 packets a cycle for both slices | `make test` (`top_rate_small`, rate probe) |
+| 4,096 flows in DRAM, 8,192 minimum-size frames in random order at 148.8 Mpps, ten slices | no loss | 12,288 of 12,288 frames out, every verdict as the model, largest latency 321 cycles (p99.9 254); the tracker took every packet at the offered 0.372 a cycle with a backlog of 37 at most | `make test` (`top_flow_dram_pass`) |
+| Eight flows of 64-byte frames in turn at 148.8 Mpps, 16,384 frames, ten slices | largest latency 1,200 cycles, no growth | not run on this RTL; before the alert DMA kept 40 records in flight, no frame was lost, the largest latency was 98 cycles over the first and the last 4,096 frames, and 800 of 1,536 alert records were dropped on the alert queue | `make rate` (`top_rate_min_eight_long`) |
+| Lookups shed at the tracker's head, threshold lowered inside a DRAM stall, 2,048 returning flows, two slices | at least 976 | 1,248 (fail-open, counter 59) and 1,248 (fail-closed, counter 60), counters 25 and 26 at 0; with fail-closed 32 lookups never leave the tracker (known failure) | `make test` (`top_flow_head_shed_open`, `top_flow_head_shed_closed`) |
 | Scan cycles less `max(1, ceil(L/4))`, over every packet of a run | constant | 43 cycles for every packet | `make test` (`top_*`, `slice_*`, `engine_*`) |
 | One slice, 2,000 one-cell frames of 0 to 18 payload bytes, mixed and continued flows | one packet per scan time | 0.440 packets a cycle, one per scan time (2.27 scan cycles a packet), 32 in flight at most | `make test` (`slice_short_rate`) |
 | One slice, the same mix with two-cell frames, ending in 40 two-cell frames of 11 bytes, or in 60 three- or four-cell frames behind 54 to 242 header bytes, half of them with as many scan cycles as cells | one packet per scan time | no start slot missed: 0.361, 0.332 and 0.314 packets a cycle (2.77, 3.01 and 3.18 scan cycles a packet) | `make test` (`slice_short_rate_two_cells`, `_three_cells`, `_four_cells`) |
@@ -255,16 +254,6 @@ release and dispatch order are proved only to a bounded depth.
   they stay unknown after reset until the first packet. They are read only
   with the lane's result strobe, and the gate-level reset test counts the
   event valid bits as the lane's control outputs.
-- On a pass over 4,096 flows whose records are mostly in DRAM, the flow
-  tracker takes about 3.1 cycles a packet at the top level (12,288 packets
-  in 38,118 cycles, 6,156 record reads), against the 2.69 of 148.8 Mpps. No
-  frame is lost, because the queue in front of the tracker holds the
-  backlog, but frames wait up to 5,358 cycles (`top_flow_dram_pass`, rate
-  probe).
-- With alerts at one every 28.7 cycles on average (`top_rate_min_eight`)
-  the alert DMA drops 146 of 384 records on its queue, although the host
-  master may write one record every eight cycles. The host model takes
-  every write at once and answers 100 to 300 cycles later.
 - A run of packets of 4 bytes or less at one a cycle fills the slice's 32
   places, and the slice then waits for verdicts (found by reasoning).
 - A slice reads one buffer cell a cycle, so a frame with more cells than
