@@ -1097,11 +1097,10 @@ Synthesis
 
 The tracker is synthesized alone at full size by ``make synth`` (run
 ``flow_tracker``), against the ASAP7 slow corner at 2,500 ps. A run misses the
-clock when its estimated slack is negative. Every row below is of the RTL
-before the 64 return slots and the admission credit, which have not been
-synthesized. Their new paths start at registers: the rows compare at
-admission ends in the age matrix, and the hold in C0 combines a registered
-matrix row with the slot flags.
+clock when its estimated slack is negative. The last row is the tracker as
+built, with the 64 return slots, the admission credit and the cache's
+two-cycle miss together. The rows before it are of the RTL before the
+return slots were merged.
 
 .. list-table:: Synthesis of ``mgd_flow_tracker``, full size (``make synth``)
    :header-rows: 1
@@ -1219,13 +1218,20 @@ matrix row with the slot flags.
      - +10
      - -75
      - 935
-   * - as built: sequence end summed before C1, range forward compared a
-       stage early, table base registered
+   * - sequence end summed before C1, range forward compared a stage early,
+       table base registered
      - 991,544
      - 167,635
      - +31
      - -294
      - 611
+   * - as built: the same with the 64 return slots, their age matrix and the
+       admission credit
+     - 1,048,188
+     - 172,857
+     - +50
+     - -91
+     - 305
 
 All rows were measured on the same machine with the same tools. The last
 three ran while the machine was loaded far past its cores, so their run
@@ -1470,9 +1476,14 @@ the estimate (+31 ps), but with ideal clocks 197 endpoints miss, all from
 I2's result register through C0's miss decision and the compare with the
 pending write-backs into the DRAM side's miss table (worst -294 ps at
 ``u_dram.miss_wait_entry_q``). That RTL did not change between the two runs,
-and the first did not list it. The next step is to write the miss table a
-cycle late from the registered allocation, with the compare made from that
-register.
+and the first did not list it. The run of the tracker as built, with the
+return slots, meets by the estimate (+50 ps) and misses by 91 ps with ideal
+clocks on 43 endpoints, all in the tag stage's head register
+(``u_cache.u_tags.head_q``) and all from I1's op register
+(``u_index.i1_op_q``), through the choice of the set that the tag stage
+reads a cycle ahead. The miss table's path is not listed in that run, and
+no endpoint of the return slots is. The next step is to take the set for
+the tag stage from a register a stage earlier.
 
 Tests
 -----
