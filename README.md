@@ -194,11 +194,16 @@ single units, not of the block (see `syn/results.rst`).
 ## Release status
 
 This is not release 1.0. Every feature of the requirements is built, but
-the sign-off is not met: the flow tracker misses the clock with ideal
-clocks, the full top was not synthesized on this RTL, the engine slice,
-flow tracker, chain resolver and the whole block are not laid out, the
-synthesized top has not passed a top-level test, and
-release and dispatch order are proved only to a bounded depth.
+fail-closed shedding at the tracker's head can leave 32 packets in the
+tracker for good (`top_flow_head_shed_closed`, cause not traced), a packet
+forwarded unscanned at arrival and then dropped by its flow's drop-flow flag
+is counted twice, and the sign-off is not met: the flow tracker misses the
+clock with ideal clocks (-91 ps), the chain resolver misses in layout
+(-665.2 ps), the full top was not synthesized on this RTL, the engine
+slice, the flow tracker and the whole block are not laid out, the
+synthesized top has not passed a top-level test, release and dispatch order
+are proved only to a bounded depth, and a CI run would not finish within
+its limit on a machine of 2 cores.
 
 ## Known issues
 
