@@ -507,7 +507,7 @@ A cover point is a labelled ``cover property`` in a bound checker. Points in a
      - an urgent engine read in the same cycle as an egress read
    * - ``c_list_near_capacity``, ``c_append_while_pop``, ``c_append_to_emptying_list``
      - dispatcher ready list
-     - a ready list within two cells of full, and appends that meet a pop
+     - a ready list within two places of the packets it can hold (the buffer's cells less the jobs in the slices' job queues), and appends that meet a pop
    * - ``c_continued``, ``c_carry_read``, ``c_job_with_choice``, ``c_reason``, ``c_credits_out``
      - dispatcher
      - a job that continues the slice's flow, a job that reads its carry,

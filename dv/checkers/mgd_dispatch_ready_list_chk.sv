@@ -44,8 +44,12 @@ module mgd_dispatch_ready_list_chk
   ));
 
   // Cover points
+  // Every slice's job queue takes its jobs from the list even while the
+  // slice is closed, so the list reaches the buffer's packets less those
+  // and the two in the staging queue at most
   c_list_near_capacity :
-  cover property (@(posedge clk) disable iff (!rst_n) 32'(list_count) >= CELLS - 2);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      32'(list_count) >= CELLS - SLICES * JOB_QUEUE_DEPTH - 2);
   c_append_while_pop :
   cover property (@(posedge clk) disable iff (!rst_n) append_valid && pop_read);
   c_append_to_emptying_list :
