@@ -182,11 +182,11 @@ model at 150 ns (60 cycles) with reordered responses.
 | Routed units started from X, control outputs after reset | every control output known | 7 of 7 tested: scan policy, egress, release scheduler, packet buffer, chain lane, scan engine and verdict unit | `make pnr` |
 | One top-level test on the synthesized `make pnr` top | passes | not run: the two-state build of the 1,277,165-cell netlist reached 8.3 GB while still reading it and was stopped | `make pnr` |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
-| Formal proofs | proved | 12 proofs, 4 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; 16 of 17 deliberate faults caught. The last CI run passed the 10 proofs it had; all 12 passed since, one after another on the current RTL (971 s, `FORMAL_JOBS=1 dv/formal/run.sh`), with `cache` at an aging step of 2 cycles and `cache_age` and `release_chain` new, and F4 to F6, F12 and F13 were caught again (`dv/formal/faults.py`) | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
-| Line and branch coverage of `rtl/` | 90% | lines 99.3%, branches 99.0% (Verilator coverage points, 188 tests); 35 of 35 cover points hit | `make ci` (`coverage-report`) |
-| Mutants killed | all but at most 2 waived | 44 rows: 39 killed, 2 waived as equivalent, 3 open in the last CI run (M043 has since left the table with its line); M034 has since been proved equivalent, its proof passing in the same run (810 s with its build and test), which leaves M038 open | `make ci` (`test`), `make mutants MUTANT_IDS=M034` |
+| Formal proofs | proved | 12 proofs, 4 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; 16 of 17 deliberate faults caught. In the CI run of commit 9d3fdd4 nine passed, the two cache proofs did not elaborate (a renamed port) and `release_chain` ran past 600 s; with the port and a time-out of 1,800 s they pass (102, 262 and 353 s, `dv/formal/run.sh cache cache_age release_chain`) | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
+| Line and branch coverage of `rtl/` | 90% | lines 99.5%, branches 99.0% (Verilator coverage points, CI run of 2026-12-21 on commit 9d3fdd4); 36 of 37 cover points hit there, and 37 of 37 once `c_list_near_capacity` was set at what the ready list can hold beside the slices' job queues (the dispatcher tests rerun with coverage and the report taken over that run's data) | `make ci` (`coverage-report`) |
+| Mutants killed | all but at most 2 waived | 46 rows: 41 killed, 1 proved equivalent in the same run (M034), 2 waived as equivalent, 2 open with their reasons (M038, M061) | `make ci` (`test`) |
 | Murphi message and pipeline models | no error | no error, 3,249,680 and 533,180 states (models unchanged since) | `make model` |
-| CI run on 8 cores | half an hour | 39 min 4 s (2,344 s) from a clean clone, with nothing else running | `.ci/run` |
+| CI run on 8 cores | half an hour; within 120 minutes on 2 cores | 68 min 47 s (4,127 s) from a clean clone of commit 9d3fdd4 on 2026-12-21 (test 4,094 s, formal 947 s, lint 602 s), with other runs on the machine in its last 20 minutes; the 2-core run was not made | `.ci/run` |
 
 The synthesis estimate is not sign-off, and the layout figures are those of
 single units, not of the block (see `syn/results.rst`).
@@ -352,8 +352,14 @@ its limit on a machine of 2 cores.
   record is in flight.
 - The drop-flow counter's adder at the top is not hit with two pulses in one
   cycle by any test; the register block's input is (`regs_*`).
-- A CI run takes 39 min 4 s on 8 cores from a clean clone (`.ci/run`), over
-  the half-hour aim. The test target is the longest (2,334 s), mostly for the
-  ten-slice top-level build and its target runs, the coverage builds and the
-  engine mutants, whose builds recompile most of the engine. On 2 cores it
-  would take well over an hour.
+- A CI run takes 68 min 47 s on 8 cores from a clean clone (`.ci/run`,
+  commit 9d3fdd4), far over the half-hour aim, and would not finish within
+  CI's 120 minutes on a machine of 2 cores, which a later session may get.
+  The test target is the longest (4,094 s): the ten-slice build (1,727 s),
+  the engine mutants M019 and M022 (over 1,000 s each, as their builds
+  recompile most of the engine), the ten-slice target and line-rate runs
+  (150 to 380 s each), the coverage builds, and the eqy proof of M034
+  (about 820 s on one core), which runs last. The table preload, lint side
+  by side and the smaller build of M039 were not enough. The ten-slice
+  build cannot compile the slice once for all instances while each slice
+  has its own `SLICE_INDEX` parameter, which only a checker message uses.
