@@ -340,8 +340,10 @@ its limit on a machine of 2 cores.
   A victim choice that treats every way as idle (F12) is caught only past
   the default time-out of `dv/formal/faults.py` (971 s against 600 s),
   because the cache's registered entry writes doubled its trace.
-- Mutant M038 survives and is open in `dv/mutants/mutants.csv` with its
-  reason, and has no killing test yet. M043 left the table with its line,
+- Mutants M038 and M061 survive and are open in `dv/mutants/mutants.csv`
+  with their reasons, and have no killing test yet. M061 only holds a
+  returning lookup more often, which costs a trip round the index and no
+  test counts. M043 left the table with its line,
   the rematch queue's room check, which the return slots removed. M034 survives and is
   proved equivalent by eqy at reduced sizes. The mutant runner counts it only
   when that proof passes again in the same run, which adds about 14 minutes
