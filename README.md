@@ -182,7 +182,7 @@ model at 150 ns (60 cycles) with reordered responses.
 | Routed units started from X, control outputs after reset | every control output known | 7 of 7 tested: scan policy, egress, release scheduler, packet buffer, chain lane, scan engine and verdict unit | `make pnr` |
 | One top-level test on the synthesized `make pnr` top | passes | not run: the two-state build of the 1,277,165-cell netlist reached 8.3 GB while still reading it and was stopped | `make pnr` |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
-| Formal proofs | proved | 12 proofs, 4 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; 16 of 17 deliberate faults caught. In the CI run of commit 9d3fdd4 nine passed, the two cache proofs did not elaborate (a renamed port) and `release_chain` ran past 600 s; with the port and a time-out of 1,800 s they pass (102, 262 and 353 s, `dv/formal/run.sh cache cache_age release_chain`) | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
+| Formal proofs | proved | 12 proofs, 4 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; 16 of 17 deliberate faults caught. All 12 and the four four-state runs passed in the formal target of a `.ci/run` of commit fa42f30 (1,048 s; `release_chain` 609 s, `epoch` 856 s), whose test target was stopped unfinished; in the full CI run of commit 9d3fdd4 the two cache proofs did not elaborate (a renamed port) and `release_chain` ran past 600 s | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
 | Line and branch coverage of `rtl/` | 90% | lines 99.5%, branches 99.0% (Verilator coverage points, CI run of 2026-12-21 on commit 9d3fdd4); 36 of 37 cover points hit there, and 37 of 37 once `c_list_near_capacity` was set at what the ready list can hold beside the slices' job queues (the dispatcher tests rerun with coverage and the report taken over that run's data) | `make ci` (`coverage-report`) |
 | Mutants killed | all but at most 2 waived | 46 rows: 41 killed, 1 proved equivalent in the same run (M034), 2 waived as equivalent, 2 open with their reasons (M038, M061) | `make ci` (`test`) |
 | Murphi message and pipeline models | no error | no error, 3,249,680 and 533,180 states (models unchanged since) | `make model` |
