@@ -306,6 +306,15 @@ The hold is decided from registers, a stage ahead of the result:
   compare is still open, C0 waits one cycle. A record that the index gave to
   a new flow that C0 then held or shed goes back to the pool.
 
+A lookup is held only behind an older lookup of its own rows and
+fingerprint. For example, a fill or replay that enters C0 just after a
+lookup of another flow has entered C1 is not held when that lookup goes
+back. So a lookup that meets no false match, and has no older lookup of its
+rows and fingerprint on its way back, passes the index exactly once. A
+needless hold would keep order but cost the lookup a trip round the index.
+The shortest trip from C1 back into C1 took 9 cycles (``make test``,
+``flow_replay_unrelated``).
+
 Installs are held like hits, so two packets of one new flow never install
 two records. For example, two back-to-back packets of a new flow both meet
 the idle record of another flow with their fingerprint. The first goes back
@@ -317,11 +326,13 @@ Because every admitted lookup owns a slot, the tracker admits a lookup only
 while a slot is free, that is while the free slots outnumber the admitted
 lookups that hold none. A lookup that must go back therefore always finds a
 slot, and no lookup ever goes back unordered (both are asserted). The slot
-for the next admission is picked a cycle ahead. The 64 slots cover the
-index and cache stages, 32 outstanding misses and the packets joined to
-them, so in ordinary traffic admission never waits for a slot and a burst
-beyond that waits in the descriptor queue. The new-flow rates (see `Tests`_)
-are those of the design before the slots.
+for the next admission is picked a cycle ahead. So up to 64 lookups are
+admitted and unfinished at once, for example 32 misses with one joined
+packet each, and the next one waits in the hash stages until a lookup leaves
+C1. The 64 slots cover the index and cache stages, 32 outstanding misses and
+the packets joined to them, so in ordinary traffic admission never waits for
+a slot and a burst beyond that waits in the descriptor queue. The new-flow
+rates (see `Tests`_) are those of the design before the slots.
 
 For example, flow F's first candidate is flow G's cached record, which has
 F's fingerprint. F's first packet false-matches it, goes back and misses on
@@ -1665,6 +1676,23 @@ row in I2 and no install writing a row in the same cycle.
        them. Arrival order, one install per new flow, at least nine lookups
        back at once (23 were). The RTL before the 64 slots fails it on the
        last check only, as above
+   * - ``flow_replay_unrelated``
+     - equal hash seeds, four pairs of flows of one row and fingerprint as
+       in ``flow_held_behind_miss``, with fillers of other rows whose
+       records are in DRAM sent among their packets, three or four packets
+       a filler. In the first round of a pair the second flow is evicted,
+       in the next two it is cached and descriptors come every other cycle,
+       so fills and replays of the fillers reach C0 while held and
+       false-matched lookups go back from C1 in front of them. Every filler
+       packet passes the index exactly once, and the case fails unless at
+       least eight fills or replays followed a lookup of other rows that
+       went back (69 did)
+   * - ``flow_slots_full``
+     - 32 flows of distinct sets evicted by 1,400 others, then two packets
+       of each and eight more while DRAM reads take 3,000 cycles, so the
+       misses and their joined packets hold all 64 return slots and the
+       last eight wait for one. All 64 slots are taken at the peak, and
+       every packet leaves in order
    * - ``flow_row_pair``
      - twelve pairs of new flows of one left row on consecutive lookups,
        then both again (FT-19)
@@ -1774,6 +1802,18 @@ row in I2 and no install writing a row in the same cycle.
      - more than eight, arrival order
      - ``make test`` (``flow_held_behind_miss``,
        ``flow_held_behind_miss_slow``)
+   * - index passes of 192 packets of flows whose rows and fingerprint no
+       other lookup shares, among held and false-matched lookups of two
+       other flows
+     - one pass each, 69 fills or replays behind a lookup of other rows
+       going back, shortest trip round the index 9 cycles
+     - exactly one pass each
+     - ``make test`` (``flow_replay_unrelated``)
+   * - lookups admitted and unfinished at once, 32 misses and their joined
+       packets with DRAM reads at 3,000 cycles
+     - 64
+     - 64 (every return slot)
+     - ``make test`` (``flow_slots_full``)
 
 The FT cases of the flow-tracker test cases not run as directed tests yet are
 FT-09 and FT-20. FT-09 is a release-scheduler case. FT-20 was written for a

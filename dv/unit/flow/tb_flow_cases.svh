@@ -1557,7 +1557,9 @@ endtask
 // Groups of flows with one row and one fingerprint under equal seeds. The
 // first flow of a group is installed and cached, the second installed and
 // then pushed out of the cache by fillers of other rows, and any further
-// members stay new.
+// members stay new. No two fillers share a row and a fingerprint.
+int shared_fillers[$];
+
 task automatic setup_shared_rows(int wanted, int members, ref int groups[$]);
   int used_rows[int];
   int used_keys[int];
@@ -1595,6 +1597,7 @@ task automatic setup_shared_rows(int wanted, int members, ref int groups[$]);
     if (used_rows.exists(place.left) || used_keys.exists(key)) continue;
     used_keys[key] = 1;
     void'(add_next(flow, 10));
+    shared_fillers.push_back(flow);
     fillers++;
   end
   wait_done();
@@ -1676,6 +1679,177 @@ task automatic case_return_burst();
   if (counts[CNT_FLOW_NEW] - installs != ready_groups) begin
     fail($sformatf("%0d installs for %0d new flows", counts[CNT_FLOW_NEW] - installs,
                    ready_groups));
+  end
+endtask
+
+// Index passes of each lookup, one at admission and one at every re-entry,
+// kept by packet once it leaves C1
+int index_passes[longint];
+int packet_passes[int];
+longint unrelated_behind_back;
+bit watch_passes;
+// Trip of a false-matched lookup from C1 round the index and back into C1
+longint back_cycle[longint];
+longint trip_shortest;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    index_passes.delete();
+  end else if (watch_passes) begin
+    if (dut.admit) index_passes[longint'(dut.admit_op.desc.id)] = 1;
+    if (dut.reentry_take && index_passes.exists(longint'(dut.reentry_op.desc.id))) begin
+      index_passes[longint'(dut.reentry_op.desc.id)]++;
+    end
+    if (dut.u_cache.out_push && index_passes.exists(longint'(dut.u_cache.out_desc.desc.id))) begin
+      packet_passes[head_owner[dut.u_cache.out_desc.desc.id.head]] =
+          index_passes[longint'(dut.u_cache.out_desc.desc.id)];
+      index_passes.delete(longint'(dut.u_cache.out_desc.desc.id));
+    end
+    if (dut.c1_valid && back_cycle.exists(longint'(dut.c1_op.desc.id))) begin
+      if (trip_shortest < 0 || tb_cycle - back_cycle[longint'(dut.c1_op.desc.id)] < trip_shortest) begin
+        trip_shortest = tb_cycle - back_cycle[longint'(dut.c1_op.desc.id)];
+      end
+      back_cycle.delete(longint'(dut.c1_op.desc.id));
+    end
+    if (dut.rematch_push && dut.c1_mismatch) back_cycle[longint'(dut.c1_op.desc.id)] = tb_cycle;
+    // A fill or replay enters C0 while the lookup in C1, of other rows or
+    // another fingerprint, goes back
+    if (dut.take_replay && dut.rematch_push &&
+        {dut.replay_op.left_row, dut.replay_op.right_row, dut.replay_op.fingerprint} !=
+        {dut.c1_op.left_row, dut.c1_op.right_row, dut.c1_op.fingerprint}) begin
+      unrelated_behind_back++;
+    end
+  end
+end
+
+// Fillers whose records are in DRAM miss, and their fills and replays reach
+// C0 while lookups of a shared row and fingerprint are held or false-match
+// and go back in front of them. In the first round of a pair the second
+// flow's record is evicted, in the next two it is cached, and descriptors
+// come every other cycle so that the lookups going back last until the
+// fillers' records arrive. A lookup is held only behind an older lookup of
+// its own rows and fingerprint, so every packet of a filler passes the index
+// once.
+task automatic case_replay_unrelated();
+  int groups[$];
+  int unrelated[$];
+  int watched[$];
+  int ready_pairs;
+  int extra;
+  setup_shared_rows(4, 2, groups);
+  foreach (shared_fillers[index]) begin
+    if (!record_cached(flow_record(shared_fillers[index]))) begin
+      unrelated.push_back(shared_fillers[index]);
+    end
+  end
+  ready_pairs = 0;
+  packet_passes.delete();
+  unrelated_behind_back = 0;
+  trip_shortest = -1;
+  watch_passes = 1;
+  for (int pair = 0; pair < groups.size() / 2; pair++) begin
+    int other;
+    int flow;
+    other = groups[2*pair];
+    flow = groups[2*pair+1];
+    if (!record_cached(flow_record(other)) || record_cached(flow_record(flow))) continue;
+    ready_pairs++;
+
+    // Second flow evicted
+    void'(add_next(flow, 30));
+    for (int index = 0; index < 8; index++) begin
+      void'(add_next(flow, 30));
+      void'(add_next(other, 30));
+    end
+    for (int index = 0; index < 8 && unrelated.size() > 0; index++) begin
+      int filler;
+      filler = unrelated.pop_front();
+      for (int count = 0; count < 3; count++) watched.push_back(add_next(filler, 30));
+      void'(add_next(flow, 30));
+      void'(add_next(other, 30));
+    end
+    wait_done();
+
+    // Second flow cached
+    for (int round = 0; round < 2; round++) begin
+      desc_percent = 50;
+      for (int index = 0; index < 3 && unrelated.size() > 0; index++) begin
+        int filler;
+        filler = unrelated.pop_front();
+        for (int count = 0; count < 4; count++) watched.push_back(add_next(filler, 30));
+      end
+      for (int index = 0; index < 24; index++) begin
+        void'(add_next(flow, 30));
+        void'(add_next(other, 30));
+      end
+      wait_done();
+      desc_percent = 100;
+    end
+  end
+  watch_passes = 0;
+
+  extra = 0;
+  foreach (watched[index]) begin
+    if (!packet_passes.exists(watched[index])) begin
+      fail($sformatf("packet %0d of filler flow %0d left no pass count", watched[index],
+                     packets[watched[index]].flow));
+    end else if (packet_passes[watched[index]] != 1) begin
+      extra++;
+      fail($sformatf("packet %0d of filler flow %0d passed the index %0d times, expected once",
+                     watched[index], packets[watched[index]].flow,
+                     packet_passes[watched[index]]));
+    end
+  end
+  $display("%0d pairs set up, %0d filler packets, %0d fills or replays behind an unrelated lookup going back, %0d with an extra pass, shortest trip round the index %0d cycles",
+           ready_pairs, watched.size(), unrelated_behind_back, extra, trip_shortest);
+  if (ready_pairs == 0) fail("no pair with the first record cached and the second not");
+  if (watched.size() < 96) fail($sformatf("only %0d filler packets", watched.size()));
+  if (unrelated_behind_back < 8) begin
+    fail($sformatf("%0d fills or replays followed an unrelated lookup going back, the case needs 8",
+                   unrelated_behind_back));
+  end
+endtask
+
+// Every return slot taken at once. Two packets of each of 32 flows whose
+// records are in DRAM miss and join while reads take 3,000 cycles, so 64
+// lookups are parked, and eight more wait for a slot.
+int slots_peak;
+bit watch_slots;
+
+always @(posedge clk) begin
+  if (watch_slots && $countones(dut.u_returns.used_q) > slots_peak) begin
+    slots_peak <= $countones(dut.u_returns.used_q);
+  end
+end
+
+task automatic case_slots_full();
+  int chosen[$];
+  bit set_taken[int];
+  for (int flow = 0; flow < 1400; flow++) void'(add_next(flow, 18));
+  wait_done();
+  for (int flow = 0; flow < 1400 && chosen.size() < FLOW_MISSES; flow++) begin
+    int record;
+    record = flow_record(flow);
+    if (record_cached(record) || set_taken.exists(record % FLOW_SETS)) continue;
+    set_taken[record % FLOW_SETS] = 1;
+    chosen.push_back(flow);
+  end
+  if (chosen.size() < FLOW_MISSES) fail($sformatf("only %0d flows left the cache", chosen.size()));
+  dram_model.read_latency = 3000;
+  slots_peak = 0;
+  watch_slots = 1;
+  foreach (chosen[index]) begin
+    void'(add_next(chosen[index], 18));
+    void'(add_next(chosen[index], 18));
+  end
+  for (int index = 0; index < 8; index++) void'(add_next(chosen[index], 18));
+  wait_done();
+  watch_slots = 0;
+  dram_model.read_latency = 60;
+  $display("%0d return slots taken at the peak", slots_peak);
+  if (slots_peak != mgd_flow_pkg::RETURN_SLOTS) begin
+    fail($sformatf("%0d lookups in flight at the peak, the return slots hold %0d", slots_peak,
+                   mgd_flow_pkg::RETURN_SLOTS));
   end
 endtask
 
@@ -1857,6 +2031,8 @@ task automatic run_case(string name);
     "rematch_fill": case_rematch_fill();
     "held_behind_miss": case_held_behind_miss();
     "return_burst": case_return_burst();
+    "replay_unrelated": case_replay_unrelated();
+    "slots_full": case_slots_full();
     "notice_race": case_notice_race();
     "fill_race": case_fill_race();
     "side_wait": case_side_wait();
