@@ -186,6 +186,11 @@ module mgd_dispatcher_chk
     a_place_freed_after_ack :
     assert property (@(posedge clk) disable iff (!rst_n)
         slice_done[slice] |-> (count[slice] != '0) && !pending[slice][head[slice]]);
+    // The slice may offer its verdict in any cycle, so the permission at the
+    // port must already wait for the head job's acknowledge.
+    a_finish_ok_after_ack :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slice_finish_ok[slice] |-> (count[slice] != '0) && !pending[slice][head[slice]]);
   end
 
   // Verdicts are taken one at a time, and only where allowed
