@@ -15,11 +15,11 @@ TABLE = ROOT / "dv/mutants/mutants.csv"
 WORK = ROOT / "build/mutants/equivalence"
 
 # For each unit: the top compared in both designs, the files read for it,
-# the sizes reduced in both copies, and the nets left unmatched. Every other
-# net of the same name in both designs cuts the proof into parts. The
-# unmatched ones are the flags that frame a packet through the unit and the
-# tags they capture, whose logic is proved as one sequential circuit from
-# reset.
+# the modules kept as black boxes, the sizes reduced in both copies, and the
+# nets left unmatched. Every other net of the same name in both designs cuts
+# the proof into parts. In the verdict unit the unmatched ones are the flags
+# that frame a packet through the unit and the tags they capture, whose logic
+# is proved as one sequential circuit from reset.
 #
 # The full verdict unit takes more memory than the machine can spare, so both
 # copies take 20 events a cycle in groups of 2, 4 recorded events and 4 port
@@ -46,6 +46,33 @@ SETUPS = {
                       "u_unit.u_tree.depth_valid", "u_unit.u_tree.root_valid",
                       "u_unit.record_next", "u_unit.best_next", "u_unit.occurrences_next",
                       "u_unit.qualifying_next"],
+    },
+    # One chain lane at full size. Its lookups, list memories, delay lines
+    # and chain step are black boxes, the same in both designs, so the proof
+    # covers the lane's own logic from their outputs to the lane's outputs.
+    "engine": {
+        "top": "mgd_chain_lane",
+        "files": ["rtl/mgd_pkg.sv", "rtl/common/mgd_ram_1r1w.sv", "rtl/common/mgd_ram_sp.sv",
+                  "rtl/engine/mgd_engine_pkg.sv", "rtl/engine/mgd_tribica_epoch_ram.sv",
+                  "rtl/engine/mgd_tribica_loader.sv", "rtl/engine/mgd_tribica_lookup.sv",
+                  "rtl/engine/mgd_engine_delay.sv", "rtl/engine/mgd_list_memory.sv",
+                  "rtl/engine/mgd_chain_step.sv", "rtl/engine/mgd_engine_lookup.sv",
+                  "rtl/engine/mgd_chain_lane.sv"],
+        "reduce": [],
+        "blackbox": ["mgd_tribica_lookup", "mgd_engine_delay", "mgd_list_memory",
+                     "mgd_chain_step", "mgd_engine_lookup"],
+        # The event registers are arrays read at fixed places, which the two
+        # copies list in different orders, so they become plain registers
+        "after": ["memory_map", "opt_clean"],
+        "unmatched": [],
+    },
+    # The table manager at full size, which instantiates no other module
+    "table": {
+        "top": "mgd_table_manager",
+        "files": ["rtl/mgd_pkg.sv", "rtl/table/mgd_table_image_pkg.sv",
+                  "rtl/table/mgd_table_manager.sv"],
+        "reduce": [],
+        "unmatched": [],
     },
 }
 
@@ -120,8 +147,9 @@ def prove(mutant, row, args):
 
     def design(base):
         sources = " ".join(str(base / name) for name in proof["files"])
-        return (f"plugin -i slang\nread_slang {sources} --top {proof['top']}\n"
-                f"prep -top {proof['top']}\n")
+        boxes = "".join(f" --blackboxed-module {name}" for name in proof.get("blackbox", []))
+        return (f"plugin -i slang\nread_slang {sources} --top {proof['top']}{boxes}\n"
+                f"prep -top {proof['top']}\n" + "".join(f"{line}\n" for line in proof.get("after", [])))
 
     config = [f"[gold]\n{design(gold)}", f"[gate]\n{design(gate)}", "[match *]"]
     for net in proof["unmatched"]:
@@ -147,7 +175,8 @@ def prove(mutant, row, args):
     text = log.read_text(errors="replace")
     if code == 0 and re.search(r"Successfully proved designs equivalent", text):
         print(f"PASS {mutant}: eqy proved {row['file']}:{row['line']} with the mutant "
-              f"equivalent to the RTL at the outputs of {proof['top']}, at the reduced sizes",
+              f"equivalent to the RTL at the outputs of {proof['top']}, "
+              f"{'at the reduced sizes' if proof['reduce'] else 'at full size'}",
               flush=True)
         return 0
     failed = [line.strip() for line in text.splitlines() if "Failed to prove" in line]
