@@ -160,13 +160,14 @@ verdicts are:
        mutant. Each fails CI and none is a kill.
 
 A survivor that may be equivalent can be proved so with eqy, for the units
-that ``dv/mutants/prove_equivalent.py`` has a setup for (the verdict unit so
-far). For example ``python3 dv/mutants/prove_equivalent.py M034`` copies the
-files it needs twice under ``build/mutants/equivalence/``,
-applies the row to one copy and compares both from reset. Nets of the same
-name are matched and cut the designs into parts, except the packet framing
-flags, the tags they capture and the sums that read them, which are proved
-together as one sequential circuit with pdr. A register that the RTL leaves
+that ``dv/mutants/prove_equivalent.py`` has a setup for (the verdict unit,
+the engine's chain lane and the table manager). For example ``python3
+dv/mutants/prove_equivalent.py M034`` copies the files it needs twice under
+``build/mutants/equivalence/``, applies the row to one copy and compares
+both from reset. Nets of the same name are matched and cut the designs into
+parts, except the packet framing flags, the tags they capture and the sums
+that read them, which are proved together as one sequential circuit with
+pdr. A register that the RTL leaves
 without reset is unknown at the start, and the mutant must agree wherever
 the RTL's value is known.
 
@@ -179,6 +180,14 @@ recorded events and 4 port ranges. The tree then has 16 leaves and 4 levels
 as at full size, and the framing logic has one stage a level whatever the
 sizes.
 
+The other two setups run at full size. The chain lane keeps its TriBiCa
+lookups, list memories, delay lines and chain step as black boxes, the same
+in both copies, so the proof covers the lane's own logic from their outputs
+to the lane's events. Its event registers are arrays read at fixed places,
+which the two copies list in different orders, so both copies turn them
+into plain registers first. The table manager instantiates no other module
+and is compared whole.
+
 A row that the proof closes gets a status starting with ``proved:``, which
 names the make target of the proof (``make mutant-proofs``, which proves
 every such row, or those of ``MUTANT_IDS``) and the sizes it runs at. The
@@ -189,13 +198,15 @@ the mutant, and the verdict is proved or survived by the proof's result. A
 row that only named its target would keep counting after a change to the
 unit had broken the proof, and nobody would notice until the target was run
 again by hand. The price is the proof's run time in every run that includes
-the row. M034 is the only such row. Its proof has 361 partitions and took
+the row. Three rows are proved. The proof of M034 has 361 partitions and took
 818 seconds on one core beside one other proof
 (``python3 dv/mutants/prove_equivalent.py M034``, the command that ``make
 mutant-proofs`` runs), which is too long for the formal target, so it runs
 only in the ``test`` target as part of its mutant. ``make mutants
 MUTANT_IDS=M034`` took 810 seconds for the mutant's build, test and proof,
-and gave it the verdict proved.
+and gave it the verdict proved. The proof of M018 has 103 partitions and took
+68 seconds, and that of M026 has 78 and took 799 seconds, nearly all of it
+in the partition of the hashing seeds, each on one core beside other runs.
 
 New rows come from ``dv/mutants/draw.py``, which draws lines at random with
 ``shuf`` from the fixed source ``dv/mutants/seed.txt`` and appends one row a
@@ -208,6 +219,54 @@ dispatcher's fate table::
     python3 dv/mutants/draw.py flow --file mgd_flow_sweep.sv --count 4 --test flow_sweep_free
     python3 dv/mutants/draw.py dispatch --file mgd_dispatcher.sv --match fate --count 2 \
         --test dispatch_random
+
+A row stays in the table as long as its logic is in the design. When its
+line moves, the row follows it, and when the line is rewritten or its job
+goes to another line, the row keeps its ID and fault and moves to the line
+that now does the job, with a status that names it. Eight rows came back
+this way. Seven had left with changed lines, and M026 had left because it
+did not build, which it now does on its moved line:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Row
+     - Line it was drawn on
+     - Line that took over
+   * - M002
+     - the parser's ready flop, set from the credit count
+     - the same flop, whose condition now also reads ``capture_start``
+   * - M010
+     - the ready test of the dispatcher's compare tree
+     - the ready mask of the registered pair order
+       (``mgd_dispatch_select``)
+   * - M011, M012
+     - two counter pulses of ``mgd_dispatcher``
+     - the same pulses in ``mgd_dispatch_policy``
+   * - M014
+     - the release scheduler's verdict count, since removed
+     - the verdict count at completion (``mgd_completion``)
+   * - M018
+     - the loop over the chain lane's pair slots, which made the whole-chunk
+       events from the new state
+     - the loop over the state list, which makes those events from the
+       output detector's list (``mgd_chain_lane``)
+   * - M026
+     - the reset loop of the table manager's per-epoch generations
+     - the same loop, moved
+   * - M030
+     - the reset of the register block's profile minimum
+     - the reset of each leaf's minimum
+
+M018 and M026 survive their tests and are proved equivalent, since the
+extra loop pass writes past the end of an array, which is ignored. The
+others are killed. Five rows that once did not build were tried again on
+the lines that now do their jobs, and still do not. They left the table,
+and its header says why. The dispatcher's M038, which took the issue-time
+pending flag of a job place to zero, is killed by the bound checker's
+assertion that a slice may offer its verdict only when its head job's carry
+is not pending.
 
 Top-level tests
 ---------------
