@@ -186,7 +186,10 @@ in both copies, so the proof covers the lane's own logic from their outputs
 to the lane's events. Its event registers are arrays read at fixed places,
 which the two copies list in different orders, so both copies turn them
 into plain registers first. The table manager instantiates no other module
-and is compared whole.
+and is compared whole. Each new setup was also run once on a fault that
+changes the outputs, and failed as it should: the table manager's on M033
+(``first_write`` with ``||``), and the chain lane's on a state list event
+compared with ``<=`` against the list's count.
 
 A row that the proof closes gets a status starting with ``proved:``, which
 names the make target of the proof (``make mutant-proofs``, which proves
