@@ -226,8 +226,8 @@ dispatcher's fate table::
 A row stays in the table as long as its logic is in the design. When its
 line moves, the row follows it, and when the line is rewritten or its job
 goes to another line, the row keeps its ID and fault and moves to the line
-that now does the job, with a status that names it. Eight rows came back
-this way. Seven had left with changed lines, and M026 had left because it
+that now does the job, with a status that names it. Ten rows came back
+this way. Nine had left with changed lines, and M026 had left because it
 did not build, which it now does on its moved line:
 
 .. list-table::
@@ -261,12 +261,24 @@ did not build, which it now does on its moved line:
    * - M030
      - the reset of the register block's profile minimum
      - the reset of each leaf's minimum
+   * - M043
+     - the flow tracker's room check that let a lookup go back into the
+       rematch queue
+     - the pick of a free return slot, on which admission now waits
+       (``mgd_flow_returns``)
+   * - M051
+     - the sum of the TCP sequence end and the SYN in C1's case table
+     - the register that takes that sum on the way into C1
 
 M018 and M026 survive their tests and are proved equivalent, since the
 extra loop pass writes past the end of an array, which is ignored. The
 others are killed. Five rows that once did not build were tried again on
 the lines that now do their jobs, and still do not. They left the table,
-and its header says why. The dispatcher's M038, which took the issue-time
+and its header says why. M043 is killed by ``flow_slots_full``, which needs all 64 return slots
+taken at once, and M051 by ``flow_tcp_cases``. The flow tracker's M061,
+which held a replay behind any lookup going back from C1, is killed by
+``flow_replay_unrelated``, which counts the index passes of lookups whose
+rows and fingerprint no other lookup shares. The dispatcher's M038, which took the issue-time
 pending flag of a job place to zero, is killed by the bound checker's
 assertion that a slice may offer its verdict only when its head job's carry
 is not pending.

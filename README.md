@@ -184,7 +184,7 @@ model at 150 ns (60 cycles) with reordered responses.
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
 | Formal proofs | proved | 12 proofs, 4 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; 16 of 17 deliberate faults caught. All 12 and the four four-state runs passed in the formal target of a `.ci/run` of commit fa42f30 (1,048 s; `release_chain` 609 s, `epoch` 856 s), whose test target was stopped unfinished; in the full CI run of commit 9d3fdd4 the two cache proofs did not elaborate (a renamed port) and `release_chain` ran past 600 s | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
 | Line and branch coverage of `rtl/` | 90% | lines 99.5%, branches 99.0% (Verilator coverage points, CI run of 2026-12-21 on commit 9d3fdd4); 36 of 37 cover points hit there, and 37 of 37 once `c_list_near_capacity` was set at what the ready list can hold beside the slices' job queues (the dispatcher tests rerun with coverage and the report taken over that run's data) | `make ci` (`coverage-report`) |
-| Mutants killed | all but at most 2 waived | 54 rows: 48 killed, 3 proved equivalent in the same run (M034, M018, M026), 2 waived as equivalent, 1 open with its reason (M061); M038 and the eight rows that came back (M002, M010, M011, M012, M014, M018, M026, M030) from `make mutants`, the other rows from the CI run of commit 9d3fdd4 | `make mutants`, `make ci` (`test`) |
+| Mutants killed | all but at most 2 waived | 56 rows: 51 killed, 3 proved equivalent in the same run (M034, M018, M026), 2 waived as equivalent, none open; M038, M061 and the ten rows that came back (M002, M010, M011, M012, M014, M018, M026, M030, M043, M051) from `make mutants`, the other rows from the CI run of commit 9d3fdd4 | `make mutants`, `make ci` (`test`) |
 | Murphi message and pipeline models | no error | no error, 3,249,680 and 533,180 states (models unchanged since) | `make model` |
 | CI run on 8 cores | half an hour; within 120 minutes on 2 cores | 68 min 47 s (4,127 s) from a clean clone of commit 9d3fdd4 on 2026-12-21 (test 4,094 s, formal 947 s, lint 602 s), with other runs on the machine in its last 20 minutes; the 2-core run was not made | `.ci/run` |
 
@@ -340,16 +340,14 @@ its limit on a machine of 2 cores.
   A victim choice that treats every way as idle (F12) is caught only past
   the default time-out of `dv/formal/faults.py` (971 s against 600 s),
   because the cache's registered entry writes doubled its trace.
-- Mutant M061 survives and is open in `dv/mutants/mutants.csv` with its
-  reason, and has no killing test yet. It only holds a returning lookup
-  more often, which costs a trip round the index and no test counts. M043
-  left the table with its line, the rematch queue's room check, which the
-  return slots removed. M034, M018 and M026 survive and are proved
-  equivalent by eqy, M034 at reduced sizes and the other two at full size.
-  The mutant runner counts them only when their proofs pass again in the
-  same run, which adds about 14 minutes on one core to every run that
-  includes the verdict unit's mutants and about 13 minutes to every run
-  that includes the table manager's.
+- M034, M018 and M026 survive their tests and are proved equivalent by
+  eqy, M034 at reduced sizes and the other two at full size. The mutant
+  runner counts them only when their proofs pass again in the same run,
+  which adds about 14 minutes on one core to every run that includes the
+  verdict unit's mutants and about 13 minutes to every run that includes
+  the table manager's. M007, M023, M028, M032 and M056 left the table
+  because their faults do not build on any line that does their job today
+  (see the table's header note).
 - Alerts: one record takes about 10 cycles to write, and a longer run of
   alerts than the 64-record queue absorbs is dropped and counted (counter
   54). A write response left from before a reset is ignored only if no new
