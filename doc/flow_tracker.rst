@@ -938,7 +938,11 @@ dropped range turns into drops. A packet whose own scan verdict is already a
 drop (counted under its verdict) or that was dropped before the scan is
 counted in neither, so every dropped packet is counted once. For example, a
 resend that overlaps the dropped range and whose own scan also says drop
-counts in the drop verdicts and not in ``FLOW_DROP_RETRANSMIT``.
+counts in the drop verdicts and not in ``FLOW_DROP_RETRANSMIT``. A packet that
+the scan policy forwards unscanned at arrival is not dropped before the scan
+in this sense. Its forward is counted (counter 25 or 27) only when release
+sends it to egress, so when the flag or the range drops it, it counts in
+``FLOW_DROP_FLOW`` or ``FLOW_DROP_RETRANSMIT`` alone.
 
 Where requests meet
 -------------------

@@ -1079,7 +1079,10 @@ stop being scanned in two places:
 
 * At arrival. A TCP or UDP packet whose descriptor enters the flow
   tracker's queue while the buffer is past the threshold is not scanned. It
-  is counted in counter 25 when forwarded and in counter 26 when dropped.
+  is counted in counter 26 when dropped, and in counter 25 when it is
+  released for egress. The packet is still looked up and linked behind the
+  earlier packets of its flow, so its flow's drop-flow flag or dropped range
+  can drop it after all. It is then counted in counter 38 or 37 only.
 * At the flow tracker's head. A packet whose lookup misses the context
   cache on its last candidate (no other record of the packet's index rows
   and stash with its fingerprint is left to try), looked up while the
@@ -1287,11 +1290,14 @@ range (37). Alert records have their own drop counters (32 and 54).
      - scan verdicts pass, alert, drop, drop-flow (a drop-flow packet is
        itself dropped and counted here, not under 38)
    * - 25
-     - packets forwarded unscanned by the overload policy
+     - packets forwarded unscanned by the overload policy at arrival,
+       counted at release, so a packet that its flow then drops is counted
+       under 37 or 38 instead
    * - 26
      - packets dropped by the overload policy
    * - 27
-     - packets forwarded unscanned with no valid image
+     - packets forwarded unscanned with no valid image, counted at release
+       like counter 25
    * - 28
      - packets dropped with no valid image
    * - 29

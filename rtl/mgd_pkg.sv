@@ -489,12 +489,20 @@ package mgd_pkg;
     logic [PORT_W-1:0] port;
   } release_link_t;
 
+  // Policy that left a packet unscanned at arrival
+  typedef enum logic [1:0] {
+    CAUSE_NONE = 2'd0,
+    CAUSE_OVERLOAD = 2'd1,
+    CAUSE_NO_TABLE = 2'd2
+  } unscanned_cause_e;
+
   typedef struct packed {
     pkt_id_t id;
     logic drop;
     drop_reason_e reason;
     egress_status_e status;
     action_e action;
+    unscanned_cause_e cause;
   } release_verdict_t;
 
   // Flow tracker. The tiny size is a testbench build whose rows and stash

@@ -34,6 +34,8 @@ module release_formal
   logic release_notice_valid;
   pkt_id_t release_notice_id;
   logic count_flow_drop_valid;
+  logic count_overload_forward;
+  logic count_no_table_forward;
 
   mgd_release u_release (
       .clk(clk),
@@ -60,7 +62,9 @@ module release_formal
       .drop_reason(drop_reason),
       .release_notice_valid(release_notice_valid),
       .release_notice_id(release_notice_id),
-      .count_flow_drop_valid(count_flow_drop_valid)
+      .count_flow_drop_valid(count_flow_drop_valid),
+      .count_overload_forward(count_overload_forward),
+      .count_no_table_forward(count_no_table_forward)
   );
 
   // Packets in the scheduler, by head cell: linked and not yet released,

@@ -29,41 +29,37 @@ module tb_gate_dispatch_policy;
   pkt_class_e count_class;
   logic count_mac_error_valid;
   logic [PORT_W-1:0] count_mac_error_port;
-  logic count_overload_forward;
   logic count_overload_drop;
-  logic count_no_table_forward;
   logic count_no_table_drop;
   logic count_class_drop;
   int errors;
 
   mgd_dispatch_policy dut (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .desc_valid            (desc_valid),
-      .desc_ready            (desc_ready),
-      .desc                  (desc),
-      .scan_enable           (scan_enable),
-      .fail_closed           (fail_closed),
-      .class_drop            (class_drop),
-      .overload_threshold    (overload_threshold),
-      .buffer_cells_used     (buffer_cells_used),
-      .image_valid           (image_valid),
-      .tracker_desc_valid    (tracker_desc_valid),
-      .tracker_desc_ready    (tracker_desc_ready),
-      .tracker_desc          (tracker_desc),
-      .tracker_desc_scan     (tracker_desc_scan),
-      .fate_valid            (fate_valid),
-      .fate_head             (fate_head),
-      .fate                  (fate),
-      .count_class_valid     (count_class_valid),
-      .count_class           (count_class),
-      .count_mac_error_valid (count_mac_error_valid),
-      .count_mac_error_port  (count_mac_error_port),
-      .count_overload_forward(count_overload_forward),
-      .count_overload_drop   (count_overload_drop),
-      .count_no_table_forward(count_no_table_forward),
-      .count_no_table_drop   (count_no_table_drop),
-      .count_class_drop      (count_class_drop)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .desc_valid           (desc_valid),
+      .desc_ready           (desc_ready),
+      .desc                 (desc),
+      .scan_enable          (scan_enable),
+      .fail_closed          (fail_closed),
+      .class_drop           (class_drop),
+      .overload_threshold   (overload_threshold),
+      .buffer_cells_used    (buffer_cells_used),
+      .image_valid          (image_valid),
+      .tracker_desc_valid   (tracker_desc_valid),
+      .tracker_desc_ready   (tracker_desc_ready),
+      .tracker_desc         (tracker_desc),
+      .tracker_desc_scan    (tracker_desc_scan),
+      .fate_valid           (fate_valid),
+      .fate_head            (fate_head),
+      .fate                 (fate),
+      .count_class_valid    (count_class_valid),
+      .count_class          (count_class),
+      .count_mac_error_valid(count_mac_error_valid),
+      .count_mac_error_port (count_mac_error_port),
+      .count_overload_drop  (count_overload_drop),
+      .count_no_table_drop  (count_no_table_drop),
+      .count_class_drop     (count_class_drop)
   );
 
   initial begin
@@ -72,16 +68,14 @@ module tb_gate_dispatch_policy;
   end
 
   // Control outputs: handshakes and counter pulses
-  function automatic logic [9:0] control_outputs();
+  function automatic logic [7:0] control_outputs();
     return {
       desc_ready,
       tracker_desc_valid,
       fate_valid,
       count_class_valid,
       count_mac_error_valid,
-      count_overload_forward,
       count_overload_drop,
-      count_no_table_forward,
       count_no_table_drop,
       count_class_drop
     };

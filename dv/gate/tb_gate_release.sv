@@ -31,36 +31,40 @@ module tb_gate_release;
   logic release_notice_valid;
   pkt_id_t release_notice_id;
   logic count_flow_drop_valid;
+  logic count_overload_forward;
+  logic count_no_table_forward;
   int errors;
 
   // The slice verdicts are an unpacked array in the RTL and one flat port in
   // the netlist
   mgd_release dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .sweep_done           (sweep_done),
-      .link_valid           (link_valid),
-      .link_ready           (link_ready),
-      .link                 (link),
-      .direct_valid         (direct_valid),
-      .direct_ready         (direct_ready),
-      .direct               (direct),
-      .slice_verdict_valid  (slice_verdict_valid),
-      .slice_verdict_ready  (slice_verdict_ready),
-      .slice_verdict        (slice_verdict),
-      .egress_job_valid     (egress_job_valid),
-      .egress_job_ready     (egress_job_ready),
-      .egress_job_id        (egress_job_id),
-      .egress_job_len       (egress_job_len),
-      .egress_job_user      (egress_job_user),
-      .drop_valid           (drop_valid),
-      .drop_ready           (drop_ready),
-      .drop_id              (drop_id),
-      .drop_len             (drop_len),
-      .drop_reason          (drop_reason),
-      .release_notice_valid (release_notice_valid),
-      .release_notice_id    (release_notice_id),
-      .count_flow_drop_valid(count_flow_drop_valid)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .sweep_done            (sweep_done),
+      .link_valid            (link_valid),
+      .link_ready            (link_ready),
+      .link                  (link),
+      .direct_valid          (direct_valid),
+      .direct_ready          (direct_ready),
+      .direct                (direct),
+      .slice_verdict_valid   (slice_verdict_valid),
+      .slice_verdict_ready   (slice_verdict_ready),
+      .slice_verdict         (slice_verdict),
+      .egress_job_valid      (egress_job_valid),
+      .egress_job_ready      (egress_job_ready),
+      .egress_job_id         (egress_job_id),
+      .egress_job_len        (egress_job_len),
+      .egress_job_user       (egress_job_user),
+      .drop_valid            (drop_valid),
+      .drop_ready            (drop_ready),
+      .drop_id               (drop_id),
+      .drop_len              (drop_len),
+      .drop_reason           (drop_reason),
+      .release_notice_valid  (release_notice_valid),
+      .release_notice_id     (release_notice_id),
+      .count_flow_drop_valid (count_flow_drop_valid),
+      .count_overload_forward(count_overload_forward),
+      .count_no_table_forward(count_no_table_forward)
   );
 
   initial begin
@@ -69,7 +73,7 @@ module tb_gate_release;
   end
 
   // Control outputs: the sweep flag, handshakes and pulses
-  function automatic logic [SLICES+6:0] control_outputs();
+  function automatic logic [SLICES+8:0] control_outputs();
     return {
       sweep_done,
       link_ready,
@@ -78,7 +82,9 @@ module tb_gate_release;
       egress_job_valid,
       drop_valid,
       release_notice_valid,
-      count_flow_drop_valid
+      count_flow_drop_valid,
+      count_overload_forward,
+      count_no_table_forward
     };
   endfunction
 

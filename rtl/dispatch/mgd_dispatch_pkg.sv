@@ -17,6 +17,7 @@ package mgd_dispatch_pkg;
   typedef struct packed {
     logic drop;
     drop_reason_e reason;
+    unscanned_cause_e cause;
   } fate_t;
 
   // Packet in the ready list, or in a successor link

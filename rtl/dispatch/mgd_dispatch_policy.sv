@@ -36,9 +36,7 @@ module mgd_dispatch_policy
     output pkt_class_e               count_class,
     output logic                     count_mac_error_valid,
     output logic       [ PORT_W-1:0] count_mac_error_port,
-    output logic                     count_overload_forward,
     output logic                     count_overload_drop,
-    output logic                     count_no_table_forward,
     output logic                     count_no_table_drop,
     output logic                     count_class_drop
 );
@@ -71,9 +69,11 @@ module mgd_dispatch_policy
     end else if (decide_no_table) begin
       decide_fate.drop   = fail_closed;
       decide_fate.reason = fail_closed ? DROP_NO_TABLE : DROP_NONE;
+      decide_fate.cause  = CAUSE_NO_TABLE;
     end else if (decide_overload) begin
       decide_fate.drop   = fail_closed;
       decide_fate.reason = fail_closed ? DROP_OVERLOAD : DROP_NONE;
+      decide_fate.cause  = CAUSE_OVERLOAD;
     end
   end
 
@@ -98,22 +98,19 @@ module mgd_dispatch_policy
   assign fate_head = desc.id.head;
   assign fate = decide_fate;
 
-  // Counter pulses
+  // Counter pulses. A drop is final here. A forwarded packet can still be
+  // dropped by its flow, so release counts it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_class_valid <= 1'b0;
       count_mac_error_valid <= 1'b0;
-      count_overload_forward <= 1'b0;
       count_overload_drop <= 1'b0;
-      count_no_table_forward <= 1'b0;
       count_no_table_drop <= 1'b0;
       count_class_drop <= 1'b0;
     end else begin
       count_class_valid <= desc_take;
       count_mac_error_valid <= desc_take && (desc.pkt_class == CLASS_MAC_ERROR);
-      count_overload_forward <= desc_take && decide_overload && !fail_closed;
       count_overload_drop <= desc_take && decide_overload && fail_closed;
-      count_no_table_forward <= desc_take && decide_no_table && !fail_closed;
       count_no_table_drop <= desc_take && decide_no_table && fail_closed;
       count_class_drop <= desc_take && decide_fate.drop && (decide_fate.reason == DROP_CLASS);
     end

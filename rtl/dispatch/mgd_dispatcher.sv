@@ -598,6 +598,7 @@ module mgd_dispatcher
     i1_direct.verdict.reason = i1_fate.reason;
     i1_direct.verdict.status = STATUS_UNSCANNED;
     i1_direct.verdict.action = i1_fate.drop ? ACTION_DROP : ACTION_PASS;
+    i1_direct.verdict.cause = i1_fate.cause;
   end
 
   mgd_fifo #(

@@ -257,6 +257,7 @@ module mgd_completion
       release_direct.reason = release_direct.drop ? DROP_VERDICT : DROP_NONE;
       release_direct.status = STATUS_SCANNED;
       release_direct.action = answered_head.verdict.action;
+      release_direct.cause = CAUSE_NONE;
     end
     if (head_flow_dropped && !release_direct.drop) begin
       release_direct.drop   = 1'b1;

@@ -24,7 +24,7 @@ module mgd_release
     // slice verdicts
     input  logic             [   SLICES-1:0] slice_verdict_valid,
     output logic             [   SLICES-1:0] slice_verdict_ready,
-    input  verdict_t                         slice_verdict        [SLICES],
+    input  verdict_t                         slice_verdict         [SLICES],
     // egress jobs and drops
     output logic                             egress_job_valid,
     input  logic                             egress_job_ready,
@@ -39,7 +39,9 @@ module mgd_release
     output logic                             release_notice_valid,
     output pkt_id_t                          release_notice_id,
     // counter pulses
-    output logic                             count_flow_drop_valid
+    output logic                             count_flow_drop_valid,
+    output logic                             count_overload_forward,
+    output logic                             count_no_table_forward
 );
 
   localparam int unsigned SOURCES = SLICES + 1;
@@ -60,6 +62,7 @@ module mgd_release
     drop_reason_e reason;
     egress_status_e status;
     logic drop_flow;
+    unscanned_cause_e cause;
   } decision_t;
 
   // Descriptor of one head cell
@@ -227,12 +230,14 @@ module mgd_release
       slice_decision[slice].status = (slice_verdict[slice].action == ACTION_ALERT)
           ? STATUS_ALERTED : STATUS_SCANNED;
       slice_decision[slice].drop_flow = (slice_verdict[slice].action == ACTION_DROP_FLOW);
+      slice_decision[slice].cause = CAUSE_NONE;
     end
     direct_decision.drop = direct.drop;
     direct_decision.reason = direct.reason;
     direct_decision.status = direct.status;
     direct_decision.drop_flow = direct.drop
         && ((direct.action == ACTION_DROP_FLOW) || (direct.reason == DROP_FLOW_FLAG));
+    direct_decision.cause = direct.cause;
   end
 
   // Operation choice: queued predecessor releases first, then links, except
@@ -586,14 +591,22 @@ module mgd_release
   assign drop_len = drop_out.len;
   assign drop_reason = drop_out.reason;
 
-  // Release notice and counter pulses
+  // Release notice and counter pulses. A packet that the scan policy left
+  // unscanned at arrival is counted as forwarded only here, after its flow
+  // has had its last chance to drop it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_notice_valid  <= 1'b0;
-      count_flow_drop_valid <= 1'b0;
+      release_notice_valid   <= 1'b0;
+      count_flow_drop_valid  <= 1'b0;
+      count_overload_forward <= 1'b0;
+      count_no_table_forward <= 1'b0;
     end else begin
-      release_notice_valid  <= release_en;
+      release_notice_valid <= release_en;
       count_flow_drop_valid <= release_en && release_inherit && !release_decision.drop;
+      count_overload_forward <= release_en && !release_drop
+          && (release_decision.cause == CAUSE_OVERLOAD);
+      count_no_table_forward <= release_en && !release_drop
+          && (release_decision.cause == CAUSE_NO_TABLE);
     end
   end
 

@@ -50,9 +50,7 @@ module tb_dispatcher;
   pkt_class_e count_class;
   logic count_mac_error_valid;
   logic [PORT_W-1:0] count_mac_error_port;
-  logic count_overload_forward;
   logic count_overload_drop;
-  logic count_no_table_forward;
   logic count_no_table_drop;
   logic count_class_drop;
 
@@ -106,9 +104,7 @@ module tb_dispatcher;
       .count_class(count_class),
       .count_mac_error_valid(count_mac_error_valid),
       .count_mac_error_port(count_mac_error_port),
-      .count_overload_forward(count_overload_forward),
       .count_overload_drop(count_overload_drop),
-      .count_no_table_forward(count_no_table_forward),
       .count_no_table_drop(count_no_table_drop),
       .count_class_drop(count_class_drop)
   );
@@ -164,9 +160,7 @@ module tb_dispatcher;
     pkt_class_e pkt_class;
     logic mac_error_valid;
     logic [PORT_W-1:0] mac_error_port;
-    logic overload_forward;
     logic overload_drop;
-    logic no_table_forward;
     logic no_table_drop;
     logic class_drop;
   } counts_t;
@@ -304,10 +298,12 @@ module tb_dispatcher;
     bit l4;
     bit drop;
     drop_reason_e reason;
+    unscanned_cause_e cause;
     l4 = (d.pkt_class == CLASS_TCP) || (d.pkt_class == CLASS_UDP);
     scan = 1'b0;
     drop = 1'b0;
     reason = DROP_NONE;
+    cause = CAUSE_NONE;
     counts = '0;
     counts.class_valid = 1'b1;
     counts.pkt_class = d.pkt_class;
@@ -323,13 +319,13 @@ module tb_dispatcher;
     end else if (!image_valid || !scan_enable) begin
       drop = fail_closed;
       reason = drop ? DROP_NO_TABLE : DROP_NONE;
+      cause = CAUSE_NO_TABLE;
       counts.no_table_drop = drop;
-      counts.no_table_forward = !drop;
     end else if (buffer_cells_used > overload_threshold) begin
       drop = fail_closed;
       reason = drop ? DROP_OVERLOAD : DROP_NONE;
+      cause = CAUSE_OVERLOAD;
       counts.overload_drop = drop;
-      counts.overload_forward = !drop;
     end else begin
       scan = 1'b1;
     end
@@ -339,6 +335,7 @@ module tb_dispatcher;
     verdict.reason = reason;
     verdict.status = STATUS_UNSCANNED;
     verdict.action = drop ? ACTION_DROP : ACTION_PASS;
+    verdict.cause = cause;
   endtask
 
   function automatic scan_job_t job_of(input int n);
@@ -550,9 +547,7 @@ module tb_dispatcher;
       counts_seen.pkt_class = count_class_valid ? count_class : CLASS_TCP;
       counts_seen.mac_error_valid = count_mac_error_valid;
       counts_seen.mac_error_port = count_mac_error_valid ? count_mac_error_port : '0;
-      counts_seen.overload_forward = count_overload_forward;
       counts_seen.overload_drop = count_overload_drop;
-      counts_seen.no_table_forward = count_no_table_forward;
       counts_seen.no_table_drop = count_no_table_drop;
       counts_seen.class_drop = count_class_drop;
       if (counts_seen !== counts_expected) begin

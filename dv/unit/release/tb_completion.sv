@@ -115,6 +115,7 @@ module tb_completion;
       pkt[n].direct.reason = pkt[n].direct.drop ? reasons[$urandom_range(3)] : DROP_NONE;
       pkt[n].direct.status = STATUS_UNSCANNED;
       pkt[n].direct.action = pkt[n].direct.drop ? ACTION_DROP : ACTION_PASS;
+      pkt[n].direct.cause = unscanned_cause_e'(2'($urandom_range(2)));
     end else begin
       pick = $urandom_range(99);
       pkt[n].verdict.id = id_of(n);

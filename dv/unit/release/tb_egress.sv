@@ -73,6 +73,8 @@ module tb_egress;
   logic release_notice_valid;
   pkt_id_t release_notice_id;
   logic count_flow_drop_valid;
+  logic count_overload_forward;
+  logic count_no_table_forward;
 
   // Egress stream
   logic egress_tvalid;
@@ -146,7 +148,9 @@ module tb_egress;
       .drop_reason(drop_reason),
       .release_notice_valid(release_notice_valid),
       .release_notice_id(release_notice_id),
-      .count_flow_drop_valid(count_flow_drop_valid)
+      .count_flow_drop_valid(count_flow_drop_valid),
+      .count_overload_forward(count_overload_forward),
+      .count_no_table_forward(count_no_table_forward)
   );
 
   mgd_egress u_egress (

@@ -47,6 +47,8 @@ module tb_release;
   logic release_notice_valid;
   pkt_id_t release_notice_id;
   logic count_flow_drop_valid;
+  logic count_overload_forward;
+  logic count_no_table_forward;
 
   mgd_release dut (
       .clk(clk),
@@ -73,7 +75,9 @@ module tb_release;
       .drop_reason(drop_reason),
       .release_notice_valid(release_notice_valid),
       .release_notice_id(release_notice_id),
-      .count_flow_drop_valid(count_flow_drop_valid)
+      .count_flow_drop_valid(count_flow_drop_valid),
+      .count_overload_forward(count_overload_forward),
+      .count_no_table_forward(count_no_table_forward)
   );
 
   // Settings
@@ -110,6 +114,7 @@ module tb_release;
     drop_reason_e reason;
     egress_status_e status;
     bit drop_flow;
+    unscanned_cause_e cause;
     int link_cycle;
     int verdict_cycle;
     int notice_cycle;
@@ -135,6 +140,10 @@ module tb_release;
   int unsigned ambiguous_links;
   int unsigned certain_links;
   int unsigned inherited_drops;
+  int unsigned expect_overload_forwards;
+  int unsigned expect_no_table_forwards;
+  int unsigned seen_overload_forwards;
+  int unsigned seen_no_table_forwards;
   int unsigned phase_start;
   int unsigned phase_first;
   int unsigned link_wait_cycles;
@@ -198,6 +207,7 @@ module tb_release;
       pkt[n].reason = direct_drop ? direct_reason : DROP_NONE;
       pkt[n].status = STATUS_UNSCANNED;
       pkt[n].drop_flow = direct_drop && (direct_reason == DROP_FLOW_FLAG);
+      pkt[n].cause = unscanned_cause_e'(2'($urandom_range(2)));
     end else begin
       pkt[n].action = action;
       pkt[n].matched = (action != ACTION_PASS) || ($urandom_range(1) == 1);
@@ -206,6 +216,7 @@ module tb_release;
       pkt[n].reason = pkt[n].drop ? DROP_VERDICT : DROP_NONE;
       pkt[n].status = (action == ACTION_ALERT) ? STATUS_ALERTED : STATUS_SCANNED;
       pkt[n].drop_flow = (action == ACTION_DROP_FLOW);
+      pkt[n].cause = CAUSE_NONE;
     end
   endtask
 
@@ -288,6 +299,8 @@ module tb_release;
       $fatal(1, "packet %0d: inherited drop with reason %0d", n, out_reason);
     end
     if (out_drop && !pkt[n].drop) inherited_drops++;
+    if (!out_drop && pkt[n].cause == CAUSE_OVERLOAD) expect_overload_forwards++;
+    if (!out_drop && pkt[n].cause == CAUSE_NO_TABLE) expect_no_table_forwards++;
     if (inherit == 1 && !pkt[n].drop) expect_flow_drops_min++;
     if (inherit == UNKNOWN && !pkt[n].drop) inherit = int'(out_drop);
     pkt[n].inherit = inherit;
@@ -372,6 +385,7 @@ module tb_release;
       direct.reason <= pkt[n].reason;
       direct.status <= pkt[n].status;
       direct.action <= pkt[n].drop_flow ? ACTION_DROP_FLOW : ACTION_PASS;
+      direct.cause <= pkt[n].cause;
     end else begin
       verdict_t v;
       v = '0;
@@ -454,10 +468,25 @@ module tb_release;
     end
   end
 
-  // Counter pulses
+  // Counter pulses. An unscanned forward is counted with its release notice.
   always @(posedge clk) begin
     if (rst_n) begin
       if (count_flow_drop_valid) seen_flow_drops++;
+      if (count_overload_forward) seen_overload_forwards++;
+      if (count_no_table_forward) seen_no_table_forwards++;
+      if (count_overload_forward || count_no_table_forward) begin
+        int n;
+        if (!release_notice_valid || count_overload_forward && count_no_table_forward) begin
+          $fatal(1, "unscanned forward pulses %b%b without one release notice",
+                 count_overload_forward, count_no_table_forward);
+        end
+        n = packet_of(release_notice_id, "unscanned forward pulse");
+        if (pkt[n].drop || pkt[n].cause != (count_overload_forward ? CAUSE_OVERLOAD
+                                                                   : CAUSE_NO_TABLE)) begin
+          $fatal(1, "packet %0d (drop %0d, cause %s) counted as an unscanned forward", n,
+                 pkt[n].drop, pkt[n].cause.name());
+        end
+      end
     end
   end
 
@@ -558,6 +587,49 @@ module tb_release;
     $display("tb_release: adjacent link and verdict case passed");
   endtask
 
+  // Unscanned forwards behind a drop-flow packet are dropped and counted
+  // only under drop-flow, and one on another flow is counted as forwarded
+  task automatic unscanned_case();
+    int unsigned p;
+    int unsigned q;
+    int unsigned r;
+    int unsigned overload_before;
+    int unsigned no_table_before;
+    overload_before = seen_overload_forwards;
+    no_table_before = seen_no_table_forwards;
+    p = new_packet(4, -1, 1'b0);
+    linked_count++;
+    link_now(p);
+    q = new_packet(4, -1, 1'b0);
+    linked_count++;
+    link_now(q);
+    r = new_packet(5, -1, 1'b0);
+    linked_count++;
+    link_now(r);
+    if (!pkt[q].pred_valid || pkt[q].pred != p) $fatal(1, "unscanned case setup failed");
+    draw_verdict(q, DIRECT, ACTION_PASS, 1'b0, DROP_NONE);
+    pkt[q].cause = CAUSE_OVERLOAD;
+    schedule_verdict(q, 0);
+    draw_verdict(r, DIRECT, ACTION_PASS, 1'b0, DROP_NONE);
+    pkt[r].cause = CAUSE_NO_TABLE;
+    schedule_verdict(r, 0);
+    wait_cycles(20);
+    draw_verdict(p, 0, ACTION_DROP_FLOW, 1'b0, DROP_NONE);
+    schedule_verdict(p, 0);
+    wait_consumed(q);
+    wait_consumed(r);
+    wait_cycles(4);
+    if (!pkt[q].out_drop || pkt[q].out_reason != DROP_FLOW_FLAG) begin
+      $fatal(1, "unscanned case: forward behind a drop-flow packet was not dropped");
+    end
+    if (seen_overload_forwards != overload_before
+        || seen_no_table_forwards != no_table_before + 1) begin
+      $fatal(1, "unscanned case: %0d overload and %0d no-image forwards counted, expected 0 and 1",
+             seen_overload_forwards - overload_before, seen_no_table_forwards - no_table_before);
+    end
+    $display("tb_release: unscanned forward case passed");
+  endtask
+
   // Main sequence
   initial begin
     string mode;
@@ -605,7 +677,7 @@ module tb_release;
     void'($value$plusargs("packets=%d", packets));
     $display("tb_release: mode %s, %0d packets", mode, packets);
 
-    pkt = new[packets + 8];
+    pkt = new[packets + 16];
     foreach (head_owner[h]) head_owner[h] = NONE;
     foreach (head_gen[h]) head_gen[h] = PKT_GEN_W'($urandom);
     for (int unsigned i = 0; i < head_pool; i++) free_heads.push_back((i * 677 + 5) % CELLS);
@@ -638,6 +710,7 @@ module tb_release;
 
     head_reuse_case();
     adjacent_case();
+    unscanned_case();
     packets += linked_count;
     phase_start = cycle;
     phase_first = linked_count;
@@ -657,6 +730,14 @@ module tb_release;
     if (seen_flow_drops != inherited_drops || seen_flow_drops < expect_flow_drops_min) begin
       $fatal(1, "flow drop pulses %0d, inherited drops %0d", seen_flow_drops, inherited_drops);
     end
+    if (seen_overload_forwards != expect_overload_forwards
+        || seen_no_table_forwards != expect_no_table_forwards) begin
+      $fatal(1, "unscanned forward pulses %0d and %0d, forwarded %0d and %0d",
+             seen_overload_forwards, seen_no_table_forwards, expect_overload_forwards,
+             expect_no_table_forwards);
+    end
+    $display("tb_release: %0d overload and %0d no-image forwards counted",
+             seen_overload_forwards, seen_no_table_forwards);
     $display("tb_release: %0d cycles, %0d certain links, %0d racing links, %0d inherited drops",
              cycle, certain_links, ambiguous_links, inherited_drops);
     $display("tb_release: %0d packets in %0d cycles of random traffic, link held %0d cycles",

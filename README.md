@@ -195,9 +195,8 @@ single units, not of the block (see `syn/results.rst`).
 
 This is not release 1.0. Every feature of the requirements is built, but
 fail-closed shedding at the tracker's head can leave 32 packets in the
-tracker for good (`top_flow_head_shed_closed`, cause not traced), a packet
-forwarded unscanned at arrival and then dropped by its flow's drop-flow flag
-is counted twice, and the sign-off is not met: the flow tracker misses the
+tracker for good (`top_flow_head_shed_closed`, cause not traced), and the
+sign-off is not met: the flow tracker misses the
 clock with ideal clocks (-91 ps), the chain resolver misses in layout
 (-665.2 ps), the full top was not synthesized on this RTL, the engine
 slice, the flow tracker and the whole block are not laid out, the
@@ -274,14 +273,11 @@ its limit on a machine of 2 cores.
   fail-open passes). The cause is not traced. In the top-level tests with
   slow or stalled DRAM alone the 8,192-entry queue in front of the tracker
   absorbs the backlog, so the buffer never passes its threshold there.
-- A packet that the overload policy forwards unscanned at arrival and that
-  a drop-flow flag then drops is counted both as forwarded (counter 25)
-  and as dropped (counter 38), where the flow-tracking specification counts
-  every dropped packet once (`top_flow_shed_order_open`, known failure).
-  Order and the drop-flow flag hold in that case. The case of the review
-  row on shedding at an earlier candidate cannot be forced at the top
-  level, because the twin record is cached again by the flow's own lookups
-  before the threshold is passed, so it is covered by the unit test
+- The case of the review row on shedding at an earlier candidate cannot
+  be forced at the top level, because the twin record is cached again by
+  the flow's own lookups before the threshold is passed
+  (`top_flow_shed_order_open` and `top_flow_shed_order_closed` reach only
+  the later shedding), so it is covered by the unit test
   `flow_overload_candidate` only.
 - The table sweep frees at most one index entry every
   `FLOW_SWEEP_INTERVAL` cycles (plus about five), only records the context
