@@ -14,7 +14,7 @@ shift 3
 cd "$(dirname "$0")/.."
 verilator=${VERILATOR:-verilator}
 jobs=${GATE_TOP_JOBS:-2}
-memory_kb=${GATE_TOP_MEMORY_KB:-8000000}
+memory_kb=${GATE_TOP_MEMORY_KB:-10000000}
 cells=${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow}/platforms/asap7/verilog/stdcell
 synth=build/synth/$run
 out=build/pnr/top_gate
@@ -110,6 +110,22 @@ for library in "$cells"/asap7sc7p5t_*_RVT_TT_*.v; do
   esac
 done
 
+# Combinational cells as assigns
+# Verilator took about 24 kB and 8 ms a cell instance of the kit's models,
+# too much for a million cells, so every cell whose function the Liberty
+# files give becomes one assign statement per output. Registers, macros and
+# kept modules stay instances.
+liberty=("${FLOW_HOME}"/platforms/asap7/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_*.lib.gz)
+start=$(date +%s)
+/usr/bin/time -f "convert peak_kb %M seconds %e" -o "$out/memory.txt" \
+  python3 tools/gate_assigns.py "$netlist" "$out/netlist.v" "${liberty[@]}" >"$out/convert.log" 2>&1 || {
+  tail -n 20 "$out/convert.log"
+  echo "FAIL $run top-level test on the synthesized netlist (conversion failed, see $out/convert.log)"
+  exit 1
+}
+cat "$out/convert.log"
+echo "gate-top: converted in $(($(date +%s) - start)) s"
+
 # Build
 # Registers and macro contents start at random values from the seed. The
 # memory limit keeps the build from starving the other jobs on the machine;
@@ -117,10 +133,11 @@ done
 log=$out/gate_top.log
 start=$(date +%s)
 status=0
-(ulimit -v "$memory_kb" && exec /usr/bin/time -f "build peak_kb %M seconds %e" -o "$out/memory.txt" \
+(ulimit -v "$memory_kb" && exec /usr/bin/time -f "build peak_kb %M seconds %e" -a -o "$out/memory.txt" \
   "$verilator" --binary --timing --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --top-module "$tb_top" --Mdir "$out/obj" --build-jobs "$jobs" \
-  -f "$file_list" "$netlist" "$out/macros.v" "$out/registers.v" "${libraries[@]}" "$cells/empty.v") \
+  --output-split 20000 --output-split-cfuncs 2000 \
+  -f "$file_list" "$out/netlist.v" "$out/macros.v" "$out/registers.v" "${libraries[@]}" "$cells/empty.v") \
   >"$out/build.log" 2>&1 || status=$?
 build_seconds=$(($(date +%s) - start))
 if [ $status -ne 0 ] || [ ! -x "$out/obj/V$tb_top" ]; then

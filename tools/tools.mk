@@ -113,11 +113,13 @@ PNR_GATE_TESTS ?= \
 
 # One top-level test on the synthesized netlist of the make pnr top, as
 # two-state code in Verilator: synth run,file list,testbench top,plusargs.
+# The netlist keeps the engine slice whole, so Verilator builds one slice
+# for both instances.
 # The run of SYNTH_RUNS of that name is synthesized again first when its
 # netlist is missing or older than a source, list or constraints file in
 # rtl/ or syn/. The test runs
 # last, and with PNR_ONLY only if that names top_gate.
-PNR_TOP_TEST ?= top_pnr,dv/gate/tb_top_gate.f,tb_top,+case=flow_split_slices,+seed=45,+dram_latency=60,+dram_reorder=1
+PNR_TOP_TEST ?= top_pnr_kept,dv/gate/tb_top_gate.f,tb_top,+case=flow_split_slices,+seed=45,+dram_latency=60,+dram_reorder=1
 
 pnr:
 	@set -f; status=0; rm -f build/pnr/summary.txt; mkdir -p build/pnr; \
