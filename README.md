@@ -180,7 +180,7 @@ model at 150 ns (60 cycles) with reordered responses.
 | Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 18 of 18 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net (13 units at full size; release scheduler, packet buffer, chain lane, scan engine and verdict unit at `make pnr` sizes); the verdict unit (+1,045.2 ps setup and +18.1 ps hold at worst) on the RTL of commit 2d312af, the egress on this release's RTL, the rest on the RTL before this release's buffer and slice changes; the chain resolver at `make pnr` sizes did not finish in two layouts on the RTL of commit 2d312af (worst setup -3,776 ps after placement with the macro placer alone; with its continuation RAMs placed together -2,351 ps after placement, -1,182 ps after repair with the clock tree and -665.2 ps routed with no DRC violation or unrouted net, hold met; equivalence and reset checks not run) | `make pnr` |
 | Routed netlists against their RTL | equivalent | 18 of 18 equivalent | `make pnr` |
 | Routed units started from X, control outputs after reset | every control output known | 7 of 7 tested: scan policy, egress, release scheduler, packet buffer, chain lane, scan engine and verdict unit | `make pnr` |
-| One top-level test on the synthesized `make pnr` top | passes | not run: the two-state build of the 1,277,165-cell netlist reached 8.3 GB while still reading it and was stopped | `make pnr` |
+| One top-level test on the synthesized `make pnr` top | passes | not run: the two-state build of the 1,337,684-cell netlist (engine slice kept, combinational cells as assigns) ran out of its 10 GB after 136 s, before any C++ was written | `make pnr` |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
 | Formal proofs | proved | 12 proofs, 4 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; 16 of 17 deliberate faults caught. All 12 and the four four-state runs passed in the formal target of a `.ci/run` of commit fa42f30 (1,048 s; `release_chain` 609 s, `epoch` 856 s), whose test target was stopped unfinished; in the full CI run of commit 9d3fdd4 the two cache proofs did not elaborate (a renamed port) and `release_chain` ran past 600 s | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
 | Line and branch coverage of `rtl/` | 90% | lines 99.5%, branches 99.0% (Verilator coverage points, CI run of 2026-12-21 on commit 9d3fdd4); 36 of 37 cover points hit there, and 37 of 37 once `c_list_near_capacity` was set at what the ready list can hold beside the slices' job queues (the dispatcher tests rerun with coverage and the report taken over that run's data) | `make ci` (`coverage-report`) |
@@ -248,10 +248,11 @@ its limit on a machine of 2 cores.
   handover, at the cost of one start slot when a packet of the same flow
   follows at once. It has not been added.
 - `tb_top_gate`: the top-level test on the synthesized `make pnr` top (case
-  `flow_split_slices`) fails in `make pnr`. Its two-state build of the
-  1,277,165-cell netlist reached 8.3 GB within 46 s, while still reading
-  it, and was stopped. A unit netlist of 95,043 cells took 728 s and 2.3 GB
-  to convert, so the top would need hours and about 30 GB. Earlier
+  `flow_split_slices`) fails in `make pnr`, because its two-state build does
+  not fit in 10 GB. With the engine slice kept as one module and every
+  combinational cell written as an assign, the build of the 1,337,684-cell
+  netlist read it in about 60 s at 7.3 GB and ran out of memory 136 s in,
+  at 9.96 GB, before any C++ was written (see `syn/results.rst`). Earlier
   four-state runs did not finish in 2,300 s.
 - In the chain lane the valid flags inside the carry outputs
   (`state_valid`, `last_chunk_valid`) come from registers with no reset, so
