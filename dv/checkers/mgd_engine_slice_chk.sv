@@ -2,9 +2,7 @@
 module mgd_engine_slice_chk
   import mgd_pkg::*;
   import mgd_engine_pkg::*;
-#(
-    parameter int unsigned SLICE_INDEX = 0
-) (
+(
     input logic                           clk,
     input logic                           rst_n,
     input logic                           job_valid,
@@ -44,7 +42,7 @@ module mgd_engine_slice_chk
   // The verdict unit is never stalled
   a_verdict_room :
   assert property (@(posedge clk) disable iff (!rst_n) unit_verdict_valid |-> verdict_in_ready)
-  else $error("slice %0d: verdict queue full", SLICE_INDEX);
+  else $error("%m: verdict queue full");
   a_take :
   assert property (@(posedge clk) disable iff (!rst_n) job_take == (job_valid && job_ready));
   a_inflight_range :
@@ -114,9 +112,7 @@ module mgd_engine_slice_chk
 
 endmodule
 
-bind mgd_engine_slice mgd_engine_slice_chk #(
-    .SLICE_INDEX(SLICE_INDEX)
-) u_mgd_engine_slice_chk (
+bind mgd_engine_slice mgd_engine_slice_chk u_mgd_engine_slice_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .job_valid         (job_valid),

@@ -9,11 +9,7 @@
 module mgd_engine_slice
   import mgd_pkg::*;
   import mgd_engine_pkg::*;
-#(
-    /* verilator lint_off UNUSEDPARAM */  // names the slice in the messages of the bound checker
-    parameter int unsigned SLICE_INDEX = 0
-    /* verilator lint_on UNUSEDPARAM */
-) (
+(
     input logic clk,
     input logic rst_n,
     // Jobs from the dispatcher

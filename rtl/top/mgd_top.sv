@@ -614,9 +614,7 @@ module mgd_top
   );
 
   for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
-    mgd_engine_slice #(
-        .SLICE_INDEX(slice)
-    ) u_engine_slice (
+    mgd_engine_slice u_engine_slice (
         .clk                     (clk),
         .rst_n                   (core_rst_n),
         .job_valid               (slice_job_valid[slice]),

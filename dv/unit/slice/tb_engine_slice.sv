@@ -80,9 +80,7 @@ module tb_engine_slice;
   logic verdict_unrecorded_valid;
   logic [EVENT_COUNT_W-1:0] verdict_unrecorded;
 
-  mgd_engine_slice #(
-      .SLICE_INDEX(0)
-  ) dut (
+  mgd_engine_slice dut (
       .clk(clk),
       .rst_n(rst_n),
       .job_valid(job_valid),
