@@ -32,6 +32,12 @@ VERILATOR_FLAGS = [
 LIST_FLAGS = {
     "dv/tb/tb_top_small.f": ["-MAKEFLAGS", "OPT_FAST=-O2"],
 }
+# Builds that compile the engine slice once for all its instances. Verilator
+# writes the paths of its output folder into the makefiles of such a build, so
+# it is verilated in place rather than laid over the last build.
+HIERARCHICAL_LISTS = {
+    "dv/tb/tb_top.f": "dv/tb/tb_top.vlt",
+}
 # Line and branch coverage and the checkers' cover properties. Toggle
 # coverage stays off: it is not a requirement and slows the runs most. The
 # counters keep Verilator from splitting some always blocks, which it then
@@ -211,6 +217,8 @@ def verilator_command(key, args, mdir, compile_jobs, binary=True):
     mode = ["--binary"] if binary else ["--cc", "--exe", "--main"]
     command = ["verilator", *mode, *VERILATOR_FLAGS, *LIST_FLAGS.get(filelist, []), "-f", filelist,
                "--top-module", top, "--Mdir", str(mdir), "--build-jobs", str(compile_jobs)]
+    if filelist in HIERARCHICAL_LISTS:
+        command += ["--hierarchical", HIERARCHICAL_LISTS[filelist]]
     if measured(filelist, args):
         command += COVERAGE_FLAGS
     # Verilator joins the C++ of all modules into one file per compile job
@@ -243,7 +251,8 @@ def lay_over(fresh, mdir):
 def verilate(key, args, compile_jobs):
     """An error message or None, and the CPU seconds of Verilator."""
     mdir = ROOT / "build/sim" / build_name(*key, args)
-    fresh = mdir.with_name(mdir.name + ".verilated")
+    in_place = key[0] in HIERARCHICAL_LISTS
+    fresh = mdir if in_place else mdir.with_name(mdir.name + ".verilated")
     shutil.rmtree(fresh, ignore_errors=True)
     fresh.mkdir(parents=True)
     log = mdir.with_name(mdir.name + ".verilate.log")
@@ -251,7 +260,8 @@ def verilate(key, args, compile_jobs):
     code, seconds, _ = run_command(command, log, cwd=ROOT)
     if code != 0:
         return f"build failed, see {log.relative_to(ROOT)}", seconds
-    lay_over(fresh, mdir)
+    if not in_place:
+        lay_over(fresh, mdir)
     return None, seconds
 
 
@@ -370,7 +380,7 @@ class Plan:
     slot each. A test, and a mutant built on top of it, wait for their
     build. Of the jobs that may start, the one that leads the longest chain
     of work starts first: a build counts its own time and that of its
-    longest test, a test and a mutant their own time. The times come from
+    longest test or mutant, a test and a mutant their own time. The times come from
     dv/run_times.txt, so the ten-slice build and the long top-level runs
     start early and the short jobs fill the gaps at the end. A job that the
     file does not list counts a minute, and ties go to the larger build. The
@@ -385,14 +395,14 @@ class Plan:
         self.keys = list(dict.fromkeys((test.filelist, test.top) for test in tests))
         self.test_keys = {test.name: (test.filelist, test.top) for test in tests}
         self.cost = {key: build_cost(key[0]) for key in self.keys}
+        self.waiting_mutants = {}
+        for row in mutant_rows:
+            self.waiting_mutants.setdefault(self.test_keys[row["test"]], []).append(row)
         self.priority = {key: (self.build_estimate(key), self.cost[key]) for key in self.keys}
         self.pending_builds = sorted(self.keys, key=lambda key: self.priority[key], reverse=True)
         self.first_build = self.pending_builds[0] if self.pending_builds else None
         self.ready_compiles = []
         self.ready_tests = []
-        self.waiting_mutants = {}
-        for row in mutant_rows:
-            self.waiting_mutants.setdefault(self.test_keys[row["test"]], []).append(row)
         self.ready_mutants = []
         self.slots = max(1, args.jobs)
         self.build_slots = min(self.slots, max(1, args.build_jobs))
@@ -428,6 +438,7 @@ class Plan:
 
     def build_estimate(self, key):
         after = [self.test_estimate(test) for test in self.tests if self.test_keys[test.name] == key]
+        after += [self.mutant_estimate(row) for row in self.waiting_mutants.get(key, [])]
         return self.build_seconds(key) + max(after, default=0)
 
     def busy(self):
@@ -687,6 +698,32 @@ def save_times(path, timings, args):
     path.write_text("\n".join(table) + "\n")
 
 
+def times_from_log(log, path, args):
+    """Write the job times that a runner's log gives into the table at path."""
+    text = Path(log).read_text(errors="replace")
+    timings = []
+    patterns = [(r"built (\S+) \((\S+)\) in (\d+) s", "build"),
+                (r"ran mutant (\S+) in (\d+) s", "mutant"),
+                (r"ran (\S+\.py) in (\d+) s", "generate"),
+                (r"ran (\S+) in (\d+) s", "test")]
+    for line in text.splitlines():
+        for pattern, kind in patterns:
+            match = re.search(pattern, line)
+            if not match:
+                continue
+            if kind == "build":
+                name = build_name(match.group(2), match.group(1), args)
+            else:
+                name = Path(match.group(1)).stem if kind == "generate" else match.group(1)
+            timings.append((0, float(match.groups()[-1]), 0, kind, name, name))
+            break
+    if not timings:
+        fail_setup(f"{log} gives no job times")
+    load = re.search(r"load average ([\d.]+ [\d.]+ [\d.]+)", text)
+    args.load_at_start = load.group(1) if load else "not recorded"
+    save_times(path, timings, args)
+
+
 def load_mutants(units, ids):
     """The mutant runner and the rows to run, or an error message."""
     spec = importlib.util.spec_from_file_location("mutant_run", ROOT / "dv/mutants/run.py")
@@ -721,6 +758,9 @@ def main():
     parser.add_argument("--save-times",
                         help="write the seconds of every job into this table, keeping the lines "
                              "of the jobs that did not run")
+    parser.add_argument("--times-from-log", metavar="LOG",
+                        help="with --save-times, take the job times from the output of an "
+                             "earlier run instead of running anything")
     parser.add_argument("--estimate", action="store_true",
                         help="run nothing, and print how long the run would take with the times "
                              "of --times")
@@ -732,6 +772,12 @@ def main():
                         help="Python script that writes test inputs, run before any test starts")
     args = parser.parse_args()
     args.load_at_start = load_average()
+
+    if args.times_from_log:
+        if not args.save_times:
+            fail_setup("--times-from-log needs --save-times")
+        times_from_log(args.times_from_log, Path(args.save_times), args)
+        return 0
 
     tests = read_tests(args.tests_file)
     known = read_known_failures()
