@@ -108,8 +108,10 @@ lint:
 	done; \
 	exit $$status
 
+# Each generator runs only for the tests of the file lists that read its output
 RUN_TESTS = python3 dv/run_tests.py -j $(JOBS) --build-jobs $(BUILD_JOBS) \
-  --generate dv/unit/slice/gen_slice.py --generate dv/tests/gen/gen_rate_cases.py \
+  --generate dv/unit/slice/gen_slice.py=dv/unit/slice/slice.f \
+  --generate dv/tests/gen/gen_rate_cases.py=dv/tb/tb_top.f,dv/tb/tb_top_small.f \
   $(if $(TEST_FILTER),--filter '$(TEST_FILTER)')
 
 # The reference model's own tests run on one core beside the simulations and

@@ -32,12 +32,10 @@ VERILATOR_FLAGS = [
 LIST_FLAGS = {
     "dv/tb/tb_top_small.f": ["-MAKEFLAGS", "OPT_FAST=-O2"],
 }
-# Builds that compile the engine slice once for all its instances. Verilator
-# writes the paths of its output folder into the makefiles of such a build, so
-# it is verilated in place rather than laid over the last build.
-HIERARCHICAL_LISTS = {
-    "dv/tb/tb_top.f": "dv/tb/tb_top.vlt",
-}
+# The ten-slice top keeps the engine slice a module of its own, so its C++ is
+# written and compiled once for all ten instances. The same mark in the file
+# list would reach Poppy as well.
+LIST_FLAGS["dv/tb/tb_top.f"] = ["dv/tb/tb_top.vlt"]
 # Line and branch coverage and the checkers' cover properties. Toggle
 # coverage stays off: it is not a requirement and slows the runs most. The
 # counters keep Verilator from splitting some always blocks, which it then
@@ -217,8 +215,6 @@ def verilator_command(key, args, mdir, compile_jobs, binary=True):
     mode = ["--binary"] if binary else ["--cc", "--exe", "--main"]
     command = ["verilator", *mode, *VERILATOR_FLAGS, *LIST_FLAGS.get(filelist, []), "-f", filelist,
                "--top-module", top, "--Mdir", str(mdir), "--build-jobs", str(compile_jobs)]
-    if filelist in HIERARCHICAL_LISTS:
-        command += ["--hierarchical", HIERARCHICAL_LISTS[filelist]]
     if measured(filelist, args):
         command += COVERAGE_FLAGS
     # Verilator joins the C++ of all modules into one file per compile job
@@ -251,8 +247,7 @@ def lay_over(fresh, mdir):
 def verilate(key, args, compile_jobs):
     """An error message or None, and the CPU seconds of Verilator."""
     mdir = ROOT / "build/sim" / build_name(*key, args)
-    in_place = key[0] in HIERARCHICAL_LISTS
-    fresh = mdir if in_place else mdir.with_name(mdir.name + ".verilated")
+    fresh = mdir.with_name(mdir.name + ".verilated")
     shutil.rmtree(fresh, ignore_errors=True)
     fresh.mkdir(parents=True)
     log = mdir.with_name(mdir.name + ".verilate.log")
@@ -260,8 +255,7 @@ def verilate(key, args, compile_jobs):
     code, seconds, _ = run_command(command, log, cwd=ROOT)
     if code != 0:
         return f"build failed, see {log.relative_to(ROOT)}", seconds
-    if not in_place:
-        lay_over(fresh, mdir)
+    lay_over(fresh, mdir)
     return None, seconds
 
 
@@ -407,7 +401,8 @@ class Plan:
         self.slots = max(1, args.jobs)
         self.build_slots = min(self.slots, max(1, args.build_jobs))
         self.free = self.slots
-        self.generating = 0
+        # Generators still running, each with the file lists whose tests wait for it
+        self.generating = {}
 
     def test_estimate(self, test):
         if ("test", test.name) in self.times:
@@ -452,9 +447,8 @@ class Plan:
         """Jobs to start now, as (kind, item, slots used, compile jobs)."""
         jobs = [(self.priority[key], "verilate", key) for key in self.pending_builds]
         jobs += [(self.priority[key], "compile", key) for key in self.ready_compiles]
-        if not self.generating:
-            jobs += [((self.test_estimate(test), self.cost[self.test_keys[test.name]]), "test", test)
-                     for test in self.ready_tests]
+        jobs += [((self.test_estimate(test), self.cost[self.test_keys[test.name]]), "test", test)
+                 for test in self.ready_tests if not self.waits(test)]
         jobs += [((self.mutant_estimate(row), 0), "mutant", row) for row in self.ready_mutants]
         started = []
         for _, kind, item in sorted(jobs, key=lambda job: job[0], reverse=True):
@@ -477,6 +471,9 @@ class Plan:
             started.append((kind, item, used, compile_jobs))
         return started
 
+    def waits(self, test):
+        return any(lists is None or test.filelist in lists for lists in self.generating.values())
+
     def verilated(self, key, ok):
         if ok:
             self.ready_compiles.append(key)
@@ -490,6 +487,20 @@ class Plan:
             self.ready_tests += mine
             self.ready_mutants += rows
         return mine, rows
+
+
+def generators(args, tests):
+    """The generator scripts to run, each with the file lists whose tests read
+    its output, or None where every test does. A script given as
+    SCRIPT=LIST,LIST runs only when a test of one of those lists runs."""
+    chosen = []
+    lists_in_use = {test.filelist for test in tests}
+    for entry in args.generate or []:
+        script, _, lists = entry.partition("=")
+        lists = set(lists.split(",")) if lists else None
+        if lists is None or lists & lists_in_use:
+            chosen.append((script, lists))
+    return chosen
 
 
 def schedule(tests, args, mutant_rows=(), judge=None, known=None):
@@ -509,14 +520,15 @@ def schedule(tests, args, mutant_rows=(), judge=None, known=None):
 
     failed_scripts = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=plan.slots) as pool:
-        # Test inputs are written while the first builds run, and no test starts before they are
-        for script in args.generate or []:
+        # Test inputs are written while the first builds run, and no test that reads them
+        # starts before they are
+        for script, lists in generators(args, tests):
             log = ROOT / "build/sim" / f"{Path(script).stem}.log"
             log.parent.mkdir(parents=True, exist_ok=True)
             future = pool.submit(run_command, [sys.executable, script], log, cwd=ROOT)
             running[future] = ("generate", script, 1, time.monotonic())
             plan.free -= 1
-            plan.generating += 1
+            plan.generating[script] = lists
         while plan.busy() or running:
             for kind, item, used, compile_jobs in plan.start():
                 if kind == "verilate":
@@ -544,7 +556,7 @@ def schedule(tests, args, mutant_rows=(), judge=None, known=None):
                         print(f"GENERATOR FAILED {item}: see build/sim/{Path(item).stem}.log",
                               flush=True)
                         failed_scripts.append(item)
-                    plan.generating -= 1
+                    del plan.generating[item]
                 elif kind in ("verilate", "compile"):
                     name = build_name(item[0], item[1], args)
                     timings.append((begun - start, seconds, cpu, kind, name, f"{item[1]} ({item[0]})"))
@@ -601,11 +613,11 @@ def estimate(tests, args, mutant_rows=()):
         chain[index] = after + [(round(now), label, round(seconds))]
         totals[kind] = totals.get(kind, 0.0) + seconds
 
-    for script in args.generate or []:
+    for script, lists in generators(args, tests):
         stem = Path(script).stem
         finish(plan.times.get(("generate", stem), DEFAULT_SECONDS), "generate", script, 1, stem, [])
         plan.free -= 1
-        plan.generating += 1
+        plan.generating[script] = lists
     origin = {}
     last = []
     while plan.busy() or events:
@@ -629,7 +641,7 @@ def estimate(tests, args, mutant_rows=()):
         plan.free += used
         last = chain[index]
         if kind == "generate":
-            plan.generating -= 1
+            del plan.generating[item]
         elif kind == "verilate":
             origin[item] = chain[index]
             plan.verilated(item, True)
@@ -768,8 +780,9 @@ def main():
                         help="table of job times that orders the work (default: dv/run_times.txt)")
     parser.add_argument("--tests-file", action="append", metavar="FILE",
                         help="read the tests of this list instead of dv/**/tests.txt")
-    parser.add_argument("--generate", action="append", metavar="SCRIPT",
-                        help="Python script that writes test inputs, run before any test starts")
+    parser.add_argument("--generate", action="append", metavar="SCRIPT[=LIST,...]",
+                        help="Python script that writes test inputs, run before any test starts, "
+                             "or only for and before the tests of the file lists given")
     args = parser.parse_args()
     args.load_at_start = load_average()
 

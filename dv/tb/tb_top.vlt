@@ -1,4 +1,4 @@
 `verilator_config
 
-// The ten slices of the top are compiled once, as one hierarchical block
-hier_block -module "mgd_engine_slice"
+// The slices share one module, so it is compiled once for all of them
+no_inline -module "mgd_engine_slice"
