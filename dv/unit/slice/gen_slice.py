@@ -142,19 +142,24 @@ class Image:
         self.scanner = image.TableScanner(self.parsed)
 
     def write(self, folder, tag):
-        lines = []
-        for table_id, section, word, data in image.table_writes(self.data, GEOMETRY):
-            value, width = pack([(data, 128), (word, 20), (section, 4), (table_id, 4)])
-            lines.append(hex_line(value, width))
-        (folder / f"image{tag}.hex").write_text("\n".join(lines) + "\n")
-        seeds = [seed for detector in self.parsed.seeds for seed in detector]
-        (folder / f"seeds{tag}.hex").write_text("\n".join(f"{s:08x}" for s in seeds) + "\n")
-        ports = []
-        for valid, lo, hi, group in self.parsed.port_ranges:
-            value, width = pack([(valid, 1), (lo, 16), (hi, 16), (group, 4)])
-            ports.append(hex_line(value, width))
-        (folder / f"ports{tag}.hex").write_text("\n".join(ports) + "\n")
-        return len(lines)
+        # Most cases share their images, so the text is made once
+        if not hasattr(self, "files"):
+            lines = []
+            for table_id, section, word, data in image.table_writes(self.data, GEOMETRY):
+                value, width = pack([(data, 128), (word, 20), (section, 4), (table_id, 4)])
+                lines.append(hex_line(value, width))
+            seeds = [seed for detector in self.parsed.seeds for seed in detector]
+            ports = []
+            for valid, lo, hi, group in self.parsed.port_ranges:
+                value, width = pack([(valid, 1), (lo, 16), (hi, 16), (group, 4)])
+                ports.append(hex_line(value, width))
+            self.files = {"image": "\n".join(lines) + "\n",
+                          "seeds": "\n".join(f"{s:08x}" for s in seeds) + "\n",
+                          "ports": "\n".join(ports) + "\n"}
+            self.words = len(lines)
+        for kind, text in self.files.items():
+            (folder / f"{kind}{tag}.hex").write_text(text)
+        return self.words
 
 
 # A case: jobs, the buffer and the expected records
