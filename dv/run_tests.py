@@ -32,10 +32,6 @@ VERILATOR_FLAGS = [
 LIST_FLAGS = {
     "dv/tb/tb_top_small.f": ["-MAKEFLAGS", "OPT_FAST=-O2"],
 }
-# The ten-slice top keeps the engine slice a module of its own, so its C++ is
-# written and compiled once for all ten instances. The same mark in the file
-# list would reach Poppy as well.
-LIST_FLAGS["dv/tb/tb_top.f"] = ["dv/tb/tb_top.vlt"]
 # Line and branch coverage and the checkers' cover properties. Toggle
 # coverage stays off: it is not a requirement and slows the runs most. The
 # counters keep Verilator from splitting some always blocks, which it then
