@@ -301,6 +301,7 @@ module tb_top;
   int alerts_kept = -1;
   bit alerted_frames[int];
   int last_received;
+  longint settle_cycles = 2000;
 
   // Host writes held off from the start of traffic until every frame has left, so
   // that release and egress are seen not to wait on the alert DMA
@@ -792,8 +793,24 @@ module tb_top;
     overload_step++;
   endtask
 
+  // Traffic has settled once every frame and alert record the model expects is out and
+  // neither memory model has a transfer open. Cases with a timer of their own, a held
+  // ring or frames that a policy may drop wait for the whole quiet limit instead.
+  function automatic bit traffic_settled();
+    if (coalesce_count != 0 || coalesce_time != 0 || ring_hold || host_model.writes_held) return 0;
+    if (idle_after >= 0 && !idle_released) return 0;
+    if (epoch_switch_after >= 0 && !epoch_switched) return 0;
+    if (scoreboard.policy_may_drop || alerts_may_drop || account_policy) return 0;
+    return source.finished() && scoreboard.outstanding() == 0 &&
+        scoreboard.expected_alert.num() == 0 && dram_model.outstanding() == 0 &&
+        host_model.outstanding() == 0;
+  endfunction
+
+  // The quiet tail ends after settle_cycles of settled traffic, or after quiet_limit
+  // cycles without a frame out, so that a hang still ends in the checks of close_case
   task automatic run_traffic(longint quiet_limit);
     longint quiet_since = tb_cycle;
+    longint settled_since = -1;
     while (1) begin
       repeat (100) @(posedge clk);
       switch_epoch_when_due();
@@ -814,6 +831,13 @@ module tb_top;
           sink.received.size() != last_received)
         quiet_since = tb_cycle;
       last_received = sink.received.size();
+      if (!traffic_settled() || quiet_since == tb_cycle) settled_since = -1;
+      else if (settled_since < 0) settled_since = tb_cycle;
+      if (settled_since >= 0 && tb_cycle - settled_since >= settle_cycles) begin
+        $display("traffic settled at cycle %0d, %0d cycles after the last frame out",
+                 tb_cycle, tb_cycle - quiet_since);
+        break;
+      end
       if (tb_cycle - quiet_since > quiet_limit) break;
       if (reset_at >= 0 && tb_cycle >= reset_at) break;
       if (reset_after_frames >= 0 && source.delivered >= reset_after_frames) break;
@@ -1198,6 +1222,7 @@ module tb_top;
     void'($value$plusargs("shed_min=%d", shed_min));
     void'($value$plusargs("index_rows=%d", index_rows));
     flow_seeds = !$test$plusargs("reset_seeds");
+    void'($value$plusargs("settle_cycles=%d", settle_cycles));
     void'($value$plusargs("idle_after=%d", idle_after));
     void'($value$plusargs("idle_ns=%d", idle_ns));
     void'($value$plusargs("flow_timeout=%d", flow_timeout));
