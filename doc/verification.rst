@@ -60,37 +60,58 @@ Order of the work
 
 ``dv/run_tests.py`` keeps ``JOBS`` processes busy. Each build is two jobs:
 Verilator, which runs on one core and holds one slot, and then the C++
-compiler, which holds up to ``BUILD_JOBS`` slots. Tests run one a slot, each
-after its own build. Whatever may start next, the job at the head of the
-longest remaining chain goes first, where a build counts its own time and
-that of its longest test. The times come from ``dv/run_times.txt``, so the
-ten-slice top is built first, its compiler gets one process a slot, and its
-long runs start as soon as it is built, while the short unit builds and
-tests fill the other slots.
+compiler, which holds up to ``BUILD_JOBS`` slots. Tests and mutants run one a
+slot, each after its own build. Whatever may start next, the job at the head
+of the longest remaining chain goes first, where a build counts its own time
+and that of its longest test or mutant. The times come from
+``dv/run_times.txt``, so the ten-slice top and the builds of the long mutants
+(the engine's M019 and M022, and M034 with its equivalence proof) start
+first, and the short unit builds and tests fill the other slots.
+
+The two generators of test inputs run beside the first builds. ``make``
+names the file lists whose tests read each one's output
+(``--generate SCRIPT=LIST,LIST``). Only those tests wait for it, and a
+generator whose lists have no test in the run is not started, so for
+example ``make test TEST_FILTER='^flow_'`` writes no slice or top-level
+case.
 
 ``dv/run_times.txt`` holds the wall-clock seconds of every build, Verilator
 and compiler job, test and mutant, each under the description of the run
 that measured it. ``--save-times FILE`` replaces the lines of the jobs that
 ran and keeps the others, so a partial run can bring part of the table up to
-date. ``dv/run_tests.py --estimate`` runs nothing and plays the same order
+date. ``--times-from-log LOG`` with ``--save-times`` takes the times from
+the output of an earlier run instead, which is how the table got the
+figures of the CI run of commit 9d3fdd4 (run with ``--coverage -j 8
+--build-jobs 4``, so the build names match a CI run). ``dv/run_tests.py --estimate`` runs nothing and plays the same order
 with those times, printing the seconds the run would take and the chain of
 jobs that ends last. For example the test target of CI is estimated with::
 
     python3 dv/run_tests.py --estimate -j 8 --build-jobs 4 --coverage --mutants \
-        --generate dv/unit/slice/gen_slice.py
+        --generate dv/unit/slice/gen_slice.py=dv/unit/slice/slice.f \
+        --generate dv/tests/gen/gen_rate_cases.py=dv/tb/tb_top.f,dv/tb/tb_top_small.f
 
 A job that the table does not list counts as its longest sibling on the same
 build, or a minute, and a build given as a whole is taken as one tenth
 Verilator and nine tenths compiler. The estimate is only as good as the
 table, whose times change with the load of the machine.
 
-The ten-slice top is the largest build. It is inlined whole, and its ten
-slices are ten modules to Verilator, because each instance is given its own
-``SLICE_INDEX``. Keeping the slice apart (``no_inline``) therefore still
-gave ten copies of its code, and more C++ than the inlined build (691 MB
-against 649 MB from Verilator). A hierarchical build was not tried, because
-it builds a block once for each set of parameters as well. So the build
-stays inlined.
+The ten-slice top is the largest build. The slice has no parameters, so
+Verilator keeps it one module for all ten instances even though the file
+list asks for inlining, and writes and compiles its C++ once. The build
+came to 254 MB of C++ from Verilator, where it had been 649 MB while each
+slice instance had a parameter of its own and so was a module of its own.
+On 8 cores under a load of 7 to 14 it took 215 CPU seconds in Verilator and
+831 in the compiler (660 s of wall-clock time with two compile jobs), and
+``top_imix_8_latency`` then ran in 97 CPU seconds. Marking the slice
+``no_inline`` changed nothing (838 CPU seconds in the compiler), so the list
+has no such mark.
+
+A hierarchical build (``--hierarchical`` with the slice as a
+``hier_block``) was tried as well and does not build. Verilator verilates
+the slice on its own and then the top against a stand-in of the slice that
+has its ports alone, and the slice checker's ``bind`` is applied to that
+stand-in too, whose internal signals it cannot find. Both verilations read
+the same file list, so the bind cannot be kept out of the second one.
 
 Mutants
 -------
@@ -395,9 +416,11 @@ what they check:
      - a second load and the epoch switch under traffic
    * - ``top_reset_in_traffic``, ``top_reset_idle``,
        ``top_flow_reset_resume``, ``top_flow_reset_mid``,
-       ``top_flow_reset_pending``, ``top_flow_random_1``,
-       ``top_flow_random_2``
+       ``top_flow_reset_pending``
      - reset, the clears and sweeps after it, and the load again
+   * - ``top_flow_random_1``, ``top_flow_random_2``
+     - reset under random traffic and the load again, with the first
+       image preloaded
    * - ``top_no_image_open``, ``top_no_image_closed``
      - no image at all
 
