@@ -132,12 +132,14 @@ builds, so one build serves the coverage runs, the plain test verdicts and
 the mutants. Those builds keep the C++ of each module in files of their own,
 because a joined file would be compiled again whole.
 
-Note that Verilator numbers the temporaries of its DFG optimizer across the
-whole design and declares them in the modules' headers, so one changed line
-can change a header that most files include. M034 changed one of the 24 C++
-files of ``tb_verdict``, but M019, which stops the engine slice's verdict
-queue, changed 65 of the 519 files of ``tb_engine`` with headers among them,
-and make compiled nearly all of them again.
+Note that every C++ file of a build includes its precompiled header, and
+that header includes the header of every module. So a mutant that changes
+one module's header, as most do, has every file compiled again. M022 changed
+8 of the 651 files of the ``tb_engine`` coverage build, one of them the
+header of the delay line's RAM, and its build compiled all of them again: it
+was built and killed in 520 s on one core, where the test alone passes in 33 s.
+Leaving out Verilator's DFG optimizer (``-fno-dfg``) still changed a header
+(9 of 654 files), so it does not help.
 
 So a mutant costs about a whole build of its testbench, and each row names
 a test on the smallest build that kills it. The loader mutant M039 runs on
@@ -375,6 +377,28 @@ of a top-level test goes quiet it prints how long packets waited between
 each pair of them, the jobs waiting in the dispatcher, each slice's jobs,
 empty cycles and job spacing, and the carry reads and acknowledges.
 
+End of a case
+-------------
+
+A top-level case ends once its traffic has settled for 2,000 cycles
+(``+settle_cycles``), that is when every frame and alert record that the
+reference model expects is out and neither memory model has a transfer open.
+A hang never settles, so the case then ends 20,000 cycles after the last
+frame out, and its closing checks report what is missing. Cases with a timer
+of their own (interrupt coalescing, a held ring, held host writes, an idle
+period, an epoch switch still to come) and cases whose policy may drop frames
+or alerts always wait the 20,000 cycles.
+
+In single runs of the two-slice build without coverage, on 8 cores under a
+load of about 12, ``top_headers`` took 7 CPU seconds instead of 14, and
+``top_flow_reset_resume``, whose two cases both settle, 136 instead of 154.
+The figures without the early end come from the same build run with
+``+settle_cycles=1000000``. ``top_flow_random_1`` did not settle, so it
+still waits the 20,000 cycles, and spends its time in traffic (546,033
+cycles in all) and in its table load, which took 146,882 cycles before the
+reset. With its first image preloaded it took 186 CPU seconds instead of
+275, and ``top_flow_random_2`` 194.
+
 Table load at the start of a test
 ---------------------------------
 
@@ -382,7 +406,7 @@ After reset a test writes the ring and policy registers and then loads the
 table image. Over the host port the 1,377,104-byte image of the ``make pnr``
 tables takes 146,882 cycles, which is most of a short test. For example
 ``top_headers`` runs about 170,000 cycles, of which its 43 frames take about
-3,600 and the 20,000 quiet cycles that close every case take the rest.
+3,600 and the quiet cycles that closed every case took the rest.
 
 So most top-level tests preload the image instead (``+table_preload``). The
 testbench reads the image back from the host-memory model and writes it

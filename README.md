@@ -131,8 +131,12 @@ pnr` build with its two slices (`dv/tb/tb_top_small.f`), and the tests that
 measure the targets run all ten slices (`dv/tb/tb_top.f`). Most top-level
 tests preload the table image into the slices from the testbench rather than
 load it over the host port, and the tests of the load, the epoch switch and
-resets keep the real load. The commands of the synthesis and simulation tools
-stand in `tools/`.
+resets keep the real load. The slice and line-rate cases too large to commit
+are written at test time, and only when a test that reads them is run, so
+`make test TEST_FILTER='^flow_'` starts at once. A top-level case ends 2,000
+cycles after every expected frame and alert record is out and the memory
+models are idle, or 20,000 cycles after the last frame out otherwise. The
+commands of the synthesis and simulation tools stand in `tools/`.
 
 In CI every testbench except the ten-slice top is built once with line,
 branch and user coverage, and those builds give both the test verdicts and
@@ -354,14 +358,16 @@ its limit on a machine of 2 cores.
   record is in flight.
 - The drop-flow counter's adder at the top is not hit with two pulses in one
   cycle by any test; the register block's input is (`regs_*`).
-- A CI run takes 68 min 47 s on 8 cores from a clean clone (`.ci/run`,
-  commit 9d3fdd4), far over the half-hour aim, and would not finish within
-  CI's 120 minutes on a machine of 2 cores, which a later session may get.
-  The test target is the longest (4,094 s): the ten-slice build (1,727 s),
-  the engine mutants M019 and M022 (over 1,000 s each, as their builds
-  recompile most of the engine), the ten-slice target and line-rate runs
-  (150 to 380 s each), the coverage builds, and the eqy proof of M034
-  (about 820 s on one core), which runs last. The table preload, lint side
-  by side and the smaller build of M039 were not enough. The ten-slice
-  build cannot compile the slice once for all instances while each slice
-  has its own `SLICE_INDEX` parameter, which only a checker message uses.
+- A CI run took 68 min 47 s on 8 cores from a clean clone (`.ci/run`,
+  commit 9d3fdd4), far over the half-hour aim, and an estimated 250 CPU
+  minutes, so it would not finish within CI's 120 minutes on 2 cores. Since then
+  the ten-slice build compiles the slice once (about 1,050 CPU seconds
+  instead of an estimated 2,300), the long mutants and the M034 proof start
+  first, top-level cases end 2,000 cycles after they settle, and the two
+  random flow cases preload their first image. `make test` has not been run
+  whole since. Scaled by single measured builds and tests, the test target
+  would take about 45 minutes on 8 cores, and the whole run about 230 CPU
+  minutes, which is still about 120 minutes on 2 cores. The engine mutants M019 and M022 still
+  compile nearly the whole engine testbench each (about 500 CPU seconds),
+  because a changed module header reaches every file through the
+  precompiled header.
