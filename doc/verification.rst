@@ -113,6 +113,19 @@ has its ports alone, and the slice checker's ``bind`` is applied to that
 stand-in too, whose internal signals it cannot find. Both verilations read
 the same file list, so the bind cannot be kept out of the second one.
 
+The unit builds whose compile takes longer than their tests, such as the
+engine testbench, keep the compiler's default optimization (``-Os``). On
+``dv/unit/engine/engine.f``, built as a mutant's base on one core, the
+compiler took 371 CPU seconds at the default, 405 at ``-O1`` and 380 at
+``-O0``, and ``engine_smoke`` ran in 27, 27 and 121 CPU seconds. The loads
+differed a little between these builds, so ``-O1`` showed no gain.
+
+Lint reads the full-size top and the ``make pnr`` top, because their sizes
+give different width warnings, and each Verilator and slang run goes side by
+side with the others. The full-size top took 132 CPU seconds in Verilator,
+against 144 while each slice had its own parameter. The 602 s of the CI log
+came from the load of the other targets.
+
 Mutants
 -------
 
