@@ -60,37 +60,71 @@ Order of the work
 
 ``dv/run_tests.py`` keeps ``JOBS`` processes busy. Each build is two jobs:
 Verilator, which runs on one core and holds one slot, and then the C++
-compiler, which holds up to ``BUILD_JOBS`` slots. Tests run one a slot, each
-after its own build. Whatever may start next, the job at the head of the
-longest remaining chain goes first, where a build counts its own time and
-that of its longest test. The times come from ``dv/run_times.txt``, so the
-ten-slice top is built first, its compiler gets one process a slot, and its
-long runs start as soon as it is built, while the short unit builds and
-tests fill the other slots.
+compiler, which holds up to ``BUILD_JOBS`` slots. Tests and mutants run one a
+slot, each after its own build. Whatever may start next, the job at the head
+of the longest remaining chain goes first, where a build counts its own time
+and that of its longest test or mutant. The times come from
+``dv/run_times.txt``, so the ten-slice top and the builds of the long mutants
+(the engine's M019 and M022, and M034 with its equivalence proof) start
+first, and the short unit builds and tests fill the other slots.
+
+The two generators of test inputs run beside the first builds. ``make``
+names the file lists whose tests read each one's output
+(``--generate SCRIPT=LIST,LIST``). Only those tests wait for it, and a
+generator whose lists have no test in the run is not started, so for
+example ``make test TEST_FILTER='^flow_'`` writes no slice or top-level
+case.
 
 ``dv/run_times.txt`` holds the wall-clock seconds of every build, Verilator
 and compiler job, test and mutant, each under the description of the run
 that measured it. ``--save-times FILE`` replaces the lines of the jobs that
 ran and keeps the others, so a partial run can bring part of the table up to
-date. ``dv/run_tests.py --estimate`` runs nothing and plays the same order
+date. ``--times-from-log LOG`` with ``--save-times`` takes the times from
+the output of an earlier run instead, which is how the table got the
+figures of the CI run of commit 9d3fdd4 (run with ``--coverage -j 8
+--build-jobs 4``, so the build names match a CI run). ``dv/run_tests.py --estimate`` runs nothing and plays the same order
 with those times, printing the seconds the run would take and the chain of
 jobs that ends last. For example the test target of CI is estimated with::
 
     python3 dv/run_tests.py --estimate -j 8 --build-jobs 4 --coverage --mutants \
-        --generate dv/unit/slice/gen_slice.py
+        --generate dv/unit/slice/gen_slice.py=dv/unit/slice/slice.f \
+        --generate dv/tests/gen/gen_rate_cases.py=dv/tb/tb_top.f,dv/tb/tb_top_small.f
 
 A job that the table does not list counts as its longest sibling on the same
 build, or a minute, and a build given as a whole is taken as one tenth
 Verilator and nine tenths compiler. The estimate is only as good as the
 table, whose times change with the load of the machine.
 
-The ten-slice top is the largest build. It is inlined whole, and its ten
-slices are ten modules to Verilator, because each instance is given its own
-``SLICE_INDEX``. Keeping the slice apart (``no_inline``) therefore still
-gave ten copies of its code, and more C++ than the inlined build (691 MB
-against 649 MB from Verilator). A hierarchical build was not tried, because
-it builds a block once for each set of parameters as well. So the build
-stays inlined.
+The ten-slice top is the largest build. The slice has no parameters, so
+Verilator keeps it one module for all ten instances even though the file
+list asks for inlining, and writes and compiles its C++ once. The build
+came to 254 MB of C++ from Verilator, where it had been 649 MB while each
+slice instance had a parameter of its own and so was a module of its own.
+On 8 cores under a load of 7 to 14 it took 215 CPU seconds in Verilator and
+831 in the compiler (660 s of wall-clock time with two compile jobs), and
+``top_imix_8_latency`` then ran in 97 CPU seconds. Marking the slice
+``no_inline`` changed nothing (838 CPU seconds in the compiler), so the list
+has no such mark.
+
+A hierarchical build (``--hierarchical`` with the slice as a
+``hier_block``) was tried as well and does not build. Verilator verilates
+the slice on its own and then the top against a stand-in of the slice that
+has its ports alone, and the slice checker's ``bind`` is applied to that
+stand-in too, whose internal signals it cannot find. Both verilations read
+the same file list, so the bind cannot be kept out of the second one.
+
+The unit builds whose compile takes longer than their tests, such as the
+engine testbench, keep the compiler's default optimization (``-Os``). On
+``dv/unit/engine/engine.f``, built as a mutant's base on one core, the
+compiler took 371 CPU seconds at the default, 405 at ``-O1`` and 380 at
+``-O0``, and ``engine_smoke`` ran in 27, 27 and 121 CPU seconds. The loads
+differed a little between these builds, so ``-O1`` showed no gain.
+
+Lint reads the full-size top and the ``make pnr`` top, because their sizes
+give different width warnings, and each Verilator and slang run goes side by
+side with the others. The full-size top took 132 CPU seconds in Verilator,
+against 144 while each slice had its own parameter. The 602 s of the CI log
+came from the load of the other targets.
 
 Mutants
 -------
@@ -111,12 +145,14 @@ builds, so one build serves the coverage runs, the plain test verdicts and
 the mutants. Those builds keep the C++ of each module in files of their own,
 because a joined file would be compiled again whole.
 
-Note that Verilator numbers the temporaries of its DFG optimizer across the
-whole design and declares them in the modules' headers, so one changed line
-can change a header that most files include. M034 changed one of the 24 C++
-files of ``tb_verdict``, but M019, which stops the engine slice's verdict
-queue, changed 65 of the 519 files of ``tb_engine`` with headers among them,
-and make compiled nearly all of them again.
+Note that every C++ file of a build includes its precompiled header, and
+that header includes the header of every module. So a mutant that changes
+one module's header, as most do, has every file compiled again. M022 changed
+8 of the 651 files of the ``tb_engine`` coverage build, one of them the
+header of the delay line's RAM, and its build compiled all of them again: it
+was built and killed in 520 s on one core, where the test alone passes in 33 s.
+Leaving out Verilator's DFG optimizer (``-fno-dfg``) still changed a header
+(9 of 654 files), so it does not help.
 
 So a mutant costs about a whole build of its testbench, and each row names
 a test on the smallest build that kills it. The loader mutant M039 runs on
@@ -428,6 +464,28 @@ of a top-level test goes quiet it prints how long packets waited between
 each pair of them, the jobs waiting in the dispatcher, each slice's jobs,
 empty cycles and job spacing, and the carry reads and acknowledges.
 
+End of a case
+-------------
+
+A top-level case ends once its traffic has settled for 2,000 cycles
+(``+settle_cycles``), that is when every frame and alert record that the
+reference model expects is out and neither memory model has a transfer open.
+A hang never settles, so the case then ends 20,000 cycles after the last
+frame out, and its closing checks report what is missing. Cases with a timer
+of their own (interrupt coalescing, a held ring, held host writes, an idle
+period, an epoch switch still to come) and cases whose policy may drop frames
+or alerts always wait the 20,000 cycles.
+
+In single runs of the two-slice build without coverage, on 8 cores under a
+load of about 12, ``top_headers`` took 7 CPU seconds instead of 14, and
+``top_flow_reset_resume``, whose two cases both settle, 136 instead of 154.
+The figures without the early end come from the same build run with
+``+settle_cycles=1000000``. ``top_flow_random_1`` did not settle, so it
+still waits the 20,000 cycles, and spends its time in traffic (546,033
+cycles in all) and in its table load, which took 146,882 cycles before the
+reset. With its first image preloaded it took 186 CPU seconds instead of
+275, and ``top_flow_random_2`` 194.
+
 Table load at the start of a test
 ---------------------------------
 
@@ -435,7 +493,7 @@ After reset a test writes the ring and policy registers and then loads the
 table image. Over the host port the 1,377,104-byte image of the ``make pnr``
 tables takes 146,882 cycles, which is most of a short test. For example
 ``top_headers`` runs about 170,000 cycles, of which its 43 frames take about
-3,600 and the 20,000 quiet cycles that close every case take the rest.
+3,600 and the quiet cycles that closed every case took the rest.
 
 So most top-level tests preload the image instead (``+table_preload``). The
 testbench reads the image back from the host-memory model and writes it
@@ -469,9 +527,11 @@ what they check:
      - a second load and the epoch switch under traffic
    * - ``top_reset_in_traffic``, ``top_reset_idle``,
        ``top_flow_reset_resume``, ``top_flow_reset_mid``,
-       ``top_flow_reset_pending``, ``top_flow_random_1``,
-       ``top_flow_random_2``
+       ``top_flow_reset_pending``
      - reset, the clears and sweeps after it, and the load again
+   * - ``top_flow_random_1``, ``top_flow_random_2``
+     - reset under random traffic and the load again, with the first
+       image preloaded
    * - ``top_no_image_open``, ``top_no_image_closed``
      - no image at all
 

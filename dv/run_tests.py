@@ -370,7 +370,7 @@ class Plan:
     slot each. A test, and a mutant built on top of it, wait for their
     build. Of the jobs that may start, the one that leads the longest chain
     of work starts first: a build counts its own time and that of its
-    longest test, a test and a mutant their own time. The times come from
+    longest test or mutant, a test and a mutant their own time. The times come from
     dv/run_times.txt, so the ten-slice build and the long top-level runs
     start early and the short jobs fill the gaps at the end. A job that the
     file does not list counts a minute, and ties go to the larger build. The
@@ -385,19 +385,20 @@ class Plan:
         self.keys = list(dict.fromkeys((test.filelist, test.top) for test in tests))
         self.test_keys = {test.name: (test.filelist, test.top) for test in tests}
         self.cost = {key: build_cost(key[0]) for key in self.keys}
+        self.waiting_mutants = {}
+        for row in mutant_rows:
+            self.waiting_mutants.setdefault(self.test_keys[row["test"]], []).append(row)
         self.priority = {key: (self.build_estimate(key), self.cost[key]) for key in self.keys}
         self.pending_builds = sorted(self.keys, key=lambda key: self.priority[key], reverse=True)
         self.first_build = self.pending_builds[0] if self.pending_builds else None
         self.ready_compiles = []
         self.ready_tests = []
-        self.waiting_mutants = {}
-        for row in mutant_rows:
-            self.waiting_mutants.setdefault(self.test_keys[row["test"]], []).append(row)
         self.ready_mutants = []
         self.slots = max(1, args.jobs)
         self.build_slots = min(self.slots, max(1, args.build_jobs))
         self.free = self.slots
-        self.generating = 0
+        # Generators still running, each with the file lists whose tests wait for it
+        self.generating = {}
 
     def test_estimate(self, test):
         if ("test", test.name) in self.times:
@@ -428,6 +429,7 @@ class Plan:
 
     def build_estimate(self, key):
         after = [self.test_estimate(test) for test in self.tests if self.test_keys[test.name] == key]
+        after += [self.mutant_estimate(row) for row in self.waiting_mutants.get(key, [])]
         return self.build_seconds(key) + max(after, default=0)
 
     def busy(self):
@@ -441,9 +443,8 @@ class Plan:
         """Jobs to start now, as (kind, item, slots used, compile jobs)."""
         jobs = [(self.priority[key], "verilate", key) for key in self.pending_builds]
         jobs += [(self.priority[key], "compile", key) for key in self.ready_compiles]
-        if not self.generating:
-            jobs += [((self.test_estimate(test), self.cost[self.test_keys[test.name]]), "test", test)
-                     for test in self.ready_tests]
+        jobs += [((self.test_estimate(test), self.cost[self.test_keys[test.name]]), "test", test)
+                 for test in self.ready_tests if not self.waits(test)]
         jobs += [((self.mutant_estimate(row), 0), "mutant", row) for row in self.ready_mutants]
         started = []
         for _, kind, item in sorted(jobs, key=lambda job: job[0], reverse=True):
@@ -466,6 +467,9 @@ class Plan:
             started.append((kind, item, used, compile_jobs))
         return started
 
+    def waits(self, test):
+        return any(lists is None or test.filelist in lists for lists in self.generating.values())
+
     def verilated(self, key, ok):
         if ok:
             self.ready_compiles.append(key)
@@ -479,6 +483,20 @@ class Plan:
             self.ready_tests += mine
             self.ready_mutants += rows
         return mine, rows
+
+
+def generators(args, tests):
+    """The generator scripts to run, each with the file lists whose tests read
+    its output, or None where every test does. A script given as
+    SCRIPT=LIST,LIST runs only when a test of one of those lists runs."""
+    chosen = []
+    lists_in_use = {test.filelist for test in tests}
+    for entry in args.generate or []:
+        script, _, lists = entry.partition("=")
+        lists = set(lists.split(",")) if lists else None
+        if lists is None or lists & lists_in_use:
+            chosen.append((script, lists))
+    return chosen
 
 
 def schedule(tests, args, mutant_rows=(), judge=None, known=None):
@@ -498,14 +516,15 @@ def schedule(tests, args, mutant_rows=(), judge=None, known=None):
 
     failed_scripts = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=plan.slots) as pool:
-        # Test inputs are written while the first builds run, and no test starts before they are
-        for script in args.generate or []:
+        # Test inputs are written while the first builds run, and no test that reads them
+        # starts before they are
+        for script, lists in generators(args, tests):
             log = ROOT / "build/sim" / f"{Path(script).stem}.log"
             log.parent.mkdir(parents=True, exist_ok=True)
             future = pool.submit(run_command, [sys.executable, script], log, cwd=ROOT)
             running[future] = ("generate", script, 1, time.monotonic())
             plan.free -= 1
-            plan.generating += 1
+            plan.generating[script] = lists
         while plan.busy() or running:
             for kind, item, used, compile_jobs in plan.start():
                 if kind == "verilate":
@@ -533,7 +552,7 @@ def schedule(tests, args, mutant_rows=(), judge=None, known=None):
                         print(f"GENERATOR FAILED {item}: see build/sim/{Path(item).stem}.log",
                               flush=True)
                         failed_scripts.append(item)
-                    plan.generating -= 1
+                    del plan.generating[item]
                 elif kind in ("verilate", "compile"):
                     name = build_name(item[0], item[1], args)
                     timings.append((begun - start, seconds, cpu, kind, name, f"{item[1]} ({item[0]})"))
@@ -590,11 +609,11 @@ def estimate(tests, args, mutant_rows=()):
         chain[index] = after + [(round(now), label, round(seconds))]
         totals[kind] = totals.get(kind, 0.0) + seconds
 
-    for script in args.generate or []:
+    for script, lists in generators(args, tests):
         stem = Path(script).stem
         finish(plan.times.get(("generate", stem), DEFAULT_SECONDS), "generate", script, 1, stem, [])
         plan.free -= 1
-        plan.generating += 1
+        plan.generating[script] = lists
     origin = {}
     last = []
     while plan.busy() or events:
@@ -618,7 +637,7 @@ def estimate(tests, args, mutant_rows=()):
         plan.free += used
         last = chain[index]
         if kind == "generate":
-            plan.generating -= 1
+            del plan.generating[item]
         elif kind == "verilate":
             origin[item] = chain[index]
             plan.verilated(item, True)
@@ -687,6 +706,32 @@ def save_times(path, timings, args):
     path.write_text("\n".join(table) + "\n")
 
 
+def times_from_log(log, path, args):
+    """Write the job times that a runner's log gives into the table at path."""
+    text = Path(log).read_text(errors="replace")
+    timings = []
+    patterns = [(r"built (\S+) \((\S+)\) in (\d+) s", "build"),
+                (r"ran mutant (\S+) in (\d+) s", "mutant"),
+                (r"ran (\S+\.py) in (\d+) s", "generate"),
+                (r"ran (\S+) in (\d+) s", "test")]
+    for line in text.splitlines():
+        for pattern, kind in patterns:
+            match = re.search(pattern, line)
+            if not match:
+                continue
+            if kind == "build":
+                name = build_name(match.group(2), match.group(1), args)
+            else:
+                name = Path(match.group(1)).stem if kind == "generate" else match.group(1)
+            timings.append((0, float(match.groups()[-1]), 0, kind, name, name))
+            break
+    if not timings:
+        fail_setup(f"{log} gives no job times")
+    load = re.search(r"load average ([\d.]+ [\d.]+ [\d.]+)", text)
+    args.load_at_start = load.group(1) if load else "not recorded"
+    save_times(path, timings, args)
+
+
 def load_mutants(units, ids):
     """The mutant runner and the rows to run, or an error message."""
     spec = importlib.util.spec_from_file_location("mutant_run", ROOT / "dv/mutants/run.py")
@@ -721,6 +766,9 @@ def main():
     parser.add_argument("--save-times",
                         help="write the seconds of every job into this table, keeping the lines "
                              "of the jobs that did not run")
+    parser.add_argument("--times-from-log", metavar="LOG",
+                        help="with --save-times, take the job times from the output of an "
+                             "earlier run instead of running anything")
     parser.add_argument("--estimate", action="store_true",
                         help="run nothing, and print how long the run would take with the times "
                              "of --times")
@@ -728,10 +776,17 @@ def main():
                         help="table of job times that orders the work (default: dv/run_times.txt)")
     parser.add_argument("--tests-file", action="append", metavar="FILE",
                         help="read the tests of this list instead of dv/**/tests.txt")
-    parser.add_argument("--generate", action="append", metavar="SCRIPT",
-                        help="Python script that writes test inputs, run before any test starts")
+    parser.add_argument("--generate", action="append", metavar="SCRIPT[=LIST,...]",
+                        help="Python script that writes test inputs, run before any test starts, "
+                             "or only for and before the tests of the file lists given")
     args = parser.parse_args()
     args.load_at_start = load_average()
+
+    if args.times_from_log:
+        if not args.save_times:
+            fail_setup("--times-from-log needs --save-times")
+        times_from_log(args.times_from_log, Path(args.save_times), args)
+        return 0
 
     tests = read_tests(args.tests_file)
     known = read_known_failures()
