@@ -97,7 +97,9 @@ PNR_RUNS ?= \
   verdict_unit,mgd_verdict_unit,rtl/verdict/verdict.f,-D,MGD_CFG_PNR,-U,18,-S,syn/mgd_tree.sdc \
   scan_engine,mgd_scan_engine,rtl/engine/engine.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
   chain_lane,mgd_chain_lane,rtl/engine/engine.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
-  chain_resolver,mgd_chain_resolver,rtl/engine/engine.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc
+  chain_resolver,mgd_chain_resolver,rtl/engine/engine.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
+  flow_queue,mgd_flow_queue,rtl/flow/flow.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
+  carry_pacer,mgd_carry_pacer,rtl/mgd_top_pnr.f
 
 # Routed netlists run from unknown register state through reset, with the
 # PDK's cell models. Each test is run,testbench top,files.
@@ -109,7 +111,9 @@ PNR_GATE_TESTS ?= \
   verdict_unit,tb_gate_verdict_unit,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_verdict_unit.sv \
   scan_engine,tb_gate_scan_engine,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_scan_engine.sv \
   chain_lane,tb_gate_chain_lane,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_chain_lane.sv \
-  chain_resolver,tb_gate_chain_resolver,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_chain_resolver.sv
+  chain_resolver,tb_gate_chain_resolver,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_chain_resolver.sv \
+  flow_queue,tb_gate_flow_queue,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_flow_queue.sv \
+  carry_pacer,tb_gate_carry_pacer,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_carry_pacer.sv
 
 # One top-level test on the synthesized netlist of the make pnr top, as
 # two-state code in Verilator: synth run,file list,testbench top,plusargs.
