@@ -99,7 +99,8 @@ PNR_RUNS ?= \
   chain_lane,mgd_chain_lane,rtl/engine/engine.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
   chain_resolver,mgd_chain_resolver,rtl/engine/engine.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
   flow_queue,mgd_flow_queue,rtl/flow/flow.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
-  carry_pacer,mgd_carry_pacer,rtl/mgd_top_pnr.f
+  carry_pacer,mgd_carry_pacer,rtl/mgd_top_pnr.f \
+  dispatcher_pnr,mgd_dispatcher,rtl/dispatch/dispatch.f,-D,MGD_CFG_PNR
 
 # Routed netlists run from unknown register state through reset, with the
 # PDK's cell models. Each test is run,testbench top,files.
