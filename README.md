@@ -177,8 +177,8 @@ model at 150 ns (60 cycles) with reordered responses.
 | Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +3 ps (+25 ps with ideal clocks), packet buffer +47 ps, egress +571 ps, flow tracker +50 ps; the flow tracker misses with ideal clocks, -91 ps, from I1's op register into the tag stage's head register | `make synth` |
 | Full top with the flow tracker, ten slices, engine slice kept | no negative slack | not run on this RTL; last run -28 ps by the estimate, -160 ps with ideal clocks | `make synth` (`top`) |
 | `make pnr` top with the flow tracker, two slices | no negative slack | +6 ps by the estimate, -726 ps with ideal clocks (the flow tracker's miss-wait entries from the cache's displaced record; the parser's header walk at -225 ps), on the RTL of commit 2d312af | `make synth` (`top_pnr`) |
-| Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 21 of 21 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net (13 units at full size; release scheduler, packet buffer, chain lane, scan engine, verdict unit, dispatcher, the flow tracker's descriptor queue and the carry pacer at `make pnr` sizes); the packet buffer, scan engine, chain lane, dispatcher, descriptor queue and carry pacer at `make pnr` sizes on the RTL of commit ee0912c (+231.3 ps setup and +7.1 ps hold at worst), the verdict unit on that of commit 2d312af, the egress on this release's RTL, and the table manager, parser, scan policy, dispatcher and alert DMA at full size on RTL that has changed since; the chain resolver at `make pnr` sizes did not finish in two layouts on the RTL of commit 2d312af (worst setup -3,776 ps after placement with the macro placer alone; with its continuation RAMs placed together -2,351 ps after placement, -1,182 ps after repair with the clock tree and -665.2 ps routed with no DRC violation or unrouted net, hold met; equivalence and reset checks not run); the flow tracker is not laid out | `make pnr` |
-| Routed netlists against their RTL | equivalent | 21 of 21 equivalent | `make pnr` |
+| Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 22 of 22 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net (13 units at full size; release scheduler, packet buffer, chain lane, scan engine, verdict unit, dispatcher, table manager, the flow tracker's descriptor queue and the carry pacer at `make pnr` sizes); the packet buffer, scan engine, chain lane, dispatcher, table manager, descriptor queue and carry pacer at `make pnr` sizes on the RTL of commit ee0912c (+231.3 ps setup and +7.1 ps hold at worst), the verdict unit on that of commit 2d312af, the egress on this release's RTL, and the table manager, parser, scan policy, dispatcher and alert DMA at full size on RTL that has changed since; the chain resolver at `make pnr` sizes did not finish in two layouts on the RTL of commit 2d312af (worst setup -3,776 ps after placement with the macro placer alone; with its continuation RAMs placed together -2,351 ps after placement, -1,182 ps after repair with the clock tree and -665.2 ps routed with no DRC violation or unrouted net, hold met; equivalence and reset checks not run); the flow tracker is not laid out | `make pnr` |
+| Routed netlists against their RTL | equivalent | 22 of 22 equivalent | `make pnr` |
 | Routed units started from X, control outputs after reset | every control output known | 10 of 10 tested: scan policy, egress, release scheduler, packet buffer, chain lane, scan engine, verdict unit, dispatcher, descriptor queue and carry pacer (the other laid-out units have no such test) | `make pnr` |
 | One top-level test on the synthesized `make pnr` top | passes | not run: the two-state build of the 1,277,165-cell netlist reached 8.3 GB while still reading it and was stopped | `make pnr` |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
@@ -229,18 +229,19 @@ its limit on a machine of 2 cores.
   port, so their port delays are counted from the clock at their registers
   (`syn/mgd_tree.sdc`, read after the constraints). With that every unit
   laid out meets setup and hold at both corners. The packet buffer, scan
-  engine, chain lane, dispatcher, the flow tracker's descriptor queue and
-  the carry pacer are laid out at `make pnr` sizes on the RTL of commit
-  ee0912c. The register block, table manager, parser, scan policy,
+  engine, chain lane, dispatcher, table manager, the flow tracker's
+  descriptor queue and the carry pacer are laid out at `make pnr` sizes on
+  the RTL of commit ee0912c. The register block, parser, scan policy,
   completion, egress and alert DMA are laid out at full size only, and the
-  RTL of the table manager, parser, scan policy and alert DMA has changed
-  since their layouts. The flow tracker (about 300,000 cells at `make pnr`
+  RTL of the parser, scan policy and alert DMA has changed since their
+  layouts. The flow tracker (about 300,000 cells at `make pnr`
   sizes, more than the chain resolver), the engine slice's verdict queue,
   the top's own logic and the whole block are not laid out (see Synthesis
   results, Not laid out). Of the routed units, the register block, table
   manager, parser, completion, alert DMA, chain step, scan lane, both table
   lookups and the full-size release scheduler and dispatcher have no reset
-  test from X. The RAM macros are abstracts scaled from the ASAP7 fakeram.
+  test from X. The table manager's ports hold unpacked arrays, which the
+  netlist flattens, and its test was not written. The RAM macros are abstracts scaled from the ASAP7 fakeram.
 - The chain resolver at `make pnr` sizes misses setup in layout (`make pnr
   PNR_ONLY=chain_resolver`, RTL of commit 2d312af). With the macro placer
   alone one lane's continuation RAMs lay over 1 mm apart, the worst slack
