@@ -117,7 +117,8 @@ PNR_GATE_TESTS ?= \
   chain_resolver,tb_gate_chain_resolver,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_chain_resolver.sv \
   flow_queue,tb_gate_flow_queue,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_flow_queue.sv \
   carry_pacer,tb_gate_carry_pacer,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_carry_pacer.sv \
-  dispatcher_pnr,tb_gate_dispatcher,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/dispatch/mgd_dispatch_pkg.sv,dv/gate/tb_gate_dispatcher.sv
+  dispatcher_pnr,tb_gate_dispatcher,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/dispatch/mgd_dispatch_pkg.sv,dv/gate/tb_gate_dispatcher.sv \
+  alert_dma_pnr,tb_gate_alert_dma,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_alert_dma.sv
 
 # One top-level test on the synthesized netlist of the make pnr top, as
 # two-state code in Verilator: synth run,file list,testbench top,plusargs.
