@@ -102,7 +102,12 @@ PNR_RUNS ?= \
   carry_pacer,mgd_carry_pacer,rtl/mgd_top_pnr.f \
   dispatcher_pnr,mgd_dispatcher,rtl/dispatch/dispatch.f,-D,MGD_CFG_PNR \
   table_manager_pnr,mgd_table_manager,rtl/table/table.f,-D,MGD_CFG_PNR,-U,12 \
-  alert_dma_pnr,mgd_alert_dma,rtl/alert/alert.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc
+  alert_dma_pnr,mgd_alert_dma,rtl/alert/alert.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
+  dispatch_policy_pnr,mgd_dispatch_policy,rtl/dispatch/dispatch.f,-D,MGD_CFG_PNR \
+  completion_pnr,mgd_completion,rtl/release/release.f,-D,MGD_CFG_PNR,-U,1.4 \
+  egress_pnr,mgd_egress,rtl/release/release.f,-D,MGD_CFG_PNR \
+  regs_pnr,mgd_regs,rtl/regs/regs.f,-D,MGD_CFG_PNR \
+  parser_pnr,mgd_parser,rtl/parser/parser.f,-D,MGD_CFG_PNR
 
 # Routed netlists run from unknown register state through reset, with the
 # PDK's cell models. Each test is run,testbench top,files.
@@ -118,7 +123,9 @@ PNR_GATE_TESTS ?= \
   flow_queue,tb_gate_flow_queue,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_flow_queue.sv \
   carry_pacer,tb_gate_carry_pacer,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_carry_pacer.sv \
   dispatcher_pnr,tb_gate_dispatcher,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/dispatch/mgd_dispatch_pkg.sv,dv/gate/tb_gate_dispatcher.sv \
-  alert_dma_pnr,tb_gate_alert_dma,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_alert_dma.sv
+  alert_dma_pnr,tb_gate_alert_dma,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_alert_dma.sv \
+  dispatch_policy_pnr,tb_gate_dispatch_policy,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/dispatch/mgd_dispatch_pkg.sv,dv/gate/tb_gate_dispatch_policy.sv \
+  egress_pnr,tb_gate_egress,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_egress.sv
 
 # One top-level test on the synthesized netlist of the make pnr top, as
 # two-state code in Verilator: synth run,file list,testbench top,plusargs.
