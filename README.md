@@ -240,8 +240,8 @@ its limit on a machine of 2 cores.
   out). Of the routed units, the register block, table manager, parser,
   completion, chain step, scan lane, both table lookups and the full-size
   release scheduler, dispatcher and alert DMA have no reset test from X.
-  The table manager's ports hold unpacked arrays, which the netlist
-  flattens, and its test was not written. The RAM macros are abstracts
+  No test has been written for the table manager, whose outputs include
+  three-dimensional unpacked arrays that the netlist flattens. The RAM macros are abstracts
   scaled from the ASAP7 fakeram.
 - The chain resolver at `make pnr` sizes misses setup in layout (`make pnr
   PNR_ONLY=chain_resolver`, RTL of commit 2d312af). With the macro placer
