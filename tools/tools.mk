@@ -103,7 +103,7 @@ PNR_RUNS ?= \
   dispatcher_pnr,mgd_dispatcher,rtl/dispatch/dispatch.f,-D,MGD_CFG_PNR \
   table_manager_pnr,mgd_table_manager,rtl/table/table.f,-D,MGD_CFG_PNR,-U,12 \
   alert_dma_pnr,mgd_alert_dma,rtl/alert/alert.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
-  dispatch_policy_pnr,mgd_dispatch_policy,rtl/dispatch/dispatch.f,-D,MGD_CFG_PNR \
+  dispatch_policy_pnr,mgd_dispatch_policy,rtl/dispatch/dispatch.f,-D,MGD_CFG_PNR,-U,12 \
   completion_pnr,mgd_completion,rtl/release/release.f,-D,MGD_CFG_PNR,-U,1.4 \
   egress_pnr,mgd_egress,rtl/release/release.f,-D,MGD_CFG_PNR \
   regs_pnr,mgd_regs,rtl/regs/regs.f,-D,MGD_CFG_PNR \
