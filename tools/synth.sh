@@ -1,11 +1,11 @@
 #!/usr/bin/env bash
 # One synthesis run against the ASAP7 slow corner, results in build/synth/NAME
 #
-# usage: synth.sh NAME TOP LIST [LIST ..] [-G PARAM=VALUE ..] [-T REGISTERS] [-W REGISTERS ..]
-#        [-K MODULE ..] [-P PERIOD_PS]
+# usage: synth.sh NAME TOP LIST [LIST ..] [-G PARAM=VALUE ..] [-D MACRO ..] [-T REGISTERS]
+#        [-W REGISTERS ..] [-K MODULE ..] [-P PERIOD_PS]
 set -euo pipefail
 
-usage="usage: synth.sh NAME TOP LIST [LIST ..] [-G PARAM=VALUE ..] [-T REGISTERS] [-W REGISTERS ..] [-K MODULE ..] [-P PERIOD_PS]"
+usage="usage: synth.sh NAME TOP LIST [LIST ..] [-G PARAM=VALUE ..] [-D MACRO ..] [-T REGISTERS] [-W REGISTERS ..] [-K MODULE ..] [-P PERIOD_PS]"
 name=${1:?$usage}
 top=${2:?$usage}
 shift 2
@@ -20,6 +20,7 @@ out=build/synth/$name
 
 lists=()
 params=()
+defines=()
 kept=()
 watched=()
 period=
@@ -27,6 +28,7 @@ focus=
 while [ $# -gt 0 ]; do
   case $1 in
     -G) params+=("$2"); shift 2 ;;
+    -D) defines+=("$2"); shift 2 ;;
     -T) focus=$2; shift 2 ;;
     -K) kept+=("$2"); shift 2 ;;
     -W) watched+=("$2"); shift 2 ;;
@@ -73,6 +75,9 @@ expand_list() {
 }
 
 {
+  for define in "${defines[@]}"; do
+    echo "+define+$define"
+  done
   case ${lists[0]} in
     rtl/mgd_top*.f) ;;
     *) echo rtl/mgd_pkg.sv; expand_list rtl/common/common.f ;;
@@ -375,7 +380,7 @@ fi
 ram_bits=$(awk '$3 ~ /^mgd_macro_[a-z0-9_]*_[0-9]+x[0-9]+$/ {
   n = split($3, part, "_"); split(part[n], shape, "x"); bits += $1 * shape[1] * shape[2]
 } END { printf "%d", bits }' "$out/cells.txt")
-config="${params[*]:-default}${kept[*]:+ kept ${kept[*]}}${period:+ period $period}"
+config="${params[*]:-default}${defines[*]:+ ${defines[*]}}${kept[*]:+ kept ${kept[*]}}${period:+ period $period}"
 echo "$name|$config|${cells:-?}|${registers:-?}|${slack:-?}|${path_start:-?}|${path_end:-?}|$seconds|$boxes|${ideal:-?}|$focus_slack|${memory:-?}|${ram_bits:-?}" \
   >"$out/summary.txt"
 if [ -z "$cells" ] || [ -z "$slack" ]; then

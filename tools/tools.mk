@@ -17,8 +17,9 @@ sim-poppy:
 
 # Synthesis of each unit and of the top against the ASAP7 slow corner, at the
 # clock of syn/mgd.sdc. Each run is name,top,file lists[,-G,PARAM=VALUE]
-# [,-T,REGISTERS]; the paths into the chain state registers, the one loop of
-# the scan, are reported on their own. The table of results, with the bits
+# [,-D,MACRO][,-T,REGISTERS]; the paths into the chain state registers, the
+# one loop of the scan, are reported on their own. -D,MGD_CFG_PNR builds a
+# unit at the make pnr sizes. The table of results, with the bits
 # held in RAM macros, goes to build/synth/summary.txt. SYNTH_ONLY names the
 # runs to make, as in `make synth SYNTH_ONLY="parser top_pnr"`. -K keeps a
 # module whole, built once for all its instances, -W reports the paths into
@@ -46,6 +47,7 @@ SYNTH_RUNS ?= \
   scan_engine,mgd_scan_engine,rtl/engine/engine.f \
   engine_slice,mgd_engine_slice,rtl/verdict/verdict.f,rtl/engine/engine.f,-T,*u_step.state_q* \
   flow_tracker,mgd_flow_tracker,rtl/flow/flow.f \
+  flow_tracker_pnr,mgd_flow_tracker,rtl/flow/flow.f,-D,MGD_CFG_PNR \
   top_pnr,mgd_top,rtl/mgd_top_pnr.f,-T,*u_step.state_q*,-W,*u_parser.walk_state* \
   top_pnr_kept,mgd_top,rtl/mgd_top_pnr.f,-T,*u_step.state_q*,-W,*u_parser.walk_state*,-K,mgd_engine_slice \
   top,mgd_top,rtl/mgd_top.f,-T,*u_step.state_q*,-W,*u_parser.walk_state*,-K,mgd_engine_slice
