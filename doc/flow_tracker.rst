@@ -729,6 +729,16 @@ writes. A displacement passes by a record that has an entry in the table
 (see `Rows, stash and placement`_), so a record has at most one write-back
 in flight.
 
+The compare against the table is not made in C0's cycle, where the record
+arrives late through the decision. A new miss spends the next cycle in a
+check state, in which its registered record is compared with every entry and
+the miss is marked as waiting, with the entry it waits for, or as ready to be
+read. A write-back answered in the allocation cycle has left the table by
+then, and one answered in the check cycle is not counted. The read of a miss
+therefore leaves one cycle later than the allocation alone would allow, which
+adds 2.5 ns to every miss. Throughput is unchanged, because the check takes
+one miss a cycle.
+
 A lookup that waits in I2 holds the lookups behind it, but fills, replays and
 the whole side path go on, so a set whose ways are all in flight drains and
 the waiting lookup then proceeds.

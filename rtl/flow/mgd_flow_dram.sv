@@ -1,10 +1,11 @@
 // DRAM side of the context cache: the miss table with one AXI read ID per
 // miss, the pending-write table and the fill queue. A write-back holds its
 // table entry until its response, with up to two writes outstanding on each
-// AXI write ID. A miss on a record whose write-back has no response yet waits
-// for that response, because AXI does not order a read behind a write. A bit
-// per record remembers a write-back answered with an error, and a miss on
-// such a record is filled as untrusted.
+// AXI write ID. A new miss spends one cycle in a check state, where its record
+// is compared with the pending-write table, and a miss on a record whose
+// write-back has no response yet waits for that response, because AXI does
+// not order a read behind a write. A bit per record remembers a write-back
+// answered with an error, and a miss on such a record is filled as untrusted.
 module mgd_flow_dram
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
@@ -110,6 +111,7 @@ module mgd_flow_dram
 
   typedef enum logic [2:0] {
     MISS_FREE,
+    MISS_CHECK,
     MISS_WAIT,
     MISS_READY,
     MISS_READING,
@@ -155,17 +157,25 @@ module mgd_flow_dram
     end
   end
 
-  // Record being written back, for new misses, displacement and the table
-  // sweep
-  logic [PENDING-1:0] pending_match_alloc;
+  // Record being written back, for displacement, the table sweep and the
+  // miss in its check cycle. The check reads the record registered at
+  // allocation, so no compare hangs off the cache's decision. A write-back
+  // answered in the allocation cycle has left the table by then, and one
+  // reserved in that cycle is in it, which can only add a wait.
+  logic alloc_q;
+  logic [MISS_W-1:0] alloc_miss_q;
+  logic [FLOW_RECORD_W-1:0] alloc_record_q;
+  logic [PENDING-1:0] pending_match_check;
+  logic check_match;
+  logic [PENDING_W-1:0] check_wait_entry;
+  logic check_wait;
 
   always_comb begin
     busy_result = 1'b0;
     sweep_busy  = 1'b0;
     for (int entry = 0; entry < PENDING; entry++) begin
-      pending_match_alloc[entry] = pending_valid_q[entry] &&
-          pending_record_q[entry] == miss_alloc_record &&
-          !(write_response_take && answered == PENDING_W'(entry));
+      pending_match_check[entry] = pending_valid_q[entry] &&
+          pending_record_q[entry] == alloc_record_q;
       if (pending_valid_q[entry] && pending_record_q[entry] == busy_query) begin
         busy_result = 1'b1;
       end
@@ -174,6 +184,20 @@ module mgd_flow_dram
       end
     end
   end
+
+  always_comb begin
+    check_match = |pending_match_check;
+    check_wait_entry = '0;
+    for (int entry = 0; entry < PENDING; entry++) begin
+      if (pending_match_check[entry]) begin
+        check_wait_entry = PENDING_W'(entry);
+      end
+    end
+  end
+
+  // A response in the check cycle itself is compared with the encoded entry,
+  // so the response port stays off the table compare
+  assign check_wait = check_match && !(write_response_take && answered == check_wait_entry);
 
   // Write queue: data of reserved entries, in reservation order
   logic [PENDING_W-1:0] reserve_order_q[WRITE_QUEUE];
@@ -376,8 +400,11 @@ module mgd_flow_dram
           miss_state_q[miss] <= MISS_READY;
         end
       end
+      if (alloc_q) begin
+        miss_state_q[alloc_miss_q] <= check_wait ? MISS_WAIT : MISS_READY;
+      end
       if (miss_alloc) begin
-        miss_state_q[miss_free_index] <= (|pending_match_alloc) ? MISS_WAIT : MISS_READY;
+        miss_state_q[miss_free_index] <= MISS_CHECK;
       end
       if (ar_load) begin
         miss_state_q[read_index] <= MISS_READING;
@@ -397,19 +424,9 @@ module mgd_flow_dram
     end
   end
 
-  // Miss addresses, computed the cycle after allocation. A miss can be loaded
-  // into the read address register in that same cycle, so the sum is also
-  // forwarded. Its adder then runs from flops, not from the miss select.
-  logic alloc_q;
-  logic [MISS_W-1:0] alloc_miss_q;
-  logic [FLOW_RECORD_W-1:0] alloc_record_q;
-  logic [DRAM_ADDR_W-1:0] alloc_address;
+  // Miss addresses, computed in the check cycle. A miss is read at the
+  // earliest the cycle after, so the address is always taken from its slot.
   logic [DRAM_ADDR_W-1:0] miss_address_q[SLOTS];
-  logic [DRAM_ADDR_W-1:0] read_address;
-
-  assign alloc_address = record_address(table_base_q, alloc_record_q);
-  assign read_address = (alloc_q && read_index == alloc_miss_q) ? alloc_address
-      : miss_address_q[read_index];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -425,7 +442,7 @@ module mgd_flow_dram
       alloc_record_q <= miss_alloc_record;
     end
     if (alloc_q) begin
-      miss_address_q[alloc_miss_q] <= alloc_address;
+      miss_address_q[alloc_miss_q] <= record_address(table_base_q, alloc_record_q);
     end
   end
 
@@ -433,11 +450,9 @@ module mgd_flow_dram
     if (miss_alloc) begin
       miss_record_q[miss_free_index] <= miss_alloc_record;
       miss_entry_q[miss_free_index]  <= miss_alloc_entry;
-      for (int entry = 0; entry < PENDING; entry++) begin
-        if (pending_match_alloc[entry]) begin
-          miss_wait_entry_q[miss_free_index] <= PENDING_W'(entry);
-        end
-      end
+    end
+    if (alloc_q) begin
+      miss_wait_entry_q[alloc_miss_q] <= check_wait_entry;
     end
   end
 
@@ -461,7 +476,7 @@ module mgd_flow_dram
   always_ff @(posedge clk) begin
     if (ar_load) begin
       ar_id_q <= DRAM_ID_W'(read_index);
-      ar_address_q <= read_address;
+      ar_address_q <= miss_address_q[read_index];
     end
   end
 
