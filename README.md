@@ -176,7 +176,7 @@ model at 150 ns (60 cycles) with reordered responses.
 | Chain step alone at full size (continuation RAM, compare, 16 ranges, select), ASAP7 slow corner, 2.5 ns | no negative slack | +445 ps by the estimate, +597 ps with ideal clocks | `make synth` (`chain_step`) |
 | Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +3 ps (+25 ps with ideal clocks), packet buffer +47 ps, egress +571 ps, flow tracker +50 ps; the flow tracker misses with ideal clocks, -91 ps, from I1's op register into the tag stage's head register | `make synth` |
 | Full top with the flow tracker, ten slices, engine slice kept | no negative slack | not run on this RTL; last run -28 ps by the estimate, -160 ps with ideal clocks | `make synth` (`top`) |
-| `make pnr` top with the flow tracker, two slices | no negative slack | +6 ps by the estimate, -726 ps with ideal clocks (the flow tracker's miss-wait entries from the cache's displaced record; the parser's header walk at -225 ps), on the RTL of commit 2d312af | `make synth` (`top_pnr`) |
+| `make pnr` top with the flow tracker, two slices | no negative slack | +3 ps by the estimate, -329 ps with ideal clocks (the packet buffer writer's `half_fullest_q`, the parser's header walk at -200 ps and the flow tracker's parking links at -170 ps), with the miss check cycle | `make synth` (`top_pnr`) |
 | Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 18 of 18 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net (13 units at full size; release scheduler, packet buffer, chain lane, scan engine and verdict unit at `make pnr` sizes); the verdict unit (+1,045.2 ps setup and +18.1 ps hold at worst) on the RTL of commit 2d312af, the egress on this release's RTL, the rest on the RTL before this release's buffer and slice changes; the chain resolver at `make pnr` sizes did not finish in two layouts on the RTL of commit 2d312af (worst setup -3,776 ps after placement with the macro placer alone; with its continuation RAMs placed together -2,351 ps after placement, -1,182 ps after repair with the clock tree and -665.2 ps routed with no DRC violation or unrouted net, hold met; equivalence and reset checks not run) | `make pnr` |
 | Routed netlists against their RTL | equivalent | 18 of 18 equivalent | `make pnr` |
 | Routed units started from X, control outputs after reset | every control output known | 7 of 7 tested: scan policy, egress, release scheduler, packet buffer, chain lane, scan engine and verdict unit | `make pnr` |
@@ -218,11 +218,14 @@ its limit on a machine of 2 cores.
 - The full top was not synthesized on this RTL. Its last run, before the
   table sweep and the changes of this release, missed by the estimate
   (-28 ps) on the kept slice's data input. A flat run needs about 15 GB and
-  was not made. The `make pnr` top meets by the estimate (+6 ps) and misses
-  with ideal clocks (-726 ps), with all of its 200 worst endpoints in the
-  flow tracker's miss-wait entries, from the cache's displaced record
-  register. Its parser header walk misses with ideal clocks too (-225 ps)
-  (`make synth SYNTH_ONLY=top_pnr`, RTL of commit 2d312af).
+  was not made. The `make pnr` top meets by the estimate (+3 ps) and misses
+  with ideal clocks (-329 ps), worst in the packet buffer writer's
+  `half_fullest_q`, the parser's header walk (-200 ps) and the flow
+  tracker's parking links, from the cache's displaced record register
+  through C0's decision (-170 ps). The miss-wait entries, which led the run
+  of commit 2d312af at -726 ps, are no longer among its 200 worst endpoints
+  since a new miss is checked against the pending write-backs a cycle after
+  its allocation (`make synth SYNTH_ONLY=top_pnr`).
 - Layout (`make pnr`, unit by unit): units with large RAM macros get large
   dies whose clock tree reaches the registers 280 to 860 ps after the clock
   port, so their port delays are counted from the clock at their registers
