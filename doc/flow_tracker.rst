@@ -768,6 +768,19 @@ that arrives while the buffer is past its threshold leaves with
 ``overload_drop`` set, and the flow's next packet after the overload ends
 installs the flow as new.
 
+The rule is applied once, when a lookup reaches C0 from the index. A lookup
+whose record read is already open when the overload begins is never shed. It
+stays parked on its miss and leaves tracked once DRAM answers, with its own
+``scan`` flag and ``overload`` clear, whether the overload has ended by then
+or not, and ``fail_closed`` makes no difference to it. A packet that joins
+the open miss while the overload lasts is a join, not a shed lookup, so it
+leaves the same way behind the first one. The fill may take as long as DRAM
+takes to answer, and the parked packets hold their buffer cells meanwhile.
+For example, with 32 misses open when a DRAM stall begins and the buffer
+then passing its threshold, the lookups queued behind the misses are shed,
+and the 32 parked packets and their joined packets leave tracked after the
+stall.
+
 Aging
 ~~~~~
 
@@ -1555,6 +1568,15 @@ row in I2 and no install writing a row in the same cycle.
        with ``fail_closed``), unscanned packets keep their own fate, no DRAM
        read while overloaded, and the same flows are read back or installed
        after it (DR-28)
+   * - ``flow_stall_shed``
+     - ``fail_closed`` set, DRAM answers held for 12,000 cycles with all 32
+       misses open and half of them joined, eight more evicted flows waiting
+       for a miss entry, then the buffer past its threshold. The waiting
+       lookups and new flows are shed and dropped, hits go on, and further
+       packets join the open misses. Every parked and joined packet leaves
+       tracked once DRAM answers, with the overload still on in the first
+       round and over in the second, and every other packet leaves once
+       with no return slot or miss left held (DR-28)
    * - ``flow_new_flows``
      - 4,096 new flows back to back on an empty index (FT-22, DR-25)
    * - ``flow_miss_rate``

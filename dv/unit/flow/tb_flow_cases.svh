@@ -1823,6 +1823,98 @@ task automatic case_way_race();
   if (way_race_seen < 100) fail("too few allocations met a notice of their way number");
 endtask
 
+// DRAM answers held with every miss open, and the buffer past its threshold
+// with fail_closed set meanwhile. The parked lookups and the packets joined
+// to them leave tracked once DRAM answers, with the overload still on in the
+// first round and over in the second. Every other lookup leaves once.
+task automatic wait_left(int waiting, int limit, string what);
+  longint start;
+  start = tb_cycle;
+  while ((send_queue.size() > 0 || finished < sent - waiting) && tb_cycle - start < limit) begin
+    @(posedge clk);
+  end
+  if (send_queue.size() > 0 || finished < sent - waiting) begin
+    fail($sformatf("%s: %0d of %0d packets left, %0d lookups never left the tracker", what,
+                   finished, sent, sent - waiting - finished));
+  end
+endtask
+
+task automatic case_stall_shed();
+  int evicted[$];
+  int parked[$];
+  int joined;
+  longint misses;
+  longint joins;
+  for (int flow = 0; flow < 2048; flow++) void'(add_next(flow, 10));
+  wait_done();
+  for (int flow = 0; flow < 2048; flow++) begin
+    if (flow_record(flow) >= 0 && !record_cached(flow_record(flow))) evicted.push_back(flow);
+  end
+  if (evicted.size() < 2 * (FLOW_MISSES + 8)) fail("too few flows left the cache");
+  fail_closed <= 1'b1;
+  for (int round = 0; round < 2; round++) begin
+    misses = counts[CNT_FLOW_MISSES];
+    joins = counts[CNT_FLOW_JOINS];
+    dram_model.stall_from = tb_cycle;
+    dram_model.stall_cycles = 12_000;
+
+    // Every miss open, half of them with a packet joined
+    parked.delete();
+    joined = 0;
+    for (int index = 0; index < FLOW_MISSES; index++) begin
+      parked.push_back(evicted.pop_front());
+      void'(add_next(parked[index], 10));
+      if (index % 2 == 0) begin
+        void'(add_next(parked[index], 10));
+        joined++;
+      end
+    end
+    // Lookups that wait in front of the cache for a miss entry, shed once
+    // the overload begins
+    for (int index = 0; index < 8; index++) void'(add_shed(evicted.pop_front(), 1, 1));
+    while ((send_queue.size() > 0 || dut.misses_open != FLOW_MISSES) &&
+           tb_cycle - dram_model.stall_from < 2000) begin
+      @(posedge clk);
+    end
+    if (dut.misses_open != FLOW_MISSES) fail($sformatf("%0d misses open", dut.misses_open));
+    overload_active <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // New flows shed, cached flows hit, and one more packet joins some of
+    // the open misses
+    for (int flow = 6000 + 100 * round; flow < 6016 + 100 * round; flow++) begin
+      void'(add_shed(flow, 1, 1));
+    end
+    void'(add_shed(6050 + 100 * round, 0, 1));
+    for (int flow = 1800; flow < 2048; flow++) begin
+      if (flow_record(flow) >= 0 && record_cached(flow_record(flow))) void'(add_next(flow, 10));
+    end
+    for (int index = 1; index < FLOW_MISSES; index += 4) begin
+      void'(add_next(parked[index], 10));
+      joined++;
+    end
+    wait_left(FLOW_MISSES + joined, 6000, "before DRAM answers");
+    if (tb_cycle >= dram_model.stall_from + dram_model.stall_cycles) begin
+      fail("DRAM answered before the shed lookups had left");
+    end
+    if (round == 1) overload_active <= 1'b0;
+    wait_left(0, 40_000, "after DRAM answers");
+    overload_active <= 1'b0;
+    repeat (20) @(posedge clk);
+    if (counts[CNT_FLOW_MISSES] - misses != FLOW_MISSES ||
+        counts[CNT_FLOW_JOINS] - joins != joined) begin
+      fail($sformatf("round %0d: %0d misses and %0d joins, expected %0d and %0d", round,
+                     counts[CNT_FLOW_MISSES] - misses, counts[CNT_FLOW_JOINS] - joins,
+                     FLOW_MISSES, joined));
+    end
+    check_misses_closed();
+    if (dut.u_returns.used_q != '0) fail("a return slot is held after every packet left");
+  end
+  fail_closed <= 1'b0;
+  check_counter(CNT_FLOW_OVERLOAD_FORWARD, "FLOW_OVERLOAD_FORWARD");
+  check_counter(CNT_FLOW_OVERLOAD_DROP, "FLOW_OVERLOAD_DROP");
+endtask
+
 task automatic run_case(string name);
   desc_percent = 100;
   ready_percent = 100;
@@ -1875,6 +1967,7 @@ task automatic run_case(string name);
     "sweep_reset": case_sweep_reset();
     "miss_rate": case_miss_rate(7000, 8192);
     "overload_candidate": case_overload_candidate();
+    "stall_shed": case_stall_shed();
     "way_race": begin
       ready_percent = 90;
       case_way_race();
