@@ -810,8 +810,10 @@ module tb_top;
         host_released_after_egress = 1;
         $display("host writes let go at cycle %0d, with every frame out", tb_cycle);
       end
+      // A frame that the policy may drop does not keep the run going, so a DRAM stall
+      // must, or the run ends before the tracker gets its reads back
       if (!source.finished() || scoreboard.outstanding() > 0 && !scoreboard.policy_may_drop ||
-          sink.received.size() != last_received)
+          dram_model.stalled() || sink.received.size() != last_received)
         quiet_since = tb_cycle;
       last_received = sink.received.size();
       if (tb_cycle - quiet_since > quiet_limit) break;
@@ -1106,6 +1108,8 @@ module tb_top;
       if (!dram_stall_started) fail("the DRAM stall never started");
       else if (dram_model.stalled_responses == 0)
         fail("no DRAM response waited in the stall, so it tested nothing");
+      if (dram_model.reads_outstanding() != 0)
+        fail($sformatf("the run ended with %0d DRAM reads unanswered", dram_model.reads_outstanding()));
     end
     if (tready_room_check) begin
       $display("ingress ready low with fewer than %0d cells in use: %0d times, longest run %0d cycles",
