@@ -276,7 +276,11 @@ responses.
        tracker's side alone in ``flow_overload`` and the dispatcher's in
        ``dispatch_random``. In the two top-level tests the buffer never
        passes the threshold, because the 8,192-entry queue in front of the
-       tracker absorbs the backlog, so counters 59 and 60 stay 0 there
+       tracker absorbs the backlog, so counters 59 and 60 stay 0 there.
+       ``top_flow_head_shed_open`` and ``top_flow_head_shed_closed`` lower
+       the threshold inside a DRAM stall, so the head sheds, and the
+       lookups parked on open reads leave the tracker after it.
+       ``flow_stall_shed`` checks at the tracker that they leave tracked
    * - DR-29
      - At 148.8 Mpps of new TCP flows that each evict a dirty record, the
        check, the dropped-range read at completion and the write-back would

@@ -337,7 +337,11 @@ generator.
        26 must stay 0, 59 or 60 must account for every frame that left
        unscanned or not at all, and at least 976 lookups must be shed
        (``+shed_min``: 2,048 less 1,024 cached, 32 open misses and 16 past
-       the decision)
+       the decision). The 32 lookups parked on open reads must leave the
+       tracker once the stall ends, so counter 40 must equal the model's
+       lookups. A frame the policy may drop does not keep a run going, so a
+       run with a DRAM stall waits it out, and it fails if it ends with a
+       DRAM read unanswered
 
 The cases of these last four rows are too large to commit, and
 ``dv/tests/gen/gen_rate_cases.py`` writes them at test time. ``make rate`` runs the long versions of

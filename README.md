@@ -165,7 +165,7 @@ model at 150 ns (60 cycles) with reordered responses.
 | Eight flows of sizes drawn uniformly from 64 to 9,216 bytes in turn at line rate, 256 frames, ten slices | no loss | 256 of 256 frames out, as the model (p50 2,204, largest 5,591 cycles) | `make test` (`top_rate_uniform_eight`) |
 | 4,096 flows in DRAM, 8,192 minimum-size frames in random order at 148.8 Mpps, ten slices | no loss | 12,288 of 12,288 frames out, every verdict as the model, largest latency 321 cycles (p99.9 254); the tracker took every packet at the offered 0.372 a cycle with a backlog of 37 at most | `make test` (`top_flow_dram_pass`) |
 | Eight flows of 64-byte frames in turn at 148.8 Mpps, 16,384 frames, ten slices | largest latency 1,200 cycles, no growth | not run on this RTL; before the alert DMA kept 40 records in flight, no frame was lost, the largest latency was 98 cycles over the first and the last 4,096 frames, and 800 of 1,536 alert records were dropped on the alert queue | `make rate` (`top_rate_min_eight_long`) |
-| Lookups shed at the tracker's head, threshold lowered inside a DRAM stall, 2,048 returning flows, two slices | at least 976 | 1,248 (fail-open, counter 59) and 1,248 (fail-closed, counter 60), counters 25 and 26 at 0; with fail-closed 32 lookups never leave the tracker (known failure) | `make test` (`top_flow_head_shed_open`, `top_flow_head_shed_closed`) |
+| Lookups shed at the tracker's head, threshold lowered inside a DRAM stall, 2,048 returning flows, two slices | at least 976 | 1,248 (fail-open, counter 59) and 1,248 (fail-closed, counter 60), counters 25 and 26 at 0, and the 32 lookups parked on open reads leave tracked once the stall ends, so counter 40 is 6,144 in both | `make test` (`top_flow_head_shed_open`, `top_flow_head_shed_closed`) |
 | Scan cycles less `max(1, ceil(L/4))`, over every packet of a run | constant | 43 cycles for every packet | `make test` (`top_*`, `slice_*`, `engine_*`) |
 | One slice, 2,000 one-cell frames of 0 to 18 payload bytes, mixed and continued flows | one packet per scan time | 0.440 packets a cycle, one per scan time (2.27 scan cycles a packet), 32 in flight at most | `make test` (`slice_short_rate`) |
 | One slice, the same mix with two-cell frames, ending in 40 two-cell frames of 11 bytes, or in 60 three- or four-cell frames behind 54 to 242 header bytes, half of them with as many scan cycles as cells | one packet per scan time | no start slot missed: 0.361, 0.332 and 0.314 packets a cycle (2.77, 3.01 and 3.18 scan cycles a packet) | `make test` (`slice_short_rate_two_cells`, `_three_cells`, `_four_cells`) |
@@ -193,14 +193,12 @@ single units, not of the block (see `syn/results.rst`).
 
 ## Release status
 
-This is not release 1.0. Every feature of the requirements is built, but
-fail-closed shedding at the tracker's head can leave 32 packets in the
-tracker for good (`top_flow_head_shed_closed`, cause not traced), a packet
-forwarded unscanned at arrival and then dropped by its flow's drop-flow flag
-is counted twice, and the sign-off is not met: the flow tracker misses the
-clock with ideal clocks (-91 ps), the chain resolver misses in layout
-(-665.2 ps), the full top was not synthesized on this RTL, the engine
-slice, the flow tracker and the whole block are not laid out, the
+This is not release 1.0. Every feature of the requirements is built, but a
+packet forwarded unscanned at arrival and then dropped by its flow's
+drop-flow flag is counted twice, and the sign-off is not met: the flow
+tracker misses the clock with ideal clocks (-91 ps), the chain resolver
+misses in layout (-665.2 ps), the full top was not synthesized on this RTL,
+the engine slice, the flow tracker and the whole block are not laid out, the
 synthesized top has not passed a top-level test, release and dispatch order
 are proved only to a bounded depth, and a CI run would not finish within
 its limit on a machine of 2 cores.
@@ -266,14 +264,6 @@ its limit on a machine of 2 cores.
   bytes at offset 62) starts at one cell a cycle rather than one per scan
   time. This is the specification's limit, and no test runs such frames
   back to back.
-- Fail-closed shedding at the tracker's head loses packets: with the
-  threshold lowered inside a DRAM stall, the 32 lookups whose record reads
-  were open when it fell never leave the tracker, and their frames never
-  reach egress and are counted in no counter, although the DRAM answers
-  them later (`top_flow_head_shed_closed`, known failure; the same case
-  fail-open passes). The cause is not traced. In the top-level tests with
-  slow or stalled DRAM alone the 8,192-entry queue in front of the tracker
-  absorbs the backlog, so the buffer never passes its threshold there.
 - A packet that the overload policy forwards unscanned at arrival and that
   a drop-flow flag then drops is counted both as forwarded (counter 25)
   and as dropped (counter 38), where the flow-tracking specification counts
