@@ -45,7 +45,9 @@ module mgd_flow_tracker_chk
     input logic                           stale_read,
     input logic       [FLOW_RECORD_W-1:0] stale_read_record,
     input logic       [      PENDING-1:0] pending_valid,
-    input logic       [FLOW_RECORD_W-1:0] pending_record   [PENDING]
+    input logic       [FLOW_RECORD_W-1:0] pending_record   [PENDING],
+    input logic                           parked_any,
+    input logic                           misses_any
 );
 
   // Quiet in reset. Checked from the second edge in reset, because a reset
@@ -117,6 +119,11 @@ module mgd_flow_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n) stale_read |-> !stale_read_pending);
   a_stale_fill_untrusted :
   assert property (@(posedge clk) disable iff (!rst_n) fill_valid && fill_stale |-> fill_error);
+
+  // A parked lookup waits on a miss that is still open, so it leaves once
+  // DRAM answers, whatever the overload did meanwhile
+  a_parked_has_miss :
+  assert property (@(posedge clk) disable iff (!rst_n) parked_any |-> misses_any);
 
   // A carry write waits in its holding register until at most the SLICES-th
   // cycle after it and is acknowledged two cycles after it leaves
@@ -199,5 +206,7 @@ bind mgd_flow_tracker mgd_flow_tracker_chk u_flow_tracker_chk (
     .stale_read(u_dram.ar_load),
     .stale_read_record(u_dram.miss_record_q[u_dram.read_index]),
     .pending_valid(u_dram.pending_valid_q),
-    .pending_record(u_dram.pending_record_q)
+    .pending_record(u_dram.pending_record_q),
+    .parked_any(|u_cache.u_park.park_used_q),
+    .misses_any(misses_open != 0)
 );

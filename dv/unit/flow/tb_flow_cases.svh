@@ -1823,10 +1823,7 @@ task automatic case_way_race();
   if (way_race_seen < 100) fail("too few allocations met a notice of their way number");
 endtask
 
-// DRAM answers held with every miss open, and the buffer past its threshold
-// with fail_closed set meanwhile. The parked lookups and the packets joined
-// to them leave tracked once DRAM answers, with the overload still on in the
-// first round and over in the second. Every other lookup leaves once.
+// Every packet released but the waiting ones, within a limit
 task automatic wait_left(int waiting, int limit, string what);
   longint start;
   start = tb_cycle;
@@ -1834,11 +1831,15 @@ task automatic wait_left(int waiting, int limit, string what);
     @(posedge clk);
   end
   if (send_queue.size() > 0 || finished < sent - waiting) begin
-    fail($sformatf("%s: %0d of %0d packets left, %0d lookups never left the tracker", what,
-                   finished, sent, sent - waiting - finished));
+    fail($sformatf("%s: %0d of %0d packets released, %0d more expected", what, finished, sent,
+                   sent - waiting - finished));
   end
 endtask
 
+// DRAM answers held with every miss open, and the buffer past its threshold
+// with fail_closed set meanwhile. The parked lookups and the packets joined
+// to them leave tracked once DRAM answers, with the overload still on in the
+// first round and over in the second. Every other lookup leaves once.
 task automatic case_stall_shed();
   int evicted[$];
   int parked[$];
