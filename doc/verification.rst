@@ -310,7 +310,10 @@ M018 and M026 survive their tests and are proved equivalent, since the
 extra loop pass writes past the end of an array, which is ignored. The
 others are killed. Five rows that once did not build were tried again on
 the lines that now do their jobs, and still do not. They left the table,
-and its header says why. M043 is killed by ``flow_slots_full``, which needs all 64 return slots
+and its header says why. M012 and M037 follow the pulses of unscanned forwards (overload and no
+image) from the scan policy to the release scheduler, which now counts such
+a forward when the packet leaves, and ``release_random`` kills both.
+M043 is killed by ``flow_slots_full``, which needs all 64 return slots
 taken at once, and M051 by ``flow_tcp_cases``. The flow tracker's M061,
 which held a replay behind any lookup going back from C1, is killed by
 ``flow_replay_unrelated``, which counts the index passes of lookups whose
