@@ -189,7 +189,8 @@ module mgd_release_chk
 
   // Packets ready to leave: verdict in and predecessor gone. While one is
   // ready, some packet leaves within RELEASE_WAIT_MAX cycles unless the drop
-  // output is held off.
+  // output is held off or the drop queue is still full from such a hold,
+  // which stops the operation stage until the queue has drained one entry.
   localparam int unsigned RELEASE_WAIT_MAX = 2;
 
   logic [CELL_W:0] order_ready_count_q;
@@ -227,7 +228,8 @@ module mgd_release_chk
     end else begin
       order_ready_count_q <= order_ready_count_q + order_ready_add
           - (CELL_W + 1)'(release_notice_valid);
-      if (order_ready_count_q == '0 || release_notice_valid || (drop_valid && !drop_ready)) begin
+      if (order_ready_count_q == '0 || release_notice_valid || (drop_valid && !drop_ready)
+          || !drop_in_ready) begin
         order_release_wait_q <= '0;
       end else if (order_release_wait_q != '1) begin
         order_release_wait_q <= order_release_wait_q + 1'b1;
