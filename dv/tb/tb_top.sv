@@ -860,8 +860,14 @@ module tb_top;
     if (aged == 0) fail($sformatf("no cache entry aged out before frame %0d", aged_before_frame));
   endtask
 
+  // The last frame still needs the parser and the scan policy after its last beat is
+  // in, so the threshold falls only 1,000 cycles after the source has finished
+  longint shed_input_done = -1;
+
   task automatic shed_when_due();
     if (!shed_after_input || shed_started || !source.finished() || !dram_model.stalled()) return;
+    if (shed_input_done < 0) shed_input_done = tb_cycle;
+    if (tb_cycle - shed_input_done < 1000) return;
     shed_started = 1;
     registers.write(REG_OVERLOAD_THRESHOLD, 0);
     $display("overload threshold 0 at cycle %0d, every frame in, %0d DRAM reads outstanding",
