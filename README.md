@@ -167,7 +167,7 @@ model at 150 ns (60 cycles) with reordered responses.
 | Eight flows of 64-byte frames in turn at 148.8 Mpps, 4,096 frames, ten slices | largest latency 1,200 cycles, no growth | no frame lost, largest latency 152 cycles, p99.9 152 over the first 1,024 frames and 98 over the last 1,024, 384 of 384 alert records written | `make test` (`top_rate_min_eight`) |
 | Eight flows of 9,216-byte frames in turn at line rate, 16 per flow, ten slices | no loss, latency within 2,291 scan cycles plus 1,200, no growth | 128 of 128 frames out, largest latency 2,405 cycles, p99.9 2,405 over the first and the last 32 frames | `make test` (`top_rate_jumbo_eight`) |
 | Eight flows of sizes drawn uniformly from 64 to 9,216 bytes in turn at line rate, 256 frames, ten slices | no loss | 256 of 256 frames out, as the model (p50 2,204, largest 5,591 cycles) | `make test` (`top_rate_uniform_eight`) |
-| 4,096 flows in DRAM, 8,192 minimum-size frames in random order at 148.8 Mpps, ten slices | no loss | 12,288 of 12,288 frames out, every verdict as the model, largest latency 321 cycles (p99.9 254); the tracker took every packet at the offered 0.372 a cycle with a backlog of 37 at most | `make test` (`top_flow_dram_pass`) |
+| 4,096 flows in DRAM, 8,192 minimum-size frames in random order at 148.8 Mpps, ten slices | no loss | 12,288 of 12,288 frames out, every verdict as the model, largest latency 315 cycles (p99.9 258); before the miss check cycle the largest was 321 cycles and the tracker took every packet at the offered 0.372 a cycle with a backlog of 37 at most | `make test` (`top_flow_dram_pass`) |
 | Eight flows of 64-byte frames in turn at 148.8 Mpps, 16,384 frames, ten slices | largest latency 1,200 cycles, no growth | not run on this RTL; before the alert DMA kept 40 records in flight, no frame was lost, the largest latency was 98 cycles over the first and the last 4,096 frames, and 800 of 1,536 alert records were dropped on the alert queue | `make rate` (`top_rate_min_eight_long`) |
 | Lookups shed at the tracker's head, threshold lowered inside a DRAM stall, 2,048 returning flows, two slices | at least 976 | 1,248 (fail-open, counter 59) and 1,248 (fail-closed, counter 60), counters 25 and 26 at 0, and the 32 lookups parked on open reads leave tracked once the stall ends, so counter 40 is 6,144 in both | `make test` (`top_flow_head_shed_open`, `top_flow_head_shed_closed`) |
 | Scan cycles less `max(1, ceil(L/4))`, over every packet of a run | constant | 43 cycles for every packet | `make test` (`top_*`, `slice_*`, `engine_*`) |
@@ -186,11 +186,11 @@ model at 150 ns (60 cycles) with reordered responses.
 | Routed units started from X, control outputs after reset | every control output known | 12 of 12 tested: scan policy, egress (full and `make pnr` sizes), release scheduler, packet buffer, chain lane, scan engine, verdict unit, dispatcher, alert DMA, descriptor queue and carry pacer (the other laid-out units have no such test) | `make pnr` |
 | One top-level test on the synthesized `make pnr` top | passes | not run: the two-state build of the 1,337,684-cell netlist (engine slice kept, combinational cells as assigns) ran out of its 10 GB after 136 s, before any C++ was written | `make pnr` |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
-| Formal proofs | proved | 12 proofs, 4 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; 16 of 17 deliberate faults caught. All 12 and the four four-state runs passed in the formal target of a `.ci/run` of commit fa42f30 (1,048 s; `release_chain` 609 s, `epoch` 856 s), whose test target was stopped unfinished; in the full CI run of commit 9d3fdd4 the two cache proofs did not elaborate (a renamed port) and `release_chain` ran past 600 s | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
-| Line and branch coverage of `rtl/` | 90% | lines 99.5%, branches 99.0% (Verilator coverage points, CI run of 2026-12-21 on commit 9d3fdd4); 36 of 37 cover points hit there, and 37 of 37 once `c_list_near_capacity` was set at what the ready list can hold beside the slices' job queues (the dispatcher tests rerun with coverage and the report taken over that run's data) | `make ci` (`coverage-report`) |
-| Mutants killed | all but at most 2 waived | 56 rows: 51 killed, 3 proved equivalent in the same run (M034, M018, M026), 2 waived as equivalent, none open; M038, M061 and the ten rows that came back (M002, M010, M011, M012, M014, M018, M026, M030, M043, M051) from `make mutants`, the other rows from the CI run of commit 9d3fdd4 | `make mutants`, `make ci` (`test`) |
+| Formal proofs | proved | 12 proofs, 4 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; 16 of 17 deliberate faults caught. All 12 and the four four-state runs passed in the formal target of the `.ci/run` of commit 05929c0 (1,201 s) | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
+| Line and branch coverage of `rtl/` | 90% | lines 99.5%, branches 99.0%, 37 of 37 cover points (Verilator coverage points from 207 passed tests, `.ci/run` of commit 05929c0 on 2026-12-21) | `make ci` (`coverage-report`) |
+| Mutants killed | all but at most 2 waived | 56 rows: 51 killed, 3 proved equivalent by eqy in the same run (M034, M018, M026), 2 waived as equivalent, none open (`.ci/run` of commit 05929c0) | `make ci` (`test`) |
 | Murphi message and pipeline models | no error | no error, 3,249,680 and 533,180 states (models unchanged since) | `make model` |
-| CI run on 8 cores | half an hour; within 120 minutes on 2 cores | 68 min 47 s (4,127 s) from a clean clone of commit 9d3fdd4 on 2026-12-21 (test 4,094 s, formal 947 s, lint 602 s), with other runs on the machine in its last 20 minutes; the 2-core run was not made | `.ci/run` |
+| CI run on 8 cores | half an hour; within 120 minutes on 2 cores | 44 min 48 s (2,688 s) from a clean clone of commit 05929c0 on 2026-12-21 (test 2,675 s, formal 1,201 s, lint 489 s); the 2-core run was not made, and is estimated at about two hours | `.ci/run` |
 
 The synthesis estimate is not sign-off, and the layout figures are those of
 single units, not of the block (see `syn/results.rst`).
@@ -204,8 +204,8 @@ clock with ideal clocks (-91 ps), the chain resolver misses in layout
 tracker, the engine slice's verdict queue and the whole block are not laid
 out, the scan policy's layout at `make pnr` sizes stops at pin placement,
 the synthesized top has not passed a top-level test, release and dispatch order
-are proved only to a bounded depth, and a CI run would not finish within
-its limit on a machine of 2 cores.
+are proved only to a bounded depth, and a CI run on a machine of 2 cores
+is estimated at about CI's limit of 120 minutes (not measured).
 
 ## Known issues
 
@@ -361,17 +361,21 @@ its limit on a machine of 2 cores.
   record is in flight.
 - The drop-flow counter's adder at the top is not hit with two pulses in one
   cycle by any test; the register block's input is (`regs_*`).
-- A CI run took 68 min 47 s on 8 cores from a clean clone (`.ci/run`,
-  commit 9d3fdd4), far over the half-hour aim, and an estimated 250 CPU
-  minutes, so it would not finish within CI's 120 minutes on 2 cores. Since then
-  the ten-slice build compiles the slice once (about 1,050 CPU seconds
-  instead of an estimated 2,300), the long mutants and the M034 proof start
-  first, top-level cases end 2,000 cycles after they settle, and the two
-  random flow cases preload their first image. `make test` has not been run
-  whole since. Scaled by single measured builds and tests, the test target
-  would take about 45 minutes on 8 cores, and the whole run about 230 CPU
-  minutes, which is still about 120 minutes on 2 cores. The engine mutants M019 and M022 still
-  compile nearly the whole engine testbench each (about 500 CPU seconds),
-  because a changed module header reaches every file through the
-  precompiled header. Mutant M018 (647 s on the engine build) and the
-  eqy proof of M026 (799 s) were added after that run.
+- CI is over its half-hour aim on 8 cores, and its time on a machine of 2
+  cores was not measured. `.ci/run` from a clean clone of commit 05929c0
+  took 44 min 48 s on 8 cores on 2026-12-21 (test 2,675 s, formal 1,201 s
+  beside it, lint 489 s), down from 68 min 47 s on commit 9d3fdd4. The
+  ten-slice build now compiles one slice module for all ten instances
+  (1,051 s against 1,727 s), the longest chains of work start first, and
+  a top-level case ends 2,000 cycles after its traffic has settled. Summed
+  over the test target, jobs took 18,797 s in the run before, on the same
+  RTL (builds 6,104 s, mutants 5,434 s, top-level tests 5,980 s, each under
+  the load of the others), so a 2-core run is estimated at about two hours,
+  at CI's 120-minute limit. What takes the time: the eqy proofs of M034
+  (1,223 s), M026 (733 s) and M018 (608 s with its build), the engine
+  mutants M019 and M022 (882 s and 828 s), whose builds recompile nearly
+  the whole engine testbench because a changed module header reaches every
+  file through the precompiled header, and the builds of the two top-level
+  testbenches (about 1,000 s each). A hierarchical build of the slice was
+  tried and does not build, because the slice checker's bind reaches into
+  the slice's stand-in.
