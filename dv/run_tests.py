@@ -156,6 +156,17 @@ def build_name(filelist, top, args):
     return name + "-coverage" if measured(filelist, args) else name
 
 
+def kill(process):
+    """Kill a child that this runner reaps itself with os.wait4. Popen.kill
+    polls first and would reap a child that has just exited, and the wait4
+    after it would then find no child. The pid stays ours until wait4 reaps
+    it, so signalling it directly is safe."""
+    try:
+        os.kill(process.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
 def run_command(command, log, timeout=None, cpu_limit=None, stop=None, **options):
     """Exit code of a command, or None after a time-out, the CPU seconds of the
     command and every process it waited for, and the output line that stopped
@@ -182,11 +193,11 @@ def run_command(command, log, timeout=None, cpu_limit=None, stop=None, **options
                 *lines, pending = pending.split("\n")
                 stopped = next((line.strip() for line in lines if stop.match(line)), None)
                 if stopped:
-                    process.kill()
+                    kill(process)
                     pid, status, usage = os.wait4(process.pid, 0)
                     break
             if deadline is not None and time.monotonic() > deadline:
-                process.kill()
+                kill(process)
                 pid, status, usage = os.wait4(process.pid, 0)
                 timed_out = True
                 break
