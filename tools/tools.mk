@@ -127,7 +127,11 @@ PNR_GATE_TESTS ?= \
   dispatcher_pnr,tb_gate_dispatcher,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/dispatch/mgd_dispatch_pkg.sv,dv/gate/tb_gate_dispatcher.sv \
   alert_dma_pnr,tb_gate_alert_dma,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_alert_dma.sv \
   dispatch_policy_pnr,tb_gate_dispatch_policy,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/dispatch/mgd_dispatch_pkg.sv,dv/gate/tb_gate_dispatch_policy.sv \
-  egress_pnr,tb_gate_egress,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_egress.sv
+  egress_pnr,tb_gate_egress,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_egress.sv \
+  regs_pnr,tb_gate_regs,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_regs.sv \
+  table_manager_pnr,tb_gate_table_manager,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_table_manager.sv \
+  parser_pnr,tb_gate_parser,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_parser.sv \
+  completion_pnr,tb_gate_completion,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_completion.sv
 
 # One top-level test on the synthesized netlist of the make pnr top, as
 # two-state code in Verilator: synth run,file list,testbench top,plusargs.
