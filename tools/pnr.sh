@@ -151,7 +151,7 @@ synth_cells=$(sed -n 's/.*FLOW-040\] \([0-9,]*\) cells.*/\1/p' "$out/synth.log")
 flow_args=(
   -f "$flow_home/Makefile" DESIGN_CONFIG="$root/pnr/config.mk" WORK_HOME="$out/flow"
   FLOW_HOME="$flow_home" OPENROAD_EXE="$laypnr" NUM_CORES="$cores"
-  PNR_BLOCK="$top" PNR_NETLIST="$out/eq/netlist.v" PNR_UTILIZATION="$utilization"
+  PNR_BLOCK="$top" PNR_RUN="$name" PNR_NETLIST="$out/eq/netlist.v" PNR_UTILIZATION="$utilization"
   PNR_MACRO_LEFS="$macro_lefs" PNR_MACRO_LIBS="$macro_libs" PNR_SDC="$constraints"
 )
 layout_start=$(date +%s)

@@ -74,7 +74,8 @@ synth:
 # routed netlist against the RTL. Each run is name,top,file lists
 # [,-G,PARAM=VALUE][,-D,MACRO][,-U,CORE_UTILIZATION][,-S,OVERLAY]; the units
 # with more port bits than a die at the default 40 % can place run at a lower
-# utilization, -D,MGD_CFG_PNR builds a unit at the make pnr sizes, and the
+# utilization or take the die of pnr/RUN.mk, where a run has such a file,
+# -D,MGD_CFG_PNR builds a unit at the make pnr sizes, and the
 # units whose RAM macros give them a long clock tree read syn/mgd_tree.sdc
 # after the constraints. Runs go one after another, since a large layout
 # takes several GB. The table goes to build/pnr/summary.txt. PNR_ONLY names
@@ -105,11 +106,13 @@ PNR_RUNS ?= \
   dispatcher_pnr,mgd_dispatcher,rtl/dispatch/dispatch.f,-D,MGD_CFG_PNR \
   table_manager_pnr,mgd_table_manager,rtl/table/table.f,-D,MGD_CFG_PNR,-U,12 \
   alert_dma_pnr,mgd_alert_dma,rtl/alert/alert.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
-  dispatch_policy_pnr,mgd_dispatch_policy,rtl/dispatch/dispatch.f,-D,MGD_CFG_PNR,-U,12 \
+  dispatch_policy_pnr,mgd_dispatch_policy,rtl/dispatch/dispatch.f,-D,MGD_CFG_PNR \
   completion_pnr,mgd_completion,rtl/release/release.f,-D,MGD_CFG_PNR,-U,1.4 \
   egress_pnr,mgd_egress,rtl/release/release.f,-D,MGD_CFG_PNR \
   regs_pnr,mgd_regs,rtl/regs/regs.f,-D,MGD_CFG_PNR \
-  parser_pnr,mgd_parser,rtl/parser/parser.f,-D,MGD_CFG_PNR
+  parser_pnr,mgd_parser,rtl/parser/parser.f,-D,MGD_CFG_PNR \
+  reset_sync,mgd_reset_sync,rtl/common/common.f \
+  verdict_queue_pnr,mgd_engine_queue,rtl/engine/engine.f,-G,DEPTH=32,-G,WIDTH=502
 
 # Routed netlists run from unknown register state through reset, with the
 # PDK's cell models. Each test is run,testbench top,files.
@@ -127,7 +130,9 @@ PNR_GATE_TESTS ?= \
   dispatcher_pnr,tb_gate_dispatcher,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/dispatch/mgd_dispatch_pkg.sv,dv/gate/tb_gate_dispatcher.sv \
   alert_dma_pnr,tb_gate_alert_dma,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_alert_dma.sv \
   dispatch_policy_pnr,tb_gate_dispatch_policy,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/dispatch/mgd_dispatch_pkg.sv,dv/gate/tb_gate_dispatch_policy.sv \
-  egress_pnr,tb_gate_egress,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_egress.sv
+  egress_pnr,tb_gate_egress,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_egress.sv \
+  reset_sync,tb_gate_reset_sync,dv/gate/tb_gate_reset_sync.sv \
+  verdict_queue_pnr,tb_gate_verdict_queue,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_verdict_queue.sv
 
 # One top-level test on the synthesized netlist of the make pnr top, as
 # two-state code in Verilator: synth run,file list,testbench top,plusargs.
