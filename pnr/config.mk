@@ -35,3 +35,7 @@ export CORE_UTILIZATION = $(or $(PNR_UTILIZATION),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = $(or $(PNR_DENSITY),0.60)
+
+# A run whose pins or size the utilization cannot serve sets its own die in
+# pnr/RUN.mk, read last
+-include $(PNR_ROOT)/pnr/$(PNR_RUN).mk
