@@ -9,8 +9,8 @@ module tb_gate_reset_sync;
   logic clk;
   logic rst_n;
   logic sync_rst_n;
-  int errors;
-  int released_cycles;
+  int   errors;
+  int   released_cycles;
 
   mgd_reset_sync dut (
       .clk       (clk),
