@@ -2,10 +2,10 @@
 # One synthesis run against the ASAP7 slow corner, results in build/synth/NAME
 #
 # usage: synth.sh NAME TOP LIST [LIST ..] [-G PARAM=VALUE ..] [-D MACRO ..] [-T REGISTERS]
-#        [-W REGISTERS ..] [-K MODULE ..] [-P PERIOD_PS]
+#        [-W REGISTERS ..] [-F REGISTERS ..] [-K MODULE ..] [-P PERIOD_PS]
 set -euo pipefail
 
-usage="usage: synth.sh NAME TOP LIST [LIST ..] [-G PARAM=VALUE ..] [-D MACRO ..] [-T REGISTERS] [-W REGISTERS ..] [-K MODULE ..] [-P PERIOD_PS]"
+usage="usage: synth.sh NAME TOP LIST [LIST ..] [-G PARAM=VALUE ..] [-D MACRO ..] [-T REGISTERS] [-W REGISTERS ..] [-F REGISTERS ..] [-K MODULE ..] [-P PERIOD_PS]"
 name=${1:?$usage}
 top=${2:?$usage}
 shift 2
@@ -23,6 +23,7 @@ params=()
 defines=()
 kept=()
 watched=()
+starts=()
 period=
 focus=
 while [ $# -gt 0 ]; do
@@ -32,6 +33,7 @@ while [ $# -gt 0 ]; do
     -T) focus=$2; shift 2 ;;
     -K) kept+=("$2"); shift 2 ;;
     -W) watched+=("$2"); shift 2 ;;
+    -F) starts+=("$2"); shift 2 ;;
     -P) period=$2; shift 2 ;;
     *) lists+=("$1"); shift ;;
   esac
@@ -285,6 +287,7 @@ done
   printf 'set focus {%s}\n' "$focus"
   printf 'set kept {%s}\n' "${kept[*]}"
   printf 'set watched {%s}\n' "${watched[*]}"
+  printf 'set starts {%s}\n' "${starts[*]}"
   printf 'set period {%s}\n' "$period"
   cat <<'EOF'
 foreach lib $libs {
@@ -339,6 +342,11 @@ if {$focus ne ""} {
 set index 0
 foreach pattern $watched {
   report_checks -path_count 5 -to $pattern > $out/watch_$index.txt
+  incr index
+}
+set index 0
+foreach pattern $starts {
+  report_checks -path_count 5 -from $pattern > $out/from_$index.txt
   incr index
 }
 write_netlist $out/netlist.v

@@ -22,8 +22,10 @@ sim-poppy:
 # unit at the make pnr sizes. The table of results, with the bits
 # held in RAM macros, goes to build/synth/summary.txt. SYNTH_ONLY names the
 # runs to make, as in `make synth SYNTH_ONLY="parser top_pnr"`. -K keeps a
-# module whole, built once for all its instances, -W reports the paths into
-# more registers, and -P builds for a shorter period than the constraints.
+# module whole, built once for all its instances, -W and -F report the paths
+# into and out of more registers, and -P builds for a shorter period than the
+# constraints. The slice_border run times the engine slice between registers
+# that stand for its neighbours in the top.
 # The full top keeps the engine slice, because flat it needs more memory than
 # the machine can spare.
 SYNTH_RUNS ?= \
@@ -46,6 +48,7 @@ SYNTH_RUNS ?= \
   chain_resolver,mgd_chain_resolver,rtl/engine/engine.f,-T,*u_step.state_q* \
   scan_engine,mgd_scan_engine,rtl/engine/engine.f \
   engine_slice,mgd_engine_slice,rtl/verdict/verdict.f,rtl/engine/engine.f,-T,*u_step.state_q* \
+  slice_border,mgd_slice_border,syn/slice_border.f,-T,*u_step.state_q*,-F,border_slice_*,-W,slice_border_* \
   flow_tracker,mgd_flow_tracker,rtl/flow/flow.f \
   flow_tracker_pnr,mgd_flow_tracker,rtl/flow/flow.f,-D,MGD_CFG_PNR \
   top_pnr,mgd_top,rtl/mgd_top_pnr.f,-T,*u_step.state_q*,-W,*u_parser.walk_state* \
