@@ -179,8 +179,9 @@ model at 150 ns (60 cycles) with reordered responses.
 | Flow index placement, 1,000,000 live flows, five seeds | no displacement | no stash use, no displacement, fullest row 6 of 8 | `make test` (`test_placement.py`) |
 | Chain step alone at full size (continuation RAM, compare, 16 ranges, select), ASAP7 slow corner, 2.5 ns | no negative slack | +445 ps by the estimate, +597 ps with ideal clocks | `make synth` (`chain_step`) |
 | Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +3 ps (+25 ps with ideal clocks), packet buffer +47 ps, egress +571 ps, flow tracker +50 ps; the flow tracker misses with ideal clocks, -91 ps, from I1's op register into the tag stage's head register | `make synth` |
-| Full top with the flow tracker, ten slices, engine slice kept | no negative slack | not run on this RTL; last run -28 ps by the estimate, -160 ps with ideal clocks | `make synth` (`top`) |
-| `make pnr` top with the flow tracker, two slices | no negative slack | +3 ps by the estimate, -329 ps with ideal clocks (the packet buffer writer's `half_fullest_q`, the parser's header walk at -200 ps and the flow tracker's parking links at -170 ps), with the miss check cycle | `make synth` (`top_pnr`) |
+| Full top with the flow tracker, ten slices, engine slice kept | no negative slack | -33 ps by the estimate, at the kept slice's border (the table manager's `active_epoch` into the slices' input, timed in two halves); -266 ps with ideal clocks (the parser's header walk, then the sum of the slices' unrecorded events at -227 ps, the buffer writer's `half_fullest_q` at -202 ps and the job bus into every slice's feeder at -180 ps); RTL of commit d1e4b50 | `make synth` (`top`) |
+| Engine slice at full size between its neighbours' registers, border paths timed whole | no negative slack | every border path meets: +5 ps by the estimate for the whole run (its latest path inside the slice), and with ideal clocks +357 ps from the input registers and +900 ps into the output registers; one slice, so the ten-slice fan-out of the shared buses is not in it; RTL of commit d1e4b50 | `make synth` (`slice_border`) |
+| `make pnr` top with the flow tracker, two slices | no negative slack | +2 ps by the estimate, -297 ps with ideal clocks (the flow tracker's C1 entry register into the lookup array's write data, the parser's header walk at -269 ps), RTL of commit d1e4b50; with the engine slice kept (`top_pnr_kept`) -14 ps and -520 ps, in the tracker's parking links | `make synth` (`top_pnr`, `top_pnr_kept`) |
 | Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 27 of 27 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net: 13 units at full size, and 14 at `make pnr` sizes, the release scheduler (RTL of commit 7655d63), the verdict unit (RTL of commit 2d312af) and, on the RTL of commit ee0912c, the packet buffer, scan engine, chain lane, dispatcher, table manager, alert DMA, completion, egress, register block, parser, the flow tracker's descriptor queue and the carry pacer (+231.3 ps setup and +7.1 ps hold at worst); the scan policy at `make pnr` sizes stopped at pin placement in both its runs (1,034 pins, a die perimeter of 95.19 um at 12 % utilization where 99.26 um is needed); the chain resolver at `make pnr` sizes did not finish in two layouts on the RTL of commit 2d312af (worst setup -3,776 ps after placement with the macro placer alone; with its continuation RAMs placed together -2,351 ps after placement, -1,182 ps after repair with the clock tree and -665.2 ps routed with no DRC violation or unrouted net, hold met; equivalence and reset checks not run); the flow tracker is not laid out | `make pnr` |
 | Routed netlists against their RTL | equivalent | 27 of 27 equivalent | `make pnr` |
 | Routed units started from X, control outputs after reset | every control output known | 12 of 12 tested: scan policy, egress (full and `make pnr` sizes), release scheduler, packet buffer, chain lane, scan engine, verdict unit, dispatcher, alert DMA, descriptor queue and carry pacer (the other laid-out units have no such test) | `make pnr` |
@@ -200,7 +201,8 @@ single units, not of the block (see `syn/results.rst`).
 This is not release 1.0. Every feature of the requirements is built, but
 the sign-off is not met: the flow tracker misses the
 clock with ideal clocks (-91 ps), the chain resolver misses in layout
-(-665.2 ps), the full top was not synthesized on this RTL, the flow
+(-665.2 ps), the full top misses by the estimate (-33 ps, at the kept
+slice's border) and with ideal clocks (-266 ps), the flow
 tracker, the engine slice's verdict queue and the whole block are not laid
 out, the scan policy's layout at `make pnr` sizes stops at pin placement,
 the synthesized top has not passed a top-level test, release and dispatch order
@@ -217,17 +219,29 @@ is estimated at about CI's limit of 120 minutes (not measured).
   Two runs on the cache changes alone missed by 75 and 294 ps on other
   paths, so the clock target is listed with its best figure. The next step
   is to take the set for the tag stage from a register a stage earlier.
-- The full top was not synthesized on this RTL. Its last run, before the
-  table sweep and the changes of this release, missed by the estimate
-  (-28 ps) on the kept slice's data input. A flat run needs about 15 GB and
-  was not made. The `make pnr` top meets by the estimate (+3 ps) and misses
-  with ideal clocks (-329 ps), worst in the packet buffer writer's
-  `half_fullest_q`, the parser's header walk (-200 ps) and the flow
-  tracker's parking links, from the cache's displaced record register
-  through C0's decision (-170 ps). The miss-wait entries, which led the run
-  of commit 2d312af at -726 ps, are no longer among its 200 worst endpoints
-  since a new miss is checked against the pending write-backs a cycle after
-  its allocation (`make synth SYNTH_ONLY=top_pnr`).
+- The full top, with the engine slice kept, misses 2.5 ns by the estimate
+  (-33 ps) and with ideal clocks (-266 ps) on the RTL of commit d1e4b50
+  (`make synth SYNTH_ONLY=top`). The estimate's miss is at the kept slice's
+  border. The table manager's `active_epoch` register drives all ten slices
+  and reaches their inputs 33 ps after the share of the clock that the
+  slice's budget leaves. Timed whole in the `slice_border` run, with one
+  slice between its neighbours' registers, every border path meets, but
+  that run carries one slice's load on the shared buses rather than ten.
+  With ideal clocks the worst endpoints are the parser's header walk
+  (-266 ps), the top's sum of the slices' unrecorded events (-227 ps), the
+  packet buffer writer's `half_fullest_q` (-202 ps) and the job bus from
+  the dispatcher's job queue into every slice's feeder sequence adder
+  (-180 ps, a select net of 100 loads that layout buffers). A flat run
+  needs about 15 GB and was not made. The `make pnr` top meets by the estimate (+2 ps) and misses
+  with ideal clocks (-297 ps), worst from the flow tracker's C1 entry
+  register into the lookup array's write data, `l_last_tcp_q` (-283 ps)
+  and the output queue (-197 ps), and in the parser's header walk
+  (-269 ps). The same top with the slice kept misses by 14 ps by the
+  estimate and by 520 ps with ideal clocks, in the tracker's parking links
+  from the cache's displaced record register. The miss-wait entries, which
+  led the run of commit 2d312af at -726 ps, are not among the 200 worst
+  endpoints of either (`make synth SYNTH_ONLY="top_pnr top_pnr_kept"`, RTL
+  of commit d1e4b50).
 - Layout (`make pnr`, unit by unit): units with large RAM macros get large
   dies whose clock tree reaches the registers 280 to 860 ps after the clock
   port, so their port delays are counted from the clock at their registers
