@@ -231,10 +231,11 @@ is estimated at about CI's limit of 120 minutes (not measured).
   (-266 ps), the top's sum of the slices' unrecorded events (-227 ps), the
   packet buffer writer's `half_fullest_q` (-202 ps) and the job bus from
   the dispatcher's job queue into every slice's feeder sequence adder
-  (-180 ps, a select net of 100 loads that layout buffers). A flat run
-  needs about 15 GB and was not made. The `make pnr` top meets by the estimate (+2 ps) and misses
-  with ideal clocks (-297 ps), worst from the flow tracker's C1 entry
-  register into the lookup array's write data, `l_last_tcp_q` (-283 ps)
+  (-180 ps, a select net of 100 loads that layout is expected to buffer). A flat run
+  needs about 15 GB and was not made. The `make pnr` top meets by the
+  estimate (+2 ps) and misses with ideal clocks (-297 ps), worst from the
+  flow tracker's C1 entry register into the lookup array's write data,
+  `l_last_tcp_q` (-283 ps)
   and the output queue (-197 ps), and in the parser's header walk
   (-269 ps). The same top with the slice kept misses by 14 ps by the
   estimate and by 520 ps with ideal clocks, in the tracker's parking links
@@ -294,7 +295,7 @@ is estimated at about CI's limit of 120 minutes (not measured).
 - In four-state simulation of the RTL from x (top-level testbench with its
   checkers, table preloaded), the flow tracker's tag-row RAMs are read at
   unknown addresses on every cycle from the first cycles on, and C1's
-  last-seen array and the release scheduler's RAMs a few times, so their
+  `u_last_array` and the release scheduler's RAMs a few times, so their
   RAM checkers fail. The tests start from random two-state values, where
   this does not show. It was seen in one run stopped after two minutes and
   is not in the suite.
