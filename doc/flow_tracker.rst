@@ -640,6 +640,19 @@ same cycle. The tag stage works as follows:
    keeps the last row read, so an op that waits behind the head keeps its
    row when the read port moves on.
 
+The head register takes the set of a new head only from I2's second slot,
+which is a register. When the head leaves while that slot is empty, or I2
+is empty, the head register keeps the set it holds. The op that I1 hands on
+in that cycle has its record chosen late in the cycle, after the candidate
+search, so its set drives the read address of the tag rows but never the
+load of the head register. Such an op starts C0 at once when it shares the
+set of the op before it, as the packets of one flow do, and otherwise one
+cycle later, from the row it read while in I1. Before this rule the same op
+also started at once when its set was in the register behind the head or in
+the row read in the cycle before, and those are the only cases that now
+take one cycle more. The rate is unchanged, since I1 still hands on one op
+a cycle and C0 takes one.
+
 Every register takes the updates that the flops and rows take at the same
 edge (C1's late write, fills, drained misses, the aging sweep, release
 notices and side-path flag writes), so it is exact in every cycle. C0's

@@ -32,8 +32,11 @@ module mgd_flow_index
     // Record of a new flow that the cache stage did not install
     input  logic                              give_back,
     input  logic          [FLOW_RECORD_W-1:0] give_back_record,
-    // Set of the op that follows the head, for the cache's tag stage
+    // Set of the op that follows the head, for the cache's tag stage, and
+    // the same set from I2's second slot alone
     output logic          [   FLOW_SET_W-1:0] next_set,
+    output logic                              queued_valid,
+    output logic          [   FLOW_SET_W-1:0] queued_set,
     input  logic          [              3:0] displace_slot,
     // Index write from the cache stage, in the cycle it takes an op
     input  index_write_t                      write,
@@ -726,19 +729,25 @@ module mgd_flow_index
 
   // The set whose tag row the cache reads ahead for the op behind the head.
   // A displacement reads the set of the entry at the cache's rotating
-  // position.
-  logic next_displace;
-  index_row_t next_rows[2];
+  // position. The set of an op in I2's second slot is also given on its own,
+  // from registers, for the tag stage's head register.
+  logic queued_displace;
+  logic i1_displace;
+  index_row_t queued_row;
+  index_row_t i1_row;
+  logic [FLOW_SET_W-1:0] i1_set;
 
-  assign next_displace = i2_valid_q[1] ?
-      !i2_result_q[1].found && i2_result_q[1].place == PLACE_DISPLACE :
-      !i1_out_result.found && i1_out_result.place == PLACE_DISPLACE;
-  assign next_rows[0] = i2_valid_q[1] ? i2_result_q[1].left : i1_out_result.left;
-  assign next_rows[1] = i2_valid_q[1] ? i2_result_q[1].right : i1_out_result.right;
-  assign next_set = next_displace ?
-      next_rows[displace_slot[3]][displace_slot[2:0]].record[FLOW_SET_W-1:0] :
-      (i2_valid_q[1] ? i2_result_q[1].record[FLOW_SET_W-1:0] :
-       i1_out_result.record[FLOW_SET_W-1:0]);
+  assign queued_displace = !i2_result_q[1].found && i2_result_q[1].place == PLACE_DISPLACE;
+  assign queued_row = displace_slot[3] ? i2_result_q[1].right : i2_result_q[1].left;
+  assign queued_valid = i2_valid_q[1];
+  assign queued_set = queued_displace ? queued_row[displace_slot[2:0]].record[FLOW_SET_W-1:0] :
+      i2_result_q[1].record[FLOW_SET_W-1:0];
+
+  assign i1_displace = !i1_out_result.found && i1_out_result.place == PLACE_DISPLACE;
+  assign i1_row = displace_slot[3] ? i1_out_result.right : i1_out_result.left;
+  assign i1_set = i1_displace ? i1_row[displace_slot[2:0]].record[FLOW_SET_W-1:0] :
+      i1_out_result.record[FLOW_SET_W-1:0];
+  assign next_set = i2_valid_q[1] ? queued_set : i1_set;
 
   assign out_valid = i2_valid_q[0];
   assign out_op = i2_op_q[0];

@@ -17,6 +17,8 @@ module mgd_flow_tags
     input  logic                                           head_needs_row,
     input  logic      [   FLOW_SET_W-1:0]                  stay_set,
     input  logic      [   FLOW_SET_W-1:0]                  in_next_set,
+    input  logic                                           in_queued_valid,
+    input  logic      [   FLOW_SET_W-1:0]                  in_queued_set,
     input  logic                                           in_take,
     output logic                                           tag_valid_q,
     output logic      [   FLOW_SET_W-1:0]                  tag_set_q,
@@ -350,16 +352,22 @@ module mgd_flow_tags
   end
 
   // Candidates for the head register: the head's own set if it stays, and
-  // the set of the op behind, which becomes the head's when the head is taken
+  // the set of the op in I2's second slot, which becomes the head's when the
+  // head is taken. With no op in that slot the register keeps its set. The
+  // op that I1 hands on is picked too late in the cycle to steer the copy, so
+  // it finds its row in the read register a cycle later, or at once in the
+  // kept register when it shares the set of the op before it.
   logic [FLOW_SET_W-1:0] copy_set[2];
   set_ways_t head_kept;
   set_ways_t behind_kept;
   set_ways_t read_kept;
   set_ways_t copy_ways[2];
   logic [1:0] copy_ready;
+  logic head_keep;
 
-  assign copy_set[0] = in_valid ? stay_set : in_next_set;
-  assign copy_set[1] = in_next_set;
+  assign copy_set[0] = stay_set;
+  assign copy_set[1] = in_queued_set;
+  assign head_keep   = !in_valid || (in_take && !in_queued_valid);
   assign head_kept   = ways_updated(tag_set_q, head_q, updates);
   assign behind_kept = ways_updated(behind_set_q, behind_q, updates);
   assign read_kept   = ways_updated(tag_read_set_q[READ_TAG_STAGE], read_ways, updates);
@@ -387,7 +395,9 @@ module mgd_flow_tags
     end else begin
       read_valid_q <= !clear_active_q;
       read_for_head_q <= head_reread;
-      tag_valid_q <= copy_ready[in_take];
+      if (!head_keep) begin
+        tag_valid_q <= copy_ready[in_take];
+      end
       if (read_valid_q && !read_for_head_q) begin
         behind_valid_q <= 1'b1;
       end
@@ -395,8 +405,12 @@ module mgd_flow_tags
   end
 
   always_ff @(posedge clk) begin
-    tag_set_q <= copy_set[in_take];
-    head_q <= copy_ways[in_take];
+    if (head_keep) begin
+      head_q <= head_kept;
+    end else begin
+      tag_set_q <= copy_set[in_take];
+      head_q <= copy_ways[in_take];
+    end
     if (read_valid_q && !read_for_head_q) begin
       behind_set_q <= tag_read_set_q[READ_TAG_STAGE];
       behind_q <= read_kept;

@@ -238,6 +238,8 @@ module mgd_flow_tracker
   // Index
   index_result_t index_out_result;
   logic [FLOW_SET_W-1:0] index_next_set;
+  logic index_queued_valid;
+  logic [FLOW_SET_W-1:0] index_queued_set;
   logic [3:0] displace_slot;
   logic index_take;
   index_write_t index_write;
@@ -283,6 +285,8 @@ module mgd_flow_tracker
       .give_back       (pool_give_back),
       .give_back_record(pool_give_back_record),
       .next_set        (index_next_set),
+      .queued_valid    (index_queued_valid),
+      .queued_set      (index_queued_set),
       .displace_slot   (displace_slot),
       .write           (index_write),
       .stash_used      (stash_used),
@@ -459,6 +463,8 @@ module mgd_flow_tracker
       .in_op                 (index_out_op),
       .in_result             (index_out_result),
       .in_next_set           (index_next_set),
+      .in_queued_valid       (index_queued_valid),
+      .in_queued_set         (index_queued_set),
       .in_take               (index_take),
       .index_write           (index_write),
       .displace_slot         (displace_slot),
