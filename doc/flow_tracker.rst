@@ -729,6 +729,18 @@ the list is empty and no replay is on its way. A packet of the flow that
 comes later therefore hits after every replay. The parking RAM has one read
 port, which a replay takes ahead of a fill.
 
+C0 writes a parked packet into the RAM in its own cycle, but the list
+pointers (the list's head or the old tail's link, and the new tail) are
+written in the next cycle, from a register of the miss and the slot,
+because C0's decision arrives too late in the cycle for them (see
+`Synthesis`_). The slot counts as taken from C0's cycle on, and a miss
+with a link still to be written is not closed. A packet that joins a
+filled miss whose list has just run empty therefore replays one cycle
+later than before, and nothing else changes. A fill never comes for a miss
+in the cycle after the miss was opened, because the read leaves at least a
+cycle after its check state, and the tracker's checker asserts that every
+fill finds its list linked.
+
 Write-backs
 ~~~~~~~~~~~
 

@@ -47,6 +47,7 @@ module mgd_flow_tracker_chk
     input logic       [      PENDING-1:0] pending_valid,
     input logic       [FLOW_RECORD_W-1:0] pending_record   [PENDING],
     input logic                           parked_any,
+    input logic                           fill_list_linked,
     input logic                           misses_any
 );
 
@@ -124,6 +125,11 @@ module mgd_flow_tracker_chk
   // DRAM answers, whatever the overload did meanwhile
   a_parked_has_miss :
   assert property (@(posedge clk) disable iff (!rst_n) parked_any |-> misses_any);
+
+  // The parking links of a lookup are written a cycle after C0, and a fill
+  // never comes that soon after its miss opened
+  a_fill_list_linked :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_list_linked);
 
   // A carry write waits in its holding register until at most the SLICES-th
   // cycle after it and is acknowledged two cycles after it leaves
@@ -207,6 +213,8 @@ bind mgd_flow_tracker mgd_flow_tracker_chk u_flow_tracker_chk (
     .stale_read_record(u_dram.miss_record_q[u_dram.read_index]),
     .pending_valid(u_dram.pending_valid_q),
     .pending_record(u_dram.pending_record_q),
-    .parked_any(|u_cache.u_park.park_used_q),
+    .parked_any(|u_cache.u_park.park_used_q || u_cache.u_park.link_valid_q),
+    .fill_list_linked(!u_cache.u_park.fill_fetch ||
+        u_cache.u_park.list_busy_q[u_cache.u_park.dram_fill_miss]),
     .misses_any(misses_open != 0)
 );

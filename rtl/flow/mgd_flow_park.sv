@@ -72,11 +72,33 @@ module mgd_flow_park
   logic list_pop;
   logic [MISS_W-1:0] pop_miss;
 
+  // Links of a lookup are made a cycle after C0 parks it, from registers,
+  // because C0's decision comes too late in the cycle for the list pointers.
+  // Its slot counts as taken from the cycle it is written.
+  logic link_valid_q;
+  logic [MISS_W-1:0] link_miss_q;
+  logic [PARK_W-1:0] link_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_valid_q <= 1'b0;
+    end else begin
+      link_valid_q <= park_append;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (park_append) begin
+      link_miss_q <= park_append_miss;
+      link_slot_q <= park_free_slot;
+    end
+  end
+
   always_comb begin
     park_free = 1'b0;
     park_free_slot = '0;
     for (int slot = PARK_SLOTS - 1; slot >= 0; slot--) begin
-      if (!park_used_q[slot]) begin
+      if (!park_used_q[slot] && !(link_valid_q && link_slot_q == PARK_W'(slot))) begin
         park_free = 1'b1;
         park_free_slot = PARK_W'(slot);
       end
@@ -169,7 +191,8 @@ module mgd_flow_park
   assign fill_record = fill_record_q[fill_head_q];
   assign fill_first  = fill_first_q[fill_head_q];
   assign drain_done = (drain_count_q != 0) && !list_busy_q[drain_miss] &&
-      (replay_out_q == 0) && !(park_append && park_append_miss == drain_miss);
+      (replay_out_q == 0) && !(park_append && park_append_miss == drain_miss) &&
+      !(link_valid_q && link_miss_q == drain_miss);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -205,15 +228,15 @@ module mgd_flow_park
       if (list_pop) begin
         park_used_q[list_head_q[pop_miss]] <= 1'b0;
       end
-      if (park_append) begin
-        park_used_q[park_free_slot] <= 1'b1;
+      if (link_valid_q) begin
+        park_used_q[link_slot_q] <= 1'b1;
       end
-      if (list_pop && !(park_append && park_append_miss == pop_miss) &&
+      if (list_pop && !(link_valid_q && link_miss_q == pop_miss) &&
           list_head_q[pop_miss] == list_tail_q[pop_miss]) begin
         list_busy_q[pop_miss] <= 1'b0;
       end
-      if (park_append) begin
-        list_busy_q[park_append_miss] <= 1'b1;
+      if (link_valid_q) begin
+        list_busy_q[link_miss_q] <= 1'b1;
       end
       drain_count_q <= drain_count_q + (MISS_W + 1)'(take_fill) - (MISS_W + 1)'(drain_done);
       if (take_fill) begin
@@ -229,15 +252,15 @@ module mgd_flow_park
     if (list_pop) begin
       list_head_q[pop_miss] <= park_next_q[list_head_q[pop_miss]];
     end
-    if (park_append) begin
-      if (!list_busy_q[park_append_miss] ||
-          (list_pop && pop_miss == park_append_miss &&
+    if (link_valid_q) begin
+      if (!list_busy_q[link_miss_q] ||
+          (list_pop && pop_miss == link_miss_q &&
            list_head_q[pop_miss] == list_tail_q[pop_miss])) begin
-        list_head_q[park_append_miss] <= park_free_slot;
+        list_head_q[link_miss_q] <= link_slot_q;
       end else begin
-        park_next_q[list_tail_q[park_append_miss]] <= park_free_slot;
+        park_next_q[list_tail_q[link_miss_q]] <= link_slot_q;
       end
-      list_tail_q[park_append_miss] <= park_free_slot;
+      list_tail_q[link_miss_q] <= link_slot_q;
     end
     if (take_fill) begin
       drain_miss_q[drain_tail_q]  <= fill_miss;
