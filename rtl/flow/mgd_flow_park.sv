@@ -257,7 +257,11 @@ module mgd_flow_park
           (list_pop && pop_miss == link_miss_q &&
            list_head_q[pop_miss] == list_tail_q[pop_miss])) begin
         list_head_q[link_miss_q] <= link_slot_q;
-      end else begin
+      end
+      // The old tail's link is written even when a pop takes that tail in
+      // the same cycle, so this write waits on no pop. The link of a slot
+      // that leaves is never read.
+      if (list_busy_q[link_miss_q]) begin
         park_next_q[list_tail_q[link_miss_q]] <= link_slot_q;
       end
       list_tail_q[link_miss_q] <= link_slot_q;
