@@ -650,8 +650,9 @@ set of the op before it, as the packets of one flow do, and otherwise one
 cycle later, from the row it read while in I1. Before this rule the same op
 also started at once when its set was in the register behind the head or in
 the row read in the cycle before, and those are the only cases that now
-take one cycle more. The rate is unchanged, since I1 still hands on one op
-a cycle and C0 takes one.
+take one cycle more. The rates that the unit tests measure did not change
+(1.88, 2.13 and 2.40 cycles a packet in ``flow_new_flows``,
+``flow_new_flows_full`` and ``flow_miss_rate``).
 
 Every register takes the updates that the flops and rows take at the same
 edge (C1's late write, fills, drained misses, the aging sweep, release
@@ -733,8 +734,11 @@ C0 writes a parked packet into the RAM in its own cycle, but the list
 pointers (the list's head or the old tail's link, and the new tail) are
 written in the next cycle, from a register of the miss and the slot,
 because C0's decision arrives too late in the cycle for them (see
-`Synthesis`_). The slot counts as taken from C0's cycle on, and a miss
-with a link still to be written is not closed. A packet that joins a
+`Synthesis`_). The old tail's link is written whenever the list is not
+empty, also when a pop takes that tail in the same cycle, so the write does
+not wait on the pop. The link of a slot that leaves is never read. The slot
+counts as taken from C0's cycle on, and a miss with a link still to be
+written is not closed. A packet that joins a
 filled miss whose list has just run empty therefore replays one cycle
 later than before, and nothing else changes. A fill never comes for a miss
 in the cycle after the miss was opened, because the read leaves at least a
@@ -1161,9 +1165,11 @@ Synthesis
 The tracker is synthesized alone at full size by ``make synth`` (run
 ``flow_tracker``), against the ASAP7 slow corner at 2,500 ps. A run misses the
 clock when its estimated slack is negative. The last row is the tracker as
-built, with the 64 return slots, the admission credit and the cache's
-two-cycle miss together. The rows before it are of the RTL before the
-return slots were merged.
+built, with the tag stage's head register loaded from registers only and
+the parking links written a cycle after C0. The three rows before it are
+the tracker with the 64 return slots, the admission credit and the cache's
+two-cycle miss, and the rows before those are of the RTL before the return
+slots were merged.
 
 .. list-table:: Synthesis of ``mgd_flow_tracker``, full size (``make synth``)
    :header-rows: 1
@@ -1288,13 +1294,33 @@ return slots were merged.
      - +31
      - -294
      - 611
-   * - as built: the same with the 64 return slots, their age matrix and the
+   * - the same with the 64 return slots, their age matrix and the
        admission credit
      - 1,048,188
      - 172,857
      - +50
      - -91
      - 305
+   * - the same with the miss check cycle (commit d1e4b50)
+     - 1,026,873
+     - 172,857
+     - +8
+     - -209
+     - 373
+   * - head register loaded from I2's second slot only, parking links
+       written a cycle after C0 (commit 866c385)
+     - 1,030,719
+     - 172,869
+     - +39
+     - -141
+     - 412
+   * - as built: the old tail's link written whatever the pop (commit
+       c07542e)
+     - 1,028,439
+     - 172,869
+     - +11
+     - -255
+     - 355
 
 All rows were measured on the same machine with the same tools. The last
 three ran while the machine was loaded far past its cores, so their run
@@ -1545,8 +1571,49 @@ clocks on 43 endpoints, all in the tag stage's head register
 (``u_cache.u_tags.head_q``) and all from I1's op register
 (``u_index.i1_op_q``), through the choice of the set that the tag stage
 reads a cycle ahead. The miss table's path is not listed in that run, and
-no endpoint of the return slots is. The next step is to take the set for
-the tag stage from a register a stage earlier.
+no endpoint of the return slots is.
+
+The last three rows come from three runs made one after another on two
+threads of a loaded machine, with the same scripts. On the RTL before the
+change (commit d1e4b50, which adds the miss check cycle) all 200 listed
+endpoints miss with ideal clocks. The two worst run from the side path's
+forwarded range (``u_side.range_forward_q``) into a counter pulse and the
+side path's result (-209 and -155 ps). Then come 56 endpoints of the tag
+stage's head register from I1's op register and I1's patch select (worst
+-129 ps), 64 from C1's entry register into the lookup array's write data
+and ``l_last_tcp_q`` (-92 ps) and 77 parking-list heads
+(``u_cache.u_park.list_head_q``), 72 of them from the drain queue's head
+register (``drain_head_q``, -64 ps), and one of C1's capture of the set's
+generations (-38 ps).
+
+The head register now takes a new head's set only from I2's second slot,
+and keeps its set when the op behind is still in I1 (see `Lookup
+pipeline`_), so no path runs from I1's op register into it. I1's search
+still sets the read address of the tag rows, because a row read by a set
+from I2's registers would start every op whose set is in no register a
+cycle later (reasoned, not built). At
+full size the tag rows are RAM macros, and no path from I1 is listed in
+either run after the change. The parking links are written a cycle after
+C0 from registers (see `Misses`_). With both (commit 866c385) the estimate
+meets by +39 ps and all 200 listed endpoints are parking links
+(``park_next_q``) from the drain queue's head register, worst -141 ps. That
+path ran through the pop of the same cycle, which decided whether the old
+tail's link was written. The link is now written whatever the pop, since
+the link of a slot that leaves is never read. The run of that RTL (commit
+c07542e, the last row) meets by +11 ps, and with ideal clocks its 200
+listed endpoints are 150 parking-list heads from the drain queue's head
+register, through the pop, the list's head pointer and the next link
+(worst -252 ps), and 50 from the displacement's registered victim
+(``u_cache.displace_record_q``) through C0's decision into C1's capture of
+the set's generations and flags (-255 ps), the DRAM side's miss states
+(-149 ps), the head register (-106 ps) and the register behind it.
+
+Neither the pop path nor the victim path changed between the last two
+runs, and both were better than -141 ps in the first of them, so most of
+the move is the run-to-run spread noted above. The paths that remain are
+the pop of the parking lists, whose next head is read from the link of
+the head it pops, and C0's decision from the displaced record. Neither is
+mended, and no timing exception is used.
 
 Tests
 -----

@@ -178,7 +178,7 @@ model at 150 ns (60 cycles) with reordered responses.
 | Minimum-size packets of established flows whose records are all in DRAM, random order, DRAM at 60 cycles, flow tracker alone | 2.69 cycles a packet and 23 misses in flight | 2.40 cycles a packet, 32 misses in flight at the peak (8,192 packets over 7,000 flows at the `make pnr` size; the run over 65,536 flows at full size was not made) | `make test` (`flow_miss_rate`) |
 | Flow index placement, 1,000,000 live flows, five seeds | no displacement | no stash use, no displacement, fullest row 6 of 8 | `make test` (`test_placement.py`) |
 | Chain step alone at full size (continuation RAM, compare, 16 ranges, select), ASAP7 slow corner, 2.5 ns | no negative slack | +445 ps by the estimate, +597 ps with ideal clocks | `make synth` (`chain_step`) |
-| Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +3 ps (+25 ps with ideal clocks), packet buffer +47 ps, egress +571 ps, flow tracker +50 ps; the flow tracker misses with ideal clocks, -91 ps, from I1's op register into the tag stage's head register | `make synth` |
+| Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +3 ps (+25 ps with ideal clocks), packet buffer +47 ps, egress +571 ps, flow tracker +11 ps; the flow tracker misses with ideal clocks, -255 ps (RTL of commit c07542e), in the pop of its parking lists and in C0's decision from the displaced record | `make synth` |
 | Full top with the flow tracker, ten slices, engine slice kept | no negative slack | not run on this RTL; last run -28 ps by the estimate, -160 ps with ideal clocks | `make synth` (`top`) |
 | `make pnr` top with the flow tracker, two slices | no negative slack | +3 ps by the estimate, -329 ps with ideal clocks (the packet buffer writer's `half_fullest_q`, the parser's header walk at -200 ps and the flow tracker's parking links at -170 ps), with the miss check cycle | `make synth` (`top_pnr`) |
 | Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 27 of 27 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net: 13 units at full size, and 14 at `make pnr` sizes, the release scheduler (RTL of commit 7655d63), the verdict unit (RTL of commit 2d312af) and, on the RTL of commit ee0912c, the packet buffer, scan engine, chain lane, dispatcher, table manager, alert DMA, completion, egress, register block, parser, the flow tracker's descriptor queue and the carry pacer (+231.3 ps setup and +7.1 ps hold at worst); the scan policy at `make pnr` sizes stopped at pin placement in both its runs (1,034 pins, a die perimeter of 95.19 um at 12 % utilization where 99.26 um is needed); the chain resolver at `make pnr` sizes did not finish in two layouts on the RTL of commit 2d312af (worst setup -3,776 ps after placement with the macro placer alone; with its continuation RAMs placed together -2,351 ps after placement, -1,182 ps after repair with the clock tree and -665.2 ps routed with no DRC violation or unrouted net, hold met; equivalence and reset checks not run); the flow tracker is not laid out | `make pnr` |
@@ -199,8 +199,8 @@ single units, not of the block (see `syn/results.rst`).
 
 This is not release 1.0. Every feature of the requirements is built, but
 the sign-off is not met: the flow tracker misses the
-clock with ideal clocks (-91 ps), the chain resolver misses in layout
-(-665.2 ps), the full top was not synthesized on this RTL, the flow
+clock with ideal clocks (-255 ps in its last run), the chain resolver
+misses in layout (-665.2 ps), the full top was not synthesized on this RTL, the flow
 tracker, the engine slice's verdict queue and the whole block are not laid
 out, the scan policy's layout at `make pnr` sizes stops at pin placement,
 the synthesized top has not passed a top-level test, release and dispatch order
@@ -209,14 +209,19 @@ is estimated at about CI's limit of 120 minutes (not measured).
 
 ## Known issues
 
-- The flow tracker meets 2.5 ns at full size by the synthesis estimate
-  (+50 ps) but misses by 91 ps with ideal clocks, on 43 endpoints of the
-  tag stage's head register, all from I1's op register, through the choice
-  of the set that the tag stage reads a cycle ahead (`make synth
-  SYNTH_ONLY=flow_tracker`, with the return slots and the two-cycle miss).
-  Two runs on the cache changes alone missed by 75 and 294 ps on other
-  paths, so the clock target is listed with its best figure. The next step
-  is to take the set for the tag stage from a register a stage earlier.
+- The flow tracker meets 2.5 ns by the synthesis estimate but misses with
+  ideal clocks, at full size by 255 ps (+11 ps by the estimate, `make synth
+  SYNTH_ONLY=flow_tracker`) and at the `make pnr` sizes by 211 ps (+2 ps,
+  `make synth SYNTH_ONLY=flow_tracker_pnr`), both on the RTL of commit
+  c07542e. The tag stage's head register no longer loads from I1's search
+  and the parking links are written a cycle after C0, so no path from I1's
+  op register into the head register and none from I2's result into the
+  parking links is listed any more. What remains is the pop of the parking
+  lists (drain queue head to list head, -252 ps), C0's decision from the
+  displaced record (-255 ps) and, at the `make pnr` sizes where the tag rows
+  are flops, I1's search into their read address (-211 ps). Paths that the
+  change does not touch moved by more than 200 ps between runs, so a single
+  run does not settle a slack (see Synthesis results, Misses).
 - The full top was not synthesized on this RTL. Its last run, before the
   table sweep and the changes of this release, missed by the estimate
   (-28 ps) on the kept slice's data input. A flat run needs about 15 GB and
@@ -224,10 +229,12 @@ is estimated at about CI's limit of 120 minutes (not measured).
   with ideal clocks (-329 ps), worst in the packet buffer writer's
   `half_fullest_q`, the parser's header walk (-200 ps) and the flow
   tracker's parking links, from the cache's displaced record register
-  through C0's decision (-170 ps). The miss-wait entries, which led the run
-  of commit 2d312af at -726 ps, are no longer among its 200 worst endpoints
-  since a new miss is checked against the pending write-backs a cycle after
-  its allocation (`make synth SYNTH_ONLY=top_pnr`).
+  through C0's decision (-170 ps). The links are now written a cycle after
+  C0, and the top has not been synthesized again since. The miss-wait
+  entries, which led the run of commit 2d312af at -726 ps, are no longer
+  among its 200 worst endpoints since a new miss is checked against the
+  pending write-backs a cycle after its allocation (`make synth
+  SYNTH_ONLY=top_pnr`).
 - Layout (`make pnr`, unit by unit): units with large RAM macros get large
   dies whose clock tree reaches the registers 280 to 860 ps after the clock
   port, so their port delays are counted from the clock at their registers
