@@ -1636,8 +1636,8 @@ rows goes back with its rejected list unchanged, that a lookup is admitted
 only into a free return slot and goes back only into its own, that no
 lookup leaves with a result while an older lookup of its rows and
 fingerprint holds its slot (against the checker's own admission count),
-that a parked lookup always has an open miss, that at most 32 reads are
-outstanding, that the AXI and output handshakes hold, and that nothing is
+that a parked lookup always has an open miss, that a fill finds the list
+of its miss linked, that at most 32 reads are outstanding, that the AXI and output handshakes hold, and that nothing is
 valid or ready in reset. For the table sweep they assert that it reads the
 index only in cycles that I0 leaves free, that a lookup of the locked row
 stays in I1, and that a commit frees the entry it probed, with no op of its
