@@ -178,7 +178,7 @@ model at 150 ns (60 cycles) with reordered responses.
 | Minimum-size packets of established flows whose records are all in DRAM, random order, DRAM at 60 cycles, flow tracker alone | 2.69 cycles a packet and 23 misses in flight | 2.40 cycles a packet, 32 misses in flight at the peak (8,192 packets over 7,000 flows at the `make pnr` size; the run over 65,536 flows at full size was not made) | `make test` (`flow_miss_rate`) |
 | Flow index placement, 1,000,000 live flows, five seeds | no displacement | no stash use, no displacement, fullest row 6 of 8 | `make test` (`test_placement.py`) |
 | Chain step alone at full size (continuation RAM, compare, 16 ranges, select), ASAP7 slow corner, 2.5 ns | no negative slack | +445 ps by the estimate, +597 ps with ideal clocks | `make synth` (`chain_step`) |
-| Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +3 ps (+25 ps with ideal clocks), packet buffer +47 ps, egress +571 ps, flow tracker +50 ps; the flow tracker misses with ideal clocks, -91 ps, from I1's op register into the tag stage's head register | `make synth` |
+| Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +3 ps (+25 ps with ideal clocks), packet buffer +47 ps, egress +571 ps, flow tracker +11 ps; the flow tracker misses with ideal clocks, -255 ps (RTL of commit c07542e), in the pop of its parking lists and in C0's decision from the displaced record | `make synth` |
 | Full top with the flow tracker, ten slices, engine slice kept | no negative slack | -33 ps by the estimate, at the kept slice's border (the table manager's `active_epoch` into the slices' input, timed in two halves); -266 ps with ideal clocks (the parser's header walk, then the sum of the slices' unrecorded events at -227 ps, the buffer writer's `half_fullest_q` at -202 ps and the job bus into every slice's feeder at -180 ps); RTL of commit d1e4b50 | `make synth` (`top`) |
 | Engine slice at full size between its neighbours' registers, border paths timed whole | no negative slack | every border path meets: +5 ps by the estimate for the whole run (its latest path inside the slice), and with ideal clocks +357 ps from the input registers and +900 ps into the output registers; one slice, so the ten-slice fan-out of the shared buses is not in it; RTL of commit d1e4b50 | `make synth` (`slice_border`) |
 | `make pnr` top with the flow tracker, two slices | no negative slack | +2 ps by the estimate, -297 ps with ideal clocks (the flow tracker's C1 entry register into the lookup array's write data, the parser's header walk at -269 ps), RTL of commit d1e4b50; with the engine slice kept (`top_pnr_kept`) -14 ps and -520 ps, in the tracker's parking links | `make synth` (`top_pnr`, `top_pnr_kept`) |
@@ -200,9 +200,9 @@ single units, not of the block (see `syn/results.rst`).
 
 This is not release 1.0. Every feature of the requirements is built, but
 the sign-off is not met: the flow tracker misses the
-clock with ideal clocks (-91 ps), the chain resolver misses in layout
-(-665.2 ps), the full top misses by the estimate (-33 ps, at the kept
-slice's border) and with ideal clocks (-266 ps), the flow
+clock with ideal clocks (-255 ps in its last run), the chain resolver
+misses in layout (-665.2 ps), the full top misses by the estimate (-33 ps,
+at the kept slice's border) and with ideal clocks (-266 ps), the flow
 tracker, a few counters of the engine slice and the whole block are not
 laid out, the synthesized top has not passed a top-level test, release and
 dispatch order
@@ -211,14 +211,19 @@ is estimated at about CI's limit of 120 minutes (not measured).
 
 ## Known issues
 
-- The flow tracker meets 2.5 ns at full size by the synthesis estimate
-  (+50 ps) but misses by 91 ps with ideal clocks, on 43 endpoints of the
-  tag stage's head register, all from I1's op register, through the choice
-  of the set that the tag stage reads a cycle ahead (`make synth
-  SYNTH_ONLY=flow_tracker`, with the return slots and the two-cycle miss).
-  Two runs on the cache changes alone missed by 75 and 294 ps on other
-  paths, so the clock target is listed with its best figure. The next step
-  is to take the set for the tag stage from a register a stage earlier.
+- The flow tracker meets 2.5 ns by the synthesis estimate but misses with
+  ideal clocks, at full size by 255 ps (+11 ps by the estimate, `make synth
+  SYNTH_ONLY=flow_tracker`) and at the `make pnr` sizes by 211 ps (+2 ps,
+  `make synth SYNTH_ONLY=flow_tracker_pnr`), both on the RTL of commit
+  c07542e. The tag stage's head register no longer loads from I1's search
+  and the parking links are written a cycle after C0, so no path from I1's
+  op register into the head register and none from I2's result into the
+  parking links is listed any more. What remains is the pop of the parking
+  lists (drain queue head to list head, -252 ps), C0's decision from the
+  displaced record (-255 ps) and, at the `make pnr` sizes where the tag rows
+  are flops, I1's search into their read address (-211 ps). Paths that the
+  change does not touch moved by more than 200 ps between runs, so a single
+  run does not settle a slack (see Synthesis results, Misses).
 - The full top, with the engine slice kept, misses 2.5 ns by the estimate
   (-33 ps) and with ideal clocks (-266 ps) on the RTL of commit d1e4b50
   (`make synth SYNTH_ONLY=top`). The estimate's miss is at the kept slice's
@@ -242,7 +247,8 @@ is estimated at about CI's limit of 120 minutes (not measured).
   from the cache's displaced record register. The miss-wait entries, which
   led the run of commit 2d312af at -726 ps, are not among the 200 worst
   endpoints of either (`make synth SYNTH_ONLY="top_pnr top_pnr_kept"`, RTL
-  of commit d1e4b50).
+  of commit d1e4b50). The tracker's parking links are now written a cycle
+  after C0, and neither top has been synthesized again since.
 - Layout (`make pnr`, unit by unit): units with large RAM macros get large
   dies whose clock tree reaches the registers 280 to 860 ps after the clock
   port, so their port delays are counted from the clock at their registers
