@@ -30,6 +30,19 @@ export POST_MACRO_PLACE_TCL = $(wildcard $(PNR_ROOT)/pnr/$(PNR_BLOCK)_macros_pos
 # must accept them empty
 export GDS_ALLOW_EMPTY = mgd_macro_.*
 
+# Pins on two layers each way, one track apart
+# The flow cache's sub-units pass the state of each of 1,024 entries
+# between them, 17,000 to 33,000 port bits each. At the default of one
+# layer each way and two tracks a pin, the die edge set a die of 500 to 900
+# um around a few thousand cells, and the entry muxes of mgd_flow_age missed
+# setup on wires from one edge to another.
+PNR_DENSE_PIN_BLOCKS = mgd_flow_age mgd_flow_c1 mgd_flow_tags mgd_flow_entries
+ifneq ($(filter $(PNR_BLOCK),$(PNR_DENSE_PIN_BLOCKS)),)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # Floorplan
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION),40)
 export CORE_ASPECT_RATIO = 1
