@@ -105,13 +105,13 @@ PNR_RUNS ?= \
   flow_side,mgd_flow_side,rtl/flow/flow.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
   flow_age,mgd_flow_age,rtl/flow/flow.f,-D,MGD_CFG_PNR,-U,0.5 \
   flow_park,mgd_flow_park,rtl/flow/flow.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
-  flow_c1,mgd_flow_c1,rtl/flow/flow.f,-D,MGD_CFG_PNR,-U,0.6,-S,syn/mgd_tree.sdc \
+  flow_c1,mgd_flow_c1,rtl/flow/flow.f,-D,MGD_CFG_PNR,-U,7,-S,syn/mgd_tree.sdc \
   flow_dram,mgd_flow_dram,rtl/flow/flow.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
   flow_returns,mgd_flow_returns,rtl/flow/flow.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
   flow_hash,mgd_flow_hash,rtl/flow/flow.f,-D,MGD_CFG_PNR \
   flow_index,mgd_flow_index,rtl/flow/flow.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
-  flow_tags,mgd_flow_tags,rtl/flow/flow.f,-D,MGD_CFG_PNR,-U,3 \
-  flow_entries,mgd_flow_entries,rtl/flow/flow.f,-D,MGD_CFG_PNR,-U,3 \
+  flow_tags,mgd_flow_tags,rtl/flow/flow.f,-D,MGD_CFG_PNR,-U,30 \
+  flow_entries,mgd_flow_entries,rtl/flow/flow.f,-D,MGD_CFG_PNR,-U,30 \
   carry_pacer,mgd_carry_pacer,rtl/mgd_top_pnr.f \
   dispatcher_pnr,mgd_dispatcher,rtl/dispatch/dispatch.f,-D,MGD_CFG_PNR \
   table_manager_pnr,mgd_table_manager,rtl/table/table.f,-D,MGD_CFG_PNR,-U,12 \
