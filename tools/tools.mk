@@ -48,6 +48,7 @@ SYNTH_RUNS ?= \
   engine_slice,mgd_engine_slice,rtl/verdict/verdict.f,rtl/engine/engine.f,-T,*u_step.state_q* \
   flow_tracker,mgd_flow_tracker,rtl/flow/flow.f \
   flow_tracker_pnr,mgd_flow_tracker,rtl/flow/flow.f,-D,MGD_CFG_PNR \
+  flow_cache_pnr,mgd_flow_cache,rtl/flow/flow.f,-D,MGD_CFG_PNR \
   top_pnr,mgd_top,rtl/mgd_top_pnr.f,-T,*u_step.state_q*,-W,*u_parser.walk_state* \
   top_pnr_kept,mgd_top,rtl/mgd_top_pnr.f,-T,*u_step.state_q*,-W,*u_parser.walk_state*,-K,mgd_engine_slice \
   top,mgd_top,rtl/mgd_top.f,-T,*u_step.state_q*,-W,*u_parser.walk_state*,-K,mgd_engine_slice
@@ -103,15 +104,17 @@ PNR_RUNS ?= \
   flow_queue,mgd_flow_queue,rtl/flow/flow.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
   flow_sweep,mgd_flow_sweep,rtl/flow/flow.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
   flow_side,mgd_flow_side,rtl/flow/flow.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
-  flow_age,mgd_flow_age,rtl/flow/flow.f,-D,MGD_CFG_PNR,-U,0.5 \
-  flow_park,mgd_flow_park,rtl/flow/flow.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
+  flow_age,mgd_flow_age,rtl/flow/flow.f,-D,MGD_CFG_PNR,-U,6 \
+  flow_park,mgd_flow_park,rtl/flow/flow.f,-D,MGD_CFG_PNR,-U,5,-S,syn/mgd_tree.sdc \
   flow_c1,mgd_flow_c1,rtl/flow/flow.f,-D,MGD_CFG_PNR,-U,7,-S,syn/mgd_tree.sdc \
   flow_dram,mgd_flow_dram,rtl/flow/flow.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
-  flow_returns,mgd_flow_returns,rtl/flow/flow.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
+  flow_returns,mgd_flow_returns,rtl/flow/flow.f,-D,MGD_CFG_PNR,-U,7,-S,syn/mgd_tree.sdc \
   flow_hash,mgd_flow_hash,rtl/flow/flow.f,-D,MGD_CFG_PNR \
   flow_index,mgd_flow_index,rtl/flow/flow.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
   flow_tags,mgd_flow_tags,rtl/flow/flow.f,-D,MGD_CFG_PNR,-U,30 \
   flow_entries,mgd_flow_entries,rtl/flow/flow.f,-D,MGD_CFG_PNR,-U,30 \
+  flow_index_skid,mgd_skid,rtl/flow/flow.f,-D,MGD_CFG_PNR,-G,WIDTH=723,-U,20 \
+  flow_out_queue,mgd_fifo,rtl/flow/flow.f,-D,MGD_CFG_PNR,-G,DEPTH=4,-G,WIDTH=530,-U,30 \
   carry_pacer,mgd_carry_pacer,rtl/mgd_top_pnr.f \
   dispatcher_pnr,mgd_dispatcher,rtl/dispatch/dispatch.f,-D,MGD_CFG_PNR \
   table_manager_pnr,mgd_table_manager,rtl/table/table.f,-D,MGD_CFG_PNR,-U,12 \
@@ -134,6 +137,17 @@ PNR_GATE_TESTS ?= \
   chain_lane,tb_gate_chain_lane,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_chain_lane.sv \
   chain_resolver,tb_gate_chain_resolver,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_chain_resolver.sv \
   flow_queue,tb_gate_flow_queue,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_flow_queue.sv \
+  flow_sweep,tb_gate_flow_sweep,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/flow/mgd_flow_pkg.sv,dv/gate/tb_gate_flow_sweep.sv \
+  flow_side,tb_gate_flow_side,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/flow/mgd_flow_pkg.sv,dv/gate/tb_gate_flow_side.sv \
+  flow_age,tb_gate_flow_age,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/flow/mgd_flow_pkg.sv,dv/gate/tb_gate_flow_age.sv \
+  flow_park,tb_gate_flow_park,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/flow/mgd_flow_pkg.sv,dv/gate/tb_gate_flow_park.sv \
+  flow_c1,tb_gate_flow_c1,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/flow/mgd_flow_pkg.sv,dv/gate/tb_gate_flow_c1.sv \
+  flow_dram,tb_gate_flow_dram,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/flow/mgd_flow_pkg.sv,dv/gate/tb_gate_flow_dram.sv \
+  flow_returns,tb_gate_flow_returns,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/flow/mgd_flow_pkg.sv,dv/gate/tb_gate_flow_returns.sv \
+  flow_hash,tb_gate_flow_hash,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/flow/mgd_flow_pkg.sv,dv/gate/tb_gate_flow_hash.sv \
+  flow_index,tb_gate_flow_index,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/flow/mgd_flow_pkg.sv,dv/gate/tb_gate_flow_index.sv \
+  flow_index_skid,tb_gate_flow_index_skid,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_flow_index_skid.sv \
+  flow_out_queue,tb_gate_flow_out_queue,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_flow_out_queue.sv \
   carry_pacer,tb_gate_carry_pacer,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_carry_pacer.sv \
   dispatcher_pnr,tb_gate_dispatcher,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/dispatch/mgd_dispatch_pkg.sv,dv/gate/tb_gate_dispatcher.sv \
   alert_dma_pnr,tb_gate_alert_dma,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_alert_dma.sv \
