@@ -49,6 +49,8 @@ SYNTH_RUNS ?= \
   flow_tracker,mgd_flow_tracker,rtl/flow/flow.f \
   flow_tracker_pnr,mgd_flow_tracker,rtl/flow/flow.f,-D,MGD_CFG_PNR \
   flow_cache_pnr,mgd_flow_cache,rtl/flow/flow.f,-D,MGD_CFG_PNR \
+  flow_tags_pnr,mgd_flow_tags,rtl/flow/flow.f,-D,MGD_CFG_PNR \
+  flow_entries_pnr,mgd_flow_entries,rtl/flow/flow.f,-D,MGD_CFG_PNR \
   top_pnr,mgd_top,rtl/mgd_top_pnr.f,-T,*u_step.state_q*,-W,*u_parser.walk_state* \
   top_pnr_kept,mgd_top,rtl/mgd_top_pnr.f,-T,*u_step.state_q*,-W,*u_parser.walk_state*,-K,mgd_engine_slice \
   top,mgd_top,rtl/mgd_top.f,-T,*u_step.state_q*,-W,*u_parser.walk_state*,-K,mgd_engine_slice
