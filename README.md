@@ -181,9 +181,9 @@ model at 150 ns (60 cycles) with reordered responses.
 | Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +3 ps (+25 ps with ideal clocks), packet buffer +47 ps, egress +571 ps, flow tracker +50 ps; the flow tracker misses with ideal clocks, -91 ps, from I1's op register into the tag stage's head register | `make synth` |
 | Full top with the flow tracker, ten slices, engine slice kept | no negative slack | not run on this RTL; last run -28 ps by the estimate, -160 ps with ideal clocks | `make synth` (`top`) |
 | `make pnr` top with the flow tracker, two slices | no negative slack | +3 ps by the estimate, -329 ps with ideal clocks (the packet buffer writer's `half_fullest_q`, the parser's header walk at -200 ps and the flow tracker's parking links at -170 ps), with the miss check cycle | `make synth` (`top_pnr`) |
-| Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 27 of 27 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net: 13 units at full size, and 14 at `make pnr` sizes, the release scheduler (RTL of commit 7655d63), the verdict unit (RTL of commit 2d312af) and, on the RTL of commit ee0912c, the packet buffer, scan engine, chain lane, dispatcher, table manager, alert DMA, completion, egress, register block, parser, the flow tracker's descriptor queue and the carry pacer (+231.3 ps setup and +7.1 ps hold at worst); the scan policy at `make pnr` sizes stopped at pin placement in both its runs (1,034 pins, a die perimeter of 95.19 um at 12 % utilization where 99.26 um is needed); the chain resolver at `make pnr` sizes did not finish in two layouts on the RTL of commit 2d312af (worst setup -3,776 ps after placement with the macro placer alone; with its continuation RAMs placed together -2,351 ps after placement, -1,182 ps after repair with the clock tree and -665.2 ps routed with no DRC violation or unrouted net, hold met; equivalence and reset checks not run); the flow tracker at `make pnr` sizes, unit by unit on the RTL of commit d1e4b50: 11 of 13 runs routed, every one meeting setup and hold at both corners with no DRC violation or unrouted net (+79.5 ps setup and +14.0 ps hold at worst); the tag stage and the entry flags (58,833 and 160,130 cells) not run; the cache's own logic and the tracker's own glue in no run | `make pnr` |
-| Routed netlists against their RTL | equivalent | 27 of 27 equivalent, and 11 of 11 routed runs of the flow tracker's sub-units | `make pnr` |
-| Routed units started from X, control outputs after reset | every control output known | 12 of 12 tested: scan policy, egress (full and `make pnr` sizes), release scheduler, packet buffer, chain lane, scan engine, verdict unit, dispatcher, alert DMA, descriptor queue and carry pacer (the other laid-out units have no such test); 11 of 11 routed runs of the flow tracker's sub-units | `make pnr` |
+| Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 27 of 27 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net: 13 units at full size, and 14 at `make pnr` sizes, the release scheduler (RTL of commit 7655d63), the verdict unit (RTL of commit 2d312af) and, on the RTL of commit ee0912c, the packet buffer, scan engine, chain lane, dispatcher, table manager, alert DMA, completion, egress, register block, parser, the flow tracker's descriptor queue and the carry pacer (+231.3 ps setup and +7.1 ps hold at worst); the scan policy at `make pnr` sizes stopped at pin placement in both its runs (1,034 pins, a die perimeter of 95.19 um at 12 % utilization where 99.26 um is needed); the chain resolver at `make pnr` sizes did not finish in two layouts on the RTL of commit 2d312af (worst setup -3,776 ps after placement with the macro placer alone; with its continuation RAMs placed together -2,351 ps after placement, -1,182 ps after repair with the clock tree and -665.2 ps routed with no DRC violation or unrouted net, hold met; equivalence and reset checks not run); the flow tracker at `make pnr` sizes, unit by unit on the RTL of commit d1e4b50: 12 of 13 runs routed, every one meeting setup and hold at both corners with no DRC violation or unrouted net (+79.5 ps setup and +14.0 ps hold at worst); the entry flags (160,130 cells) not run; the cache's own logic and the tracker's own glue in no run | `make pnr` |
+| Routed netlists against their RTL | equivalent | 27 of 27 equivalent, and 12 of 12 routed runs of the flow tracker's sub-units | `make pnr` |
+| Routed units started from X, control outputs after reset | every control output known | 12 of 12 tested: scan policy, egress (full and `make pnr` sizes), release scheduler, packet buffer, chain lane, scan engine, verdict unit, dispatcher, alert DMA, descriptor queue and carry pacer (the other laid-out units have no such test); 12 of 12 routed runs of the flow tracker's sub-units | `make pnr` |
 | One top-level test on the synthesized `make pnr` top | passes | not run: the two-state build of the 1,337,684-cell netlist (engine slice kept, combinational cells as assigns) ran out of its 10 GB after 136 s, before any C++ was written | `make pnr` |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
 | Formal proofs | proved | 12 proofs, 4 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; 16 of 17 deliberate faults caught. All 12 and the four four-state runs passed in the formal target of the `.ci/run` of commit 05929c0 (1,201 s) | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
@@ -251,17 +251,16 @@ is estimated at about CI's limit of 120 minutes (not measured).
   out whole on this machine, so it is laid out unit by unit, one run for
   each module instance and the context cache split into its five
   sub-units (`make pnr PNR_ONLY=flow_<unit>`, RTL of commit d1e4b50, see
-  Synthesis results, Flow tracker). Of its 13 runs, 11 are routed and
+  Synthesis results, Flow tracker). Of its 13 runs, 12 are routed and
   meet setup and hold at both corners with no DRC violation and no unrouted
   net, and each is equivalent to its RTL and passes a reset test from X.
   Two needed a second run. The aging sweep missed setup by 292.2 ps on a
   503 um die set by its 17,488 port bits, and met once the pins of the
   cache's sub-units were placed on two layers each way, one track apart
   (`pnr/config.mk`). The parking lists stopped at the floorplan, because
-  their RAM did not fit the default core. The tag stage (58,833 cells) and
-  the entry flags (160,130 cells) have not been laid out, because layouts
-  past 50,000 cells run one at a time on this machine and other large runs
-  held that turn throughout. The cache's own logic (C0's decision and its
+  their RAM did not fit the default core. The entry flags (160,130 cells)
+  have not been laid out, because layouts past 50,000 cells run one at a
+  time on this machine and other large runs held that turn until too late. The cache's own logic (C0's decision and its
   five context arrays) has no module boundary of its own and can only be
   laid out with the whole cache (258,212 cells), which was not tried, and
   the tracker's own glue (the skid's input select and two registers) is in
