@@ -249,10 +249,10 @@ is estimated at about CI's limit of 120 minutes (not measured).
   fakeram.
 - The flow tracker at `make pnr` sizes (413,361 cells) is too large to lay
   out whole on this machine, so it is laid out unit by unit, one run for
-  each module instance and the context cache split into its five
+  each module instance, with the context cache split into its five
   sub-units (`make pnr PNR_ONLY=flow_<unit>`, RTL of commit d1e4b50, see
-  Synthesis results, Flow tracker). Of its 13 runs, 12 are routed and
-  meet setup and hold at both corners with no DRC violation and no unrouted
+  Synthesis results, Flow tracker). Of its 13 runs, 12 are routed and meet
+  setup and hold at both corners with no DRC violation and no unrouted
   net, and each is equivalent to its RTL and passes a reset test from X.
   Two needed a second run. The aging sweep missed setup by 292.2 ps on a
   503 um die set by its 17,488 port bits, and met once the pins of the
@@ -260,7 +260,8 @@ is estimated at about CI's limit of 120 minutes (not measured).
   (`pnr/config.mk`). The parking lists stopped at the floorplan, because
   their RAM did not fit the default core. The entry flags (160,130 cells)
   have not been laid out, because layouts past 50,000 cells run one at a
-  time on this machine and other large runs held that turn until too late. The cache's own logic (C0's decision and its
+  time on this machine and other large runs held that turn until too
+  late. The cache's own logic (C0's decision, about 2,000 cells, and its
   five context arrays) has no module boundary of its own and can only be
   laid out with the whole cache (258,212 cells), which was not tried, and
   the tracker's own glue (the skid's input select and two registers) is in
