@@ -182,9 +182,9 @@ model at 150 ns (60 cycles) with reordered responses.
 | Full top with the flow tracker, ten slices, engine slice kept | no negative slack | -33 ps by the estimate, at the kept slice's border (the table manager's `active_epoch` into the slices' input, timed in two halves); -266 ps with ideal clocks (the parser's header walk, then the sum of the slices' unrecorded events at -227 ps, the buffer writer's `half_fullest_q` at -202 ps and the job bus into every slice's feeder at -180 ps); RTL of commit d1e4b50 | `make synth` (`top`) |
 | Engine slice at full size between its neighbours' registers, border paths timed whole | no negative slack | every border path meets: +5 ps by the estimate for the whole run (its latest path inside the slice), and with ideal clocks +357 ps from the input registers and +900 ps into the output registers; one slice, so the ten-slice fan-out of the shared buses is not in it; RTL of commit d1e4b50 | `make synth` (`slice_border`) |
 | `make pnr` top with the flow tracker, two slices | no negative slack | +2 ps by the estimate, -297 ps with ideal clocks (the flow tracker's C1 entry register into the lookup array's write data, the parser's header walk at -269 ps), RTL of commit d1e4b50; with the engine slice kept (`top_pnr_kept`) -14 ps and -520 ps, in the tracker's parking links | `make synth` (`top_pnr`, `top_pnr_kept`) |
-| Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 30 of 30 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net: 13 units at full size, the reset synchronizer, and 16 at `make pnr` sizes, the verdict unit (RTL of commit 2d312af), on the RTL of commit ee0912c the packet buffer, scan engine, chain lane, alert DMA, egress, the flow tracker's descriptor queue and the carry pacer, and on the RTL of commit d1e4b50 the dispatcher, release scheduler, scan policy (on a 40 um die set for its 1,034 pins), the engine slice's verdict queue, table manager, completion, register block and parser (+190.7 ps setup and +2.9 ps hold at worst at `make pnr` sizes); the chain resolver at `make pnr` sizes did not finish in two layouts on the RTL of commit 2d312af (worst setup -3,776 ps after placement with the macro placer alone; with its continuation RAMs placed together -2,351 ps after placement, -1,182 ps after repair with the clock tree and -665.2 ps routed with no DRC violation or unrouted net, hold met; equivalence and reset checks not run); the flow tracker is not laid out | `make pnr` |
-| Routed netlists against their RTL | equivalent | 30 of 30 equivalent | `make pnr` |
-| Routed units started from X, control outputs after reset | every control output known | 19 of 19 tested: scan policy (full and `make pnr` sizes), egress (full and `make pnr` sizes), release scheduler, packet buffer, chain lane, scan engine, verdict unit, dispatcher, alert DMA, descriptor queue, carry pacer, and on the RTL of commit d1e4b50 the reset synchronizer, the engine slice's verdict queue, register block, table manager (each of its seeds and port ranges), parser and completion unit | `make pnr` |
+| Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 30 of 30 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net: 13 units at full size, the reset synchronizer, and 16 at `make pnr` sizes, the verdict unit (RTL of commit 2d312af), on the RTL of commit ee0912c the packet buffer, scan engine, chain lane, alert DMA, egress, the flow tracker's descriptor queue and the carry pacer, and on the RTL of commit d1e4b50 the dispatcher, release scheduler, scan policy (on a 40 um die set for its 1,034 pins), the engine slice's verdict queue, table manager, completion, register block and parser (+190.7 ps setup and +2.9 ps hold at worst at `make pnr` sizes); the chain resolver at `make pnr` sizes did not finish in two layouts on the RTL of commit 2d312af (worst setup -3,776 ps after placement with the macro placer alone; with its continuation RAMs placed together -2,351 ps after placement, -1,182 ps after repair with the clock tree and -665.2 ps routed with no DRC violation or unrouted net, hold met; equivalence and reset checks not run); the flow tracker at `make pnr` sizes, unit by unit on the RTL of commit d1e4b50: 12 of 13 runs routed, every one meeting setup and hold at both corners with no DRC violation or unrouted net (+79.5 ps setup and +14.0 ps hold at worst); the entry flags (160,130 cells) not run; the cache's own logic and the tracker's own glue in no run | `make pnr` |
+| Routed netlists against their RTL | equivalent | 30 of 30 equivalent, and 12 of 12 routed runs of the flow tracker's sub-units | `make pnr` |
+| Routed units started from X, control outputs after reset | every control output known | 19 of 19 tested: scan policy (full and `make pnr` sizes), egress (full and `make pnr` sizes), release scheduler, packet buffer, chain lane, scan engine, verdict unit, dispatcher, alert DMA, descriptor queue, carry pacer, and on the RTL of commit d1e4b50 the reset synchronizer, the engine slice's verdict queue, register block, table manager (each of its seeds and port ranges), parser and completion unit; 12 of 12 routed runs of the flow tracker's sub-units | `make pnr` |
 | One top-level test on the synthesized `make pnr` top | passes | fails: the two-state build of the 1,337,684-cell netlist (engine slice kept, combinational cells as assigns) ran out of its 10 GB after 136 s, before any C++ was written; a four-state run from x on the RTL of commit d1e4b50 loaded the table in 146,882 cycles (19 minutes), then saw `egress_tvalid` unknown from cycle 147,215 on and was stopped after 1,353 s | `make pnr` (two-state), four-state run outside it |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
 | Formal proofs | proved | 12 proofs, 4 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; 16 of 17 deliberate faults caught. All 12 and the four four-state runs passed in the formal target of the `.ci/run` of commit 05929c0 (1,201 s) | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
@@ -203,9 +203,10 @@ the sign-off is not met: the flow tracker misses the
 clock with ideal clocks (-255 ps in its last run), the chain resolver
 misses in layout (-665.2 ps), the full top misses by the estimate (-33 ps,
 at the kept slice's border) and with ideal clocks (-266 ps), the flow
-tracker, a few counters of the engine slice and the whole block are not
-laid out, the synthesized top has not passed a top-level test, release and
-dispatch order
+tracker is laid out only in part (its entry flags, the cache's own logic
+and its glue are not), a few counters of the engine slice and the whole
+block are not laid out, the synthesized top has not passed a top-level
+test, release and dispatch order
 are proved only to a bounded depth, and a CI run on a machine of 2 cores
 is estimated at about CI's limit of 120 minutes (not measured).
 
@@ -254,19 +255,41 @@ is estimated at about CI's limit of 120 minutes (not measured).
   port, so their port delays are counted from the clock at their registers
   (`syn/mgd_tree.sdc`, read after the constraints). With that every unit
   laid out meets setup and hold at both corners, except the chain resolver
-  below. Every unit of the `make pnr` top but the flow tracker is laid out
-  at `make pnr` sizes, the verdict unit and chain resolver on the RTL of
-  commit 2d312af, the dispatcher, release scheduler, scan policy, reset
-  synchronizer, the engine slice's verdict queue, register block, table
-  manager, parser and completion unit on that of commit d1e4b50, and the
-  rest on that of commit ee0912c. The scan policy's 1,034 pins did not fit
-  the die perimeter at 40 % or 12 % utilization, so its run now sets a die
-  of 40 um for them (`pnr/dispatch_policy_pnr.mk`). The flow tracker (about
-  300,000 cells at `make pnr` sizes, more than the chain resolver), the
-  engine slice's in-flight count, epoch use counts and job credit register
-  (19 registers outside its sub-units and verdict queue), the top's own
-  logic and the whole block are not laid out (see Synthesis results, Not
-  laid out). The RAM macros are abstracts scaled from the ASAP7 fakeram.
+  below. Every unit of the `make pnr` top but the flow tracker (in part,
+  below) is laid out at `make pnr` sizes, the verdict unit and chain
+  resolver on the RTL of commit 2d312af, the dispatcher, release scheduler,
+  scan policy, reset synchronizer, the engine slice's verdict queue,
+  register block, table manager, parser and completion unit on that of
+  commit d1e4b50, and the rest on that of commit ee0912c. The scan
+  policy's 1,034 pins did not fit the die perimeter at 40 % or 12 %
+  utilization, so its run now sets a die of 40 um for them
+  (`pnr/dispatch_policy_pnr.mk`). The engine slice's in-flight count,
+  epoch use counts and job credit register (19 registers outside its
+  sub-units and verdict queue), the top's own logic and the whole block are
+  not laid out (see Synthesis results, Not laid out). The RAM macros are
+  abstracts scaled from the ASAP7 fakeram.
+- The flow tracker at `make pnr` sizes (413,361 cells) is too large to lay
+  out whole on this machine, so it is laid out unit by unit, one run for
+  each module instance, with the context cache split into its five
+  sub-units (`make pnr PNR_ONLY=flow_<unit>`, RTL of commit d1e4b50, see
+  Synthesis results, Flow tracker). Of its 13 runs, 12 are routed and meet
+  setup and hold at both corners with no DRC violation and no unrouted
+  net, and each is equivalent to its RTL and passes a reset test from X.
+  Two needed a second run. The aging sweep missed setup by 292.2 ps on a
+  503 um die set by its 17,488 port bits, and met once the pins of the
+  cache's sub-units were placed on two layers each way, one track apart
+  (`pnr/config.mk`). The parking lists stopped at the floorplan, because
+  their RAM did not fit the default core. The entry flags (160,130 cells)
+  have not been laid out, because layouts past 50,000 cells run one at a
+  time on this machine and other large runs held that turn until too
+  late. The cache's own logic (C0's decision, about 2,000 cells, and its
+  five context arrays) has no module boundary of its own and can only be
+  laid out with the whole cache (258,212 cells), which was not tried, and
+  the tracker's own glue (the skid's input select and two registers) is in
+  no run. Paths between the units are timed only in halves, against the
+  port budgets. The index, tag rows and parking lists changed after
+  these layouts (the tag stage's head set and the parking links written a
+  cycle after C0), so their runs need to be made again.
 - The chain resolver at `make pnr` sizes misses setup in layout (`make pnr
   PNR_ONLY=chain_resolver`, RTL of commit 2d312af). With the macro placer
   alone one lane's continuation RAMs lay over 1 mm apart, the worst slack
