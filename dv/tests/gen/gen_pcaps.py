@@ -1007,12 +1007,125 @@ RANDOM_SPLITS = (b"SPLITSIG", b"EVILCODE", b"KILLFLOW", b"RETRANSMIT", b"XYXYXYX
 RANDOM_BYTES = FILLER + b"abcdXYZq#%&@!~SPLITEVOD\x00\x01"
 
 
-def flow_random_cases(seed, flow_count=300, packet_count=1500, bursts=(400, 1000), burst=1200):
+# Header shapes of one TCP segment: VLAN tags by TPID, IPv4 option bytes, IPv6
+# extension headers by kind and length, and TCP options. The flow key ignores all of them.
+VLAN_STACKS = ((), (0x8100,), (0x88A8, 0x8100), (0x8100, 0x8100), (0x88A8,))
+EXTENSION_CHAINS = (
+    (),
+    (("hop", 8),),
+    (("hop", 8), ("routing", 8)),
+    (("hop", 16), ("routing", 8), ("dest", 8)),
+    (("hop", 8), ("routing", 8), ("dest", 24), ("atomic", 8)),
+    (("dest", 8), ("atomic", 8)),
+)
+TCP_OPTION_SETS = (
+    (),
+    (("MSS", 1460),),
+    (("NOP", None), ("NOP", None), ("Timestamp", (7, 9))),
+    (("MSS", 1460), ("SAckOK", b""), ("Timestamp", (1, 2)), ("NOP", None), ("WScale", 7)),
+    (("NOP", None), ("NOP", None), ("SAck", (100, 200, 300, 400, 500, 600))),
+)
+
+
+def random_shape(rng, v6):
+    shape = {"vlans": rng.choice(VLAN_STACKS), "tcp_options": rng.choice(TCP_OPTION_SETS)}
+    if v6:
+        shape["extensions"] = rng.choice(EXTENSION_CHAINS)
+    else:
+        shape["ip_option_words"] = rng.choice((0, 0, 1, 3, 10))
+    return shape
+
+
+def tcp_option_bytes(options):
+    return len(bytes(TCP(options=list(options)))) - 20
+
+
+def shape_bytes(shape):
+    return (4 * len(shape.get("vlans", ())) + 4 * shape.get("ip_option_words", 0)
+            + sum(length for _, length in shape.get("extensions", ()))
+            + tcp_option_bytes(shape.get("tcp_options", ())))
+
+
+def extension_header(kind, length):
+    if kind == "hop":
+        return hop_by_hop(length)
+    if kind == "dest":
+        return dest_opts(length)
+    if kind == "routing":
+        return IPv6ExtHdrRouting()
+    return atomic_fragment()
+
+
+def link_layers(vlans, inner):
+    """Ethernet and the VLAN tags, the last tag naming the inner EtherType."""
+    types = list(vlans) + [inner]
+    packet = ether(types[0])
+    for index, tpid in enumerate(vlans):
+        tag = Dot1AD if tpid == 0x88A8 else Dot1Q
+        packet = packet / tag(vlan=100 + index, type=types[index + 1])
+    return packet
+
+
+def network_layers(flow, ip_option_words=0, extensions=(), **ip_fields):
+    if flow.v6:
+        network = ipv6(flow.src, flow.dst)
+        for kind, length in extensions:
+            network = network / extension_header(kind, length)
+        return network
+    options = []
+    if ip_option_words:
+        options = [IPOption(b"\x07" + bytes([ip_option_words * 4 - 1, 4])
+                            + bytes(ip_option_words * 4 - 3))]
+    return ipv4(flow.src, flow.dst, options=options, **ip_fields)
+
+
+def shaped_segment(flow, payload, seq=None, advance=True, note="", vlans=(), ip_option_words=0,
+                   extensions=(), tcp_options=()):
+    seq = flow.seq if seq is None else seq
+    packet = (link_layers(vlans, 0x86DD if flow.v6 else 0x0800)
+              / network_layers(flow, ip_option_words, extensions)
+              / TCP(sport=flow.sport, dport=flow.dport, seq=seq, ack=1, flags="PA", window=8192,
+                    options=list(tcp_options))
+              / Raw(payload))
+    if advance:
+        flow.seq = (seq + len(payload)) & WORD_MASK
+    return Frame(pad(packet), port=flow.port, note=note, expect="tcp")
+
+
+def ends_at(segment, seq):
+    """True for a sent segment of two bytes or more that ends where the flow goes on."""
+    return segment is not None and len(segment[1]) > 1 and (segment[0] + len(segment[1])) & WORD_MASK == seq
+
+
+def fragment_of(flow, payload, rng, note=""):
+    """A fragment of the flow's own 5-tuple, first (with the TCP header) or later."""
+    first = rng.random() < 0.5
+    tcp = TCP(sport=flow.sport, dport=flow.dport, seq=flow.seq, flags="PA") / Raw(payload)
+    if flow.v6:
+        if first:
+            packet = ether() / ipv6(flow.src, flow.dst) / IPv6ExtHdrFragment(offset=0, m=1, id=5) / tcp
+        else:
+            packet = (ether() / ipv6(flow.src, flow.dst)
+                      / IPv6ExtHdrFragment(offset=rng.randrange(1, 200), m=rng.randrange(2), id=5, nh=6)
+                      / Raw(payload))
+    elif first:
+        packet = ether() / ipv4(flow.src, flow.dst, flags="MF", id=5) / tcp
+    else:
+        packet = (ether() / ipv4(flow.src, flow.dst, flags=rng.choice(("MF", 0)),
+                                 frag=rng.randrange(1, 200), id=5, proto=6) / Raw(payload))
+    return Frame(pad(packet), port=flow.port, note=note, expect="fragment")
+
+
+def flow_random_cases(seed, flow_count=300, packet_count=1500, bursts=(400, 1000), burst=1200,
+                      shapes=False, fragments=False, overlaps=False):
     """IMIX over TCP and UDP flows with split signatures, resends, gaps, MAC errors and
     truncated frames.
 
     Bursts of new flows fill the context cache, so that idle flows are evicted and
-    later come back through DRAM reads.
+    later come back through DRAM reads. With shapes, every TCP segment takes a random
+    set of VLAN tags, IPv4 options, IPv6 extension headers and TCP options. With
+    fragments, fragments of the flows' own 5-tuples come between their segments, and
+    with overlaps, resends may start inside the last segment and run past it.
     """
     rng = random.Random(seed)
     flows = []
@@ -1051,7 +1164,24 @@ def flow_random_cases(seed, flow_count=300, packet_count=1500, bursts=(400, 1000
             continue
 
         room = max(4, tcp_payload_room(size - 4, flow.v6))
+        shape = random_shape(rng, flow.v6) if shapes else {}
+        if shapes:
+            room = max(4, room - shape_bytes(shape))
         event = rng.random()
+        added = rng.random() if fragments or overlaps else 1.0
+        if fragments and added < 0.03:
+            frames.append(fragment_of(flow, random_bytes(rng, room, RANDOM_BYTES), rng,
+                                      note=f"flow {index} fragment"))
+            continue
+        if overlaps and added < 0.07 and ends_at(sent.get(index), flow.seq):
+            seq, payload = sent[index]
+            skip = rng.randrange(1, len(payload))
+            extra = random_bytes(rng, rng.randrange(1, 40), RANDOM_BYTES)
+            frames.append(shaped_segment(flow, payload[skip:] + extra, seq=(seq + skip) & WORD_MASK,
+                                         note=f"flow {index} overlap", **shape))
+            sent[index] = ((seq + skip) & WORD_MASK, payload[skip:] + extra)
+            pending.pop(index, None)
+            continue
         if event < 0.04 and index in sent:
             seq, payload = sent[index]
             if rng.random() < 0.5:
@@ -1083,7 +1213,10 @@ def flow_random_cases(seed, flow_count=300, packet_count=1500, bursts=(400, 1000
         body = random_bytes(rng, max(0, room - len(head) - len(tail)), RANDOM_BYTES)
         seq = flow.seq
         payload = head + body + tail
-        frames.append(flow.segment(payload, note=f"flow {index}"))
+        if shapes:
+            frames.append(shaped_segment(flow, payload, note=f"flow {index}", **shape))
+        else:
+            frames.append(flow.segment(payload, note=f"flow {index}"))
         sent[index] = (seq, payload)
     return frames
 
@@ -1269,6 +1402,185 @@ def flow_alert_rate_cases(count=256, rounds=16):
     return [minimum_segment(flow, b"Zq#", "alerts") for _ in range(rounds) for flow in flows]
 
 
+def shaped_udp(src, dst, sport, dport, payload, v6, shape, port):
+    flow = TcpFlow(src, dst, sport, dport, 0, v6=v6)
+    packet = (link_layers(shape.get("vlans", ()), 0x86DD if v6 else 0x0800)
+              / network_layers(flow, shape.get("ip_option_words", 0), shape.get("extensions", ()))
+              / UDP(sport=sport, dport=dport) / Raw(payload))
+    return Frame(pad(packet), port=port, expect="udp")
+
+
+def flow_header_mix_cases(rounds=24):
+    # Every segment of a tracked flow takes other headers than the one before it, while
+    # signatures are cut across segments and the flows resend, overlap, skip ahead, send
+    # far outside their window and are interleaved with fragments of their own 5-tuples
+    rng = random.Random(163)
+    flows = [TcpFlow(f"10.180.0.{index + 1}", "10.181.0.1", 21000 + index, 80,
+                     seq=rng.getrandbits(32), port=index % 4) for index in range(8)]
+    flows += [TcpFlow(f"2001:db8:18::{index + 1:x}", "2001:db8:19::1", 22000 + index, 443,
+                      seq=rng.getrandbits(32), v6=True, port=index % 4) for index in range(6)]
+    flows[0].seq = 0xFFFFF000
+    flows[8].seq = 0xFFFFFF00
+    splits = (b"SPLITSIG", b"EVILCODE", b"Zq#", b"abcab", b"XYXYXYXYXY", b"\x00\x00\x00\x01",
+              b"aaaa")
+    sizes = (1, 2, 3, 6, 17, 40, 64, 200, 700, 1400)
+    pending = {}
+    sent = {}
+    frames = []
+    for round_number in range(rounds):
+        order = list(range(len(flows)))
+        rng.shuffle(order)
+        for index in order:
+            flow = flows[index]
+            shape = random_shape(rng, flow.v6)
+            event = rng.random()
+            note = f"flow {index} round {round_number}"
+            kill = index == 5 and round_number == rounds - 4
+            if kill or index == 5 and round_number == rounds - 3:
+                event = 1.0
+            if event < 0.08 and index in sent:
+                seq, payload = sent[index]
+                if rng.random() < 0.5:
+                    payload = random_bytes(rng, len(payload), RANDOM_BYTES)
+                frames.append(shaped_segment(flow, payload, seq=seq, advance=False,
+                                             note=f"{note} resend", **shape))
+                continue
+            if event < 0.15 and ends_at(sent.get(index), flow.seq):
+                seq, payload = sent[index]
+                skip = rng.randrange(1, len(payload))
+                payload = payload[skip:] + random_bytes(rng, rng.randrange(1, 30), RANDOM_BYTES)
+                seq = (seq + skip) & WORD_MASK
+                frames.append(shaped_segment(flow, payload, seq=seq, note=f"{note} overlap",
+                                             **shape))
+                sent[index] = (seq, payload)
+                pending.pop(index, None)
+                continue
+            if event < 0.20:
+                frames.append(fragment_of(flow, random_bytes(rng, rng.choice(sizes), RANDOM_BYTES),
+                                          rng, note=f"{note} fragment"))
+                continue
+            if event < 0.23:
+                ahead = rng.random() < 0.5
+                offset = 0x40000000 if ahead else -0x40000000
+                payload = random_bytes(rng, rng.choice(sizes), RANDOM_BYTES)
+                seq = (flow.seq + offset) & WORD_MASK
+                frames.append(shaped_segment(flow, payload, seq=seq, advance=ahead,
+                                             note=f"{note} out of window", **shape))
+                if ahead:
+                    sent[index] = (seq, payload)
+                    pending.pop(index, None)
+                continue
+            if event < 0.28:
+                flow.seq = (flow.seq + rng.randrange(1, 3000)) & WORD_MASK
+
+            head = pending.pop(index, b"")
+            tail = b""
+            if kill or rng.random() < 0.4:
+                piece = b"KILLFLOW" if kill else rng.choice(splits)
+                cut = rng.randrange(1, len(piece))
+                tail = piece[:cut]
+                pending[index] = piece[cut:]
+            body = random_bytes(rng, max(0, rng.choice(sizes) - len(head) - len(tail)), RANDOM_BYTES)
+            payload = head + body + tail
+            sent[index] = (flow.seq, payload)
+            frames.append(shaped_segment(flow, payload, note=note, **shape))
+
+        # UDP flows with the same header shapes carry nothing across packets
+        for index, v6 in enumerate((False, True)):
+            src, dst = ("2001:db8:1a::1", "2001:db8:1b::1") if v6 else ("10.182.0.1", "10.183.0.1")
+            piece = rng.choice((b"Zq#", b"%&@", b"~#", b"SPLI"))
+            payload = random_bytes(rng, rng.choice(sizes), RANDOM_BYTES) + piece
+            frame = shaped_udp(src, dst, 23000 + index, 4000, payload, v6, random_shape(rng, v6),
+                               index + 2)
+            frame.note = f"udp flow {index} round {round_number}"
+            frames.append(frame)
+    return frames
+
+
+def flow_backpressure_drop_cases(count=96, rounds=8, fill=1100):
+    # Drop, drop-flow, dropped-range, alert, class and MAC-error drops over flows of
+    # IMIX sizes, with a burst of new flows in the middle that evicts them, so that
+    # their later packets wait on record reads while egress and host writes are held
+    rng = random.Random(167)
+    flows = flow_group(count, 40, rng, dport=8080)
+    flows += [TcpFlow(f"2001:db8:41::{index + 1:x}", "2001:db8:42::1", 24000 + index, 80,
+                      seq=rng.getrandbits(32), v6=True, port=index % 4) for index in range(16)]
+    sizes = [64] * 7 + [594] * 4 + [1518]
+    last = {}
+    pending = {}
+    frames = []
+    for round_number in range(rounds):
+        if round_number == rounds // 2:
+            frames += [minimum_segment(flow, note="evicts") for flow in flow_group(fill, 44, rng)]
+        for index, flow in enumerate(flows):
+            note = f"flow {index} round {round_number}"
+            room = max(8, tcp_payload_room(rng.choice(sizes) - 4, flow.v6))
+            event = rng.random()
+            if event < 0.06 and index in last:
+                seq, payload = last[index]
+                frames.append(flow.segment(payload, seq=seq, advance=False, note=f"{note} resend"))
+                continue
+            if event < 0.09:
+                bad = flow.segment(random_bytes(rng, room, RANDOM_BYTES), advance=False,
+                                   note=f"{note} mac error")
+                bad.mac_error = True
+                bad.expect = "mac_error"
+                frames.append(bad)
+                continue
+            if event < 0.11:
+                frames.append(flow.truncated(note=f"{note} truncated"))
+                continue
+            head = pending.pop(index, b"")
+            inside = b""
+            tail = b""
+            if event < 0.30:
+                inside = b"Zq#"
+            elif event < 0.42:
+                inside = b"%&@"
+            elif event < 0.52:
+                piece = b"EVILCODE"
+                cut = rng.randrange(1, len(piece))
+                tail, pending[index] = piece[:cut], piece[cut:]
+            elif event < 0.54:
+                piece = b"KILLFLOW"
+                cut = rng.randrange(1, len(piece))
+                tail, pending[index] = piece[:cut], piece[cut:]
+            body = random_bytes(rng, max(0, room - len(head) - len(inside) - len(tail)), FILLER)
+            cut = rng.randrange(len(body) + 1)
+            payload = head + body[:cut] + inside + body[cut:] + tail
+            last[index] = (flow.seq, payload)
+            frames.append(flow.segment(payload, note=note))
+        frames.append(Frame(pad(ether() / ARP(pdst="10.40.0.1")), port=round_number % 4,
+                            note="not ip", expect="not_ip"))
+    return frames
+
+
+def flow_reset_alert_cases(count=1200, fresh=1200):
+    # Before the reset every packet alerts, so records are queued and in flight at the
+    # reset, while the flows' second packets miss the cache and wait on held record
+    # reads. After it, new flows on the same records and the old flows alert one packet
+    # in four and drop one in eight.
+    rng = random.Random(173)
+    old = flow_group(count, 48, rng)
+    before = [flow.segment(filler(rng, 4) + b"Zq#" + filler(rng, 5) + b"SPLI", note="alert, first half")
+              for flow in old]
+    before += [flow.segment(b"Zq#" + filler(rng, 9), note="alert, misses on its record")
+               for flow in old]
+    new = flow_group(fresh, 49, rng)
+
+    def mark(index):
+        return b"Zq#" if index % 4 == 1 else b"%&@" if index % 8 == 6 else b"..."
+
+    after = [flow.segment(b"TSIG" + mark(index) + filler(rng, 9), note="new flow on a used record")
+             for index, flow in enumerate(new)]
+    after += [flow.segment(b"TSIG" + mark(index) + filler(rng, 9), note="old flow, new after the reset")
+              for index, flow in enumerate(old)]
+    after += [flow.segment(filler(rng, 12) + b"EVIL", note="new flow goes on") for flow in new[:64]]
+    after += [flow.segment(b"CODE" + mark(index) + filler(rng, 9), note="split drop")
+              for index, flow in enumerate(new[:64])]
+    return before, after
+
+
 def imix_warm_cases(warm=2048):
     # The IMIX case behind new flows that fill the context cache with dirty records,
     # so that every IMIX flow evicts one and the DRAM sees writes and reads
@@ -1397,6 +1709,14 @@ def main():
     write_case("flow_dram_slow", flow_dram_slow_cases(), written)
     write_case("flow_new_drop", flow_new_drop_cases(), written)
     write_case("flow_alert_rate", flow_alert_rate_cases(), written)
+    write_case("flow_header_mix", flow_header_mix_cases(), written)
+    write_case("flow_backpressure_drop", flow_backpressure_drop_cases(), written)
+    before, after = flow_reset_alert_cases()
+    write_case("flow_reset_alerts", before, written)
+    write_case("flow_reset_alerts_resume", after, written)
+    write_case("flow_random_3", flow_random_cases(3, packet_count=2000, bursts=(500, 1400),
+                                                  shapes=True, fragments=True, overlaps=True),
+               written)
     write_case("rate_small", rate_small_cases(), written)
     write_case("imix_1024_warm", imix_warm_cases(), written)
     write_signatures("corner", CORNER_SIGNATURES, CORNER_PORT_RANGES, written)
