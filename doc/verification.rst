@@ -471,6 +471,80 @@ of a top-level test goes quiet it prints how long packets waited between
 each pair of them, the jobs waiting in the dispatcher, each slice's jobs,
 empty cycles and job spacing, and the carry reads and acknowledges.
 
+Combined cases
+--------------
+
+The cases below put together rules of the specification that the other
+top-level cases check one or two at a time. Each runs on the two-slice build
+with the DRAM at 150 ns and reordered responses, and is checked like every
+other top-level case: every frame that leaves with its ``tuser``, every drop
+with its reason, every alert record, every counter that the model gives and
+no frame lost at the MAC source.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Rules checked together
+   * - ``top_flow_header_mix``
+     - Packet classes and the flow key at once. Each segment of 14 tracked
+       TCP flows takes other VLAN tags (none, one or two, with ``0x8100`` and
+       ``0x88A8``), IPv4 options, IPv6 extension headers (up to four, the
+       atomic fragment header among them) and TCP options than the segment
+       before, so its payload starts at another offset while the flow's
+       carry goes on. Signatures are cut across such segments, and the flows
+       go through every TCP case of the flow-tracking specification
+       (resends with the same and with other bytes, overlaps, gaps, and
+       segments 2^30 ahead of and behind the expected sequence number), two
+       of them across the sequence wrap. Fragments of the same 5-tuples come
+       between the segments and must leave unscanned without touching the
+       flow. A split ``KILLFLOW`` drops the rest of its flow, a drop verdict
+       gives a dropped range, and two UDP flows under the same headers carry
+       nothing
+   * - ``top_flow_backpressure_drop``
+     - Egress backpressure, a held alert path and drops at once. Egress
+       takes a beat on 40% of cycles in bursts, and the host takes no write
+       until every frame has left, so the alert queue fills and counts its
+       drops (counter 54) while frames wait for egress. Drop verdicts, a
+       split drop-flow signature and resends into dropped ranges free cells
+       without egress, beside MAC errors, truncated frames and ARP frames
+       forwarded unscanned. 1,100 new flows in the middle evict the 112
+       tracked flows, whose next packets read their records from DRAM. Frames
+       are checked exactly, and alert records as written or counted
+       (``+alerts_may_drop``)
+   * - ``top_flow_reset_alerts``
+     - Reset with work open in every part of the block. Every packet before
+       the reset alerts, and the host answers writes up to 600 cycles late,
+       so records are queued and in flight. The DRAM holds its responses from
+       frame 1,300, and the reset comes 1,500 cycles into the stall with
+       record reads open (``+require_pending_reads``), under egress
+       backpressure and with interrupts coalesced by a count of 8. The frames
+       and records out before the reset must match the model. After it the
+       model starts from reset, so the ring starts at entry 0, every flow is
+       new (1,200 of them on records the old flows left in DRAM), and the
+       coalescing rule must hold again
+   * - ``top_flow_epoch_load``
+     - A table load under traffic. The second load over the host port starts
+       once frame 599 is in and runs while frames 600 to 1,799 of 224 flows
+       with split signatures are scanned at a fifth of the line rate, and the
+       frames behind wait at the source until it ends. The testbench fails
+       unless every frame up to 1,799 was in when the load ended, so those
+       are scanned under generation 1 and the rest under generation 2. The
+       last segment of every flow before the switch ends in the first half of
+       a signature, so its next segment offers a carry of the old
+       generation, which must be refused and counted (counter 30 is 224),
+       and alert records must name the generation of their packet
+   * - ``top_flow_random_3``
+     - The random generator of ``top_flow_random_1`` from a new seed, with
+       the options added for it: every TCP segment in a random header shape
+       as in ``top_flow_header_mix``, fragments of the flows' own 5-tuples
+       and resends that start inside the last segment and run past it. DRAM
+       write responses come up to 1,000 cycles late and host write responses
+       up to 400, interrupts are coalesced by a count of 16, egress takes a
+       beat on half the cycles in bursts, and a reset after 2,500 frames is
+       followed by a load over the host port and the whole pcap again
+
 End of a case
 -------------
 

@@ -332,8 +332,11 @@ module tb_top;
   int sink_stall;
   int unsigned sink_ready_percent;
 
-  // Epoch switch once a given frame is in, with the frames behind it held at the source
+  // Epoch switch once a given frame is in, with the frames behind it held at the source.
+  // With epoch_load_at the load starts once that earlier frame is in instead, so that the
+  // frames up to epoch_switch_after are scanned while it runs.
   int epoch_switch_after = -1;
+  int epoch_load_at = -1;
   bit epoch_switched;
 
   // Interrupt coalescing
@@ -723,12 +726,17 @@ module tb_top;
 
   // Second table load once the chosen frame is in; the frames behind it wait at the source
   task automatic switch_epoch_when_due();
+    int trigger = epoch_load_at >= 0 ? epoch_load_at : epoch_switch_after;
     if (epoch_switch_after < 0 || epoch_switched) return;
-    if (frames[epoch_switch_after].last_in_cycle < 0) return;
+    if (frames[trigger].last_in_cycle < 0) return;
     epoch_switched = 1;
     $display("epoch switch: frame %0d in at cycle %0d, loading the image again",
-             epoch_switch_after, frames[epoch_switch_after].last_in_cycle);
+             trigger, frames[trigger].last_in_cycle);
     start_table_load(image_length);
+    $display("epoch switch: load done at cycle %0d, %0d frames in", tb_cycle, source.delivered);
+    if (source.delivered != epoch_switch_after + 1)
+      fail($sformatf("%0d frames in when the load ended, expected every frame up to %0d",
+                     source.delivered, epoch_switch_after));
     source.hold_from = -1;
   endtask
 
@@ -1217,6 +1225,7 @@ module tb_top;
     void'($value$plusargs("bad_image=%s", bad_image));
     void'($value$plusargs("then_case=%s", then_case));
     void'($value$plusargs("epoch_switch_after=%d", epoch_switch_after));
+    void'($value$plusargs("epoch_load_at=%d", epoch_load_at));
     void'($value$plusargs("ring_size=%d", ring_entries));
     void'($value$plusargs("coalesce_count=%d", coalesce_count));
     void'($value$plusargs("coalesce_time=%d", coalesce_time));
@@ -1309,7 +1318,7 @@ module tb_top;
 
     if (epoch_switch_after >= 0) source.hold_from = epoch_switch_after + 1;
     if (idle_after >= 0) source.hold_from = idle_after + 1;
-    source.hold_wire = idle_cycles > 0;
+    source.hold_wire = idle_cycles > 0 || epoch_load_at >= 0;
     if (overload_frame >= 0) source.hold_from = overload_frame;
     if (account_policy) scoreboard.allow_policy(fail_closed);
     host_model.writes_held = host_hold_writes;

@@ -1581,6 +1581,46 @@ def flow_reset_alert_cases(count=1200, fresh=1200):
     return before, after
 
 
+def flow_epoch_load_cases(before=600, during=1200, after=900):
+    # IMIX over 224 flows with signatures cut across segments. The second image load
+    # starts once the first `before` frames are in and runs while the next `during` are
+    # scanned. The last segment of every flow before the switch ends in a first half, so
+    # its next segment offers a carry of the old generation.
+    rng = random.Random(179)
+    flows = flow_group(192, 52, rng)
+    flows += [TcpFlow(f"2001:db8:53::{index + 1:x}", "2001:db8:54::1", 25000 + index, 80,
+                      seq=rng.getrandbits(32), v6=True, port=index % 4) for index in range(32)]
+    sizes = [64] * 7 + [594] * 4 + [1518]
+    pieces = (b"SPLITSIG", b"EVILCODE", b"Zq#", b"XYXYXYXYXY", b"abcab")
+    pending = {}
+    frames = []
+
+    def send(index, split_chance, note):
+        flow = flows[index]
+        room = max(8, tcp_payload_room(rng.choice(sizes) - 4, flow.v6))
+        head = pending.pop(index, b"")
+        inside = b"Zq#" if rng.random() < 0.02 else b""
+        tail = b""
+        if rng.random() < split_chance:
+            piece = rng.choice(pieces)
+            cut = rng.randrange(1, len(piece))
+            tail, pending[index] = piece[:cut], piece[cut:]
+        body = random_bytes(rng, max(0, room - len(head) - len(inside) - len(tail)), FILLER)
+        cut = rng.randrange(len(body) + 1)
+        frames.append(flow.segment(head + body[:cut] + inside + body[cut:] + tail,
+                                   note=f"flow {index} {note}"))
+
+    for _ in range(before + during - len(flows)):
+        send(rng.randrange(len(flows)), 0.15, "before the switch")
+    for index in range(len(flows)):
+        send(index, 1.0, "last before the switch")
+    for index in range(len(flows)):
+        send(index, 0.15, "first after the switch")
+    for _ in range(after - len(flows)):
+        send(rng.randrange(len(flows)), 0.15, "after the switch")
+    return frames
+
+
 def imix_warm_cases(warm=2048):
     # The IMIX case behind new flows that fill the context cache with dirty records,
     # so that every IMIX flow evicts one and the DRAM sees writes and reads
@@ -1714,6 +1754,7 @@ def main():
     before, after = flow_reset_alert_cases()
     write_case("flow_reset_alerts", before, written)
     write_case("flow_reset_alerts_resume", after, written)
+    write_case("flow_epoch_load", flow_epoch_load_cases(), written)
     write_case("flow_random_3", flow_random_cases(3, packet_count=2000, bursts=(500, 1400),
                                                   shapes=True, fragments=True, overlaps=True),
                written)
