@@ -535,6 +535,18 @@ no frame lost at the MAC source.
        a signature, so its next segment offers a carry of the old
        generation, which must be refused and counted (counter 30 is 224),
        and alert records must name the generation of their packet
+   * - ``top_flow_overload_backpressure_open``,
+       ``top_flow_overload_backpressure_closed``
+     - The overload policy driven by egress backpressure rather than by a
+       slow DRAM. Egress takes nothing for the first 30,000 cycles of
+       traffic, so the buffer passes an ``OVERLOAD_THRESHOLD`` of 1,000
+       cells while 512 new flows and, after 1,100 more new flows have
+       evicted them, the same flows again wait at the tracker's head. Both
+       places of the policy can then take packets, with
+       ``CONTROL.fail_closed`` clear or set. One packet in eight alerts and
+       one in eight drops, each with its signature whole inside the packet,
+       and the policy accounting of ``+account_policy`` and the ready check
+       of ``+tready_room_check`` apply
    * - ``top_flow_random_3``
      - The random generator of ``top_flow_random_1`` from a new seed, with
        the options added for it: every TCP segment in a random header shape

@@ -419,6 +419,7 @@ NEW_CASES = {
     "flow_reset_alerts_resume": CaseSettings(sigs="flow"),
     "flow_random_3": CaseSettings(sigs="flow"),
     "flow_epoch_load": CaseSettings(sigs="flow", epoch_after=1799),
+    "flow_overload_backpressure": CaseSettings(sigs="flow", verdicts=True),
     "ring_full": CaseSettings(pcap="short_sigs", tracking=False, ring_entries=8),
     "no_image_open": CaseSettings(pcap="split_chunk", tracking=False, scanning="no_image"),
     "no_image_closed": CaseSettings(pcap="split_chunk", tracking=False, scanning="no_image",

@@ -1621,6 +1621,36 @@ def flow_epoch_load_cases(before=600, during=1200, after=900):
     return frames
 
 
+def flow_overload_backpressure_cases(count=512, rounds=4, fill=1100):
+    # IMIX over 512 flows, then 1,100 new flows that evict them, then more rounds over
+    # the same flows, each returning packet missing the cache. One packet in eight
+    # alerts and one in eight drops, always whole inside the packet, so that a packet's
+    # verdict does not depend on which earlier packets the overload policy took.
+    rng = random.Random(181)
+    flows = flow_group(count, 56, rng, dport=443)
+    sizes = [64] * 7 + [594] * 4 + [1518]
+    frames = []
+    for round_number in range(rounds):
+        if round_number == 2:
+            frames += [minimum_segment(flow, note="evicts") for flow in flow_group(fill, 58, rng)]
+        for index in rng.sample(range(count), count):
+            flow = flows[index]
+            note = f"flow {index} round {round_number}"
+            if rng.random() < 0.02:
+                bad = flow.segment(filler(rng, 30), advance=False, note=f"{note} mac error")
+                bad.mac_error = True
+                bad.expect = "mac_error"
+                frames.append(bad)
+                continue
+            room = max(8, tcp_payload_room(rng.choice(sizes) - 4, flow.v6))
+            slot = rng.randrange(8)
+            inside = b"Zq#" if slot == 0 else b"%&@" if slot == 1 else b""
+            body = filler(rng, room - len(inside))
+            cut = rng.randrange(len(body) + 1)
+            frames.append(flow.segment(body[:cut] + inside + body[cut:], note=note))
+    return frames
+
+
 def imix_warm_cases(warm=2048):
     # The IMIX case behind new flows that fill the context cache with dirty records,
     # so that every IMIX flow evicts one and the DRAM sees writes and reads
@@ -1755,6 +1785,7 @@ def main():
     write_case("flow_reset_alerts", before, written)
     write_case("flow_reset_alerts_resume", after, written)
     write_case("flow_epoch_load", flow_epoch_load_cases(), written)
+    write_case("flow_overload_backpressure", flow_overload_backpressure_cases(), written)
     write_case("flow_random_3", flow_random_cases(3, packet_count=2000, bursts=(500, 1400),
                                                   shapes=True, fragments=True, overlaps=True),
                written)
