@@ -538,15 +538,17 @@ no frame lost at the MAC source.
    * - ``top_flow_overload_backpressure_open``,
        ``top_flow_overload_backpressure_closed``
      - The overload policy driven by egress backpressure rather than by a
-       slow DRAM. Egress takes nothing for the first 30,000 cycles of
-       traffic, so the buffer passes an ``OVERLOAD_THRESHOLD`` of 1,000
-       cells while 512 new flows and, after 1,100 more new flows have
-       evicted them, the same flows again wait at the tracker's head. Both
-       places of the policy can then take packets, with
-       ``CONTROL.fail_closed`` clear or set. One packet in eight alerts and
-       one in eight drops, each with its signature whole inside the packet,
-       and the policy accounting of ``+account_policy`` and the ready check
-       of ``+tready_room_check`` apply
+       slow DRAM, with ``CONTROL.fail_closed`` clear or set. Egress takes
+       nothing for the first 30,000 cycles of traffic (the sink is not
+       bursty here, because a bursty sink ignores a ready rate of 0), so
+       the buffer passes an ``OVERLOAD_THRESHOLD`` of 1,000 cells while
+       packets of 512 new flows arrive, and about 320 packets arrive past
+       it. The policy must take at least 100 of them (``+overload_min``).
+       Later, 1,100 new flows evict the 512, which come back through record
+       reads. One packet in eight alerts and one in eight drops, each with
+       its signature whole inside the packet, and the policy accounting of
+       ``+account_policy`` and the ready check of ``+tready_room_check``
+       apply
    * - ``top_flow_random_3``
      - The random generator of ``top_flow_random_1`` from a new seed, with
        the options added for it: every TCP segment in a random header shape
@@ -556,6 +558,53 @@ no frame lost at the MAC source.
        up to 400, interrupts are coalesced by a count of 16, egress takes a
        beat on half the cycles in bursts, and a reset after 2,500 frames is
        followed by a load over the host port and the whole pcap again
+
+Each case was run once on the two-slice build of this RTL, through
+``dv/run_tests.py`` with the filter of the case, and all passed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 15 50
+
+   * - Test
+     - CPU seconds
+     - Seen in the run
+   * - ``top_flow_header_mix``
+     - 8
+     - 349 frames out and 35 dropped as the model, 132 records, 59 of the
+       231 continued packets on another slice than the packet before
+   * - ``top_flow_backpressure_drop``
+     - 32
+     - host writes let go at cycle 74,709 with every frame out, 65 records
+       written and 293 counted in counter 54
+   * - ``top_flow_reset_alerts``
+     - 78
+     - reset at cycle 29,435 with 32 record reads open, then 2,165 frames
+       and 964 records as the model
+   * - ``top_flow_epoch_load``
+     - 135
+     - load from cycle 180,020 to 326,967, with frame 1,799 the last one in,
+       counter 30 at 224 and 436 records
+   * - ``top_flow_random_3``
+     - 174
+     - reset at cycle 134,707 after 2,502 frames, then 4,119 frames and 429
+       records as the model, 42 alert interrupts
+   * - ``top_flow_overload_backpressure_open``
+     - 55
+     - 410 packets forwarded unscanned at arrival (counter 25) and none at
+       the tracker's head, 377 records
+   * - ``top_flow_overload_backpressure_closed``
+     - 53
+     - 333 packets dropped at arrival (counter 26) and none at the
+       tracker's head, 408 records
+
+The ten-slice build was not run with these cases. ``top_flow_epoch_switch``
+was run again after the testbench change for ``+epoch_load_at``, and
+``top_dram_slow_open`` after the one for ``+overload_min``, and both passed.
+In that run of ``top_dram_slow_open`` the overload policy took no packet
+(counters 25, 26, 59 and 60 all 0), because the buffer never passed the
+reset threshold of 7,168 cells, so its policy accounting held trivially.
+``top_dram_slow_closed`` was not run.
 
 End of a case
 -------------

@@ -295,8 +295,10 @@ module tb_top;
   bit require_pending_reads;
 
   // Packets that the overload policy may take instead of their scan, accounted for
-  // exactly at the end, and alert records that may be dropped as counted
+  // exactly at the end (at least overload_min of them when given), and alert records
+  // that may be dropped as counted
   bit account_policy;
+  longint overload_min = -1;
   bit alerts_may_drop;
   int alerts_kept = -1;
   bit alerted_frames[int];
@@ -992,6 +994,9 @@ module tb_top;
     // Arrival (25, 26) and the tracker's head (59, 60) count apart
     forward_count += flow_forward;
     drop_count += flow_drop;
+    if (overload_min >= 0 && forward_count + drop_count < overload_min)
+      fail($sformatf("the overload policy took %0d packets, at least %0d expected",
+                     forward_count + drop_count, overload_min));
     if (forward_count != forwarded)
       fail($sformatf("counters 25 and 59 sum to %0d, %0d packets left unscanned", forward_count,
                      forwarded));
@@ -1254,6 +1259,7 @@ module tb_top;
     void'($value$plusargs("reset_after_stall=%d", reset_after_stall));
     require_pending_reads = $test$plusargs("require_pending_reads");
     account_policy = $test$plusargs("account_policy");
+    void'($value$plusargs("overload_min=%d", overload_min));
     alerts_may_drop = $test$plusargs("alerts_may_drop");
     void'($value$plusargs("alerts_kept=%d", alerts_kept));
     host_hold_writes = $test$plusargs("host_hold_writes");

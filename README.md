@@ -361,6 +361,15 @@ is estimated at about CI's limit of 120 minutes (not measured).
   record is in flight.
 - The drop-flow counter's adder at the top is not hit with two pulses in one
   cycle by any test; the register block's input is (`regs_*`).
+- In its one run on this RTL, `top_dram_slow_open` never passed the reset
+  `OVERLOAD_THRESHOLD` of 7,168 cells, so the overload policy took no
+  packet (counters 25, 26, 59 and 60 at 0) and its policy accounting held
+  trivially. `top_dram_slow_closed` was not checked. The policy under
+  traffic is reached by `top_flow_overload_backpressure_open` and `_closed`
+  at arrival only (410 and 333 packets), and at the tracker's head by the
+  head-shedding cases.
+- The testbench's bursty egress sink ignores a ready rate of 0, so
+  `+sink_stall` holds egress only without `+bursty`.
 - CI is over its half-hour aim on 8 cores, and its time on a machine of 2
   cores was not measured. `.ci/run` from a clean clone of commit 05929c0
   took 44 min 48 s on 8 cores on 2026-12-21 (test 2,675 s, formal 1,201 s
