@@ -549,6 +549,14 @@ no frame lost at the MAC source.
        its signature whole inside the packet, and the policy accounting of
        ``+account_policy`` and the ready check of ``+tready_room_check``
        apply
+   * - ``top_flow_deep_bytes``
+     - Carries of one to three valid bytes with deep headers at the line
+       rate. Eight flows send their streams of signatures one to three bytes
+       a segment, in runs of back-to-back segments of one flow, each segment
+       behind headers that put its payload at byte 94 to 170, so a signature
+       such as ``SPLITSIG`` or ``00 00 00 01`` is completed over up to eight
+       segments that may run on either slice, and windows before the first
+       valid carried byte must stay masked
    * - ``top_flow_random_3``
      - The random generator of ``top_flow_random_1`` from a new seed, with
        the options added for it: every TCP segment in a random header shape
@@ -585,6 +593,10 @@ Each case was run once on the two-slice build of this RTL, through
      - 135
      - load from cycle 180,020 to 326,967, with frame 1,799 the last one in,
        counter 30 at 224 and 436 records
+   * - ``top_flow_deep_bytes``
+     - 6
+     - 536 frames out and 30 dropped as the model, 187 records, 51 of the
+       558 continued packets on another slice than the packet before
    * - ``top_flow_random_3``
      - 174
      - reset at cycle 134,707 after 2,502 frames, then 4,119 frames and 429

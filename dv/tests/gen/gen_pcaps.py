@@ -1651,6 +1651,46 @@ def flow_overload_backpressure_cases(count=512, rounds=4, fill=1100):
     return frames
 
 
+DEEP_SHAPES_V4 = (
+    {"vlans": (0x88A8, 0x8100), "ip_option_words": 10, "tcp_options": TCP_OPTION_SETS[3]},
+    {"vlans": (0x8100,), "ip_option_words": 10, "tcp_options": (("NOP", None),) * 40},
+    {"vlans": (), "ip_option_words": 3, "tcp_options": TCP_OPTION_SETS[4]},
+)
+DEEP_SHAPES_V6 = (
+    {"vlans": (0x88A8, 0x8100), "extensions": EXTENSION_CHAINS[4], "tcp_options": (("NOP", None),) * 40},
+    {"vlans": (0x8100,), "extensions": EXTENSION_CHAINS[3], "tcp_options": TCP_OPTION_SETS[3]},
+    {"vlans": (), "extensions": EXTENSION_CHAINS[5], "tcp_options": TCP_OPTION_SETS[2]},
+)
+
+
+def flow_deep_bytes_cases(rounds=160):
+    # Segments of one to three payload bytes behind headers of 94 to 170 bytes, back to
+    # back at the line rate, so each flow's stream of signatures reaches the engines a few
+    # bytes at a time from the second or third buffer cell, with carries of one to three
+    # valid bytes handed between slices
+    rng = random.Random(191)
+    flows = [TcpFlow(f"10.190.0.{index + 1}", "10.191.0.1", 26000 + index, 80,
+                     seq=rng.getrandbits(32), port=index % 4) for index in range(4)]
+    flows += [TcpFlow(f"2001:db8:1c::{index + 1:x}", "2001:db8:1d::1", 26100 + index, 80,
+                      seq=rng.getrandbits(32), v6=True, port=index % 4) for index in range(4)]
+    words = (b"SPLITSIG", b"Zq#", b"EVILCODE", b"abcab", b"XYXYXYXYXY", b"aaaa", b"!",
+             b"\x00\x00\x00\x01", b"..", b"-_:")
+    streams = [b"" for _ in flows]
+    frames = []
+    for round_number in range(rounds):
+        index = rng.randrange(len(flows))
+        flow = flows[index]
+        for _ in range(rng.randrange(1, 7)):
+            while len(streams[index]) < 3:
+                streams[index] += rng.choice(words)
+            count = rng.randrange(1, 4)
+            payload, streams[index] = streams[index][:count], streams[index][count:]
+            shape = rng.choice(DEEP_SHAPES_V6 if flow.v6 else DEEP_SHAPES_V4)
+            frames.append(shaped_segment(flow, payload, note=f"flow {index} round {round_number}",
+                                         **shape))
+    return frames
+
+
 def imix_warm_cases(warm=2048):
     # The IMIX case behind new flows that fill the context cache with dirty records,
     # so that every IMIX flow evicts one and the DRAM sees writes and reads
@@ -1786,6 +1826,7 @@ def main():
     write_case("flow_reset_alerts_resume", after, written)
     write_case("flow_epoch_load", flow_epoch_load_cases(), written)
     write_case("flow_overload_backpressure", flow_overload_backpressure_cases(), written)
+    write_case("flow_deep_bytes", flow_deep_bytes_cases(), written)
     write_case("flow_random_3", flow_random_cases(3, packet_count=2000, bursts=(500, 1400),
                                                   shapes=True, fragments=True, overlaps=True),
                written)
