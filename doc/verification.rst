@@ -557,6 +557,15 @@ no frame lost at the MAC source.
        such as ``SPLITSIG`` or ``00 00 00 01`` is completed over up to eight
        segments that may run on either slice, and windows before the first
        valid carried byte must stay masked
+   * - ``top_flow_row_crowd``
+     - Lookups that meet on one index row, with carries and DRAM reads. 48
+       flows share their left row (six times its eight entries), so most of
+       them live in their right rows or the stash, and their lookups are held
+       behind each other's on that row. Their signatures are cut across
+       segments, and once 1,100 new flows have evicted them from the cache
+       every lookup reads its record back from the reordering DRAM, so
+       order, carry and the flow key must survive the row's holds and the
+       misses at once
    * - ``top_flow_random_3``
      - The random generator of ``top_flow_random_1`` from a new seed, with
        the options added for it: every TCP segment in a random header shape
@@ -568,7 +577,8 @@ no frame lost at the MAC source.
        followed by a load over the host port and the whole pcap again
 
 Each case was run once on the two-slice build of this RTL, through
-``dv/run_tests.py`` with the filter of the case, and all passed:
+``dv/run_tests.py`` with the filter of the case. All but
+``top_flow_row_crowd`` passed:
 
 .. list-table::
    :header-rows: 1
@@ -597,6 +607,13 @@ Each case was run once on the two-slice build of this RTL, through
      - 6
      - 536 frames out and 30 dropped as the model, 187 records, 51 of the
        558 continued packets on another slice than the packet before
+   * - ``top_flow_row_crowd``
+     - 4
+     - fails: the carry pacer checker's ``a_room`` on slice 0 at cycle
+       19,787, while the slices work off the backlog after every frame has
+       come in (listed in ``dv/known_failures.txt``). The same pcap run by
+       hand at ``+rate=20`` passes and at ``+rate=50`` fails on slice 1, and
+       a copy with the 48 flows on random index rows fails at the same cycle
    * - ``top_flow_random_3``
      - 174
      - reset at cycle 134,707 after 2,502 frames, then 4,119 frames and 429

@@ -421,6 +421,7 @@ NEW_CASES = {
     "flow_epoch_load": CaseSettings(sigs="flow", epoch_after=1799),
     "flow_overload_backpressure": CaseSettings(sigs="flow", verdicts=True),
     "flow_deep_bytes": CaseSettings(sigs="flow"),
+    "flow_row_crowd": CaseSettings(sigs="flow"),
     "ring_full": CaseSettings(pcap="short_sigs", tracking=False, ring_entries=8),
     "no_image_open": CaseSettings(pcap="split_chunk", tracking=False, scanning="no_image"),
     "no_image_closed": CaseSettings(pcap="split_chunk", tracking=False, scanning="no_image",

@@ -1282,6 +1282,37 @@ def targeted_source(index, rows, side, dst, dport):
     raise ValueError(f"no source port puts flow {index} on rows {rows}")
 
 
+def flow_row_crowd_cases(count=48, rounds=8, fill=1100, row=321):
+    # 48 flows whose left index row is the same under the seeds the testbench writes,
+    # so six times a row's eight entries share it and their lookups meet on that row.
+    # Signatures are cut across their segments, and 1,100 new flows after round 3 evict
+    # them, so later rounds read their records back with the DRAM reordering.
+    rng = random.Random(193)
+    flows = []
+    for index in range(count):
+        src, sport = targeted_source(index, {row}, 0, "10.192.0.1", 80)
+        assert index_rows(src, "10.192.0.1", sport, 80)[0] == row
+        flows.append(TcpFlow(src, "10.192.0.1", sport, 80, seq=rng.getrandbits(32),
+                             port=index % 4))
+    pieces = (b"SPLITSIG", b"EVILCODE", b"Zq#", b"abcab", b"\x00\x00\x00\x01")
+    pending = {}
+    frames = []
+    for round_number in range(rounds):
+        if round_number == 3:
+            frames += [minimum_segment(flow, note="evicts") for flow in flow_group(fill, 60, rng)]
+        for index in rng.sample(range(count), count):
+            flow = flows[index]
+            head = pending.pop(index, b"")
+            tail = b""
+            if rng.random() < 0.5:
+                piece = rng.choice(pieces)
+                cut = rng.randrange(1, len(piece))
+                tail, pending[index] = piece[:cut], piece[cut:]
+            body = filler(rng, rng.choice((0, 2, 6, 20, 100, 500)))
+            frames.append(flow.segment(head + body + tail, note=f"flow {index} round {round_number}"))
+    return frames
+
+
 def flow_new_4096_full_cases(fill=8090, burst=4096, jumbos=8):
     # The make pnr pool holds 8,192 records, so after the fill and the two held flows
     # the burst takes the last 100 and then displaces 3,996 idle flows. The held flows
@@ -1827,6 +1858,7 @@ def main():
     write_case("flow_epoch_load", flow_epoch_load_cases(), written)
     write_case("flow_overload_backpressure", flow_overload_backpressure_cases(), written)
     write_case("flow_deep_bytes", flow_deep_bytes_cases(), written)
+    write_case("flow_row_crowd", flow_row_crowd_cases(), written)
     write_case("flow_random_3", flow_random_cases(3, packet_count=2000, bursts=(500, 1400),
                                                   shapes=True, fragments=True, overlaps=True),
                written)
