@@ -362,9 +362,9 @@ is estimated at about CI's limit of 120 minutes (not measured).
 - The drop-flow counter's adder at the top is not hit with two pulses in one
   cycle by any test; the register block's input is (`regs_*`).
 - `top_flow_row_crowd` fails: the carry pacer's queue had no room for a
-  slice's carry-out (`a_room` of its checker, slice 0, cycle 19,787), about
-  6,000 cycles after the last of its 1,484 frames had come in at the line
-  rate, while the two slices worked off the backlog. The same pcap at a
+  slice's carry-out (`a_room` of its checker, slice 0, cycle 19,787) after
+  its 1,484 frames had come in at the line rate, while the two slices worked
+  off the backlog. The same pcap at a
   fifth of the line rate passes, at half of it `a_room` fails on slice 1,
   and the same traffic with the 48 flows on random index rows fails as the
   case does, so the shared index row is not the cause. A carry write
