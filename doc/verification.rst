@@ -612,8 +612,10 @@ Each case was run once on the two-slice build of this RTL, through
      - fails: the carry pacer checker's ``a_room`` on slice 0 at cycle
        19,787, while the slices work off the backlog after every frame has
        come in (listed in ``dv/known_failures.txt``). The same pcap run by
-       hand at ``+rate=20`` passes and at ``+rate=50`` fails on slice 1, and
-       a copy with the 48 flows on random index rows fails at the same cycle
+       hand at ``+rate=20`` passes and at ``+rate=50`` fails on slice 1, a
+       copy with the 48 flows on random index rows fails at the same cycle,
+       and so do the first three rounds followed by the 1,100 new flows,
+       while the rounds without the new flows pass
    * - ``top_flow_random_3``
      - 174
      - reset at cycle 134,707 after 2,502 frames, then 4,119 frames and 429

@@ -367,7 +367,10 @@ is estimated at about CI's limit of 120 minutes (not measured).
   off the backlog. The same pcap at a
   fifth of the line rate passes, at half of it `a_room` fails on slice 1,
   and the same traffic with the 48 flows on random index rows fails as the
-  case does, so the shared index row is not the cause. A carry write
+  case does, so the shared index row is not the cause. Cut down by hand,
+  the first three rounds (payloads of 0 to 502 bytes) followed by the
+  1,100 new flows of 64-byte frames fail at the same cycle, while the eight
+  rounds without the new flows, or the new flows with one round, pass. A carry write
   dropped there would lose a flow's carry or its acknowledge. Not yet
   analysed in the RTL.
 - In its one run on this RTL, `top_dram_slow_open` never passed the reset
