@@ -471,6 +471,172 @@ of a top-level test goes quiet it prints how long packets waited between
 each pair of them, the jobs waiting in the dispatcher, each slice's jobs,
 empty cycles and job spacing, and the carry reads and acknowledges.
 
+Combined cases
+--------------
+
+The cases below put together rules of the specification that the other
+top-level cases check one or two at a time. Each runs on the two-slice build
+with the DRAM at 150 ns and reordered responses, and is checked like every
+other top-level case: every frame that leaves with its ``tuser``, every drop
+with its reason, every alert record, every counter that the model gives and
+no frame lost at the MAC source.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Rules checked together
+   * - ``top_flow_header_mix``
+     - Packet classes and the flow key at once. Each segment of 14 tracked
+       TCP flows takes other VLAN tags (none, one or two, with ``0x8100`` and
+       ``0x88A8``), IPv4 options, IPv6 extension headers (up to four, the
+       atomic fragment header among them) and TCP options than the segment
+       before, so its payload starts at another offset while the flow's
+       carry goes on. Signatures are cut across such segments, and the flows
+       go through every TCP case of the flow-tracking specification
+       (resends with the same and with other bytes, overlaps, gaps, and
+       segments 2^30 ahead of and behind the expected sequence number), two
+       of them across the sequence wrap. Fragments of the same 5-tuples come
+       between the segments and must leave unscanned without touching the
+       flow. A split ``KILLFLOW`` drops the rest of its flow, a drop verdict
+       gives a dropped range, and two UDP flows under the same headers carry
+       nothing
+   * - ``top_flow_backpressure_drop``
+     - Egress backpressure, a held alert path and drops at once. Egress
+       takes a beat on 40% of cycles in bursts, and the host takes no write
+       until every frame has left, so the alert queue fills and counts its
+       drops (counter 54) while frames wait for egress. Drop verdicts, a
+       split drop-flow signature and resends into dropped ranges free cells
+       without egress, beside MAC errors, truncated frames and ARP frames
+       forwarded unscanned. 1,100 new flows in the middle evict the 112
+       tracked flows, whose next packets read their records from DRAM. Frames
+       are checked exactly, and alert records as written or counted
+       (``+alerts_may_drop``)
+   * - ``top_flow_reset_alerts``
+     - Reset with work open in every part of the block. Every packet before
+       the reset alerts, and the host answers writes up to 600 cycles late,
+       so records are queued and in flight. The DRAM holds its responses from
+       frame 1,300, and the reset comes 1,500 cycles into the stall with
+       record reads open (``+require_pending_reads``), under egress
+       backpressure and with interrupts coalesced by a count of 8. The frames
+       and records out before the reset must match the model. After it the
+       model starts from reset, so the ring starts at entry 0, every flow is
+       new (1,200 of them on records the old flows left in DRAM), and the
+       coalescing rule must hold again
+   * - ``top_flow_epoch_load``
+     - A table load under traffic. The second load over the host port starts
+       once frame 599 is in and runs while frames 600 to 1,799 of 224 flows
+       with split signatures are scanned at a fifth of the line rate, and the
+       frames behind wait at the source until it ends. The testbench fails
+       unless every frame up to 1,799 was in when the load ended, so those
+       are scanned under generation 1 and the rest under generation 2. The
+       last segment of every flow before the switch ends in the first half of
+       a signature, so its next segment offers a carry of the old
+       generation, which must be refused and counted (counter 30 is 224),
+       and alert records must name the generation of their packet
+   * - ``top_flow_overload_backpressure_open``,
+       ``top_flow_overload_backpressure_closed``
+     - The overload policy driven by egress backpressure rather than by a
+       slow DRAM, with ``CONTROL.fail_closed`` clear or set. Egress takes
+       nothing for the first 30,000 cycles of traffic (the sink is not
+       bursty here, because a bursty sink ignores a ready rate of 0), so
+       the buffer passes an ``OVERLOAD_THRESHOLD`` of 1,000 cells while
+       packets of 512 new flows arrive, and about 320 packets arrive past
+       it. The policy must take at least 100 of them (``+overload_min``).
+       Later, 1,100 new flows evict the 512, which come back through record
+       reads. One packet in eight alerts and one in eight drops, each with
+       its signature whole inside the packet, and the policy accounting of
+       ``+account_policy`` and the ready check of ``+tready_room_check``
+       apply
+   * - ``top_flow_deep_bytes``
+     - Carries of one to three valid bytes with deep headers at the line
+       rate. Eight flows send their streams of signatures one to three bytes
+       a segment, in runs of back-to-back segments of one flow, each segment
+       behind headers that put its payload at byte 94 to 170, so a signature
+       such as ``SPLITSIG`` or ``00 00 00 01`` is completed over up to eight
+       segments that may run on either slice, and windows before the first
+       valid carried byte must stay masked
+   * - ``top_flow_row_crowd``
+     - Lookups that meet on one index row, with carries and DRAM reads. 48
+       flows share their left row (six times its eight entries), so most of
+       them live in their right rows or the stash, and their lookups are held
+       behind each other's on that row. Their signatures are cut across
+       segments, and once 1,100 new flows have evicted them from the cache
+       every lookup reads its record back from the reordering DRAM, so
+       order, carry and the flow key must survive the row's holds and the
+       misses at once
+   * - ``top_flow_random_3``
+     - The random generator of ``top_flow_random_1`` from a new seed, with
+       the options added for it: every TCP segment in a random header shape
+       as in ``top_flow_header_mix``, fragments of the flows' own 5-tuples
+       and resends that start inside the last segment and run past it. DRAM
+       write responses come up to 1,000 cycles late and host write responses
+       up to 400, interrupts are coalesced by a count of 16, egress takes a
+       beat on half the cycles in bursts, and a reset after 2,500 frames is
+       followed by a load over the host port and the whole pcap again
+
+Each case was run once on the two-slice build of this RTL, through
+``dv/run_tests.py`` with the filter of the case. All but
+``top_flow_row_crowd`` passed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 15 50
+
+   * - Test
+     - CPU seconds
+     - Seen in the run
+   * - ``top_flow_header_mix``
+     - 8
+     - 349 frames out and 35 dropped as the model, 132 records, 59 of the
+       231 continued packets on another slice than the packet before
+   * - ``top_flow_backpressure_drop``
+     - 32
+     - host writes let go at cycle 74,709 with every frame out, 65 records
+       written and 293 counted in counter 54
+   * - ``top_flow_reset_alerts``
+     - 78
+     - reset at cycle 29,435 with 32 record reads open, then 2,165 frames
+       and 964 records as the model
+   * - ``top_flow_epoch_load``
+     - 135
+     - load from cycle 180,020 to 326,967, with frame 1,799 the last one in,
+       counter 30 at 224 and 436 records
+   * - ``top_flow_deep_bytes``
+     - 6
+     - 536 frames out and 30 dropped as the model, 187 records, 51 of the
+       558 continued packets on another slice than the packet before
+   * - ``top_flow_row_crowd``
+     - 4
+     - fails: the carry pacer checker's ``a_room`` on slice 0 at cycle
+       19,787, while the slices work off the backlog after every frame has
+       come in (listed in ``dv/known_failures.txt``). The same pcap run by
+       hand at ``+rate=20`` passes and at ``+rate=50`` fails on slice 1, a
+       copy with the 48 flows on random index rows fails at the same cycle,
+       and so do the first three rounds followed by the 1,100 new flows,
+       while the rounds without the new flows pass
+   * - ``top_flow_random_3``
+     - 174
+     - reset at cycle 134,707 after 2,502 frames, then 4,119 frames and 429
+       records as the model, 42 alert interrupts
+   * - ``top_flow_overload_backpressure_open``
+     - 55
+     - 410 packets forwarded unscanned at arrival (counter 25) and none at
+       the tracker's head, 377 records
+   * - ``top_flow_overload_backpressure_closed``
+     - 53
+     - 333 packets dropped at arrival (counter 26) and none at the
+       tracker's head, 408 records
+
+The ten-slice build was not run with these cases. ``top_flow_epoch_switch``
+was run again after the testbench change for ``+epoch_load_at``, and
+``top_dram_slow_open`` after the one for ``+overload_min``, and both passed.
+In that run of ``top_dram_slow_open`` the overload policy took no packet
+(counters 25, 26, 59 and 60 all 0), because the buffer never passed the
+reset threshold of 7,168 cells, so its policy accounting held trivially.
+``top_dram_slow_closed`` was not run.
+
 End of a case
 -------------
 

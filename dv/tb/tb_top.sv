@@ -295,8 +295,10 @@ module tb_top;
   bit require_pending_reads;
 
   // Packets that the overload policy may take instead of their scan, accounted for
-  // exactly at the end, and alert records that may be dropped as counted
+  // exactly at the end (at least overload_min of them when given), and alert records
+  // that may be dropped as counted
   bit account_policy;
+  longint overload_min = -1;
   bit alerts_may_drop;
   int alerts_kept = -1;
   bit alerted_frames[int];
@@ -332,8 +334,11 @@ module tb_top;
   int sink_stall;
   int unsigned sink_ready_percent;
 
-  // Epoch switch once a given frame is in, with the frames behind it held at the source
+  // Epoch switch once a given frame is in, with the frames behind it held at the source.
+  // With epoch_load_at the load starts once that earlier frame is in instead, so that the
+  // frames up to epoch_switch_after are scanned while it runs.
   int epoch_switch_after = -1;
+  int epoch_load_at = -1;
   bit epoch_switched;
 
   // Interrupt coalescing
@@ -723,12 +728,17 @@ module tb_top;
 
   // Second table load once the chosen frame is in; the frames behind it wait at the source
   task automatic switch_epoch_when_due();
+    int trigger = epoch_load_at >= 0 ? epoch_load_at : epoch_switch_after;
     if (epoch_switch_after < 0 || epoch_switched) return;
-    if (frames[epoch_switch_after].last_in_cycle < 0) return;
+    if (frames[trigger].last_in_cycle < 0) return;
     epoch_switched = 1;
     $display("epoch switch: frame %0d in at cycle %0d, loading the image again",
-             epoch_switch_after, frames[epoch_switch_after].last_in_cycle);
+             trigger, frames[trigger].last_in_cycle);
     start_table_load(image_length);
+    $display("epoch switch: load done at cycle %0d, %0d frames in", tb_cycle, source.delivered);
+    if (source.delivered != epoch_switch_after + 1)
+      fail($sformatf("%0d frames in when the load ended, expected every frame up to %0d",
+                     source.delivered, epoch_switch_after));
     source.hold_from = -1;
   endtask
 
@@ -984,6 +994,9 @@ module tb_top;
     // Arrival (25, 26) and the tracker's head (59, 60) count apart
     forward_count += flow_forward;
     drop_count += flow_drop;
+    if (overload_min >= 0 && forward_count + drop_count < overload_min)
+      fail($sformatf("the overload policy took %0d packets, at least %0d expected",
+                     forward_count + drop_count, overload_min));
     if (forward_count != forwarded)
       fail($sformatf("counters 25 and 59 sum to %0d, %0d packets left unscanned", forward_count,
                      forwarded));
@@ -1217,6 +1230,7 @@ module tb_top;
     void'($value$plusargs("bad_image=%s", bad_image));
     void'($value$plusargs("then_case=%s", then_case));
     void'($value$plusargs("epoch_switch_after=%d", epoch_switch_after));
+    void'($value$plusargs("epoch_load_at=%d", epoch_load_at));
     void'($value$plusargs("ring_size=%d", ring_entries));
     void'($value$plusargs("coalesce_count=%d", coalesce_count));
     void'($value$plusargs("coalesce_time=%d", coalesce_time));
@@ -1245,6 +1259,7 @@ module tb_top;
     void'($value$plusargs("reset_after_stall=%d", reset_after_stall));
     require_pending_reads = $test$plusargs("require_pending_reads");
     account_policy = $test$plusargs("account_policy");
+    void'($value$plusargs("overload_min=%d", overload_min));
     alerts_may_drop = $test$plusargs("alerts_may_drop");
     void'($value$plusargs("alerts_kept=%d", alerts_kept));
     host_hold_writes = $test$plusargs("host_hold_writes");
@@ -1309,7 +1324,7 @@ module tb_top;
 
     if (epoch_switch_after >= 0) source.hold_from = epoch_switch_after + 1;
     if (idle_after >= 0) source.hold_from = idle_after + 1;
-    source.hold_wire = idle_cycles > 0;
+    source.hold_wire = idle_cycles > 0 || epoch_load_at >= 0;
     if (overload_frame >= 0) source.hold_from = overload_frame;
     if (account_policy) scoreboard.allow_policy(fail_closed);
     host_model.writes_held = host_hold_writes;

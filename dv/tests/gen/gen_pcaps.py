@@ -1007,12 +1007,125 @@ RANDOM_SPLITS = (b"SPLITSIG", b"EVILCODE", b"KILLFLOW", b"RETRANSMIT", b"XYXYXYX
 RANDOM_BYTES = FILLER + b"abcdXYZq#%&@!~SPLITEVOD\x00\x01"
 
 
-def flow_random_cases(seed, flow_count=300, packet_count=1500, bursts=(400, 1000), burst=1200):
+# Header shapes of one TCP segment: VLAN tags by TPID, IPv4 option bytes, IPv6
+# extension headers by kind and length, and TCP options. The flow key ignores all of them.
+VLAN_STACKS = ((), (0x8100,), (0x88A8, 0x8100), (0x8100, 0x8100), (0x88A8,))
+EXTENSION_CHAINS = (
+    (),
+    (("hop", 8),),
+    (("hop", 8), ("routing", 8)),
+    (("hop", 16), ("routing", 8), ("dest", 8)),
+    (("hop", 8), ("routing", 8), ("dest", 24), ("atomic", 8)),
+    (("dest", 8), ("atomic", 8)),
+)
+TCP_OPTION_SETS = (
+    (),
+    (("MSS", 1460),),
+    (("NOP", None), ("NOP", None), ("Timestamp", (7, 9))),
+    (("MSS", 1460), ("SAckOK", b""), ("Timestamp", (1, 2)), ("NOP", None), ("WScale", 7)),
+    (("NOP", None), ("NOP", None), ("SAck", (100, 200, 300, 400, 500, 600))),
+)
+
+
+def random_shape(rng, v6):
+    shape = {"vlans": rng.choice(VLAN_STACKS), "tcp_options": rng.choice(TCP_OPTION_SETS)}
+    if v6:
+        shape["extensions"] = rng.choice(EXTENSION_CHAINS)
+    else:
+        shape["ip_option_words"] = rng.choice((0, 0, 1, 3, 10))
+    return shape
+
+
+def tcp_option_bytes(options):
+    return len(bytes(TCP(options=list(options)))) - 20
+
+
+def shape_bytes(shape):
+    return (4 * len(shape.get("vlans", ())) + 4 * shape.get("ip_option_words", 0)
+            + sum(length for _, length in shape.get("extensions", ()))
+            + tcp_option_bytes(shape.get("tcp_options", ())))
+
+
+def extension_header(kind, length):
+    if kind == "hop":
+        return hop_by_hop(length)
+    if kind == "dest":
+        return dest_opts(length)
+    if kind == "routing":
+        return IPv6ExtHdrRouting()
+    return atomic_fragment()
+
+
+def link_layers(vlans, inner):
+    """Ethernet and the VLAN tags, the last tag naming the inner EtherType."""
+    types = list(vlans) + [inner]
+    packet = ether(types[0])
+    for index, tpid in enumerate(vlans):
+        tag = Dot1AD if tpid == 0x88A8 else Dot1Q
+        packet = packet / tag(vlan=100 + index, type=types[index + 1])
+    return packet
+
+
+def network_layers(flow, ip_option_words=0, extensions=(), **ip_fields):
+    if flow.v6:
+        network = ipv6(flow.src, flow.dst)
+        for kind, length in extensions:
+            network = network / extension_header(kind, length)
+        return network
+    options = []
+    if ip_option_words:
+        options = [IPOption(b"\x07" + bytes([ip_option_words * 4 - 1, 4])
+                            + bytes(ip_option_words * 4 - 3))]
+    return ipv4(flow.src, flow.dst, options=options, **ip_fields)
+
+
+def shaped_segment(flow, payload, seq=None, advance=True, note="", vlans=(), ip_option_words=0,
+                   extensions=(), tcp_options=()):
+    seq = flow.seq if seq is None else seq
+    packet = (link_layers(vlans, 0x86DD if flow.v6 else 0x0800)
+              / network_layers(flow, ip_option_words, extensions)
+              / TCP(sport=flow.sport, dport=flow.dport, seq=seq, ack=1, flags="PA", window=8192,
+                    options=list(tcp_options))
+              / Raw(payload))
+    if advance:
+        flow.seq = (seq + len(payload)) & WORD_MASK
+    return Frame(pad(packet), port=flow.port, note=note, expect="tcp")
+
+
+def ends_at(segment, seq):
+    """True for a sent segment of two bytes or more that ends where the flow goes on."""
+    return segment is not None and len(segment[1]) > 1 and (segment[0] + len(segment[1])) & WORD_MASK == seq
+
+
+def fragment_of(flow, payload, rng, note=""):
+    """A fragment of the flow's own 5-tuple, first (with the TCP header) or later."""
+    first = rng.random() < 0.5
+    tcp = TCP(sport=flow.sport, dport=flow.dport, seq=flow.seq, flags="PA") / Raw(payload)
+    if flow.v6:
+        if first:
+            packet = ether() / ipv6(flow.src, flow.dst) / IPv6ExtHdrFragment(offset=0, m=1, id=5) / tcp
+        else:
+            packet = (ether() / ipv6(flow.src, flow.dst)
+                      / IPv6ExtHdrFragment(offset=rng.randrange(1, 200), m=rng.randrange(2), id=5, nh=6)
+                      / Raw(payload))
+    elif first:
+        packet = ether() / ipv4(flow.src, flow.dst, flags="MF", id=5) / tcp
+    else:
+        packet = (ether() / ipv4(flow.src, flow.dst, flags=rng.choice(("MF", 0)),
+                                 frag=rng.randrange(1, 200), id=5, proto=6) / Raw(payload))
+    return Frame(pad(packet), port=flow.port, note=note, expect="fragment")
+
+
+def flow_random_cases(seed, flow_count=300, packet_count=1500, bursts=(400, 1000), burst=1200,
+                      shapes=False, fragments=False, overlaps=False):
     """IMIX over TCP and UDP flows with split signatures, resends, gaps, MAC errors and
     truncated frames.
 
     Bursts of new flows fill the context cache, so that idle flows are evicted and
-    later come back through DRAM reads.
+    later come back through DRAM reads. With shapes, every TCP segment takes a random
+    set of VLAN tags, IPv4 options, IPv6 extension headers and TCP options. With
+    fragments, fragments of the flows' own 5-tuples come between their segments, and
+    with overlaps, resends may start inside the last segment and run past it.
     """
     rng = random.Random(seed)
     flows = []
@@ -1051,7 +1164,24 @@ def flow_random_cases(seed, flow_count=300, packet_count=1500, bursts=(400, 1000
             continue
 
         room = max(4, tcp_payload_room(size - 4, flow.v6))
+        shape = random_shape(rng, flow.v6) if shapes else {}
+        if shapes:
+            room = max(4, room - shape_bytes(shape))
         event = rng.random()
+        added = rng.random() if fragments or overlaps else 1.0
+        if fragments and added < 0.03:
+            frames.append(fragment_of(flow, random_bytes(rng, room, RANDOM_BYTES), rng,
+                                      note=f"flow {index} fragment"))
+            continue
+        if overlaps and added < 0.07 and ends_at(sent.get(index), flow.seq):
+            seq, payload = sent[index]
+            skip = rng.randrange(1, len(payload))
+            extra = random_bytes(rng, rng.randrange(1, 40), RANDOM_BYTES)
+            frames.append(shaped_segment(flow, payload[skip:] + extra, seq=(seq + skip) & WORD_MASK,
+                                         note=f"flow {index} overlap", **shape))
+            sent[index] = ((seq + skip) & WORD_MASK, payload[skip:] + extra)
+            pending.pop(index, None)
+            continue
         if event < 0.04 and index in sent:
             seq, payload = sent[index]
             if rng.random() < 0.5:
@@ -1083,7 +1213,10 @@ def flow_random_cases(seed, flow_count=300, packet_count=1500, bursts=(400, 1000
         body = random_bytes(rng, max(0, room - len(head) - len(tail)), RANDOM_BYTES)
         seq = flow.seq
         payload = head + body + tail
-        frames.append(flow.segment(payload, note=f"flow {index}"))
+        if shapes:
+            frames.append(shaped_segment(flow, payload, note=f"flow {index}", **shape))
+        else:
+            frames.append(flow.segment(payload, note=f"flow {index}"))
         sent[index] = (seq, payload)
     return frames
 
@@ -1147,6 +1280,37 @@ def targeted_source(index, rows, side, dst, dport):
             assert index_rows(src, dst, sport, dport)[side] in rows
             return src, sport
     raise ValueError(f"no source port puts flow {index} on rows {rows}")
+
+
+def flow_row_crowd_cases(count=48, rounds=8, fill=1100, row=321):
+    # 48 flows whose left index row is the same under the seeds the testbench writes,
+    # so six times a row's eight entries share it and their lookups meet on that row.
+    # Signatures are cut across their segments, and 1,100 new flows after round 3 evict
+    # them, so later rounds read their records back with the DRAM reordering.
+    rng = random.Random(193)
+    flows = []
+    for index in range(count):
+        src, sport = targeted_source(index, {row}, 0, "10.192.0.1", 80)
+        assert index_rows(src, "10.192.0.1", sport, 80)[0] == row
+        flows.append(TcpFlow(src, "10.192.0.1", sport, 80, seq=rng.getrandbits(32),
+                             port=index % 4))
+    pieces = (b"SPLITSIG", b"EVILCODE", b"Zq#", b"abcab", b"\x00\x00\x00\x01")
+    pending = {}
+    frames = []
+    for round_number in range(rounds):
+        if round_number == 3:
+            frames += [minimum_segment(flow, note="evicts") for flow in flow_group(fill, 60, rng)]
+        for index in rng.sample(range(count), count):
+            flow = flows[index]
+            head = pending.pop(index, b"")
+            tail = b""
+            if rng.random() < 0.5:
+                piece = rng.choice(pieces)
+                cut = rng.randrange(1, len(piece))
+                tail, pending[index] = piece[:cut], piece[cut:]
+            body = filler(rng, rng.choice((0, 2, 6, 20, 100, 500)))
+            frames.append(flow.segment(head + body + tail, note=f"flow {index} round {round_number}"))
+    return frames
 
 
 def flow_new_4096_full_cases(fill=8090, burst=4096, jumbos=8):
@@ -1267,6 +1431,295 @@ def flow_alert_rate_cases(count=256, rounds=16):
     rng = random.Random(149)
     flows = flow_group(count, 26, rng)
     return [minimum_segment(flow, b"Zq#", "alerts") for _ in range(rounds) for flow in flows]
+
+
+def shaped_udp(src, dst, sport, dport, payload, v6, shape, port):
+    flow = TcpFlow(src, dst, sport, dport, 0, v6=v6)
+    packet = (link_layers(shape.get("vlans", ()), 0x86DD if v6 else 0x0800)
+              / network_layers(flow, shape.get("ip_option_words", 0), shape.get("extensions", ()))
+              / UDP(sport=sport, dport=dport) / Raw(payload))
+    return Frame(pad(packet), port=port, expect="udp")
+
+
+def flow_header_mix_cases(rounds=24):
+    # Every segment of a tracked flow takes other headers than the one before it, while
+    # signatures are cut across segments and the flows resend, overlap, skip ahead, send
+    # far outside their window and are interleaved with fragments of their own 5-tuples
+    rng = random.Random(163)
+    flows = [TcpFlow(f"10.180.0.{index + 1}", "10.181.0.1", 21000 + index, 80,
+                     seq=rng.getrandbits(32), port=index % 4) for index in range(8)]
+    flows += [TcpFlow(f"2001:db8:18::{index + 1:x}", "2001:db8:19::1", 22000 + index, 443,
+                      seq=rng.getrandbits(32), v6=True, port=index % 4) for index in range(6)]
+    flows[0].seq = 0xFFFFF000
+    flows[8].seq = 0xFFFFFF00
+    splits = (b"SPLITSIG", b"EVILCODE", b"Zq#", b"abcab", b"XYXYXYXYXY", b"\x00\x00\x00\x01",
+              b"aaaa")
+    sizes = (1, 2, 3, 6, 17, 40, 64, 200, 700, 1400)
+    pending = {}
+    sent = {}
+    frames = []
+    for round_number in range(rounds):
+        order = list(range(len(flows)))
+        rng.shuffle(order)
+        for index in order:
+            flow = flows[index]
+            shape = random_shape(rng, flow.v6)
+            event = rng.random()
+            note = f"flow {index} round {round_number}"
+            kill = index == 5 and round_number == rounds - 4
+            if kill or index == 5 and round_number == rounds - 3:
+                event = 1.0
+            if event < 0.08 and index in sent:
+                seq, payload = sent[index]
+                if rng.random() < 0.5:
+                    payload = random_bytes(rng, len(payload), RANDOM_BYTES)
+                frames.append(shaped_segment(flow, payload, seq=seq, advance=False,
+                                             note=f"{note} resend", **shape))
+                continue
+            if event < 0.15 and ends_at(sent.get(index), flow.seq):
+                seq, payload = sent[index]
+                skip = rng.randrange(1, len(payload))
+                payload = payload[skip:] + random_bytes(rng, rng.randrange(1, 30), RANDOM_BYTES)
+                seq = (seq + skip) & WORD_MASK
+                frames.append(shaped_segment(flow, payload, seq=seq, note=f"{note} overlap",
+                                             **shape))
+                sent[index] = (seq, payload)
+                pending.pop(index, None)
+                continue
+            if event < 0.20:
+                frames.append(fragment_of(flow, random_bytes(rng, rng.choice(sizes), RANDOM_BYTES),
+                                          rng, note=f"{note} fragment"))
+                continue
+            if event < 0.23:
+                ahead = rng.random() < 0.5
+                offset = 0x40000000 if ahead else -0x40000000
+                payload = random_bytes(rng, rng.choice(sizes), RANDOM_BYTES)
+                seq = (flow.seq + offset) & WORD_MASK
+                frames.append(shaped_segment(flow, payload, seq=seq, advance=ahead,
+                                             note=f"{note} out of window", **shape))
+                if ahead:
+                    sent[index] = (seq, payload)
+                    pending.pop(index, None)
+                continue
+            if event < 0.28:
+                flow.seq = (flow.seq + rng.randrange(1, 3000)) & WORD_MASK
+
+            head = pending.pop(index, b"")
+            tail = b""
+            if kill or rng.random() < 0.4:
+                piece = b"KILLFLOW" if kill else rng.choice(splits)
+                cut = rng.randrange(1, len(piece))
+                tail = piece[:cut]
+                pending[index] = piece[cut:]
+            body = random_bytes(rng, max(0, rng.choice(sizes) - len(head) - len(tail)), RANDOM_BYTES)
+            payload = head + body + tail
+            sent[index] = (flow.seq, payload)
+            frames.append(shaped_segment(flow, payload, note=note, **shape))
+
+        # UDP flows with the same header shapes carry nothing across packets
+        for index, v6 in enumerate((False, True)):
+            src, dst = ("2001:db8:1a::1", "2001:db8:1b::1") if v6 else ("10.182.0.1", "10.183.0.1")
+            piece = rng.choice((b"Zq#", b"%&@", b"~#", b"SPLI"))
+            payload = random_bytes(rng, rng.choice(sizes), RANDOM_BYTES) + piece
+            frame = shaped_udp(src, dst, 23000 + index, 4000, payload, v6, random_shape(rng, v6),
+                               index + 2)
+            frame.note = f"udp flow {index} round {round_number}"
+            frames.append(frame)
+    return frames
+
+
+def flow_backpressure_drop_cases(count=96, rounds=8, fill=1100):
+    # Drop, drop-flow, dropped-range, alert, class and MAC-error drops over flows of
+    # IMIX sizes, with a burst of new flows in the middle that evicts them, so that
+    # their later packets wait on record reads while egress and host writes are held
+    rng = random.Random(167)
+    flows = flow_group(count, 40, rng, dport=8080)
+    flows += [TcpFlow(f"2001:db8:41::{index + 1:x}", "2001:db8:42::1", 24000 + index, 80,
+                      seq=rng.getrandbits(32), v6=True, port=index % 4) for index in range(16)]
+    sizes = [64] * 7 + [594] * 4 + [1518]
+    last = {}
+    pending = {}
+    frames = []
+    for round_number in range(rounds):
+        if round_number == rounds // 2:
+            frames += [minimum_segment(flow, note="evicts") for flow in flow_group(fill, 44, rng)]
+        for index, flow in enumerate(flows):
+            note = f"flow {index} round {round_number}"
+            room = max(8, tcp_payload_room(rng.choice(sizes) - 4, flow.v6))
+            event = rng.random()
+            if event < 0.06 and index in last:
+                seq, payload = last[index]
+                frames.append(flow.segment(payload, seq=seq, advance=False, note=f"{note} resend"))
+                continue
+            if event < 0.09:
+                bad = flow.segment(random_bytes(rng, room, RANDOM_BYTES), advance=False,
+                                   note=f"{note} mac error")
+                bad.mac_error = True
+                bad.expect = "mac_error"
+                frames.append(bad)
+                continue
+            if event < 0.11:
+                frames.append(flow.truncated(note=f"{note} truncated"))
+                continue
+            head = pending.pop(index, b"")
+            inside = b""
+            tail = b""
+            if event < 0.30:
+                inside = b"Zq#"
+            elif event < 0.42:
+                inside = b"%&@"
+            elif event < 0.52:
+                piece = b"EVILCODE"
+                cut = rng.randrange(1, len(piece))
+                tail, pending[index] = piece[:cut], piece[cut:]
+            elif event < 0.54:
+                piece = b"KILLFLOW"
+                cut = rng.randrange(1, len(piece))
+                tail, pending[index] = piece[:cut], piece[cut:]
+            body = random_bytes(rng, max(0, room - len(head) - len(inside) - len(tail)), FILLER)
+            cut = rng.randrange(len(body) + 1)
+            payload = head + body[:cut] + inside + body[cut:] + tail
+            last[index] = (flow.seq, payload)
+            frames.append(flow.segment(payload, note=note))
+        frames.append(Frame(pad(ether() / ARP(pdst="10.40.0.1")), port=round_number % 4,
+                            note="not ip", expect="not_ip"))
+    return frames
+
+
+def flow_reset_alert_cases(count=1200, fresh=1200):
+    # Before the reset every packet alerts, so records are queued and in flight at the
+    # reset, while the flows' second packets miss the cache and wait on held record
+    # reads. After it, new flows on the same records and the old flows alert one packet
+    # in four and drop one in eight.
+    rng = random.Random(173)
+    old = flow_group(count, 48, rng)
+    before = [flow.segment(filler(rng, 4) + b"Zq#" + filler(rng, 5) + b"SPLI", note="alert, first half")
+              for flow in old]
+    before += [flow.segment(b"Zq#" + filler(rng, 9), note="alert, misses on its record")
+               for flow in old]
+    new = flow_group(fresh, 49, rng)
+
+    def mark(index):
+        return b"Zq#" if index % 4 == 1 else b"%&@" if index % 8 == 6 else b"..."
+
+    after = [flow.segment(b"TSIG" + mark(index) + filler(rng, 9), note="new flow on a used record")
+             for index, flow in enumerate(new)]
+    after += [flow.segment(b"TSIG" + mark(index) + filler(rng, 9), note="old flow, new after the reset")
+              for index, flow in enumerate(old)]
+    after += [flow.segment(filler(rng, 12) + b"EVIL", note="new flow goes on") for flow in new[:64]]
+    after += [flow.segment(b"CODE" + mark(index) + filler(rng, 9), note="split drop")
+              for index, flow in enumerate(new[:64])]
+    return before, after
+
+
+def flow_epoch_load_cases(before=600, during=1200, after=900):
+    # IMIX over 224 flows with signatures cut across segments. The second image load
+    # starts once the first `before` frames are in and runs while the next `during` are
+    # scanned. The last segment of every flow before the switch ends in a first half, so
+    # its next segment offers a carry of the old generation.
+    rng = random.Random(179)
+    flows = flow_group(192, 52, rng)
+    flows += [TcpFlow(f"2001:db8:53::{index + 1:x}", "2001:db8:54::1", 25000 + index, 80,
+                      seq=rng.getrandbits(32), v6=True, port=index % 4) for index in range(32)]
+    sizes = [64] * 7 + [594] * 4 + [1518]
+    pieces = (b"SPLITSIG", b"EVILCODE", b"Zq#", b"XYXYXYXYXY", b"abcab")
+    pending = {}
+    frames = []
+
+    def send(index, split_chance, note):
+        flow = flows[index]
+        room = max(8, tcp_payload_room(rng.choice(sizes) - 4, flow.v6))
+        head = pending.pop(index, b"")
+        inside = b"Zq#" if rng.random() < 0.02 else b""
+        tail = b""
+        if rng.random() < split_chance:
+            piece = rng.choice(pieces)
+            cut = rng.randrange(1, len(piece))
+            tail, pending[index] = piece[:cut], piece[cut:]
+        body = random_bytes(rng, max(0, room - len(head) - len(inside) - len(tail)), FILLER)
+        cut = rng.randrange(len(body) + 1)
+        frames.append(flow.segment(head + body[:cut] + inside + body[cut:] + tail,
+                                   note=f"flow {index} {note}"))
+
+    for _ in range(before + during - len(flows)):
+        send(rng.randrange(len(flows)), 0.15, "before the switch")
+    for index in range(len(flows)):
+        send(index, 1.0, "last before the switch")
+    for index in range(len(flows)):
+        send(index, 0.15, "first after the switch")
+    for _ in range(after - len(flows)):
+        send(rng.randrange(len(flows)), 0.15, "after the switch")
+    return frames
+
+
+def flow_overload_backpressure_cases(count=512, rounds=4, fill=1100):
+    # IMIX over 512 flows, then 1,100 new flows that evict them, then more rounds over
+    # the same flows, each returning packet missing the cache. One packet in eight
+    # alerts and one in eight drops, always whole inside the packet, so that a packet's
+    # verdict does not depend on which earlier packets the overload policy took.
+    rng = random.Random(181)
+    flows = flow_group(count, 56, rng, dport=443)
+    sizes = [64] * 7 + [594] * 4 + [1518]
+    frames = []
+    for round_number in range(rounds):
+        if round_number == 2:
+            frames += [minimum_segment(flow, note="evicts") for flow in flow_group(fill, 58, rng)]
+        for index in rng.sample(range(count), count):
+            flow = flows[index]
+            note = f"flow {index} round {round_number}"
+            if rng.random() < 0.02:
+                bad = flow.segment(filler(rng, 30), advance=False, note=f"{note} mac error")
+                bad.mac_error = True
+                bad.expect = "mac_error"
+                frames.append(bad)
+                continue
+            room = max(8, tcp_payload_room(rng.choice(sizes) - 4, flow.v6))
+            slot = rng.randrange(8)
+            inside = b"Zq#" if slot == 0 else b"%&@" if slot == 1 else b""
+            body = filler(rng, room - len(inside))
+            cut = rng.randrange(len(body) + 1)
+            frames.append(flow.segment(body[:cut] + inside + body[cut:], note=note))
+    return frames
+
+
+DEEP_SHAPES_V4 = (
+    {"vlans": (0x88A8, 0x8100), "ip_option_words": 10, "tcp_options": TCP_OPTION_SETS[3]},
+    {"vlans": (0x8100,), "ip_option_words": 10, "tcp_options": (("NOP", None),) * 40},
+    {"vlans": (), "ip_option_words": 3, "tcp_options": TCP_OPTION_SETS[4]},
+)
+DEEP_SHAPES_V6 = (
+    {"vlans": (0x88A8, 0x8100), "extensions": EXTENSION_CHAINS[4], "tcp_options": (("NOP", None),) * 40},
+    {"vlans": (0x8100,), "extensions": EXTENSION_CHAINS[3], "tcp_options": TCP_OPTION_SETS[3]},
+    {"vlans": (), "extensions": EXTENSION_CHAINS[5], "tcp_options": TCP_OPTION_SETS[2]},
+)
+
+
+def flow_deep_bytes_cases(rounds=160):
+    # Segments of one to three payload bytes behind headers of 94 to 170 bytes, back to
+    # back at the line rate, so each flow's stream of signatures reaches the engines a few
+    # bytes at a time from the second or third buffer cell, with carries of one to three
+    # valid bytes handed between slices
+    rng = random.Random(191)
+    flows = [TcpFlow(f"10.190.0.{index + 1}", "10.191.0.1", 26000 + index, 80,
+                     seq=rng.getrandbits(32), port=index % 4) for index in range(4)]
+    flows += [TcpFlow(f"2001:db8:1c::{index + 1:x}", "2001:db8:1d::1", 26100 + index, 80,
+                      seq=rng.getrandbits(32), v6=True, port=index % 4) for index in range(4)]
+    words = (b"SPLITSIG", b"Zq#", b"EVILCODE", b"abcab", b"XYXYXYXYXY", b"aaaa", b"!",
+             b"\x00\x00\x00\x01", b"..", b"-_:")
+    streams = [b"" for _ in flows]
+    frames = []
+    for round_number in range(rounds):
+        index = rng.randrange(len(flows))
+        flow = flows[index]
+        for _ in range(rng.randrange(1, 7)):
+            while len(streams[index]) < 3:
+                streams[index] += rng.choice(words)
+            count = rng.randrange(1, 4)
+            payload, streams[index] = streams[index][:count], streams[index][count:]
+            shape = rng.choice(DEEP_SHAPES_V6 if flow.v6 else DEEP_SHAPES_V4)
+            frames.append(shaped_segment(flow, payload, note=f"flow {index} round {round_number}",
+                                         **shape))
+    return frames
 
 
 def imix_warm_cases(warm=2048):
@@ -1397,6 +1850,18 @@ def main():
     write_case("flow_dram_slow", flow_dram_slow_cases(), written)
     write_case("flow_new_drop", flow_new_drop_cases(), written)
     write_case("flow_alert_rate", flow_alert_rate_cases(), written)
+    write_case("flow_header_mix", flow_header_mix_cases(), written)
+    write_case("flow_backpressure_drop", flow_backpressure_drop_cases(), written)
+    before, after = flow_reset_alert_cases()
+    write_case("flow_reset_alerts", before, written)
+    write_case("flow_reset_alerts_resume", after, written)
+    write_case("flow_epoch_load", flow_epoch_load_cases(), written)
+    write_case("flow_overload_backpressure", flow_overload_backpressure_cases(), written)
+    write_case("flow_deep_bytes", flow_deep_bytes_cases(), written)
+    write_case("flow_row_crowd", flow_row_crowd_cases(), written)
+    write_case("flow_random_3", flow_random_cases(3, packet_count=2000, bursts=(500, 1400),
+                                                  shapes=True, fragments=True, overlaps=True),
+               written)
     write_case("rate_small", rate_small_cases(), written)
     write_case("imix_1024_warm", imix_warm_cases(), written)
     write_signatures("corner", CORNER_SIGNATURES, CORNER_PORT_RANGES, written)
