@@ -5,10 +5,15 @@
 // SLICES-th cycle after it, so a slice must leave SLICES + 1 cycles between
 // two writes. A slice that finishes short packets back to back can write
 // more often, so its writes wait here and leave at that pace.
+//
+// The slice has no ready for its carry-out, so the queue holds every write
+// that can be outstanding. Each write belongs to a job place that the
+// dispatcher frees only after the write's acknowledge, so a slice never has
+// more than SLICE_JOBS writes between its carry-out and the tracker.
 module mgd_carry_pacer
   import mgd_pkg::*;
 #(
-    parameter int unsigned DEPTH = 8
+    parameter int unsigned DEPTH = SLICE_JOBS
 ) (
     input  logic    clk,
     input  logic    rst_n,
@@ -45,7 +50,7 @@ module mgd_carry_pacer
   assign in_write.tag = in_tag;
   assign in_write.carry = in_carry;
 
-  mgd_fifo #(
+  mgd_engine_queue #(
       .DEPTH(DEPTH),
       .WIDTH($bits(write_t))
   ) u_queue (
