@@ -1016,7 +1016,10 @@ unit compares an acknowledge with the packet IDs of the jobs in flight.
      - carry pacer
      - per slice
      - the same write, paced to at most one every ``SLICES + 1`` cycles per
-       slice, into the tracker's holding register of slice ``s``
+       slice, into the tracker's holding register of slice ``s``. The pacer
+       queues up to ``SLICE_JOBS`` writes of its slice in a RAM, one for each
+       job place, because a place is freed only after its write's
+       acknowledge and the slice has no ready for its carry-out
    * - ``carry_ack_valid``, ``carry_ack_id``, ``carry_ack_tag``,
        ``carry_ack_flow``
      - flow tracker

@@ -305,7 +305,18 @@ is estimated at about CI's limit of 120 minutes (not measured).
   into another lane's RAM address in the same cycle, so every lane's step
   is tied to every other lane's RAMs. The next step is a register in that
   handover, at the cost of one start slot when a packet of the same flow
-  follows at once. It has not been added.
+  follows at once. That register was built and tried as a third attempt:
+  the engine and slice tests passed with it, and synthesis at `make pnr`
+  sizes met by the estimate (+37 ps against -72 ps, the latest path inside
+  one lane's own loop) and by +314.7 ps with ideal clocks, but its layout
+  (`make pnr PNR_ONLY=chain_resolver`) stopped at macro placement at 40 %
+  and at 36 % utilization, because the placer could not fit the other
+  macros round the eight placed continuation RAMs. It also holds a packet
+  that continues its flow one slot behind the packet that saves the carry,
+  where the architecture's Flow tracking and ordering section has a
+  continued flow's carry pass with no bubble, so it is not in the design.
+  Whether the current RTL's layout also stops at macro placement has not
+  been tried. The miss is listed with its best figure, -665.2 ps.
 - `tb_top_gate`: the top-level test on the synthesized `make pnr` top (case
   `flow_split_slices`) fails in `make pnr`, because its two-state build does
   not fit in 10 GB. With the engine slice kept as one module and every
