@@ -578,7 +578,8 @@ no frame lost at the MAC source.
 
 Each case was run once on the two-slice build of this RTL, through
 ``dv/run_tests.py`` with the filter of the case. All but
-``top_flow_row_crowd`` passed:
+``top_flow_row_crowd`` passed, and that case found a fault of the design,
+described below the table:
 
 .. list-table::
    :header-rows: 1
@@ -609,13 +610,10 @@ Each case was run once on the two-slice build of this RTL, through
        558 continued packets on another slice than the packet before
    * - ``top_flow_row_crowd``
      - 4
-     - fails: the carry pacer checker's ``a_room`` on slice 0 at cycle
-       19,787, while the slices work off the backlog after every frame has
-       come in (listed in ``dv/known_failures.txt``). The same pcap run by
-       hand at ``+rate=20`` passes and at ``+rate=50`` fails on slice 1, a
-       copy with the 48 flows on random index rows fails at the same cycle,
-       and so do the first three rounds followed by the 1,100 new flows,
-       while the rounds without the new flows pass
+     - failed on the carry pacer checker's ``a_room`` on slice 0 at cycle
+       19,787, while the slices worked off the backlog after every frame had
+       come in; passes since the pacer was made as deep as the slice's job
+       places
    * - ``top_flow_random_3``
      - 174
      - reset at cycle 134,707 after 2,502 frames, then 4,119 frames and 429
@@ -628,6 +626,13 @@ Each case was run once on the two-slice build of this RTL, through
      - 53
      - 333 packets dropped at arrival (counter 26) and none at the
        tracker's head, 408 records
+
+The fault was a carry pacer that held eight writes, where the slice has no
+ready for its carry-out and can finish short packets faster than the pacer
+lets writes leave (one every ``SLICES + 1`` cycles). Its queue now holds
+``SLICE_JOBS`` writes in a RAM. Every queued write belongs to a job place that
+the dispatcher frees only after the write's acknowledge, so the queue cannot
+overflow. The same case on the two-slice build then passed.
 
 The ten-slice build was not run with these cases. ``top_flow_epoch_switch``
 was run again after the testbench change for ``+epoch_load_at``, and

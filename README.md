@@ -425,18 +425,6 @@ is estimated at about CI's limit of 120 minutes (not measured).
   record is in flight.
 - The drop-flow counter's adder at the top is not hit with two pulses in one
   cycle by any test; the register block's input is (`regs_*`).
-- `top_flow_row_crowd` fails: the carry pacer's queue had no room for a
-  slice's carry-out (`a_room` of its checker, slice 0, cycle 19,787) after
-  its 1,484 frames had come in at the line rate, while the two slices worked
-  off the backlog. The same pcap at a
-  fifth of the line rate passes, at half of it `a_room` fails on slice 1,
-  and the same traffic with the 48 flows on random index rows fails as the
-  case does, so the shared index row is not the cause. Cut down by hand,
-  the first three rounds (payloads of 0 to 502 bytes) followed by the
-  1,100 new flows of 64-byte frames fail at the same cycle, while the eight
-  rounds without the new flows, or the new flows with one round, pass. A carry write
-  dropped there would lose a flow's carry or its acknowledge. Not yet
-  analysed in the RTL.
 - In its one run on this RTL, `top_dram_slow_open` never passed the reset
   `OVERLOAD_THRESHOLD` of 7,168 cells, so the overload policy took no
   packet (counters 25, 26, 59 and 60 at 0) and its policy accounting held
