@@ -185,7 +185,7 @@ model at 150 ns (60 cycles) with reordered responses.
 | Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 27 of 27 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net: 13 units at full size, and 14 at `make pnr` sizes, the release scheduler (RTL of commit 7655d63), the verdict unit (RTL of commit 2d312af) and, on the RTL of commit ee0912c, the packet buffer, scan engine, chain lane, dispatcher, table manager, alert DMA, completion, egress, register block, parser, the flow tracker's descriptor queue and the carry pacer (+231.3 ps setup and +7.1 ps hold at worst); the scan policy at `make pnr` sizes stopped at pin placement in both its runs (1,034 pins, a die perimeter of 95.19 um at 12 % utilization where 99.26 um is needed); the chain resolver at `make pnr` sizes did not finish in two layouts on the RTL of commit 2d312af (worst setup -3,776 ps after placement with the macro placer alone; with its continuation RAMs placed together -2,351 ps after placement, -1,182 ps after repair with the clock tree and -665.2 ps routed with no DRC violation or unrouted net, hold met; equivalence and reset checks not run); the flow tracker is not laid out | `make pnr` |
 | Routed netlists against their RTL | equivalent | 27 of 27 equivalent | `make pnr` |
 | Routed units started from X, control outputs after reset | every control output known | 12 of 12 tested: scan policy, egress (full and `make pnr` sizes), release scheduler, packet buffer, chain lane, scan engine, verdict unit, dispatcher, alert DMA, descriptor queue and carry pacer (the other laid-out units have no such test) | `make pnr` |
-| One top-level test on the synthesized `make pnr` top | passes | fails: the two-state build of the 1,337,684-cell netlist (engine slice kept, combinational cells as assigns) ran out of its 10 GB after 136 s, before any C++ was written; a four-state run from x on the RTL of commit d1e4b50 loaded the table in 146,882 cycles (19 minutes), then saw `egress_tvalid` unknown from cycle 147,215 on and was stopped after 1,353 s | `make pnr` (two-state), four-state run outside it |
+| One top-level test on the synthesized `make pnr` top | passes | fails: the two-state build of the 1,337,684-cell netlist (engine slice kept, combinational cells as assigns) ran out of its 10 GB after 136 s, before any C++ was written; a four-state run from x on the RTL of commit d1e4b50 loaded the table in 146,882 cycles (19 minutes), then saw `egress_tvalid` unknown from cycle 147,215 on, an x from the flow cache's tag-row read valid that reached the flow index 12 cycles before; a four-state run from random two-state values (seed 1) grew from 6.0 GB to 10.3 GB after 1,078 s, before the table load, and was stopped with no result | `make pnr` (two-state), four-state runs outside it |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
 | Formal proofs | proved | 12 proofs, 4 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; 16 of 17 deliberate faults caught. All 12 and the four four-state runs passed in the formal target of the `.ci/run` of commit 05929c0 (1,201 s) | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
 | Line and branch coverage of `rtl/` | 90% | lines 99.5%, branches 99.0%, 37 of 37 cover points (Verilator coverage points from 207 passed tests, `.ci/run` of commit 05929c0 on 2026-12-21) | `make ci` (`coverage-report`) |
@@ -286,12 +286,16 @@ is estimated at about CI's limit of 120 minutes (not measured).
   combinational cell written as an assign, the build of the 1,337,684-cell
   netlist read it in about 60 s at 7.3 GB and ran out of memory 136 s in,
   at 9.96 GB, before any C++ was written (see `syn/results.rst`). Earlier
-  four-state runs did not finish in 2,300 s. A third, four-state run from x
-  on the netlist of the RTL of commit d1e4b50 loaded the table and then saw
+  four-state runs did not finish in 2,300 s. A four-state run from x on
+  the netlist of the RTL of commit d1e4b50 loaded the table and then saw
   `egress_tvalid` unknown from cycle 147,215 on, 333 cycles after the load,
-  so the test cannot pass there. The x comes either from a register with no
-  reset or from a RAM word read before it was written, and has not been
-  traced.
+  so the test cannot pass there. The x reached the flow index's I2 valid at
+  cycle 147,203 from the flow cache's tag-row read valid, which was already
+  unknown, and at that register it is not pessimism of the cell models. It
+  likely comes from a tag-row RAM word read before it was written, but the
+  trace stopped there. A four-state run of the same netlist started from
+  random two-state values grew past 10 GB after 18 minutes, before the
+  table load, and was stopped, so that start has no result either.
 - In four-state simulation of the RTL from x (top-level testbench with its
   checkers, table preloaded), the flow tracker's tag-row RAMs are read at
   unknown addresses on every cycle from the first cycles on, and C1's
