@@ -151,7 +151,10 @@ coverage goals and the cover points.
 Top-level figures use the small tables of the `make pnr` configuration,
 because the full tables do not fit a simulation. They run all ten slices
 with the flow tracker, flows scanned one packet at a time, and the DRAM
-model at 150 ns (60 cycles) with reordered responses.
+model at 150 ns (60 cycles) with reordered responses. The figures were read on
+earlier commits of this release. Every test below passed its bound again
+in the CI run of commit a65e9b6, after the flow tracker's and the carry
+pacer's last changes, but its printed figures were not read again.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
@@ -182,16 +185,16 @@ model at 150 ns (60 cycles) with reordered responses.
 | Full top with the flow tracker, ten slices, engine slice kept | no negative slack | -33 ps by the estimate, at the kept slice's border (the table manager's `active_epoch` into the slices' input, timed in two halves); -266 ps with ideal clocks (the parser's header walk, then the sum of the slices' unrecorded events at -227 ps, the buffer writer's `half_fullest_q` at -202 ps and the job bus into every slice's feeder at -180 ps); RTL of commit d1e4b50 | `make synth` (`top`) |
 | Engine slice at full size between its neighbours' registers, border paths timed whole | no negative slack | every border path meets: +5 ps by the estimate for the whole run (its latest path inside the slice), and with ideal clocks +357 ps from the input registers and +900 ps into the output registers; one slice, so the ten-slice fan-out of the shared buses is not in it; RTL of commit d1e4b50 | `make synth` (`slice_border`) |
 | `make pnr` top with the flow tracker, two slices | no negative slack | +2 ps by the estimate, -297 ps with ideal clocks (the flow tracker's C1 entry register into the lookup array's write data, the parser's header walk at -269 ps), RTL of commit d1e4b50; with the engine slice kept (`top_pnr_kept`) -14 ps and -520 ps, in the tracker's parking links | `make synth` (`top_pnr`, `top_pnr_kept`) |
-| Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 30 of 30 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net: 13 units at full size, the reset synchronizer, and 16 at `make pnr` sizes, the verdict unit (RTL of commit 2d312af), on the RTL of commit ee0912c the packet buffer, scan engine, chain lane, alert DMA, egress and the flow tracker's descriptor queue, the carry pacer on that of commit 6a0e175 (its queue on a RAM, on a die set for the macro), and on the RTL of commit d1e4b50 the dispatcher, release scheduler, scan policy (on a 40 um die set for its 1,034 pins), the engine slice's verdict queue, table manager, completion, register block and parser (+190.7 ps setup and +2.9 ps hold at worst at `make pnr` sizes); the chain resolver at `make pnr` sizes did not finish in two layouts on the RTL of commit 2d312af (worst setup -3,776 ps after placement with the macro placer alone; with its continuation RAMs placed together -2,351 ps after placement, -1,182 ps after repair with the clock tree and -665.2 ps routed with no DRC violation or unrouted net, hold met; equivalence and reset checks not run); the flow tracker at `make pnr` sizes, unit by unit on the RTL of commit d1e4b50: 12 of 13 runs routed, every one meeting setup and hold at both corners with no DRC violation or unrouted net (+79.5 ps setup and +14.0 ps hold at worst); the entry flags (160,130 cells) not run; the cache's own logic and the tracker's own glue in no run | `make pnr` |
-| Routed netlists against their RTL | equivalent | 30 of 30 equivalent, and 12 of 12 routed runs of the flow tracker's sub-units | `make pnr` |
+| Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 30 of 30 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net: 13 units at full size, the reset synchronizer, and 16 at `make pnr` sizes, the verdict unit (RTL of commit 2d312af), on the RTL of commit ee0912c the packet buffer, scan engine, chain lane, alert DMA, egress and the flow tracker's descriptor queue, the carry pacer on that of commit 6a0e175 (its queue on a RAM, on a die set for the macro), and on the RTL of commit d1e4b50 the dispatcher, release scheduler, scan policy (on a 40 um die set for its 1,034 pins), the engine slice's verdict queue, table manager, completion, register block and parser (+190.7 ps setup and +2.9 ps hold at worst at `make pnr` sizes); the chain resolver at `make pnr` sizes did not finish in two layouts on the RTL of commit 2d312af (worst setup -3,776 ps after placement with the macro placer alone; with its continuation RAMs placed together -2,351 ps after placement, -1,182 ps after repair with the clock tree and -665.2 ps routed with no DRC violation or unrouted net, hold met; equivalence and reset checks not run); the flow tracker at `make pnr` sizes, unit by unit on the RTL of commit d1e4b50 (the index, parking lists and entry flags on that of commit ef2e960): 13 of 13 runs routed, every one meeting setup and hold at both corners with no DRC violation or unrouted net (+79.5 ps setup and +14.0 ps hold at worst); the cache's own logic and the tracker's own glue in no run | `make pnr` |
+| Routed netlists against their RTL | equivalent | 30 of 30 equivalent, and 13 of 13 routed runs of the flow tracker's sub-units | `make pnr` |
 | Routed units started from X, control outputs after reset | every control output known | 19 of 19 tested: scan policy (full and `make pnr` sizes), egress (full and `make pnr` sizes), release scheduler, packet buffer, chain lane, scan engine, verdict unit, dispatcher, alert DMA, descriptor queue, carry pacer, and on the RTL of commit d1e4b50 the reset synchronizer, the engine slice's verdict queue, register block, table manager (each of its seeds and port ranges), parser and completion unit; 12 of 12 routed runs of the flow tracker's sub-units | `make pnr` |
 | One top-level test on the synthesized `make pnr` top | passes | fails: the two-state build of the 1,337,684-cell netlist (engine slice kept, combinational cells as assigns) ran out of its 10 GB after 136 s, before any C++ was written; a four-state run from x on the RTL of commit d1e4b50 loaded the table in 146,882 cycles (19 minutes), then saw `egress_tvalid` unknown from cycle 147,215 on, an x from the flow cache's tag-row read valid that reached the flow index 12 cycles before; a four-state run from random two-state values (seed 1) grew from 6.0 GB to 10.3 GB after 1,078 s, before the table load, and was stopped with no result | `make pnr` (two-state), four-state runs outside it |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
-| Formal proofs | proved | 12 proofs, 4 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; 16 of 17 deliberate faults caught. All 12 and the four four-state runs passed in the formal target of the `.ci/run` of commit 05929c0 (1,201 s) | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
-| Line and branch coverage of `rtl/` | 90% | lines 99.5%, branches 99.0%, 37 of 37 cover points (Verilator coverage points from 207 passed tests, `.ci/run` of commit 05929c0 on 2026-12-21) | `make ci` (`coverage-report`) |
-| Mutants killed | all but at most 2 waived | 56 rows: 51 killed, 3 proved equivalent by eqy in the same run (M034, M018, M026), 2 waived as equivalent, none open (`.ci/run` of commit 05929c0) | `make ci` (`test`) |
+| Formal proofs | proved | 12 proofs, 4 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; 16 of 17 deliberate faults caught. All 12 and the four four-state runs passed in the formal target of the `.ci/run` of commit a65e9b6 (1,011 s) | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
+| Line and branch coverage of `rtl/` | 90% | lines 99.5%, branches 99.0%, 37 of 37 cover points (Verilator coverage points from 216 passed tests, `.ci/run` of commit a65e9b6 on 2026-12-21) | `make ci` (`coverage-report`) |
+| Mutants killed | all but at most 2 waived | 56 rows: 51 killed, 3 proved equivalent by eqy in the same run (M034, M018, M026), 2 waived as equivalent, none open (`.ci/run` of commit a65e9b6) | `make ci` (`test`) |
 | Murphi message and pipeline models | no error | no error, 3,249,680 and 533,180 states (models unchanged since) | `make model` |
-| CI run on 8 cores | half an hour; within 120 minutes on 2 cores | 44 min 48 s (2,688 s) from a clean clone of commit 05929c0 on 2026-12-21 (test 2,675 s, formal 1,201 s, lint 489 s); the 2-core run was not made, and is estimated at about two hours | `.ci/run` |
+| CI run on 8 cores | half an hour; within 120 minutes on 2 cores | 42 min 34 s (2,554 s) from a clean clone of commit a65e9b6 on 2026-12-21 (test 2,536 s, formal 1,011 s, lint 451 s; a layout ran beside it on two cores at low priority); on 2 cores (`taskset -c 0,1`, commit d1e4b50) it was stopped unfinished at 120 minutes, with about a quarter to a third of the test target done | `.ci/run` |
 
 The synthesis estimate is not sign-off, and the layout figures are those of
 single units, not of the block (see `syn/results.rst`).
@@ -203,12 +206,12 @@ the sign-off is not met: the flow tracker misses the
 clock with ideal clocks (-255 ps in its last run), the chain resolver
 misses in layout (-665.2 ps), the full top misses by the estimate (-33 ps,
 at the kept slice's border) and with ideal clocks (-266 ps), the flow
-tracker is laid out only in part (its entry flags, the cache's own logic
-and its glue are not), a few counters of the engine slice and the whole
+tracker is laid out only unit by unit (the cache's own logic and its glue
+are not), a few counters of the engine slice and the whole
 block are not laid out, the synthesized top has not passed a top-level
 test, release and dispatch order
 are proved only to a bounded depth, and a CI run on a machine of 2 cores
-is estimated at about CI's limit of 120 minutes (not measured).
+does not finish within CI's limit of 120 minutes.
 
 ## Known issues
 
@@ -272,24 +275,27 @@ is estimated at about CI's limit of 120 minutes (not measured).
   out whole on this machine, so it is laid out unit by unit, one run for
   each module instance, with the context cache split into its five
   sub-units (`make pnr PNR_ONLY=flow_<unit>`, RTL of commit d1e4b50, see
-  Synthesis results, Flow tracker). Of its 13 runs, 12 are routed and meet
+  Synthesis results, Flow tracker). All 13 runs are routed and meet
   setup and hold at both corners with no DRC violation and no unrouted
-  net, and each is equivalent to its RTL and passes a reset test from X.
+  net, each is equivalent to its RTL, and all but the entry flags pass a
+  reset test from X.
   Two needed a second run. The aging sweep missed setup by 292.2 ps on a
   503 um die set by its 17,488 port bits, and met once the pins of the
   cache's sub-units were placed on two layers each way, one track apart
   (`pnr/config.mk`). The parking lists stopped at the floorplan, because
-  their RAM did not fit the default core. The entry flags (160,130 cells)
-  have not been laid out, because layouts past 50,000 cells run one at a
-  time on this machine and other large runs held that turn until too
-  late. The cache's own logic (C0's decision, about 2,000 cells, and its
+  their RAM did not fit the default core. The entry flags (160,130 cells,
+  224,116 in layout) were laid out last and meet (+438.7 ps of setup at
+  WC, hold +39.2 ps at BC), but have no reset test. The cache's own logic (C0's decision, about 2,000 cells, and its
   five context arrays) has no module boundary of its own and can only be
   laid out with the whole cache (258,212 cells), which was not tried, and
   the tracker's own glue (the skid's input select and two registers) is in
   no run. Paths between the units are timed only in halves, against the
   port budgets. The index, tag rows and parking lists changed after
   these layouts (the tag stage's head set and the parking links written a
-  cycle after C0), so their runs need to be made again.
+  cycle after C0). The index and the parking lists were laid out again on
+  the RTL of commit ef2e960 and meet (+629.6 ps and +734.0 ps of setup at
+  WC, reset tests from X passed); the tag rows' run has not been made
+  again.
 - The chain resolver at `make pnr` sizes misses setup in layout (`make pnr
   PNR_ONLY=chain_resolver`, RTL of commit 2d312af). With the macro placer
   alone one lane's continuation RAMs lay over 1 mm apart, the worst slack
@@ -438,17 +444,25 @@ is estimated at about CI's limit of 120 minutes (not measured).
   head-shedding cases.
 - The testbench's bursty egress sink ignores a ready rate of 0, so
   `+sink_stall` holds egress only without `+bursty`.
-- CI is over its half-hour aim on 8 cores, and its time on a machine of 2
-  cores was not measured. `.ci/run` from a clean clone of commit 05929c0
-  took 44 min 48 s on 8 cores on 2026-12-21 (test 2,675 s, formal 1,201 s
-  beside it, lint 489 s), down from 68 min 47 s on commit 9d3fdd4. The
+- CI is over its half-hour aim on 8 cores and does not finish within its
+  120-minute limit on a machine of 2 cores. `.ci/run` from a clean clone
+  of commit 05929c0 took 44 min 48 s on 8 cores on 2026-12-21 (test
+  2,675 s, formal 1,201 s beside it, lint 489 s), down from 68 min 47 s on
+  commit 9d3fdd4, and from commit a65e9b6, with ten more top-level cases,
+  in 42 min 34 s. `taskset -c 0,1 .ci/run` from a clean clone of commit
+  d1e4b50 (the same checks), on 2026-12-21 with the other six cores busy
+  with layouts and simulations, was stopped at 120 minutes: lint (602 s),
+  elab (64 s) and formal (1,400 s) had passed, and the test target had
+  built 21 of its 51 testbenches (the ten-slice one in 1,807 s) and run 55
+  of its 220 tests and 15 of its 56 mutants, so about a quarter to a third
+  of its work. A landing checked on such a machine would fail. The
   ten-slice build now compiles one slice module for all ten instances
   (1,051 s against 1,727 s), the longest chains of work start first, and
   a top-level case ends 2,000 cycles after its traffic has settled. Summed
   over the test target, jobs took 18,797 s in the run before, on the same
   RTL (builds 6,104 s, mutants 5,434 s, top-level tests 5,980 s, each under
-  the load of the others), so a 2-core run is estimated at about two hours,
-  at CI's 120-minute limit. What takes the time: the eqy proofs of M034
+  the load of the others), which the 2-core run shows to be far too much
+  for two cores. What takes the time: the eqy proofs of M034
   (1,223 s), M026 (733 s) and M018 (608 s with its build), the engine
   mutants M019 and M022 (882 s and 828 s), whose builds recompile nearly
   the whole engine testbench because a changed module header reaches every
