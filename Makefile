@@ -86,16 +86,18 @@ $(addprefix ci-,$(CI_TARGETS)): ci-%:
 # Coverage merges the data of the test run that ends before it
 ci-coverage-report: ci-test
 
-# Verilator and slang read every top side by side, each into its own log, and
-# the logs are printed in order once all have ended
+# Verilator and slang read the tops side by side, one run a core at most,
+# each into its own log, and the logs are printed in order once all have ended
 lint:
 	@rm -rf build/lint; mkdir -p build/lint; \
 	($(call for_each_top,$(LINT_LISTS),echo "$$top $$list $$sources" >>build/lint/tops.txt)) \
 	  >build/lint/tops.log || { cat build/lint/tops.log; exit 1; }; \
 	while read -r top list sources; do \
 	  name=build/lint/$$top-$$(basename $$list .f); \
+	  while [ "$$(jobs -rp | wc -l)" -ge $(NPROC) ]; do wait -n; done; \
 	  (began=$$SECONDS; verilator --lint-only -Wall --quiet $$sources --top-module $$top \
 	     >$$name.verilator.log 2>&1; echo "$$? $$((SECONDS - began))" >$$name.verilator.status) & \
+	  while [ "$$(jobs -rp | wc -l)" -ge $(NPROC) ]; do wait -n; done; \
 	  (began=$$SECONDS; slang -q -Werror $$sources --top $$top \
 	     >$$name.slang.log 2>&1; echo "$$? $$((SECONDS - began))" >$$name.slang.status) & \
 	done <build/lint/tops.txt; \

@@ -669,7 +669,7 @@ def write_timing(timings, total, args):
     """Every build, test and mutant with its start, wall and CPU seconds, longest first."""
     path = ROOT / "build/sim/timing.txt"
     path.parent.mkdir(parents=True, exist_ok=True)
-    lines = [f"# -j {args.jobs} --build-jobs {args.build_jobs}, {os.cpu_count()} cores, "
+    lines = [f"# -j {args.jobs} --build-jobs {args.build_jobs}, {len(os.sched_getaffinity(0))} cores, "
              f"load average {args.load_at_start} at the start and {load_average()} at the end",
              f"# {total:.0f} s in all",
              "# start_s wall_s cpu_s kind name"]
@@ -698,7 +698,7 @@ def save_times(path, timings, args):
                 source = line
             elif len(words) == 3 and not line.startswith("#"):
                 entries[(words[0], words[1])] = (words[2], source)
-    source = (f"# run: {args.jobs} jobs, {args.build_jobs} build jobs, {os.cpu_count()} cores, "
+    source = (f"# run: {args.jobs} jobs, {args.build_jobs} build jobs, {len(os.sched_getaffinity(0))} cores, "
               f"load average {args.load_at_start} at the start, "
               f"{'coverage' if args.coverage else 'no coverage'}")
     for _, seconds, _, kind, name, _ in timings:
@@ -763,7 +763,7 @@ def main():
                              "under build/coverage/")
     parser.add_argument("--measured-only", action="store_true",
                         help="with --coverage, leave out the tests whose builds have no coverage")
-    parser.add_argument("--build-jobs", type=int, default=min(4, os.cpu_count() or 1))
+    parser.add_argument("--build-jobs", type=int, default=min(4, len(os.sched_getaffinity(0))))
     parser.add_argument("--timeout", type=int, default=900, help="CPU seconds per test")
     parser.add_argument("--summary", help="also write the failures and closing lines to this file")
     parser.add_argument("--mutants", action="store_true",

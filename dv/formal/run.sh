@@ -5,7 +5,8 @@ set -uo pipefail
 cd "$(dirname "$0")/../.."
 out_dir=build/formal
 limit=${FORMAL_TIMEOUT:-600}
-jobs=${FORMAL_JOBS:-4}
+cores=$(nproc)
+jobs=${FORMAL_JOBS:-$((cores < 4 ? cores : 4))}
 mkdir -p "$out_dir"
 
 # A proof listed in dv/known_failures.txt as formal_NAME may fail an assertion

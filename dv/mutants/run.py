@@ -162,7 +162,7 @@ def main():
     parser.add_argument("--units", help="comma-separated units (default: dv/mutants/enabled.txt)")
     parser.add_argument("--ids", help="comma-separated row ids to run")
     parser.add_argument("-j", type=int, default=1, dest="jobs", help="processes busy at once")
-    parser.add_argument("--build-jobs", type=int, default=min(4, os.cpu_count() or 1))
+    parser.add_argument("--build-jobs", type=int, default=min(4, len(os.sched_getaffinity(0))))
     parser.add_argument("--timeout", type=int, default=900, help="CPU seconds per test")
     args = parser.parse_args()
 
