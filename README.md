@@ -123,8 +123,13 @@ The test command is `make ci`. It runs `lint`, `elab`, `test`,
 line per target. `.ci/run` installs what they need (perl and tshark from
 Debian, scapy and pytest from PyPI) and then runs it. `make formal` runs the
 SymbiYosys proofs of `dv/formal` and a four-state run of each proven unit's
-test, as the formal verification document describes. `make model` runs the
-Murphi models (rumur from Debian), `make synth` synthesizes the units and
+test, as the formal verification document describes. The targets take the
+cores that the run may use (`nproc`, so `taskset` limits them too). The test
+runner keeps one process a core busy (`JOBS`) and compiles a build with up
+to four (`BUILD_JOBS`), lint runs one Verilator or slang process a core, and
+the formal target runs one proof a core, four at most (`FORMAL_JOBS`).
+`make model` runs the Murphi models (rumur from Debian), `make synth`
+synthesizes the units and
 both tops, and `make pnr` lays out the units listed in `tools/tools.mk`.
 None of these three is part of CI. Functional top-level tests run the `make
 pnr` build with its two slices (`dv/tb/tb_top_small.f`), and the tests that
