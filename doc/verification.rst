@@ -207,25 +207,53 @@ pdr. A register that the RTL leaves
 without reset is unknown at the start, and the mutant must agree wherever
 the RTL's value is known.
 
-The verdict setup has two limits. ``dv/mutants/mgd_verdict_framed.sv`` wraps
-the unit so that a scan cycle opens a packet exactly when none is open, as
-the scan feeder sends them and the bound checker asserts, so the proof holds
-for legal framing only. And the full unit takes more memory than the machine
-can spare, so both copies have 20 events a cycle in groups of two, 4
-recorded events and 4 port ranges. The tree then has 16 leaves and 4 levels
-as at full size, and the framing logic has one stage a level whatever the
-sizes.
+Every setup runs at reduced sizes, the same in both copies, chosen so that
+the mutated line, the logic that feeds it and the logic that reads it are
+all still there. The sizes are kept small because a proof runs in the
+runner's slot of its mutant and holds up the rest of the test target:
 
-The other two setups run at full size. The chain lane keeps its TriBiCa
-lookups, list memories, delay lines and chain step as black boxes, the same
-in both copies, so the proof covers the lane's own logic from their outputs
-to the lane's events. Its event registers are arrays read at fixed places,
-which the two copies list in different orders, so both copies turn them
-into plain registers first. The table manager instantiates no other module
-and is compared whole. Each new setup was also run once on a fault that
-changes the outputs, and failed as it should: the table manager's on M033
-(``first_write`` with ``||``), and the chain lane's on a state list event
-compared with ``<=`` against the list's count.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Setup
+     - Sizes (full size)
+     - Why the proved rows keep their line
+   * - Verdict unit
+     - 8 events a cycle (92) in groups of 2 (8), 4 recorded events (16),
+       4 port ranges (32). The tree has 4 leaves and 2 levels (16 and 4).
+     - The framing logic of M034 has one flop a tree level. With two levels
+       the reset of the first level's flop still reaches the second level's
+       flop, the tag it captures and the root, as with four.
+   * - Chain lane
+     - State lists of 2 entries (8), suffix lists of 2 (4)
+     - The loop of M018 keeps its compare with the state count, and the
+       state list's events stay the last of the lane's events, so the extra
+       pass writes past the end at any list size. Lists of one entry do not
+       elaborate, since the list memory then has no bank select.
+   * - Table manager
+     - 2 hashed detectors (8), 4 port ranges (32)
+     - The reset loop of M026 is in the epoch state, which keeps its 2
+       epochs and 16-bit generations. The load that sets that state still
+       walks every kind of segment, and only the seed and port range
+       registers and the list of segments shrink.
+
+The verdict setup has one more limit. ``dv/mutants/mgd_verdict_framed.sv``
+wraps the unit so that a scan cycle opens a packet exactly when none is
+open, as the scan feeder sends them and the bound checker asserts, so the
+proof holds for legal framing only.
+
+The chain lane keeps its TriBiCa lookups, list memories, delay lines and
+chain step as black boxes, the same in both copies, so the proof covers the
+lane's own logic from their outputs to the lane's events. Its event
+registers are arrays read at fixed places, which the two copies list in
+different orders, so both copies turn them into plain registers first. The
+table manager instantiates no other module and is compared whole. Each
+setup was also run at the sizes above on a fault that changes the outputs,
+and failed as it should: the table manager's on M033 (``first_write`` with
+``||``), the chain lane's on a state list event compared with ``<=``
+against the list's count, and the verdict unit's on a framing flop that
+takes the level's last flag in place of its first.
 
 A row that the proof closes gets a status starting with ``proved:``, which
 names the make target of the proof (``make mutant-proofs``, which proves
@@ -237,15 +265,33 @@ the mutant, and the verdict is proved or survived by the proof's result. A
 row that only named its target would keep counting after a change to the
 unit had broken the proof, and nobody would notice until the target was run
 again by hand. The price is the proof's run time in every run that includes
-the row. Three rows are proved. The proof of M034 has 361 partitions and took
-818 seconds on one core beside one other proof
-(``python3 dv/mutants/prove_equivalent.py M034``, the command that ``make
-mutant-proofs`` runs), which is too long for the formal target, so it runs
-only in the ``test`` target as part of its mutant. ``make mutants
-MUTANT_IDS=M034`` took 810 seconds for the mutant's build, test and proof,
-and gave it the verdict proved. The proof of M018 has 103 partitions and took
-68 seconds, and that of M026 has 78 and took 799 seconds, nearly all of it
-in the partition of the hashing seeds, each on one core beside other runs.
+the row. Three rows are proved, and their proofs run only in the ``test``
+target as part of their mutants (``make mutant-proofs`` runs them alone).
+Each proof was timed with ``time`` on one core of the shared machine
+(``taskset -c 7 python3 dv/mutants/prove_equivalent.py ID``), once at the
+sizes above and once at the sizes before them, and each passed both times:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 40 26
+
+   * - Row
+     - Partitions (earlier)
+     - Earlier sizes, wall-clock (CPU) seconds
+     - Sizes above
+   * - M034
+     - 163 (361)
+     - 653 s (401 s), 20 events a cycle and a tree of 16 leaves
+     - 92 s (65 s)
+   * - M026
+     - 78 (78)
+     - 421 s (333 s) at full size, 360 s of it in the partition of the
+       hashing seeds
+     - 43 s (27 s)
+   * - M018
+     - 79 (103)
+     - 33 s (33 s) at full size
+     - 24 s (18 s)
 
 New rows come from ``dv/mutants/draw.py``, which draws lines at random with
 ``shuf`` from the fixed source ``dv/mutants/seed.txt`` and appends one row a

@@ -21,11 +21,11 @@ WORK = ROOT / "build/mutants/equivalence"
 # that frame a packet through the unit and the tags they capture, whose logic
 # is proved as one sequential circuit from reset.
 #
-# The full verdict unit takes more memory than the machine can spare, so both
-# copies take 20 events a cycle in groups of 2, 4 recorded events and 4 port
-# ranges. The tree then has 16 leaves and 4 levels, as at full size, and the
-# framing logic that M025 and M034 change has one stage a level whatever the
-# sizes.
+# Both verdict copies take 8 events a cycle in groups of 2, 4 recorded events
+# and 4 port ranges, so the tree has 4 leaves and 2 levels where the full unit
+# has 16 and 4. The framing logic that M025 and M034 change has one stage a
+# level whatever the sizes, and with two levels a stage still feeds the next
+# stage and the root as at full size.
 SETUPS = {
     "verdict": {
         "top": "mgd_verdict_framed",
@@ -34,7 +34,7 @@ SETUPS = {
                   "dv/mutants/mgd_verdict_framed.sv"],
         "reduce": [
             ("rtl/mgd_pkg.sv", "EVENTS_PER_LANE = 3 + 3 * SUFFIX_LIST_MAX + STATE_LIST_MAX;",
-             "EVENTS_PER_LANE = 5;"),
+             "EVENTS_PER_LANE = 2;"),
             ("rtl/mgd_pkg.sv", "RECORD_EVENTS = 16;", "RECORD_EVENTS = 4;"),
             ("rtl/mgd_pkg.sv", "PORT_RANGES = 32;", "PORT_RANGES = 4;"),
             ("rtl/verdict/mgd_verdict_pkg.sv", "GROUP_EVENTS = 8;", "GROUP_EVENTS = 2;"),
@@ -47,9 +47,12 @@ SETUPS = {
                       "u_unit.record_next", "u_unit.best_next", "u_unit.occurrences_next",
                       "u_unit.qualifying_next"],
     },
-    # One chain lane at full size. Its lookups, list memories, delay lines
-    # and chain step are black boxes, the same in both designs, so the proof
-    # covers the lane's own logic from their outputs to the lane's outputs.
+    # One chain lane with lists of 2 state and 2 suffix entries (8 and 4 at
+    # full size). Its lookups, list memories, delay lines and chain step are
+    # black boxes, the same in both designs, so the proof covers the lane's
+    # own logic from their outputs to the lane's outputs. Every loop over a
+    # list keeps its compare with the list's count, and the state list's
+    # events stay the last of the lane's events.
     "engine": {
         "top": "mgd_chain_lane",
         "files": ["rtl/mgd_pkg.sv", "rtl/common/mgd_ram_1r1w.sv", "rtl/common/mgd_ram_sp.sv",
@@ -58,7 +61,10 @@ SETUPS = {
                   "rtl/engine/mgd_engine_delay.sv", "rtl/engine/mgd_list_memory.sv",
                   "rtl/engine/mgd_chain_step.sv", "rtl/engine/mgd_engine_lookup.sv",
                   "rtl/engine/mgd_chain_lane.sv"],
-        "reduce": [],
+        "reduce": [
+            ("rtl/mgd_pkg.sv", "STATE_LIST_MAX = 8;", "STATE_LIST_MAX = 2;"),
+            ("rtl/mgd_pkg.sv", "SUFFIX_LIST_MAX = 4;", "SUFFIX_LIST_MAX = 2;"),
+        ],
         "blackbox": ["mgd_tribica_lookup", "mgd_engine_delay", "mgd_list_memory",
                      "mgd_chain_step", "mgd_engine_lookup"],
         # The event registers are arrays read at fixed places, which the two
@@ -66,12 +72,19 @@ SETUPS = {
         "after": ["memory_map", "opt_clean"],
         "unmatched": [],
     },
-    # The table manager at full size, which instantiates no other module
+    # The table manager, which instantiates no other module, with 2 hashed
+    # detectors and 4 port ranges (8 and 32 at full size). The epoch state
+    # keeps its 2 epochs and 16-bit generations, and the load still walks
+    # every kind of segment, so only the seed and port range registers and
+    # the list of segments shrink.
     "table": {
         "top": "mgd_table_manager",
         "files": ["rtl/mgd_pkg.sv", "rtl/table/mgd_table_image_pkg.sv",
                   "rtl/table/mgd_table_manager.sv"],
-        "reduce": [],
+        "reduce": [
+            ("rtl/mgd_pkg.sv", "HASHED_DETECTORS = 8;", "HASHED_DETECTORS = 2;"),
+            ("rtl/mgd_pkg.sv", "PORT_RANGES = 32;", "PORT_RANGES = 4;"),
+        ],
         "unmatched": [],
     },
 }
