@@ -164,10 +164,9 @@ design, so a mutant that adds or drops one renames them in every module:
 M019 changed 57 of the 687 C++ sources and headers of ``tb_engine`` (slice
 file list, no coverage) with DFG, among them the headers of 14 other
 modules, and 4 without it, of which one header, its own module's. The
-runs on those builds may be slower. ``engine_smoke`` took 40 CPU seconds
-without DFG and 31 with it, and ``engine_slice_smoke`` 46 and 50, each on
-one core of the shared machine, so the difference is within the noise of
-the load.
+runs on those builds can be slower. ``engine_smoke`` took 40 and 41 CPU
+seconds in two runs without DFG and 31 with it, and ``engine_slice_smoke``
+46 without and 50 with, each on one core of the shared machine.
 
 Measured with ``make mutants MUTANT_IDS=...`` and ``JOBS=1 BUILD_JOBS=1``
 under ``taskset`` on one core of the shared machine (load average about
@@ -188,6 +187,11 @@ its test, and not the base build:
    * - M022
      - 478 s (302 CPU seconds), killed
      - 121 s (57 CPU seconds), killed
+
+M018 still has its whole model compiled again, because its extra loop pass
+adds members to the chain lane's classes (the random value of the read past
+the end of the state list and a temporary of ``make_event``), which no kept
+header can hold.
 
 Before headers were kept, a mutant cost about a whole build of its
 testbench, so each row names a test on the smallest build that kills it.
