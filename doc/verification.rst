@@ -64,9 +64,9 @@ compiler, which holds up to ``BUILD_JOBS`` slots. Tests and mutants run one a
 slot, each after its own build. Whatever may start next, the job at the head
 of the longest remaining chain goes first, where a build counts its own time
 and that of its longest test or mutant. The times come from
-``dv/run_times.txt``, so the ten-slice top and the builds of the long mutants
-(the engine's M019 and M022, and M034 with its equivalence proof) start
-first, and the short unit builds and tests fill the other slots.
+``dv/run_times.txt``, so the builds of the ten-slice and two-slice tops
+start first, also on two cores, and the short unit builds and tests fill
+the other slots.
 
 The two generators of test inputs run beside the first builds. ``make``
 names the file lists whose tests read each one's output
