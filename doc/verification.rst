@@ -64,9 +64,9 @@ compiler, which holds up to ``BUILD_JOBS`` slots. Tests and mutants run one a
 slot, each after its own build. Whatever may start next, the job at the head
 of the longest remaining chain goes first, where a build counts its own time
 and that of its longest test or mutant. The times come from
-``dv/run_times.txt``, so the ten-slice top and the builds of the long mutants
-(the engine's M019 and M022, and M034 with its equivalence proof) start
-first, and the short unit builds and tests fill the other slots.
+``dv/run_times.txt``, so the builds of the ten-slice and two-slice tops
+start first, also on two cores, and the short unit builds and tests fill
+the other slots.
 
 The two generators of test inputs run beside the first builds. ``make``
 names the file lists whose tests read each one's output
@@ -146,17 +146,56 @@ the mutants. Those builds keep the C++ of each module in files of their own,
 because a joined file would be compiled again whole.
 
 Note that every C++ file of a build includes its precompiled header, and
-that header includes the header of every module. So a mutant that changes
-one module's header, as most do, has every file compiled again. M022 changed
-8 of the 651 files of the ``tb_engine`` coverage build, one of them the
-header of the delay line's RAM, and its build compiled all of them again: it
-was built and killed in 520 s on one core, where the test alone passes in 33 s.
-Leaving out Verilator's DFG optimizer (``-fno-dfg``) still changed a header
-(9 of 654 files), so it does not help.
+that header includes the header of every module. A mutant often changes one
+module's header, mostly by dropping the member of a signal that became
+constant or of a memory that is no longer read, and a new header would have
+every file compiled again. So a header that only lost lines keeps the base
+build's text. It still declares everything the mutant's C++ uses, and every
+file then agrees on one layout, so only the changed C++ files are compiled.
+A header that gained or changed a line is laid over as it came out, and so
+are the kept headers whenever the build with them does not compile, in which
+case the whole model is compiled again. A kept header therefore never makes
+a mutant fail to build. The mutant's copy lists the kept headers in
+``build/mutants/<id>/kept-headers.txt``.
 
-So a mutant costs about a whole build of its testbench, and each row names
-a test on the smallest build that kills it. The loader mutant M039 runs on
-``tribica_lookup``, where it was built and killed in 98 s, against 604 s on
+The builds that mutants are built on also go without Verilator's DFG
+optimizer (``-fno-dfg``). It numbers its temporaries across the whole
+design, so a mutant that adds or drops one renames them in every module:
+M019 changed 57 of the 687 C++ sources and headers of ``tb_engine`` (slice
+file list, no coverage) with DFG, among them the headers of 14 other
+modules, and 4 without it, of which one header, its own module's. The
+runs on those builds can be slower. ``engine_smoke`` took 40 and 41 CPU
+seconds in two runs without DFG and 31 with it, and ``engine_slice_smoke``
+46 without and 50 with, each on one core of the shared machine.
+
+Measured with ``make mutants MUTANT_IDS=...`` and ``JOBS=1 BUILD_JOBS=1``
+under ``taskset`` on one core of the shared machine (load average about
+18), the engine mutants now compile only the C++ files that changed (M019
+three, M022 eight). The seconds take in the mutant's build and
+its test, and not the base build:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Row
+     - Before, whole model compiled again
+     - Kept headers, no DFG
+   * - M019
+     - 724 s (435 CPU seconds), killed
+     - 114 s (64 CPU seconds), killed
+   * - M022
+     - 478 s (302 CPU seconds), killed
+     - 121 s (57 CPU seconds), killed
+
+M018 still has its whole model compiled again, because its extra loop pass
+adds members to the chain lane's classes (the random value of the read past
+the end of the state list and a temporary of ``make_event``), which no kept
+header can hold.
+
+Before headers were kept, a mutant cost about a whole build of its
+testbench, so each row names a test on the smallest build that kills it.
+The loader mutant M039 runs on ``tribica_lookup``, where it was built and killed in 98 s, against 604 s on
 ``engine_smoke`` in ``dv/run_times.txt``. M019 and M022 were also tried on
 the single-slice testbench (``dv/unit/slice``). Both recompiled all of its
 535 files there. M022 was killed in 593 s against 608 s on
@@ -207,25 +246,53 @@ pdr. A register that the RTL leaves
 without reset is unknown at the start, and the mutant must agree wherever
 the RTL's value is known.
 
-The verdict setup has two limits. ``dv/mutants/mgd_verdict_framed.sv`` wraps
-the unit so that a scan cycle opens a packet exactly when none is open, as
-the scan feeder sends them and the bound checker asserts, so the proof holds
-for legal framing only. And the full unit takes more memory than the machine
-can spare, so both copies have 20 events a cycle in groups of two, 4
-recorded events and 4 port ranges. The tree then has 16 leaves and 4 levels
-as at full size, and the framing logic has one stage a level whatever the
-sizes.
+Every setup runs at reduced sizes, the same in both copies, chosen so that
+the mutated line, the logic that feeds it and the logic that reads it are
+all still there. The sizes are kept small because a proof runs in the
+runner's slot of its mutant and holds up the rest of the test target:
 
-The other two setups run at full size. The chain lane keeps its TriBiCa
-lookups, list memories, delay lines and chain step as black boxes, the same
-in both copies, so the proof covers the lane's own logic from their outputs
-to the lane's events. Its event registers are arrays read at fixed places,
-which the two copies list in different orders, so both copies turn them
-into plain registers first. The table manager instantiates no other module
-and is compared whole. Each new setup was also run once on a fault that
-changes the outputs, and failed as it should: the table manager's on M033
-(``first_write`` with ``||``), and the chain lane's on a state list event
-compared with ``<=`` against the list's count.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Setup
+     - Sizes (full size)
+     - Why the proved rows keep their line
+   * - Verdict unit
+     - 8 events a cycle (92) in groups of 2 (8), 4 recorded events (16),
+       4 port ranges (32). The tree has 4 leaves and 2 levels (16 and 4).
+     - The framing logic of M034 has one flop a tree level. With two levels
+       the reset of the first level's flop still reaches the second level's
+       flop, the tag it captures and the root, as with four.
+   * - Chain lane
+     - State lists of 2 entries (8), suffix lists of 2 (4)
+     - The loop of M018 keeps its compare with the state count, and the
+       state list's events stay the last of the lane's events, so the extra
+       pass writes past the end at any list size. Lists of one entry do not
+       elaborate, since the list memory then has no bank select.
+   * - Table manager
+     - 2 hashed detectors (8), 4 port ranges (32)
+     - The reset loop of M026 is in the epoch state, which keeps its 2
+       epochs and 16-bit generations. The load that sets that state still
+       walks every kind of segment, and only the seed and port range
+       registers and the list of segments shrink.
+
+The verdict setup has one more limit. ``dv/mutants/mgd_verdict_framed.sv``
+wraps the unit so that a scan cycle opens a packet exactly when none is
+open, as the scan feeder sends them and the bound checker asserts, so the
+proof holds for legal framing only.
+
+The chain lane keeps its TriBiCa lookups, list memories, delay lines and
+chain step as black boxes, the same in both copies, so the proof covers the
+lane's own logic from their outputs to the lane's events. Its event
+registers are arrays read at fixed places, which the two copies list in
+different orders, so both copies turn them into plain registers first. The
+table manager instantiates no other module and is compared whole. Each
+setup was also run at the sizes above on a fault that changes the outputs,
+and failed as it should: the table manager's on M033 (``first_write`` with
+``||``), the chain lane's on a state list event compared with ``<=``
+against the list's count, and the verdict unit's on a framing flop that
+takes the level's last flag in place of its first.
 
 A row that the proof closes gets a status starting with ``proved:``, which
 names the make target of the proof (``make mutant-proofs``, which proves
@@ -237,15 +304,33 @@ the mutant, and the verdict is proved or survived by the proof's result. A
 row that only named its target would keep counting after a change to the
 unit had broken the proof, and nobody would notice until the target was run
 again by hand. The price is the proof's run time in every run that includes
-the row. Three rows are proved. The proof of M034 has 361 partitions and took
-818 seconds on one core beside one other proof
-(``python3 dv/mutants/prove_equivalent.py M034``, the command that ``make
-mutant-proofs`` runs), which is too long for the formal target, so it runs
-only in the ``test`` target as part of its mutant. ``make mutants
-MUTANT_IDS=M034`` took 810 seconds for the mutant's build, test and proof,
-and gave it the verdict proved. The proof of M018 has 103 partitions and took
-68 seconds, and that of M026 has 78 and took 799 seconds, nearly all of it
-in the partition of the hashing seeds, each on one core beside other runs.
+the row. Three rows are proved, and their proofs run only in the ``test``
+target as part of their mutants (``make mutant-proofs`` runs them alone).
+Each proof was timed with ``time`` on one core of the shared machine
+(``taskset -c 7 python3 dv/mutants/prove_equivalent.py ID``), once at the
+sizes above and once at the sizes before them, and each passed both times:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 40 26
+
+   * - Row
+     - Partitions (earlier)
+     - Earlier sizes, wall-clock (CPU) seconds
+     - Sizes above
+   * - M034
+     - 163 (361)
+     - 653 s (401 s), 20 events a cycle and a tree of 16 leaves
+     - 92 s (65 s)
+   * - M026
+     - 78 (78)
+     - 421 s (333 s) at full size, 360 s of it in the partition of the
+       hashing seeds
+     - 43 s (27 s)
+   * - M018
+     - 79 (103)
+     - 33 s (33 s) at full size
+     - 24 s (18 s)
 
 New rows come from ``dv/mutants/draw.py``, which draws lines at random with
 ``shuf`` from the fixed source ``dv/mutants/seed.txt`` and appends one row a
