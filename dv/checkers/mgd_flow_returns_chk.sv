@@ -9,14 +9,24 @@ module mgd_flow_returns_chk
     input logic                  admit,
     input logic     [SLOT_W-1:0] admit_slot,
     input flow_op_t              admit_op,
+    input logic                  reentry_valid,
     input logic                  reentry_take,
     input flow_op_t              reentry_op,
+    input logic     [SLOT_W-1:0] i1_slot,
+    input logic     [RETURN_SLOTS-1:0] i1_before,
+    input logic     [RETURN_SLOTS-1:0][RETURN_SLOTS-1:0] before_q,
     input logic                  c1_valid_q,
     input kind_e                 c1_kind_q,
     input flow_op_t              c1_op_q,
+    input logic                  c1_mismatch,
     input logic                  c1_finish,
     input logic                  rematch_push
 );
+
+  // A lookup whose older lookups have left waits for at most one pick of
+  // every other slot, two cycles each, counted in cycles in which the index
+  // does not hold back an offered re-entry
+  localparam int unsigned PICK_WAIT_MAX = 2 * RETURN_SLOTS;
 
   // Own record of every slot, with an admission count that never wraps in a
   // simulation
@@ -25,6 +35,7 @@ module mgd_flow_returns_chk
   logic [RETURN_SLOTS-1:0] used;
   logic [RETURN_SLOTS-1:0] back;
   logic [RETURN_SLOTS-1:0] waiting;
+  logic [RETURN_SLOTS-1:0] mismatched;
   logic [RETURN_SLOTS-1:0] tracked;
   logic [FLOW_ROW_W-1:0] left_row[RETURN_SLOTS];
   logic [FLOW_ROW_W-1:0] right_row[RETURN_SLOTS];
@@ -59,6 +70,7 @@ module mgd_flow_returns_chk
       if (rematch_push) begin
         back[c1_op_q.slot] <= 1'b1;
         waiting[c1_op_q.slot] <= 1'b1;
+        mismatched[c1_op_q.slot] <= c1_mismatch;
       end
       if (reentry_take) begin
         waiting[reentry_op.slot] <= 1'b0;
@@ -91,6 +103,75 @@ module mgd_flow_returns_chk
   a_result_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) result |-> !older_holder);
 
+  // Rows of the age matrix
+  function automatic logic same_rows(input int slot, input int other);
+    return tracked[slot] && tracked[other] && left_row[slot] == left_row[other] &&
+        right_row[slot] == right_row[other] && fingerprint[slot] == fingerprint[other];
+  endfunction
+
+  logic row_stray;
+  logic column_left;
+
+  always_comb begin
+    row_stray = 1'b0;
+    column_left = 1'b0;
+    for (int other = 0; other < RETURN_SLOTS; other++) begin
+      if (i1_before[other] && !(used[other] && age[other] < age[i1_slot] &&
+                                same_rows(int'(i1_slot), other))) begin
+        row_stray = 1'b1;
+      end
+      if (before_q[other][admit_slot]) column_left = 1'b1;
+    end
+  end
+
+  // The age row read in I1 lists only older lookups of the same rows and
+  // fingerprint that are still in the tracker, and a slot's column is clear
+  // when the slot is taken again
+  a_age_row_older :
+  assert property (@(posedge clk) disable iff (!rst_n) used[i1_slot] |-> !row_stray);
+  a_taken_slot_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) admit |-> !column_left);
+
+  // Wait of a lookup in its slot once its older lookups have left the slots
+  // and C1. A false match may re-enter at once.
+  logic [RETURN_SLOTS-1:0] older_back;
+  logic [RETURN_SLOTS-1:0] pickable;
+  logic port_held;
+  int unsigned pick_wait[RETURN_SLOTS];
+
+  assign port_held = reentry_valid && !reentry_take;
+
+  always_comb begin
+    for (int slot = 0; slot < RETURN_SLOTS; slot++) begin
+      older_back[slot] = 1'b0;
+      for (int other = 0; other < RETURN_SLOTS; other++) begin
+        if (other != slot && used[other] && age[other] < age[slot] && same_rows(slot, other) &&
+            (back[other] || (c1_valid_q && c1_kind_q != KIND_FILL &&
+                             c1_op_q.slot == SLOT_W'(other)))) begin
+          older_back[slot] = 1'b1;
+        end
+      end
+      pickable[slot] = waiting[slot] && (mismatched[slot] || !older_back[slot]) &&
+          !(reentry_valid && reentry_op.slot == SLOT_W'(slot));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < RETURN_SLOTS; slot++) pick_wait[slot] <= 0;
+    end else begin
+      for (int slot = 0; slot < RETURN_SLOTS; slot++) begin
+        if (!pickable[slot]) pick_wait[slot] <= 0;
+        else if (!port_held) pick_wait[slot] <= pick_wait[slot] + 1;
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < RETURN_SLOTS; slot++) begin : g_pick
+    a_pick_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) pick_wait[slot] < PICK_WAIT_MAX);
+  end
+
 endmodule
 
 bind mgd_flow_returns mgd_flow_returns_chk u_flow_returns_chk (
@@ -99,11 +180,16 @@ bind mgd_flow_returns mgd_flow_returns_chk u_flow_returns_chk (
     .admit(admit),
     .admit_slot(admit_slot),
     .admit_op(admit_op),
+    .reentry_valid(reentry_valid),
     .reentry_take(reentry_take),
     .reentry_op(reentry_op),
+    .i1_slot(i1_slot),
+    .i1_before(i1_before),
+    .before_q(before_q),
     .c1_valid_q(c1_valid_q),
     .c1_kind_q(c1_kind_q),
     .c1_op_q(c1_op_q),
+    .c1_mismatch(c1_mismatch),
     .c1_finish(c1_finish),
     .rematch_push(rematch_push)
 );

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Apply each deliberate test bug of dv/formal/faults.txt to a copy of the RTL and rerun its proof."""
 import argparse
+import json
 import os
 import re
 import signal
@@ -18,7 +19,7 @@ def read_faults():
     for number, line in enumerate((ROOT / "dv/formal/faults.txt").read_text().splitlines(), 1):
         if not line.strip() or line.startswith("#"):
             continue
-        fields = line.split("|")
+        fields = [field.replace("\\|", "|") for field in re.split(r"(?<!\\)\|", line)]
         if len(fields) != 5:
             sys.exit(f"dv/formal/faults.txt:{number}: expected five fields")
         faults.append(fields)
@@ -68,8 +69,14 @@ def main():
         failed = sorted(set(re.findall(r"failed assertion \S+\.(\w+)", log)))
         # abc pdr can report a failure whose trace it then cannot write
         if result == "FAIL" or re.search(r"returned FAIL", log):
-            frame = re.search(r"asserted in frame (\d+)", log)
-            where = f"an assertion in frame {frame.group(1)}" if frame else "the proof"
+            frame = re.search(r"Output (\d+) of miter .* asserted in frame (\d+)", log)
+            where = "the proof"
+            if frame:
+                where = f"an assertion in frame {frame.group(2)}"
+                names = work / f"run_{proof}/model/design_aiger.ywa"
+                if names.exists():
+                    asserts = json.loads(names.read_text())["asserts"]
+                    where = f"{asserts[int(frame.group(1))][-1].lstrip(chr(92))} in frame {frame.group(2)}"
             outcome = f"caught by {', '.join(failed) or where} in {seconds:.0f} s"
         else:
             outcome = f"not caught ({result})"
