@@ -5,8 +5,9 @@ Formal verification
 simulation is most likely to miss: the order of a flow's packets, that a
 buffer cell or a cached flow record has exactly one owner, that nothing is
 lost or handed out twice, that a table load never touches an epoch a packet
-still uses, and that a waiting reader or a carry write is served within a
-bound. Each proof runs on one unit, or on two units that work together,
+still uses, that a flow's lookups leave the flow tracker in order through
+false matches, and that a waiting reader, a carry write or a lookup in its
+return slot is served within a bound. Each proof runs on one unit, or on two units that work together,
 inside a small environment module in ``dv/formal``. The environment drives
 the inputs freely, constrains them only by what the neighbouring units
 promise, and tracks what it has sent so that it can judge what comes out.
@@ -17,7 +18,8 @@ below check them as well.
 The proofs read the RTL unchanged. Where a proof runs at a reduced size, its
 ``.sby`` file edits the copy of ``mgd_pkg.sv`` (and for the cache proofs
 ``mgd_flow_pkg.sv``) in the proof's own work folder and checks that the edit
-took. Yosys's SystemVerilog reader (``read_slang``)
+took. The ``returns`` proofs set ``RETURN_SLOTS`` there in the same way.
+Yosys's SystemVerilog reader (``read_slang``)
 takes only immediate assertions or a clocked ``assert property`` of one
 expression, so the environments use immediate assertions, and the checkers
 hold the concurrent form under the same assertion names.
@@ -162,6 +164,29 @@ or an error still does.
      - abc bmc3, 20 cycles
      - bounded, 20 cycles
      - 425
+   * - ``returns``
+     - ``mgd_flow_returns``
+     - ``a_result_in_order`` (no lookup leaves C1 with a result while an
+       older lookup of its rows and fingerprint holds its slot),
+       ``a_age_row_older`` and ``a_taken_slot_clear`` (an age row lists only
+       older lookups of the same rows and fingerprint that are still in the
+       tracker, and a freed slot's column is clear before the slot is taken
+       again), ``a_admit_free``, ``a_reentry_waited``
+     - 4 slots, 1-bit row numbers and fingerprints
+     - abc pdr
+     - full
+     - 48 (alone)
+   * - ``returns_pick``
+     - ``mgd_flow_returns``
+     - ``a_pick_wait_bound`` (a lookup in its slot is offered to the index
+       within 2 × RETURN_SLOTS cycles, 6 here, once no older lookup of its
+       rows and fingerprint holds a slot or is in C1), and the properties of
+       ``returns``
+     - 3 slots, 1-bit row numbers and fingerprints, with the fairness
+       assumptions below
+     - abc pdr
+     - full
+     - 56 (alone)
 
 The seconds are the wall-clock time of each proof in the formal target of
 one CI run (``.ci/run`` from a clean clone, 8 cores), with four proofs side
@@ -177,6 +202,9 @@ rows marked alone are new or changed since that CI run, and their seconds
 come from one run of all twelve proofs one after another on the current RTL
 (``FORMAL_JOBS=1 dv/formal/run.sh``), which passed every proof in 971
 seconds in all. The formal target has not been run in CI with them yet.
+The two ``returns`` proofs are newer still. Their seconds come from
+``FORMAL_JOBS=1 dv/formal/run.sh returns`` and ``returns_pick``, run one
+beside the other on an otherwise shared machine.
 
 Aging sweep
 -----------
@@ -331,6 +359,98 @@ close without such an invariant, since a wrong table entry can sit unread
 for any number of cycles. So both proofs stay bounded, and their depth is
 chosen to hold the longest chain of dependent operations over the four head
 cells, as the next section explains.
+
+Return slots
+------------
+
+Every lookup that the flow tracker admits owns a return slot until it
+leaves C1 with a result, and its row of the age matrix lists the older
+lookups of its rows and fingerprint that were in the tracker when it was
+admitted. C0 decides from that row whether the lookup must be held behind an
+older one that is on its way back, and a lookup waiting in its slot is
+offered to the index again once no such older lookup is left. The two
+``returns`` proofs check this on ``mgd_flow_returns`` alone.
+
+The environment plays the hash stage, the index, the cache stage and C1 at
+the level of slots. For each slot it keeps where the lookup is (in the
+index, parked on a miss, in C1 or back in its slot), its rows, fingerprint
+and tracked bit, whether it has gone back, its count of false matches, and
+for each pair of slots which lookup was admitted first. It assumes only what
+the neighbouring units do:
+
+- The hash stage admits a lookup only while the unit offers a credit, and
+  never in the cycle of a re-entry. A re-entry is taken only while one is
+  offered.
+- The index offers at C0 only a lookup that entered it at least one cycle
+  before (four in ``returns_pick``, the skid, I0, I1 and I2 of the RTL), and
+  which lookup it offers, and when, is free.
+- C0 holds the offered lookup exactly when ``index_hold`` is high, never
+  makes a pass or an install while ``index_hold_wait`` is high, passes an
+  untracked lookup, and parks only a tracked one. The lane of parked lookups
+  takes only parked lookups, in any order, ahead of the index.
+- C1 works as ``mgd_flow_c1`` does, with the key compare free: a held
+  lookup goes back, a hit whose key does not match goes back or, at its
+  fourth false match, passes untracked, and every other op leaves with a
+  result.
+
+The index copies a lookup's age row in I1 and clears the bit of each slot
+as it frees, just as the unit clears its own row, so the row that reaches C0
+is the unit's row of that slot. The environment therefore reads that row
+through the I1 port in the cycle in which it offers the lookup at C0. In
+every other cycle the I1 port reads any slot, and the age-row properties are
+checked against the environment's own record of every row read.
+
+``returns`` runs with ``RETURN_SLOTS`` at 4 and ``returns_pick`` at 3, both
+with 1-bit row numbers and
+fingerprints (``FLOW_ROW_W`` and ``FLOW_FINGERPRINT_W`` in the proof's copy of
+``mgd_pkg.sv``). The unit only compares rows and fingerprints for equality,
+and their 3 bits give 8 values, so four lookups can still share or differ in
+rows in every combination. With 2-bit row numbers and fingerprints, pdr did
+not decide ``a_result_in_order`` in a run that we stopped after 10 minutes.
+Each slot holds a whole lookup in the RAM (683 bits at this size), and the
+flow of ``sby`` keeps all of its bits as latches although the proofs read only
+the slot number. The ``.sby`` files therefore map the memory and optimise the
+design before that flow, which leaves 239 latches instead of 3,599. The
+witness of a failing run then no longer matches the design, so a failure
+ends as an error without a trace. It still fails ``make formal``, and
+``faults.py`` names the failed assertion from pdr's output number.
+
+Pick wait
+^^^^^^^^^
+
+``returns_pick`` bounds the wait of a lookup in its slot. The wait starts in
+the first cycle in which the lookup is back in its slot and no older lookup
+of its rows and fingerprint holds a slot or is in C1 (for a lookup that
+false-matched, as soon as it is back), and it ends when the unit offers the
+lookup to the index (``reentry_valid``). The proof holds under two fairness
+assumptions on the environment:
+
+- the index takes a re-entry in the cycle it is offered, and
+- a lookup takes at least four cycles from the slot port to C0, as in the
+  RTL, so at least eight cycles pass between two offers of one slot.
+
+Everything else stays free, so C0 may wait for any time and a parked lookup
+may never be taken. The bound is 2 × RETURN_SLOTS cycles, 6 at the 3 slots
+of the proof. A copy of the environment with a bound of 5 fails in frame 16,
+so 6 is the exact bound at this size. At 4 slots, with a bound of 8, pdr
+proved the bound for three of the four slots within a minute, and we stopped
+it after about two minutes with the last slot undecided. A second run
+without the properties of ``returns`` decided none of the four slots in 6
+minutes. The checker asserts the same bound in
+simulation and counts only the cycles in which the index does not hold back
+an offered re-entry.
+
+The unit offers the waiting lookup in the lowest slot first. At 3 slots the
+bound holds because the port offers a lookup every second cycle and no slot
+can come back within eight cycles, so at most two others go first. At the full 64
+slots that no longer follows. The shortest trip from C1 back into C1 takes 9
+cycles, so by our count (which no run has checked) five lookups in lower
+slots that keep going back, each up to three false matches and with new
+lookups taking the lower slots as they free, can take every offer of the
+port, and a lookup in a higher slot then waits as long as that traffic
+lasts. No test has shown such a wait, and
+the bound in the checker held in the flow tests below, but at 64 slots the
+wait is not bounded by the design, and we list it as a known issue.
 
 Depth of the bounded proofs
 ---------------------------
@@ -554,6 +674,7 @@ the neighbouring units guarantee:
 - ``slice_epoch``: as ``epoch``, with the active epoch, the image
   generations, the seeds and the table writes free.
 - ``urgent`` and ``urgent_spread``: as described above.
+- ``returns`` and ``returns_pick``: as described under `Return slots`_.
 
 Not proved
 ----------
@@ -580,6 +701,11 @@ Not proved
   cycles, which holds two loads with no cycle to spare.
 - The 11-cycle urgent-read bound past 20 cycles, and so for a wait that
   starts after cycle 6 or after another urgent read has waited 5 cycles.
+- The return slots at 64 slots, or with row numbers and fingerprints wider
+  than 1 bit. The proofs model the index, the cache stage and C1 by their
+  rules above, not by their RTL.
+- A bound on the pick wait at 64 slots, which the design does not give (see
+  `Pick wait`_).
 
 Four-state runs
 ---------------
@@ -699,6 +825,31 @@ of them from ``dv/formal/faults.txt`` (or the ids given), outside CI.
      - ``slice_epoch``
      - the slice counts a taken job in the other epoch
      - ``a_busy_covers``
+   * - F18
+     - ``returns``
+     - a hit decides its hold without the lookup ahead of it in C1, so it
+       leaves although that lookup goes back
+     - ``a_result_in_order`` (pdr, frame 6)
+   * - F19
+     - ``returns``
+     - C0 never waits for the outcome of a hit in C1, so an install or a
+       pass right behind a hit that goes back leaves
+     - ``a_result_in_order`` (pdr, frame 6)
+   * - F20
+     - ``returns``
+     - a freed slot's column is never cleared, so a reused slot counts as
+       older
+     - ``a_age_row_older`` (pdr, frame 7)
+   * - F21
+     - ``returns_pick``
+     - a held lookup waits until its older lookups free their slots rather
+       than until none is on its way back, so it waits behind a parked one
+     - ``a_pick_wait_bound`` (pdr, frame 24)
+   * - F22
+     - ``returns_pick``
+     - a false-matched lookup waits behind older lookups of its rows like a
+       held one instead of re-entering at once
+     - ``a_pick_wait_bound`` (pdr, frame 16)
 
 The assertions named ``i_`` are the invariants that make the free-list
 induction close, and each of them is a property of the unit in its own right
