@@ -401,16 +401,19 @@ every other cycle the I1 port reads any slot, and the age-row properties are
 checked against the environment's own record of every row read.
 
 ``returns`` runs with ``RETURN_SLOTS`` at 4 and ``returns_pick`` at 3, both
-with 1-bit row numbers and
-fingerprints (``FLOW_ROW_W`` and ``FLOW_FINGERPRINT_W`` in the proof's copy of
-``mgd_pkg.sv``). The unit only compares rows and fingerprints for equality,
+with 1-bit row numbers and fingerprints (``FLOW_ROW_W`` and
+``FLOW_FINGERPRINT_W`` in the proof's copy of ``mgd_pkg.sv``). The unit only compares rows and fingerprints for equality,
 and their 3 bits give 8 values, so four lookups can still share or differ in
-rows in every combination. With 2-bit row numbers and fingerprints, pdr did
-not decide ``a_result_in_order`` in a run that we stopped after 10 minutes.
-Each slot holds a whole lookup in the RAM (683 bits at this size), and the
-flow of ``sby`` keeps all of its bits as latches although the proofs read only
-the slot number. The ``.sby`` files therefore map the memory and optimise the
-design before that flow, which leaves 239 latches instead of 3,599. The
+rows in every combination. With 2-bit row numbers and fingerprints, pdr had
+not decided ``a_result_in_order`` after 10 minutes (frame 20) in a first run,
+and after about 3 minutes (frame 12) in a run with the memory mapped as
+below, and we stopped both.
+
+Each slot holds a whole lookup (``flow_op_t``) in the RAM, and the flow of
+``sby`` keeps all of its bits as latches although the proofs read only the
+slot number. The ``.sby`` files therefore map the memory and optimise the
+design before that flow. At 4 slots with 2-bit rows that leaves 239 latches
+instead of 3,599. The
 witness of a failing run then no longer matches the design, so a failure
 ends as an error without a trace. It still fails ``make formal``, and
 ``faults.py`` names the failed assertion from pdr's output number.
@@ -436,14 +439,14 @@ so 6 is the exact bound at this size. At 4 slots, with a bound of 8, pdr
 proved the bound for three of the four slots within a minute, and we stopped
 it after about two minutes with the last slot undecided. A second run
 without the properties of ``returns`` decided none of the four slots in 6
-minutes. The checker asserts the same bound in
-simulation and counts only the cycles in which the index does not hold back
-an offered re-entry.
+minutes. The checker asserts the same bound
+(128 cycles at 64 slots) in simulation, and counts only the cycles in which
+the index does not hold back an offered re-entry.
 
 The unit offers the waiting lookup in the lowest slot first. At 3 slots the
 bound holds because the port offers a lookup every second cycle and no slot
-can come back within eight cycles, so at most two others go first. At the full 64
-slots that no longer follows. The shortest trip from C1 back into C1 takes 9
+can come back within eight cycles, so at most two others go first. At the
+full 64 slots that no longer follows. The shortest trip from C1 back into C1 takes 9
 cycles, so by our count (which no run has checked) five lookups in lower
 slots that keep going back, each up to three false matches and with new
 lookups taking the lower slots as they free, can take every offer of the
