@@ -402,21 +402,22 @@ checked against the environment's own record of every row read.
 
 ``returns`` runs with ``RETURN_SLOTS`` at 4 and ``returns_pick`` at 3, both
 with 1-bit row numbers and fingerprints (``FLOW_ROW_W`` and
-``FLOW_FINGERPRINT_W`` in the proof's copy of ``mgd_pkg.sv``). The unit only compares rows and fingerprints for equality,
-and their 3 bits give 8 values, so four lookups can still share or differ in
-rows in every combination. With 2-bit row numbers and fingerprints, pdr had
-not decided ``a_result_in_order`` after 10 minutes (frame 20) in a first run,
-and after about 3 minutes (frame 12) in a run with the memory mapped as
-below, and we stopped both.
+``FLOW_FINGERPRINT_W`` in the proof's copy of ``mgd_pkg.sv``). The unit only
+compares rows and fingerprints for equality, and their 3 bits give 8 values,
+so four lookups can still share or differ in rows in every combination. With
+2-bit row numbers and fingerprints, pdr had not decided
+``a_result_in_order`` after 10 minutes (frame 20) in a first run, and after
+about 3 minutes (frame 12) in a run with the memory mapped as below, and we
+stopped both.
 
 Each slot holds a whole lookup (``flow_op_t``) in the RAM, and the flow of
 ``sby`` keeps all of its bits as latches although the proofs read only the
 slot number. The ``.sby`` files therefore map the memory and optimise the
 design before that flow. At 4 slots with 2-bit rows that leaves 239 latches
-instead of 3,599. The
-witness of a failing run then no longer matches the design, so a failure
-ends as an error without a trace. It still fails ``make formal``, and
-``faults.py`` names the failed assertion from pdr's output number.
+instead of 3,599, and ``returns`` as run has 184. The witness of a failing
+run then no longer matches the design, so a failure ends as an error without
+a trace. It still fails ``make formal``, and ``faults.py`` names the failed
+assertion from pdr's output number.
 
 Pick wait
 ^^^^^^^^^
