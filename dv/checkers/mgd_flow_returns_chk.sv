@@ -23,9 +23,9 @@ module mgd_flow_returns_chk
     input logic                  rematch_push
 );
 
-  // A lookup whose older lookups have left waits for at most one pick of
-  // every other slot, two cycles each, counted in cycles in which the index
-  // does not hold back an offered re-entry
+  // Pick wait bound of the formal proof, one pick of every other slot at two
+  // cycles each. Cycles in which the index holds back an offered re-entry
+  // are not counted.
   localparam int unsigned PICK_WAIT_MAX = 2 * RETURN_SLOTS;
 
   // Own record of every slot, with an admission count that never wraps in a
