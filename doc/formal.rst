@@ -203,8 +203,8 @@ come from one run of all twelve proofs one after another on the current RTL
 (``FORMAL_JOBS=1 dv/formal/run.sh``), which passed every proof in 971
 seconds in all. The formal target has not been run in CI with them yet.
 The two ``returns`` proofs are newer still. Their seconds come from
-``FORMAL_JOBS=1 dv/formal/run.sh returns`` and ``returns_pick``, run one
-beside the other on an otherwise shared machine.
+``FORMAL_JOBS=1 dv/formal/run.sh returns`` and ``returns_pick`` on a shared
+machine. Run together with ``FORMAL_JOBS=2`` they took 45 and 85 seconds.
 
 Aging sweep
 -----------
@@ -452,9 +452,13 @@ cycles, so by our count (which no run has checked) five lookups in lower
 slots that keep going back, each up to three false matches and with new
 lookups taking the lower slots as they free, can take every offer of the
 port, and a lookup in a higher slot then waits as long as that traffic
-lasts. No test has shown such a wait, and
-the bound in the checker held in the flow tests below, but at 64 slots the
-wait is not bounded by the design, and we list it as a known issue.
+lasts. No test has shown such a wait. The checker's assertions, this bound
+among them, held in all 55 flow unit tests (``make test`` with
+``TEST_FILTER='^flow_'``) and in five two-slice top-level tests
+(``top_flow_row_crowd``, ``top_flow_joined_miss``, ``top_flow_random_1``,
+``top_flow_back_to_back`` and ``top_flow_evict_remiss``). We did not measure
+how long the waits in those tests were. At 64 slots the wait is still not
+bounded by the design, and we list it as a known issue.
 
 Depth of the bounded proofs
 ---------------------------
@@ -848,7 +852,7 @@ of them from ``dv/formal/faults.txt`` (or the ids given), outside CI.
      - ``returns_pick``
      - a held lookup waits until its older lookups free their slots rather
        than until none is on its way back, so it waits behind a parked one
-     - ``a_pick_wait_bound`` (pdr, frame 24)
+     - ``a_pick_wait_bound`` (pdr, frame 24 in one run and 48 in another)
    * - F22
      - ``returns_pick``
      - a false-matched lookup waits behind older lookups of its rows like a
