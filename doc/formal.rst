@@ -457,7 +457,13 @@ among them, held in all 55 flow unit tests (``make test`` with
 ``TEST_FILTER='^flow_'``) and in five two-slice top-level tests
 (``top_flow_row_crowd``, ``top_flow_joined_miss``, ``top_flow_random_1``,
 ``top_flow_back_to_back`` and ``top_flow_evict_remiss``). We did not measure
-how long the waits in those tests were. At 64 slots the wait is still not
+how long the waits in those tests were. To see that the checker can fail,
+we ran ``flow_return_order``, ``flow_return_burst``, ``flow_false_match`` and
+``flow_rematch_fill`` on two copies of the repository with F18 and F20 (see
+`Deliberate test bugs`_) applied. With F18, ``flow_return_order`` fails
+``a_result_in_order``, and with F20, ``flow_return_order`` and
+``flow_return_burst`` fail ``a_age_row_older``. The pick bound in the checker
+was not tried against a fault. At 64 slots the wait is still not
 bounded by the design, and we list it as a known issue.
 
 Depth of the bounded proofs
