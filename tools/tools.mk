@@ -11,7 +11,8 @@ elab:
 	@$(call for_each_top,$(ELAB_LISTS),$(GATESYN) lint --top $$top --rules chip --no-latches $$sources)
 
 # One registered test in four-state simulation, with a random start state in
-# every instance of DUT: make sim-poppy TEST=name DUT=module
+# every instance of DUT: make sim-poppy TEST=name DUT=module. With DUT=x
+# every register and RAM word starts at x instead.
 sim-poppy:
 	@POPPY="$(POPPY)" POPPY_DIR="$(POPPY_DIR)" tools/sim_poppy.sh "$(TEST)" "$(DUT)"
 
