@@ -157,10 +157,13 @@ model:
 	bash dv/murphi/run.sh
 
 # Proofs of dv/formal, then one unit test of each proven unit in four-state
-# simulation with the checkers bound, each run as TEST,DUT. A run listed in
-# dv/known_failures.txt as poppy_TEST is reported and does not fail the target.
+# simulation with the checkers bound, each run as TEST,DUT. The two-slice top
+# runs with every register and RAM word at x (DUT x), so that a read of an
+# unknown address or an unknown control after reset fails its checker. A run
+# listed in dv/known_failures.txt as poppy_TEST is reported and does not fail
+# the target.
 FORMAL_SIM_TESTS ?= buffer_small,mgd_packet_buffer release_random,mgd_release \
-  dispatch_random,mgd_dispatcher flow_basic,mgd_flow_tracker
+  dispatch_random,mgd_dispatcher flow_basic,mgd_flow_tracker top_flow_header_mix,x
 
 formal:
 	@status=0; \

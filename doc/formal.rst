@@ -586,26 +586,35 @@ Four-state runs
 
 After the proofs, ``make formal`` runs one unit test of each proven unit in
 four-state simulation, from random two-state values in the unit, with the
-checkers bound. A failed assertion fails the run.
+checkers bound. It then runs one two-slice top-level case with the table
+preloaded and every register and RAM word at x, which leaves reset, clears
+the flow index and passes 384 frames. Any read of a RAM at an unknown
+address, and any unknown control or FIFO payload after reset, fails its
+checker there. A failed assertion fails the run, and a run listed in the
+known failures as ``poppy_<test>`` is reported without failing the target.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - Unit with random start state
+     - Start state
      - Result
    * - ``buffer_small``
-     - ``mgd_packet_buffer``
+     - random in ``mgd_packet_buffer``
      - passes
    * - ``release_random``
-     - ``mgd_release``
+     - random in ``mgd_release``
      - passes
    * - ``dispatch_random``
-     - ``mgd_dispatcher``
+     - random in ``mgd_dispatcher``
      - passes
    * - ``flow_basic``
-     - ``mgd_flow_tracker``
+     - random in ``mgd_flow_tracker``
      - passes
+   * - ``top_flow_header_mix``
+     - x everywhere
+     - fails (known failure): tag-row, C1 last-array, release and dispatch
+       order RAMs read at unknown addresses, see the README's known issues
 
 Deliberate test bugs
 --------------------

@@ -122,8 +122,9 @@ The test command is `make ci`. It runs `lint`, `elab`, `test`,
 `dv/mutants/mutants.csv` run by the test runner, and ends with one verdict
 line per target. `.ci/run` installs what they need (perl and tshark from
 Debian, scapy and pytest from PyPI) and then runs it. `make formal` runs the
-SymbiYosys proofs of `dv/formal` and a four-state run of each proven unit's
-test, as the formal verification document describes. `make model` runs the
+SymbiYosys proofs of `dv/formal`, a four-state run of each proven unit's
+test and one of a two-slice top-level case from x, as the formal
+verification document describes. `make model` runs the
 Murphi models (rumur from Debian), `make synth` synthesizes the units and
 both tops, and `make pnr` lays out the units listed in `tools/tools.mk`.
 None of these three is part of CI. Functional top-level tests run the `make
@@ -339,13 +340,22 @@ does not finish within CI's limit of 120 minutes.
   trace stopped there. A four-state run of the same netlist started from
   random two-state values grew past 10 GB after 18 minutes, before the
   table load, and was stopped, so that start has no result either.
-- In four-state simulation of the RTL from x (top-level testbench with its
-  checkers, table preloaded), the flow tracker's tag-row RAMs are read at
-  unknown addresses on every cycle from the first cycles on, and C1's
-  `u_last_array` and the release scheduler's RAMs a few times, so their
-  RAM checkers fail. The tests start from random two-state values, where
-  this does not show. It was seen in one run stopped after two minutes and
-  is not in the suite.
+- The two-slice top from x fails its checkers (`top_flow_header_mix` in
+  four-state simulation with every register and RAM word at x, run by `make
+  formal` and listed in `dv/known_failures.txt`). The flow cache's tag rows
+  are read at unknown addresses from the first cycle after reset, because
+  their read enable is tied high and the tag stage, carry lookup and table
+  sweep drive the address from unqualified payloads (the sweep's from a
+  record register with no reset, x for the whole run when flow timeouts are
+  off). The tag stage's behind register takes such a row as valid, so
+  `tag_valid_q` is unknown for 53 cycles after the first frames, which is
+  the x that stopped the gate-level top-level test. C1 reads its last array
+  at an unknown address for untracked packets, whose index result is x. A
+  new flow leaves C1 with an unknown predecessor beside `pred_valid` at 0,
+  and the release scheduler and the dispatcher's order list read their RAMs
+  at it. The scan feeder's `rotate` and the completion unit's direct verdict
+  are pushed unknown in fields that are not used. The tests of `make test`
+  start from random two-state values, where none of this shows.
 - In the chain lane the valid flags inside the carry outputs
   (`state_valid`, `last_chunk_valid`) come from registers with no reset, so
   they stay unknown after reset until the first packet. They are read only
