@@ -356,11 +356,16 @@ does not finish within CI's limit of 120 minutes.
   at it. The scan feeder's `rotate` and the completion unit's direct verdict
   are pushed unknown in fields that are not used. The tests of `make test`
   start from random two-state values, where none of this shows.
-- In the chain lane the valid flags inside the carry outputs
-  (`state_valid`, `last_chunk_valid`) come from registers with no reset, so
-  they stay unknown after reset until the first packet. They are read only
-  with the lane's result strobe, and the gate-level reset test counts the
-  event valid bits as the lane's control outputs.
+- In the chain lane the held flags of both carry outputs (`state_valid`,
+  `last_chunk_valid`) come from registers with no reset, so they stay
+  unknown after reset until the first packet. The resolver reads the
+  carries in the cycles its own pipeline names, without a strobe from the
+  lane, so these flags are control outputs, and the lane's gate-level reset
+  test (`dv/gate/tb_gate_chain_lane.sv`) checks them beside the event valid
+  bits. It fails until the step's result and saved-state registers and the
+  lane's saved chunk register are reset. On the RTL from x (`poppy`, the
+  testbench with the seeds as arrays) all four flags are x in each of the 16
+  cycles after reset.
 - A run of packets of 4 bytes or less at one a cycle fills the slice's 32
   places, and the slice then waits for verdicts (found by reasoning).
 - A slice reads one buffer cell a cycle, so a frame with more cells than
