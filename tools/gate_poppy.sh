@@ -2,6 +2,9 @@
 # Routed netlist of one make pnr run in four-state simulation, from X
 #
 # usage: gate_poppy.sh RUN TESTBENCH_TOP FILE ..
+#
+# GATE_NETLIST and GATE_BOXES name another netlist and its black-box listing,
+# such as a netlist of make synth, in place of the run's routed one.
 set -euo pipefail
 
 usage="usage: gate_poppy.sh RUN TESTBENCH_TOP FILE .."
@@ -13,13 +16,16 @@ cd "$(dirname "$0")/.."
 poppy=${POPPY:-poppy}
 cells=${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow}/platforms/asap7/verilog/stdcell
 out=build/pnr/$run
-netlist=$(ls "$out"/flow/results/asap7/*/base/6_final.v 2>/dev/null | head -n 1)
+netlist=${GATE_NETLIST:-$(ls "$out"/flow/results/asap7/*/base/6_final.v 2>/dev/null | head -n 1)}
 [ -n "$netlist" ] || { echo "gate-poppy: no routed netlist in $out, run make pnr first" >&2; exit 1; }
+[ -f "$netlist" ] || { echo "gate-poppy: no netlist $netlist" >&2; exit 1; }
+boxes=${GATE_BOXES:-$out/eq/ref.v.boxes}
+mkdir -p "$out"
 
 # Models of the RAM macros, which stay black boxes in the netlist: a
 # registered read, whose data holds until the next read and starts unknown
 models=$out/gate_macros.v
-python3 - "$out/eq/ref.v.boxes" "$models" <<'EOF' || exit 1
+python3 - "$boxes" "$models" <<'EOF' || exit 1
 import re
 import sys
 
@@ -68,4 +74,4 @@ if [ "$(grep -v '^\s*$' "$log" | tail -n 1)" != "TEST PASSED" ]; then
   echo "FAIL $run gate-level reset (last line is not TEST PASSED, see $log)"
   exit 1
 fi
-echo "PASS $run gate-level reset (poppy, routed netlist from X)"
+echo "PASS $run gate-level reset (poppy, $netlist from X)"

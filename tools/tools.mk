@@ -156,6 +156,7 @@ PNR_GATE_TESTS ?= \
   flow_hash,tb_gate_flow_hash,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/flow/mgd_flow_pkg.sv,dv/gate/tb_gate_flow_hash.sv \
   flow_index,tb_gate_flow_index,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/flow/mgd_flow_pkg.sv,dv/gate/tb_gate_flow_index.sv \
   flow_tags,tb_gate_flow_tags,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/flow/mgd_flow_pkg.sv,dv/gate/tb_gate_flow_tags.sv \
+  flow_entries,tb_gate_flow_entries,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/flow/mgd_flow_pkg.sv,dv/gate/tb_gate_flow_entries.sv \
   flow_index_skid,tb_gate_flow_index_skid,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_flow_index_skid.sv \
   flow_out_queue,tb_gate_flow_out_queue,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_flow_out_queue.sv \
   carry_pacer,tb_gate_carry_pacer,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_carry_pacer.sv \
