@@ -3,6 +3,10 @@
 # two-state code in Verilator
 #
 # usage: gate_top.sh SYNTH_RUN FILE_LIST TESTBENCH_TOP PLUSARG ..
+#
+# With GATE_TOP_SIM=poppy the netlist runs in Poppy instead, in four states
+# with the kit's cell models, every register and macro word started at a
+# random value from the seed.
 set -euo pipefail
 
 usage="usage: gate_top.sh SYNTH_RUN FILE_LIST TESTBENCH_TOP PLUSARG .."
@@ -12,7 +16,8 @@ tb_top=${3:?$usage}
 shift 3
 
 cd "$(dirname "$0")/.."
-verilator=${VERILATOR:-verilator}
+# VERILATOR may hold a command of several words, such as "poppy verilate"
+read -r -a verilator <<<"${VERILATOR:-verilator}"
 jobs=${GATE_TOP_JOBS:-2}
 memory_kb=${GATE_TOP_MEMORY_KB:-10000000}
 cells=${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow}/platforms/asap7/verilog/stdcell
@@ -33,11 +38,12 @@ done
 
 # Models of the macro cells, one per shape: a registered read whose data
 # holds until the next read
-python3 - "$synth/macros.txt" "$out/macros.v" <<'PYTHON' || exit 1
+simulator=${GATE_TOP_SIM:-verilator}
+python3 - "$synth/macros.txt" "$out/macros.v" "$simulator" <<'PYTHON' || exit 1
 import re
 import sys
 
-listing, models_path = sys.argv[1:3]
+listing, models_path, simulator = sys.argv[1:4]
 ports = {
     "sp": ["clk", "ce_in", "we_in", "addr_in", "wd_in", "rd_out"],
     "1r1w": ["clk", "ren_in", "raddr_in", "rdata_out", "wen_in", "waddr_in", "wdata_in"],
@@ -65,11 +71,41 @@ for line in open(listing):
                   f"  reg [{width - 1}:0] memory [0:{depth - 1}];",
                   "  always @(posedge clk) begin", "    if (wen_in) memory[waddr_in] <= wdata_in;",
                   "    if (ren_in) rdata_out <= memory[raddr_in];", "  end"]
+    # Poppy starts an array at x, so its words are drawn here
+    if simulator == "poppy":
+        lines += ["  integer word, bit;", "  initial begin",
+                  f"    for (word = 0; word < {depth}; word = word + 1)",
+                  f"      for (bit = 0; bit < {width}; bit = bit + 32)",
+                  "        memory[word][bit +: 32] = $urandom;",
+                  f"    for (bit = 0; bit < {width}; bit = bit + 32)",
+                  f"      {'rd_out' if kind == 'sp' else 'rdata_out'}[bit +: 32] = $urandom;",
+                  "  end"]
     lines.append("endmodule")
 if not lines:
     sys.exit("gate-top: no macro shape in " + listing)
 open(models_path, "w").write("\n".join(lines) + "\n")
 PYTHON
+
+# Four-state run in Poppy. The kit's register cells are sequential tables,
+# which -initreg starts at random values, and every cell keeps its model.
+if [ "$simulator" = poppy ]; then
+  log=$out/gate_top.log
+  start=$(date +%s)
+  status=0
+  /usr/bin/time -f "run peak_kb %M seconds %e" -o "$out/memory.txt" \
+    "${POPPY:-poppy}" sim -nospecify -initreg "random:$seed" --seed "$seed" \
+    --threads "$jobs" --build-threads "$jobs" -f "$file_list" "$netlist" "$out/macros.v" \
+    "$cells"/asap7sc7p5t_*_RVT_TT_*.v "$cells/empty.v" --top "$tb_top" "$@" >"$log" 2>&1 || status=$?
+  seconds=$(($(date +%s) - start))
+  last=$(grep -v -e '^\s*$' -e '^poppy: warning: ' "$log" | tail -n 1 || true)
+  if [ $status -ne 0 ] || [ "$last" != "TEST PASSED" ]; then
+    grep -v 'warning' "$log" | tail -n 20 || true
+    echo "FAIL $run top-level test on the synthesized netlist (poppy exited $status after ${seconds}s, see $log)"
+    exit 1
+  fi
+  echo "PASS $run top-level test on the synthesized netlist (poppy from random values, ${seconds}s)"
+  exit 0
+fi
 
 # Register models
 # With the kit's register models, written with sequential primitives, a
@@ -134,7 +170,7 @@ log=$out/gate_top.log
 start=$(date +%s)
 status=0
 (ulimit -v "$memory_kb" && exec /usr/bin/time -f "build peak_kb %M seconds %e" -a -o "$out/memory.txt" \
-  "$verilator" --binary --timing --x-initial unique --x-assign unique \
+  "${verilator[@]}" --binary --timing --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --top-module "$tb_top" --Mdir "$out/obj" --build-jobs "$jobs" \
   --output-split 20000 --output-split-cfuncs 2000 \
   -f "$file_list" "$out/netlist.v" "$out/macros.v" "$out/registers.v" "${libraries[@]}" "$cells/empty.v") \
