@@ -67,9 +67,11 @@ module tb_gate_flow_age;
     forever #1250 clk = !clk;
   end
 
-  // Control outputs: the three step strobes
-  function automatic logic [2:0] control_outputs();
-    return {age_unmark, age_free, age_writeback};
+  // Control outputs: the three step strobes and the sweep's entry pointer.
+  // The tag rows read their aging copy at that pointer on every cycle, so it
+  // must be known from reset on.
+  function automatic logic [ENTRY_W+2:0] control_outputs();
+    return {age_unmark, age_free, age_writeback, age_entry_q};
   endfunction
 
   // The tag rows are cleared and every lane is idle. The entry flags are

@@ -24,6 +24,8 @@ module tb_gate_flow_index;
   logic give_back;
   logic [FLOW_RECORD_W-1:0] give_back_record;
   logic [FLOW_SET_W-1:0] next_set;
+  logic queued_valid;
+  logic [FLOW_SET_W-1:0] queued_set;
   logic [3:0] displace_slot;
   index_write_t write;
   logic [FLOW_STASH-1:0] stash_used;
@@ -57,6 +59,8 @@ module tb_gate_flow_index;
       .give_back       (give_back),
       .give_back_record(give_back_record),
       .next_set        (next_set),
+      .queued_valid    (queued_valid),
+      .queued_set      (queued_set),
       .displace_slot   (displace_slot),
       .write           (write),
       .stash_used      (stash_used),
@@ -77,10 +81,19 @@ module tb_gate_flow_index;
     forever #1250 clk = !clk;
   end
 
-  // Control outputs: the row clear flag, the handshakes, the stash flags and
-  // the sweep strobes
-  function automatic logic [FLOW_STASH+5:0] control_outputs();
-    return {ready, in_ready, out_valid, stash_used, sweep_probe_done, sweep_free_done, sweep_freed};
+  // Control outputs: the row clear flag, the handshakes, the valid of the op
+  // queued behind the head, the stash flags and the sweep strobes
+  function automatic logic [FLOW_STASH+6:0] control_outputs();
+    return {
+      ready,
+      in_ready,
+      out_valid,
+      queued_valid,
+      stash_used,
+      sweep_probe_done,
+      sweep_free_done,
+      sweep_freed
+    };
   endfunction
 
   // No op, write, give-back or sweep request is offered. The slot masks of

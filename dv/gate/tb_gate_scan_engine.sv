@@ -17,6 +17,7 @@ module tb_gate_scan_engine;
   logic [EPOCHS*IMAGE_GEN_W-1:0] epoch_image_gen;
   logic job_take;
   logic job_take_epoch;
+  logic job_pop;
   logic carry_mismatch_pulse;
   logic buffer_read_valid;
   logic [CELL_W-1:0] buffer_read_cell;
@@ -49,6 +50,7 @@ module tb_gate_scan_engine;
       .epoch_image_gen     (epoch_image_gen),
       .job_take            (job_take),
       .job_take_epoch      (job_take_epoch),
+      .job_pop             (job_pop),
       .carry_mismatch_pulse(carry_mismatch_pulse),
       .buffer_read_valid   (buffer_read_valid),
       .buffer_read_cell    (buffer_read_cell),
@@ -74,9 +76,9 @@ module tb_gate_scan_engine;
     forever #1250 clk = !clk;
   end
 
-  // Control outputs: handshakes, pulses, the window strobes and the hit flags
-  // of every lane
-  function automatic logic [7*LANES+7:0] control_outputs();
+  // Control outputs: handshakes, the job queue's pop, pulses, the urgent
+  // read flag, the window strobes and the hit flags of every lane
+  function automatic logic [7*LANES+9:0] control_outputs();
     logic [7*LANES-1:0] hits;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       hits[7*lane+:7] = {
@@ -92,8 +94,10 @@ module tb_gate_scan_engine;
     return {
       job_ready,
       job_take,
+      job_pop,
       carry_mismatch_pulse,
       buffer_read_valid,
+      buffer_read_urgent,
       scan_start,
       window_meta.valid,
       window_meta.first,
