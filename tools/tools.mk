@@ -171,15 +171,17 @@ PNR_GATE_TESTS ?= \
   reset_sync,tb_gate_reset_sync,dv/gate/tb_gate_reset_sync.sv \
   verdict_queue_pnr,tb_gate_verdict_queue,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_verdict_queue.sv
 
-# One top-level test on the synthesized netlist of the make pnr top, as
-# two-state code in Verilator: synth run,file list,testbench top,plusargs.
-# The netlist keeps the engine slice whole, so Verilator builds one slice
-# for both instances.
+# One top-level test on the synthesized netlist of the make pnr top: synth
+# run,file list,testbench top,plusargs. It runs in Poppy with every register
+# and macro word started at a random value, because Verilator's two-state
+# build of the netlist needs more memory than the machine has
+# (GATE_TOP_SIM=verilator still selects it).
 # The run of SYNTH_RUNS of that name is synthesized again first when its
 # netlist is missing or older than a source, list or constraints file in
 # rtl/ or syn/. The test runs
 # last, and with PNR_ONLY only if that names top_gate.
 PNR_TOP_TEST ?= top_pnr_kept,dv/gate/tb_top_gate.f,tb_top,+case=flow_split_slices,+seed=45,+dram_latency=60,+dram_reorder=1
+GATE_TOP_SIM ?= poppy
 
 pnr:
 	@set -f; status=0; rm -f build/pnr/summary.txt; mkdir -p build/pnr; \
@@ -208,7 +210,7 @@ pnr:
 	      GATESYN="$(GATESYN)" tools/synth.sh "$${synth_words[@]}" || status=1; \
 	    fi; \
 	  done; \
-	  tools/gate_top.sh "$${words[@]}" || status=1; \
+	  GATE_TOP_SIM="$(GATE_TOP_SIM)" tools/gate_top.sh "$${words[@]}" || status=1; \
 	fi; \
 	echo "name|top|synthesis_cells|layout_cells|macros|die_um|die_area_um2|setup_WC_ps|hold_WC_ps|setup_BC_ps|hold_BC_ps|drc|unrouted_nets|equivalence|synthesis_s|layout_s|equivalence_s|total_s|peak_MB|registers|ram_bits|setup_path_WC|hold_path_WC|setup_path_BC|hold_path_BC"; \
 	cat build/pnr/summary.txt; \
