@@ -189,7 +189,7 @@ pacer's last changes, but its printed figures were not read again.
 | Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 30 of 30 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net: 13 units at full size, the reset synchronizer, and 16 at `make pnr` sizes, the verdict unit (RTL of commit 2d312af), on the RTL of commit ee0912c the packet buffer, scan engine, chain lane, alert DMA, egress and the flow tracker's descriptor queue, the carry pacer on that of commit 6a0e175 (its queue on a RAM, on a die set for the macro), and on the RTL of commit d1e4b50 the dispatcher, release scheduler, scan policy (on a 40 um die set for its 1,034 pins), the engine slice's verdict queue, table manager, completion, register block and parser (+190.7 ps setup and +2.9 ps hold at worst at `make pnr` sizes); the chain resolver at `make pnr` sizes did not finish in two layouts on the RTL of commit 2d312af (worst setup -3,776 ps after placement with the macro placer alone; with its continuation RAMs placed together -2,351 ps after placement, -1,182 ps after repair with the clock tree and -665.2 ps routed with no DRC violation or unrouted net, hold met; equivalence and reset checks not run); the flow tracker at `make pnr` sizes, unit by unit on the RTL of commit d1e4b50 (the index, parking lists and entry flags on that of commit ef2e960): 13 of 13 runs routed, every one meeting setup and hold at both corners with no DRC violation or unrouted net (+79.5 ps setup and +14.0 ps hold at worst); the cache's own logic and the tracker's own glue in no run | `make pnr` |
 | Routed netlists against their RTL | equivalent | 30 of 30 equivalent, and 13 of 13 routed runs of the flow tracker's sub-units | `make pnr` |
 | Routed units started from X, control outputs after reset | every control output known | 19 of 19 tested: scan policy (full and `make pnr` sizes), egress (full and `make pnr` sizes), release scheduler, packet buffer, chain lane, scan engine, verdict unit, dispatcher, alert DMA, descriptor queue, carry pacer, and on the RTL of commit d1e4b50 the reset synchronizer, the engine slice's verdict queue, register block, table manager (each of its seeds and port ranges), parser and completion unit; 12 of 12 routed runs of the flow tracker's sub-units; the chain lane's test now also checks the held flags of its carries, which have no reset, so it fails until they are reset (RTL from x, not rerun on a netlist); the entry flags pass on their synthesized netlist (160,130 cells, RTL of commit 101d9ce) and have not run routed; the scan engine, flow index and aging sweep tests now also check the job pop, urgent read flag, queued valid and aging pointer, and pass on the RTL from x but have not run on a netlist since | `make pnr`, the entry flags by `tools/gate_poppy.sh` on the `make synth` netlist |
-| One top-level test on the synthesized `make pnr` top | passes | fails: the two-state build of the 1,337,684-cell netlist (engine slice kept, combinational cells as assigns) ran out of its 10 GB after 136 s, before any C++ was written; a four-state run from x on the RTL of commit d1e4b50 loaded the table in 146,882 cycles (19 minutes), then saw `egress_tvalid` unknown from cycle 147,215 on, an x from the flow cache's tag-row read valid that reached the flow index 12 cycles before; a four-state run from random two-state values (seed 1) grew from 6.0 GB to 10.3 GB after 1,078 s, before the table load, and was stopped with no result | `make pnr` (two-state), four-state runs outside it |
+| One top-level test on the synthesized `make pnr` top | passes | passes on the RTL of commit 101d9ce (1,341,223 cells, engine slice kept) in Poppy's four-state simulator with every register and macro word started at a random value (seed 45): 119 of 119 frames matched and 7 alerts checked in 1,518 s at 2.8 GB. Verilator's two-state build of the netlist does not fit in 11 GB, and neither did Poppy's Verilator-compatible build; a start from x stopped at the tag stage's unknown read valid on the RTL of commit d1e4b50 | `make pnr PNR_ONLY=top_gate` |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
 | Formal proofs | proved | 12 proofs, 4 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; 16 of 17 deliberate faults caught. All 12 and the four four-state runs passed in the formal target of the `.ci/run` of commit a65e9b6 (1,011 s) | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
 | Line and branch coverage of `rtl/` | 90% | lines 99.5%, branches 99.0%, 37 of 37 cover points (Verilator coverage points from 216 passed tests, `.ci/run` of commit a65e9b6 on 2026-12-21) | `make ci` (`coverage-report`) |
@@ -325,22 +325,16 @@ does not finish within CI's limit of 120 minutes.
   continued flow's carry pass with no bubble, so it is not in the design.
   Whether the current RTL's layout also stops at macro placement has not
   been tried. The miss is listed with its best figure, -665.2 ps.
-- `tb_top_gate`: the top-level test on the synthesized `make pnr` top (case
-  `flow_split_slices`) fails in `make pnr`, because its two-state build does
-  not fit in 10 GB. With the engine slice kept as one module and every
-  combinational cell written as an assign, the build of the 1,337,684-cell
-  netlist read it in about 60 s at 7.3 GB and ran out of memory 136 s in,
-  at 9.96 GB, before any C++ was written (see `syn/results.rst`). Earlier
-  four-state runs did not finish in 2,300 s. A four-state run from x on
-  the netlist of the RTL of commit d1e4b50 loaded the table and then saw
-  `egress_tvalid` unknown from cycle 147,215 on, 333 cycles after the load,
-  so the test cannot pass there. The x reached the flow index's I2 valid at
-  cycle 147,203 from the flow cache's tag-row read valid, which was already
-  unknown, and at that register it is not pessimism of the cell models. It
-  likely comes from a tag-row RAM word read before it was written, but the
-  trace stopped there. A four-state run of the same netlist started from
-  random two-state values grew past 10 GB after 18 minutes, before the
-  table load, and was stopped, so that start has no result either.
+- `tb_top_gate`, the top-level test on the synthesized `make pnr` top,
+  passes only from random register and macro values. It runs in Poppy's
+  four-state simulator, because Verilator's two-state build of the
+  1,341,223-cell netlist does not fit in the machine's memory (an estimated
+  14 GB from the entry flags' build), and Poppy's own Verilator-compatible
+  build stopped for memory too. A run of the netlist from x, on the RTL of
+  commit d1e4b50, saw `egress_tvalid` unknown 333 cycles after the table
+  load. That x comes from the flow cache's tag stage (the next item), so
+  the netlist cannot yet leave reset from x with every control output
+  known at the top level.
 - The two-slice top from x fails its checkers (`top_flow_header_mix` in
   four-state simulation with every register and RAM word at x, run by `make
   formal` and listed in `dv/known_failures.txt`). The flow cache's tag rows
