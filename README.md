@@ -343,8 +343,9 @@ does not finish within CI's limit of 120 minutes.
   sweep drive the address from unqualified payloads (the sweep's from a
   record register with no reset, x for the whole run when flow timeouts are
   off). The tag stage's behind register takes such a row as valid, so
-  `tag_valid_q` is unknown for 53 cycles after the first frames, which is
-  the x that stopped the gate-level top-level test. C1 reads its last array
+  `tag_valid_q` is unknown for 53 cycles after the first frames. That is
+  the register to which the unknown `egress_tvalid` of the gate-level run
+  from x was traced. C1 reads its last array
   at an unknown address for untracked packets, whose index result is x. A
   new flow leaves C1 with an unknown predecessor beside `pred_valid` at 0,
   and the release scheduler and the dispatcher's order list read their RAMs
