@@ -188,7 +188,7 @@ pacer's last changes, but its printed figures were not read again.
 | `make pnr` top with the flow tracker, two slices | no negative slack | +2 ps by the estimate, -297 ps with ideal clocks (the flow tracker's C1 entry register into the lookup array's write data, the parser's header walk at -269 ps), RTL of commit d1e4b50; with the engine slice kept (`top_pnr_kept`) -14 ps and -520 ps, in the tracker's parking links | `make synth` (`top_pnr`, `top_pnr_kept`) |
 | Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 30 of 30 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net: 13 units at full size, the reset synchronizer, and 16 at `make pnr` sizes, the verdict unit (RTL of commit 2d312af), on the RTL of commit ee0912c the packet buffer, scan engine, chain lane, alert DMA, egress and the flow tracker's descriptor queue, the carry pacer on that of commit 6a0e175 (its queue on a RAM, on a die set for the macro), and on the RTL of commit d1e4b50 the dispatcher, release scheduler, scan policy (on a 40 um die set for its 1,034 pins), the engine slice's verdict queue, table manager, completion, register block and parser (+190.7 ps setup and +2.9 ps hold at worst at `make pnr` sizes); the chain resolver at `make pnr` sizes did not finish in two layouts on the RTL of commit 2d312af (worst setup -3,776 ps after placement with the macro placer alone; with its continuation RAMs placed together -2,351 ps after placement, -1,182 ps after repair with the clock tree and -665.2 ps routed with no DRC violation or unrouted net, hold met; equivalence and reset checks not run); the flow tracker at `make pnr` sizes, unit by unit on the RTL of commit d1e4b50 (the index, parking lists and entry flags on that of commit ef2e960): 13 of 13 runs routed, every one meeting setup and hold at both corners with no DRC violation or unrouted net (+79.5 ps setup and +14.0 ps hold at worst); the cache's own logic and the tracker's own glue in no run | `make pnr` |
 | Routed netlists against their RTL | equivalent | 30 of 30 equivalent, and 13 of 13 routed runs of the flow tracker's sub-units | `make pnr` |
-| Routed units started from X, control outputs after reset | every control output known | 19 of 19 tested: scan policy (full and `make pnr` sizes), egress (full and `make pnr` sizes), release scheduler, packet buffer, chain lane, scan engine, verdict unit, dispatcher, alert DMA, descriptor queue, carry pacer, and on the RTL of commit d1e4b50 the reset synchronizer, the engine slice's verdict queue, register block, table manager (each of its seeds and port ranges), parser and completion unit; 12 of 12 routed runs of the flow tracker's sub-units; the chain lane's test now also checks the held flags of its carries, which have no reset, so it fails until they are reset (RTL from x, not rerun on a netlist); the entry flags pass on their synthesized netlist (160,130 cells, RTL of commit 101d9ce) and have not run routed; the scan engine, flow index and aging sweep tests now also check the job pop, urgent read flag, queued valid and aging pointer, and pass on the RTL from x but have not run on a netlist since | `make pnr`, the entry flags by `tools/gate_poppy.sh` on the `make synth` netlist |
+| Routed units started from X, control outputs after reset | every control output known | 19 of 19 tested: scan policy (full and `make pnr` sizes), egress (full and `make pnr` sizes), release scheduler, packet buffer, chain lane, scan engine, verdict unit, dispatcher, alert DMA, descriptor queue, carry pacer, and on the RTL of commit d1e4b50 the reset synchronizer, the engine slice's verdict queue, register block, table manager (each of its seeds and port ranges), parser and completion unit; 12 of 12 routed runs of the flow tracker's sub-units; the chain lane's test now also checks the held flags of its carries, which have no reset, so it fails until they are reset (RTL from x, not rerun on a netlist); the entry flags pass on their synthesized and routed netlists (160,130 cells before layout, RTL of commit 101d9ce), run by `tools/gate_poppy.sh` outside `make pnr`; the scan engine, flow index and aging sweep tests now also check the job pop, urgent read flag, queued valid and aging pointer, and pass on the RTL from x but have not run on a netlist since | `make pnr` |
 | One top-level test on the synthesized `make pnr` top | passes | passes on the RTL of commit 101d9ce (1,341,223 cells, engine slice kept) in Poppy's four-state simulator with every register and macro word started at a random value (seed 45): 119 of 119 frames matched and 7 alerts checked in 1,518 s at 2.8 GB. Verilator's two-state build of the netlist does not fit in 11 GB, and neither did Poppy's Verilator-compatible build; a start from x stopped at the tag stage's unknown read valid on the RTL of commit d1e4b50 | `make pnr PNR_ONLY=top_gate` |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
 | Formal proofs | proved | 12 proofs, 4 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; 16 of 17 deliberate faults caught. All 12 and the four four-state runs passed in the formal target of the `.ci/run` of commit a65e9b6 (1,011 s) | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
@@ -279,8 +279,9 @@ does not finish within CI's limit of 120 minutes.
   Synthesis results, Flow tracker). All 13 runs are routed and meet
   setup and hold at both corners with no DRC violation and no unrouted
   net, each is equivalent to its RTL, and all but the entry flags pass a
-  reset test from X on their routed netlist. The entry flags' test passes
-  on their synthesized netlist and has not run on the routed one.
+  reset test from X on their routed netlist. The entry flags' test
+  passes on their synthesized netlist and on the routed netlist of a new
+  layout of the same RTL, run by hand with `tools/gate_poppy.sh`.
   Two needed a second run. The aging sweep missed setup by 292.2 ps on a
   503 um die set by its 17,488 port bits, and met once the pins of the
   cache's sub-units were placed on two layers each way, one track apart
