@@ -122,8 +122,9 @@ The test command is `make ci`. It runs `lint`, `elab`, `test`,
 `dv/mutants/mutants.csv` run by the test runner, and ends with one verdict
 line per target. `.ci/run` installs what they need (perl and tshark from
 Debian, scapy and pytest from PyPI) and then runs it. `make formal` runs the
-SymbiYosys proofs of `dv/formal` and a four-state run of each proven unit's
-test, as the formal verification document describes. The targets take the
+SymbiYosys proofs of `dv/formal`, a four-state run of each proven unit's
+test and one of a two-slice top-level case from x, as the formal
+verification document describes. The targets take the
 cores that the run may use (`nproc`, so `taskset` limits them too). The test
 runner keeps one process a core busy (`JOBS`) and compiles a build with up
 to four (`BUILD_JOBS`), lint runs one Verilator or slang process a core, and
@@ -192,8 +193,8 @@ pacer's last changes, but its printed figures were not read again.
 | `make pnr` top with the flow tracker, two slices | no negative slack | +2 ps by the estimate, -297 ps with ideal clocks (the flow tracker's C1 entry register into the lookup array's write data, the parser's header walk at -269 ps), RTL of commit d1e4b50; with the engine slice kept (`top_pnr_kept`) -14 ps and -520 ps, in the tracker's parking links | `make synth` (`top_pnr`, `top_pnr_kept`) |
 | Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 30 of 30 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net: 13 units at full size, the reset synchronizer, and 16 at `make pnr` sizes, the verdict unit (RTL of commit 2d312af), on the RTL of commit ee0912c the packet buffer, scan engine, chain lane, alert DMA, egress and the flow tracker's descriptor queue, the carry pacer on that of commit 6a0e175 (its queue on a RAM, on a die set for the macro), and on the RTL of commit d1e4b50 the dispatcher, release scheduler, scan policy (on a 40 um die set for its 1,034 pins), the engine slice's verdict queue, table manager, completion, register block and parser (+190.7 ps setup and +2.9 ps hold at worst at `make pnr` sizes); the chain resolver at `make pnr` sizes did not finish in two layouts on the RTL of commit 2d312af (worst setup -3,776 ps after placement with the macro placer alone; with its continuation RAMs placed together -2,351 ps after placement, -1,182 ps after repair with the clock tree and -665.2 ps routed with no DRC violation or unrouted net, hold met; equivalence and reset checks not run); the flow tracker at `make pnr` sizes, unit by unit on the RTL of commit d1e4b50 (the index, parking lists and entry flags on that of commit ef2e960): 13 of 13 runs routed, every one meeting setup and hold at both corners with no DRC violation or unrouted net (+79.5 ps setup and +14.0 ps hold at worst); the cache's own logic and the tracker's own glue in no run | `make pnr` |
 | Routed netlists against their RTL | equivalent | 30 of 30 equivalent, and 13 of 13 routed runs of the flow tracker's sub-units | `make pnr` |
-| Routed units started from X, control outputs after reset | every control output known | 19 of 19 tested: scan policy (full and `make pnr` sizes), egress (full and `make pnr` sizes), release scheduler, packet buffer, chain lane, scan engine, verdict unit, dispatcher, alert DMA, descriptor queue, carry pacer, and on the RTL of commit d1e4b50 the reset synchronizer, the engine slice's verdict queue, register block, table manager (each of its seeds and port ranges), parser and completion unit; 12 of 12 routed runs of the flow tracker's sub-units | `make pnr` |
-| One top-level test on the synthesized `make pnr` top | passes | fails: the two-state build of the 1,337,684-cell netlist (engine slice kept, combinational cells as assigns) ran out of its 10 GB after 136 s, before any C++ was written; a four-state run from x on the RTL of commit d1e4b50 loaded the table in 146,882 cycles (19 minutes), then saw `egress_tvalid` unknown from cycle 147,215 on, an x from the flow cache's tag-row read valid that reached the flow index 12 cycles before; a four-state run from random two-state values (seed 1) grew from 6.0 GB to 10.3 GB after 1,078 s, before the table load, and was stopped with no result | `make pnr` (two-state), four-state runs outside it |
+| Routed units started from X, control outputs after reset | every control output known | 19 of 19 tested: scan policy (full and `make pnr` sizes), egress (full and `make pnr` sizes), release scheduler, packet buffer, chain lane, scan engine, verdict unit, dispatcher, alert DMA, descriptor queue, carry pacer, and on the RTL of commit d1e4b50 the reset synchronizer, the engine slice's verdict queue, register block, table manager (each of its seeds and port ranges), parser and completion unit; 12 of 12 routed runs of the flow tracker's sub-units; the chain lane's test now also checks the held flags of its carries, which have no reset, so it fails until they are reset (RTL from x, not rerun on a netlist); the entry flags pass on their synthesized and routed netlists (160,130 cells before layout, RTL of commit 101d9ce), run by `tools/gate_poppy.sh` outside `make pnr`; the scan engine, flow index and aging sweep tests now also check the job pop, urgent read flag, queued valid and aging pointer, and pass on the RTL from x but have not run on a netlist since | `make pnr` |
+| One top-level test on the synthesized `make pnr` top | passes | passes on the RTL of commit 101d9ce (1,341,223 cells, engine slice kept) in Poppy's four-state simulator with every register and macro word started at a random value (seed 45): 119 of 119 frames matched and 7 alerts checked in 1,518 s at 2.8 GB. Verilator's two-state build of the netlist does not fit in 11 GB, and neither did Poppy's Verilator-compatible build; a start from x stopped at the tag stage's unknown read valid on the RTL of commit d1e4b50 | `make pnr PNR_ONLY=top_gate` |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
 | Formal proofs | proved | 12 proofs, 4 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; 16 of 17 deliberate faults caught. All 12 and the four four-state runs passed in the formal target of the `.ci/run` of commit a65e9b6 (1,011 s) | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
 | Line and branch coverage of `rtl/` | 90% | lines 99.5%, branches 99.0%, 37 of 37 cover points (Verilator coverage points from 216 passed tests, `.ci/run` of commit a65e9b6 on 2026-12-21) | `make ci` (`coverage-report`) |
@@ -283,14 +284,16 @@ does not finish within CI's limit of 120 minutes.
   Synthesis results, Flow tracker). All 13 runs are routed and meet
   setup and hold at both corners with no DRC violation and no unrouted
   net, each is equivalent to its RTL, and all but the entry flags pass a
-  reset test from X.
+  reset test from X on their routed netlist. The entry flags' test
+  passes on their synthesized netlist and on the routed netlist of a new
+  layout of the same RTL, run by hand with `tools/gate_poppy.sh`.
   Two needed a second run. The aging sweep missed setup by 292.2 ps on a
   503 um die set by its 17,488 port bits, and met once the pins of the
   cache's sub-units were placed on two layers each way, one track apart
   (`pnr/config.mk`). The parking lists stopped at the floorplan, because
   their RAM did not fit the default core. The entry flags (160,130 cells,
   224,116 in layout) were laid out last and meet (+438.7 ps of setup at
-  WC, hold +39.2 ps at BC), but have no reset test. The cache's own logic (C0's decision, about 2,000 cells, and its
+  WC, hold +39.2 ps at BC). The cache's own logic (C0's decision, about 2,000 cells, and its
   five context arrays) has no module boundary of its own and can only be
   laid out with the whole cache (258,212 cells), which was not tried, and
   the tracker's own glue (the skid's input select and two registers) is in
@@ -328,34 +331,43 @@ does not finish within CI's limit of 120 minutes.
   continued flow's carry pass with no bubble, so it is not in the design.
   Whether the current RTL's layout also stops at macro placement has not
   been tried. The miss is listed with its best figure, -665.2 ps.
-- `tb_top_gate`: the top-level test on the synthesized `make pnr` top (case
-  `flow_split_slices`) fails in `make pnr`, because its two-state build does
-  not fit in 10 GB. With the engine slice kept as one module and every
-  combinational cell written as an assign, the build of the 1,337,684-cell
-  netlist read it in about 60 s at 7.3 GB and ran out of memory 136 s in,
-  at 9.96 GB, before any C++ was written (see `syn/results.rst`). Earlier
-  four-state runs did not finish in 2,300 s. A four-state run from x on
-  the netlist of the RTL of commit d1e4b50 loaded the table and then saw
-  `egress_tvalid` unknown from cycle 147,215 on, 333 cycles after the load,
-  so the test cannot pass there. The x reached the flow index's I2 valid at
-  cycle 147,203 from the flow cache's tag-row read valid, which was already
-  unknown, and at that register it is not pessimism of the cell models. It
-  likely comes from a tag-row RAM word read before it was written, but the
-  trace stopped there. A four-state run of the same netlist started from
-  random two-state values grew past 10 GB after 18 minutes, before the
-  table load, and was stopped, so that start has no result either.
-- In four-state simulation of the RTL from x (top-level testbench with its
-  checkers, table preloaded), the flow tracker's tag-row RAMs are read at
-  unknown addresses on every cycle from the first cycles on, and C1's
-  `u_last_array` and the release scheduler's RAMs a few times, so their
-  RAM checkers fail. The tests start from random two-state values, where
-  this does not show. It was seen in one run stopped after two minutes and
-  is not in the suite.
-- In the chain lane the valid flags inside the carry outputs
-  (`state_valid`, `last_chunk_valid`) come from registers with no reset, so
-  they stay unknown after reset until the first packet. They are read only
-  with the lane's result strobe, and the gate-level reset test counts the
-  event valid bits as the lane's control outputs.
+- `tb_top_gate`, the top-level test on the synthesized `make pnr` top,
+  passes only from random register and macro values. It runs in Poppy's
+  four-state simulator, because Verilator's two-state build of the
+  1,341,223-cell netlist does not fit in the machine's memory (an estimated
+  14 GB from the entry flags' build), and Poppy's own Verilator-compatible
+  build stopped for memory too. A run of the netlist from x, on the RTL of
+  commit d1e4b50, saw `egress_tvalid` unknown 333 cycles after the table
+  load. That x comes from the flow cache's tag stage (the next item), so
+  the netlist cannot yet leave reset from x with every control output
+  known at the top level.
+- The two-slice top from x fails its checkers (`top_flow_header_mix` in
+  four-state simulation with every register and RAM word at x, run by `make
+  formal` and listed in `dv/known_failures.txt`). The flow cache's tag rows
+  are read at unknown addresses from the first cycle after reset, because
+  their read enable is tied high and the tag stage, carry lookup and table
+  sweep drive the address from unqualified payloads (the sweep's from a
+  record register with no reset, x for the whole run when flow timeouts are
+  off). The tag stage's behind register takes such a row as valid, so
+  `tag_valid_q` is unknown for 53 cycles after the first frames. That is
+  the register to which the unknown `egress_tvalid` of the gate-level run
+  from x was traced. C1 reads its last array
+  at an unknown address for untracked packets, whose index result is x. A
+  new flow leaves C1 with an unknown predecessor beside `pred_valid` at 0,
+  and the release scheduler and the dispatcher's order list read their RAMs
+  at it. The scan feeder's `rotate` and the completion unit's direct verdict
+  are pushed unknown in fields that are not used. The tests of `make test`
+  start from random two-state values, where none of this shows.
+- In the chain lane the held flags of both carry outputs (`state_valid`,
+  `last_chunk_valid`) come from registers with no reset, so they stay
+  unknown after reset until the first packet. The resolver reads the
+  carries in the cycles its own pipeline names, without a strobe from the
+  lane, so these flags are control outputs, and the lane's gate-level reset
+  test (`dv/gate/tb_gate_chain_lane.sv`) checks them beside the event valid
+  bits. It fails until the step's result and saved-state registers and the
+  lane's saved chunk register are reset. On the RTL from x (`poppy`, the
+  testbench with the seeds as arrays) all four flags are x in each of the 16
+  cycles after reset.
 - A run of packets of 4 bytes or less at one a cycle fills the slice's 32
   places, and the slice then waits for verdicts (found by reasoning).
 - A slice reads one buffer cell a cycle, so a frame with more cells than
