@@ -339,6 +339,12 @@ report_cell_usage -flat > $out/cells.txt
 if {$focus ne ""} {
   report_checks -path_count 10 -to $focus > $out/focus.txt
 }
+
+# Paths from the inputs and to the outputs, against the port budgets
+report_checks -path_count 2000 -from [all_inputs -no_clocks] > $out/inputs.txt
+report_checks -path_count 2000 -to [all_outputs] > $out/outputs.txt
+report_checks -path_count 20 -from [all_inputs -no_clocks] -to [all_outputs] > $out/through.txt
+
 set index 0
 foreach pattern $watched {
   report_checks -path_count 5 -to $pattern > $out/watch_$index.txt
