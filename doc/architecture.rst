@@ -466,3 +466,57 @@ Budgets
    * - Latency target
      - 1,200 cycles, last byte in to first byte out, 99.9th percentile,
        IMIX at 100 Gb/s over 1,024 flows
+   * - Port budgets of a unit
+     - 2,000 ps output delay and 800 ps input delay, maximum, at the
+       2,500 ps clock (see `Timing sign-off`_)
+
+Timing sign-off
+---------------
+
+The block is too large to lay out whole on our machines, so ``make pnr``
+lays it out unit by unit, and every register of the block must lie in one
+of those layout runs. No top-level assembly of the laid-out units is made.
+The wires between units are therefore never placed or routed, and a path
+from one unit to another is signed off in two halves and as a whole.
+
+Each unit laid out alone is timed against port budgets that leave the wire
+between two units a share of the cycle. On every connection between units
+laid out apart, the source's output delay and the sink's input delay add up
+to 2,800 ps, the period plus 300 ps. One SDC sets the same budgets on every
+unit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 16 52
+
+   * - Port
+     - Maximum delay
+     - Minimum delay
+     - Left inside the unit
+   * - Output
+     - 2,000 ps
+     - 0 ps
+     - 500 ps after the clock, for a register and the buffers to its pin
+   * - Input
+     - 800 ps
+     - 50 ps
+     - 1,700 ps of logic before the first register
+
+The two halves of a connection take at most 2,200 ps together, which leaves
+300 ps for the wire. In practice every unit output comes from a register,
+and no path runs from an input straight to an output. For example, the
+dispatcher's grant to a slice leaves the dispatcher from a register, and the
+table manager's image words reach every lane's RAMs from registers of the
+table manager, so the fan-out to the lanes lies on the wire and in the
+lanes' input logic. A unit whose RAM macros give it a long clock tree counts
+its budgets from the clock at its own registers rather than at the clock
+port (see the synthesis results, section Port budgets). The minimum delays
+are kept apart and protect hold.
+
+The paths between units are also timed whole, by the synthesis estimate of
+the full top (``make synth``, run ``top``), and the paths across the engine
+slice's border by the slice border run (``slice_border``), because the full
+top keeps the slice as one module. A path between units is met only when
+both halves meet their layout runs and the whole meets the estimate. The
+estimate counts wires from the area rather than from a placement, so it is
+no layout result.

@@ -7,8 +7,10 @@
 # too. The port delays are therefore counted from the clock as one of the
 # unit's own registers sees it, which layout propagates at each corner,
 # instead of from the port. The period and the delays themselves are those
-# of mgd.sdc. Before the clock tree is built the pin has the ideal clock, so
-# synthesis times the ports as before.
+# of mgd.sdc, so on a connection the source's output delay and the sink's
+# input delay still add up to the period plus 300 ps, each counted from the
+# clock at its own registers. Before the clock tree is built the pin has the
+# ideal clock, so synthesis times the ports as before.
 set register_clock_pins {}
 foreach pin [all_registers -clock_pins] {
   lappend register_clock_pins [get_full_name $pin]
