@@ -32,11 +32,20 @@ module mgd_regs_chk
     (csr_bvalid || csr_rvalid) |-> !csr_awready && !csr_arready);
   a_write_channels_together :
   assert property (@(posedge clk) disable iff (!rst_n) csr_awready == csr_wready);
-  a_write_ready_needs_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_awready |-> csr_awvalid && csr_wvalid);
-  a_write_first :
+  // Ready comes from a register, one cycle after the request was seen
+  a_write_ready_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_awready |-> $past(
+      csr_awvalid && csr_wvalid
+  ));
+  a_read_ready_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_arready |-> $past(csr_arvalid));
+  a_ready_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    csr_arready && csr_arvalid |-> !(csr_awvalid && csr_wvalid));
+    (csr_awready || csr_arready) |=> !csr_awready && !csr_arready);
+  a_write_first :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_arready |-> $past(
+      !(csr_awvalid && csr_wvalid)
+  ));
   a_single_response :
   assert property (@(posedge clk) disable iff (!rst_n) !(csr_bvalid && csr_rvalid));
 

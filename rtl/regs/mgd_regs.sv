@@ -1,7 +1,9 @@
 // Register file, 64-bit statistics counters and interrupt
 //
 // The AXI4-Lite slave serves one access at a time, a write ahead of a read
-// that arrives in the same cycle. Counters add one per increment pulse, or
+// that arrives in the same cycle. Its ready outputs come from registers, set
+// in the cycle after a request is seen, so no path runs from a bus input to
+// a bus output. Counters add one per increment pulse, or
 // an amount where several sources can count in one cycle (unrecorded events,
 // carry mismatches, drop-flow). The carry into the high word is registered to
 // keep the adder short, so a low-word read latches the high word with any
@@ -78,6 +80,8 @@ module mgd_regs
 
   bus_state_e bus_state;
   logic bus_enabled;
+  logic bus_write_ready;
+  logic bus_read_ready;
   logic [CSR_ADDR_W-1:0] bus_write_addr;
   logic [CSR_DATA_W-1:0] bus_write_data;
   logic bus_write_fire;
@@ -97,17 +101,31 @@ module mgd_regs
   logic [15:0] profile_max;
 
   // Bus handshake
-  assign csr_awready = (bus_state == BUS_IDLE) && csr_awvalid && csr_wvalid && bus_enabled;
-  assign csr_wready = csr_awready;
-  assign bus_write_fire = csr_awready;
-  assign csr_arready = (bus_state == BUS_IDLE) && !(csr_awvalid && csr_wvalid) && bus_enabled;
-  assign bus_read_fire = csr_arready && csr_arvalid;
+  assign csr_awready = bus_write_ready;
+  assign csr_wready = bus_write_ready;
+  assign csr_arready = bus_read_ready;
+  assign bus_write_fire = bus_write_ready && csr_awvalid && csr_wvalid;
+  assign bus_read_fire = bus_read_ready && csr_arvalid;
   assign bus_write_addr = csr_awaddr;
   assign bus_write_data = csr_wdata;
   assign csr_bresp = 2'b00;
   assign csr_rresp = 2'b00;
   assign csr_bvalid = (bus_state == BUS_WRITE_RESPONSE);
   assign csr_rvalid = (bus_state == BUS_READ_RESPONSE);
+
+  // Ready for one cycle after a request is seen in idle. A master holds its
+  // valid until the handshake, so the request is still there when ready rises.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_write_ready <= 1'b0;
+      bus_read_ready  <= 1'b0;
+    end else begin
+      bus_write_ready <= (bus_state == BUS_IDLE) && bus_enabled && !bus_write_ready
+          && !bus_read_ready && csr_awvalid && csr_wvalid;
+      bus_read_ready <= (bus_state == BUS_IDLE) && bus_enabled && !bus_write_ready
+          && !bus_read_ready && csr_arvalid && !(csr_awvalid && csr_wvalid);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -327,7 +327,7 @@ module tb_regs;
     csr_wstrb   = 4'hF;
     csr_awvalid = 1'b1;
     csr_wvalid  = 1'b1;
-    @(posedge clk);
+    do @(posedge clk); while (!csr_awready);
     @(negedge clk);
     csr_awvalid = 1'b0;
     csr_wvalid = 1'b0;
