@@ -91,7 +91,7 @@ module mgd_alert_writer_chk
   assert property (@(posedge clk) disable iff (!rst_n) published_q <= responses_q);
   a_producer_step :
   assert property (@(posedge clk) disable iff (!rst_n) moved |-> step == RING_INDEX_W'(2) && $past(
-      host_bvalid && host_bready
+      host_bvalid && host_bready, 2
   ));
   a_producer_off :
   assert property (@(posedge clk) disable iff (!rst_n) ring_size_q == '0 |=> ring_producer == '0);

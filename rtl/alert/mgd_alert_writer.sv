@@ -235,14 +235,18 @@ module mgd_alert_writer
 
   // Write responses
   logic bready_q;
+  logic response_valid_q;
+  logic [1:0] response_status_q;
   logic b_fire;
   logic b_second_q;
   logic complete;
   logic publish;
 
-  // A response with no record in flight, left over from before a reset, is
-  // taken and ignored.
-  assign b_fire   = host_bvalid && bready_q && (inflight_q != '0);
+  // A response is taken into a register before it is counted, because the
+  // path from host_bvalid through the record choice to the issue index is
+  // longer than the input budget. A response with no record in flight, left
+  // over from before a reset, is taken and ignored.
+  assign b_fire   = response_valid_q && (inflight_q != '0);
   assign complete = b_fire && b_second_q;
 
   // A record still in flight when the ring is switched off is never
@@ -262,12 +266,18 @@ module mgd_alert_writer
   // Hold bready low for the first cycle out of reset, as every other port
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bready_q   <= 1'b0;
+      bready_q <= 1'b0;
+      response_valid_q <= 1'b0;
+      response_status_q <= '0;
       b_second_q <= 1'b0;
       inflight_q <= '0;
-      discard_q  <= '0;
+      discard_q <= '0;
     end else begin
       bready_q <= 1'b1;
+      response_valid_q <= host_bvalid && bready_q;
+      if (host_bvalid && bready_q) begin
+        response_status_q <= host_bresp;
+      end
       if (b_fire) begin
         b_second_q <= !b_second_q;
       end
@@ -307,7 +317,7 @@ module mgd_alert_writer
     end else begin
       published   <= publish;
       ring_drop   <= drop || discard;
-      write_error <= b_fire && (host_bresp != 2'b00);
+      write_error <= b_fire && (response_status_q != 2'b00);
     end
   end
 
