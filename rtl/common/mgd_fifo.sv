@@ -1,15 +1,19 @@
 // Synchronous FIFO on flops with valid/ready on both sides
 //
 // The array is a ring of flops read combinationally at the read pointer.
+// With OUTPUT_REGISTER set, a register that follows the entry at the read
+// pointer drives out_data instead, so a unit output fed by the FIFO leaves a
+// register, as the port budgets ask, for WIDTH more flops.
 // Input ready is a register that is low in reset and equals "not full" after
 // it, so no transfer is taken while the FIFO is in reset. A push into a full
 // FIFO is not taken even when a pop happens in the same cycle, which keeps
 // out_ready off the path to in_ready.
 module mgd_fifo #(
-    parameter  int unsigned DEPTH   = 4,
-    parameter  int unsigned WIDTH   = 32,
-    localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned DEPTH           = 4,
+    parameter  int unsigned WIDTH           = 32,
+    parameter  bit          OUTPUT_REGISTER = 1'b0,
+    localparam int unsigned PTR_W           = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned COUNT_W         = $clog2(DEPTH + 1)
 ) (
     input  logic               clk,
     input  logic               rst_n,
@@ -81,7 +85,26 @@ module mgd_fifo #(
   // Outputs
   assign in_ready = in_ready_q;
   assign out_valid = (count_q != '0);
-  assign out_data = mem[read_ptr_q];
   assign count = count_q;
+
+  if (OUTPUT_REGISTER) begin : g_head
+    logic [PTR_W-1:0] read_next_ptr;
+    logic [WIDTH-1:0] head_q;
+
+    assign read_next_ptr = (read_ptr_q == LAST) ? '0 : read_ptr_q + 1'b1;
+
+    // Next stored entry on a pop, or the input when it becomes the head
+    always_ff @(posedge clk) begin
+      if (pop && (count_q != COUNT_W'(1))) begin
+        head_q <= mem[read_next_ptr];
+      end else if (push && (pop || (count_q == '0))) begin
+        head_q <= in_data;
+      end
+    end
+
+    assign out_data = head_q;
+  end else begin : g_read
+    assign out_data = mem[read_ptr_q];
+  end
 
 endmodule

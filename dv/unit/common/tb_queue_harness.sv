@@ -1,6 +1,7 @@
 // Driver, sink and scoreboard around one mgd_fifo or mgd_skid
 module tb_queue_harness #(
     parameter bit SKID = 1'b0,
+    parameter bit OUTPUT_REGISTER = 1'b0,
     parameter int unsigned DEPTH = 4,
     parameter int unsigned WIDTH = 8
 ) (
@@ -42,7 +43,8 @@ module tb_queue_harness #(
   end else begin : g_fifo
     mgd_fifo #(
         .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .WIDTH(WIDTH),
+        .OUTPUT_REGISTER(OUTPUT_REGISTER)
     ) dut (
         .clk(clk),
         .rst_n(rst_n),

@@ -1,7 +1,7 @@
-// Unit testbench of mgd_fifo and mgd_skid
+// Unit testbench of mgd_fifo, with and without its output register, and mgd_skid
 module tb_queues;
 
-  localparam int unsigned CASES = 7;
+  localparam int unsigned CASES = 10;
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
 
   logic clk;
@@ -96,7 +96,44 @@ module tb_queues;
       .held(held[6])
   );
 
-  assign depth = '{1, 2, 3, 8, 64, 2, 2};
+  tb_queue_harness #(
+      .OUTPUT_REGISTER(1'b1),
+      .DEPTH(1),
+      .WIDTH(8)
+  ) h7 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_percent(in_percent),
+      .out_percent(out_percent),
+      .transfers(transfers[7]),
+      .held(held[7])
+  );
+  tb_queue_harness #(
+      .OUTPUT_REGISTER(1'b1),
+      .DEPTH(3),
+      .WIDTH(5)
+  ) h8 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_percent(in_percent),
+      .out_percent(out_percent),
+      .transfers(transfers[8]),
+      .held(held[8])
+  );
+  tb_queue_harness #(
+      .OUTPUT_REGISTER(1'b1),
+      .DEPTH(8),
+      .WIDTH(32)
+  ) h9 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_percent(in_percent),
+      .out_percent(out_percent),
+      .transfers(transfers[9]),
+      .held(held[9])
+  );
+
+  assign depth = '{1, 2, 3, 8, 64, 2, 2, 1, 3, 8};
 
   // Clock and watchdog
   initial begin
