@@ -226,7 +226,8 @@ verdict=$(sed -n 's/.*Verdict: \([A-Z-]*\) (exit \([0-9]*\)).*/\1/p' "$out/eq.lo
 # (um2)|setup WC|hold WC|setup BC|hold BC (ps)|DRC|unrouted nets|equivalence|
 # synthesis s|layout s|equivalence s|total s|peak MB|registers|RAM bits|
 # worst setup and hold paths at WC and BC
-peak=$(awk '{ if ($2 > peak) peak = $2 } END { printf "%d", peak / 1024 }' "$out/memory.txt")
+# A step that fails leaves a line of /usr/bin/time's own beside its figure
+peak=$(awk 'NF == 2 && $2 ~ /^[0-9]+$/ && $2 + 0 > peak { peak = $2 + 0 } END { printf "%d", peak / 1024 }' "$out/memory.txt")
 seconds=$(($(date +%s) - start))
 echo "$name|$top|$synth_cells|${figure[cells]}|${figure[macros]}|${figure[die_um]}|${figure[die_area_um2]}|${figure[setup_WC]}|${figure[hold_WC]}|${figure[setup_BC]}|${figure[hold_BC]}|$drc|${figure[unrouted_nets]}|$verdict|$synth_seconds|$layout_seconds|$eq_seconds|$seconds|$peak|${figure[registers]}|$ram_bits|${figure[setup_path_WC]}|${figure[hold_path_WC]}|${figure[setup_path_BC]}|${figure[hold_path_BC]}" \
   >"$out/summary.txt"
