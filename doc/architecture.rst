@@ -503,12 +503,13 @@ unit:
      - 1,700 ps of logic before the first register
 
 The two halves of a connection take at most 2,200 ps together, which leaves
-300 ps for the wire. In practice every unit output comes from a register,
-and no path runs from an input straight to an output. For example, the
-dispatcher's grant to a slice leaves the dispatcher from a register, and the
-table manager's image words reach every lane's RAMs from registers of the
-table manager, so the fan-out to the lanes lies on the wire and in the
-lanes' input logic. A unit whose RAM macros give it a long clock tree counts
+300 ps for the wire. In practice every unit output must come from a
+register, and no path may run from an input straight to an output. For
+example, the dispatcher's grant to a slice must leave the dispatcher from a
+register, and the table manager's image words must leave it from
+registers, so the fan-out to every lane's RAMs lies on the wire and in the
+lanes' input logic. The synthesis results (section Port survey) list the
+units whose ports do not yet follow this rule. A unit whose RAM macros give it a long clock tree counts
 its budgets from the clock at its own registers rather than at the clock
 port (see the synthesis results, section Port budgets). The minimum delays
 are kept apart and protect hold.
