@@ -156,6 +156,12 @@ module mgd_scan_feeder_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       scan_active_q && scan_first && scan_forward |-> scan_carry_count == kept_count_q);
 
+  // The lanes' saved states are registered, so a forwarded packet never
+  // starts right behind the last window of a kept packet
+  a_forward_handover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_last && scan_keep |=> !(scan_active_q && scan_first && scan_forward));
+
   a_job_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(job_valid));
   a_job_ready_in_reset :

@@ -29,7 +29,7 @@ module mgd_chain_lane
     input scan_meta_t meta_result,
     output lane_carry_t carry_out,
     // Saved carry for a continued flow, the chunk from the detect stage and
-    // the state from the step
+    // the state from the step, both registered
     output lane_carry_t saved_carry,
     // List and event stages, events one cycle after the event stage
     input scan_meta_t meta_list,

@@ -8,9 +8,8 @@
 // pair entry, and pick the child, the first range hit or the default. The
 // ranges and the default arrive one cycle ahead and are registered here, so
 // the only loop is RAM data, compare, select and RAM address. The state after
-// the last step of a packet with keep set is saved for a later packet of the
-// flow; in the cycle of that step it is passed straight through, so the next
-// packet can preload it with no bubble.
+// the last step of a packet with keep set is saved in a register for a later
+// packet of the flow, which preloads it no earlier than the cycle after.
 module mgd_chain_step #(
     parameter  int unsigned STATES  = mgd_pkg::STATES,
     parameter  int unsigned STATE_W = mgd_pkg::STATE_W,
@@ -185,15 +184,15 @@ module mgd_chain_step #(
     end
   end
 
-  // Saved state, bypassed in the cycle of the last step
+  // Saved state. It is read only from the register: the resolver rotates it
+  // into another lane's preload, and a bypass here would tie this lane's RAM
+  // to that lane's step.
   state_t state_final;
   state_t saved_q;
-  state_t saved;
 
   assign state_final = take_q ? state_step : state_q;
-  assign saved = save_q ? state_final : saved_q;
-  assign saved_valid = saved.valid;
-  assign saved_state = saved.number;
+  assign saved_valid = saved_q.valid;
+  assign saved_state = saved_q.number;
 
   always_ff @(posedge clk) begin
     if (save_q) begin

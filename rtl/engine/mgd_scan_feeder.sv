@@ -6,12 +6,13 @@
 // walked at once. A packet starts only once its first three cells (or all of
 // them) are queued, so from then on the window moves four stream positions a
 // cycle until the packet ends, and the next packet can follow in the very
-// next cycle. Carried bytes are put in front of
-// the payload by overwriting the header bytes just before it. A job that
+// next cycle. Carried bytes are put in front of the payload by overwriting
+// the header bytes just before it. A job that
 // continues the flow takes its carry from the slice's own saved carry (the
 // last packet scanned with carry-out enabled) instead of its carry-in: the
 // tags and byte count are kept here at the job input, the tail bytes at the
-// window, and the lanes in the resolver.
+// window, and the lanes in the resolver. Such a packet starts one cycle after
+// the last window of the packet that saved the carry, not in that cycle.
 module mgd_scan_feeder
   import mgd_pkg::*;
   import mgd_engine_pkg::*;
@@ -714,6 +715,7 @@ module mgd_scan_feeder
   logic [SLOT_COUNT_W-1:0] slot_count_after;
   logic [CELL_INDEX_W:0] start_cells_needed;
   logic start_ready;
+  logic start_handover;
 
   assign scan_last = scan_active_q && (scan_remaining_q <= STREAM_W'(LANES));
   assign scan_offset_step = (CELL_OFFSET_W + 1)'(scan_offset_q) + (CELL_OFFSET_W + 1)'(LANES);
@@ -741,7 +743,13 @@ module mgd_scan_feeder
       desc_head.stream_cells : (CELL_INDEX_W + 1)'(START_CELLS);
   assign start_ready = desc_valid && scan_start_allow &&
       ((CELL_INDEX_W + 1)'(slot_count_after) >= start_cells_needed);
-  assign scan_start = (!scan_active_q || scan_last) && start_ready;
+
+  // A forwarded packet may not start in the slot of the last window of a
+  // packet that keeps its carry. The lanes hand their end states over through
+  // the saved carry registers, so the whole packet, its pair keys included,
+  // starts one cycle later and finds the states and chunks in place.
+  assign start_handover = scan_last && scan_desc_q.carry_out_en && desc_head.forward;
+  assign scan_start = (!scan_active_q || scan_last) && start_ready && !start_handover;
   assign desc_pop = scan_start;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -36,6 +36,12 @@ def dr02():
     return [a + b + c] + [x + a + b for x in xs] + [y + b for y in ys]
 
 
+def handover():
+    """EVILCODE split across two packets, and ABCDEFGH, which only the pair entry
+    (ABCD, EFGH) reaches, beside ZZZZABCDQQQQ."""
+    return [b"EVILCODE", b"ABCDEFGH", b"ZZZZABCDQQQQ"]
+
+
 def periodic():
     sleds = [b"\x90" * n for n in (1, 2, 3, 4, 5, 7, 8, 12, 16, 17, 31, 32, 33, 64, 100, 127, 128)]
     return sleds + [b"B" * 128, b"AB" * 64, b"abc" * 42, b"\x00\x01\x02\x03\x04" * 25]
@@ -260,6 +266,8 @@ def main():
     write("slice_a", "engine slice image A (make pnr)", slice_set(rng, "a"), SLICE_PORTS)
     write("slice_b", "engine slice image B (make pnr), loaded by the epoch switch",
           slice_set(rng, "b"), SLICE_PORTS[:3])
+    write("handover", "a continued flow's chain handover: EVILCODE, ABCDEFGH, ZZZZABCDQQQQ",
+          numbered(handover()))
 
 
 if __name__ == "__main__":

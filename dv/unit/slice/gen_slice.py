@@ -180,6 +180,8 @@ class Case:
         # The slice's saved carry: the carry-out of the last job with carry-out enabled
         self.saved = None
         self.saved_flow = None
+        # Start slots lost to the chain handover, where the case predicts them
+        self.handovers = None
 
     def junk(self, length):
         """Header and padding bytes full of signature pieces, to catch a scan outside the payload."""
@@ -315,7 +317,8 @@ class Case:
         mismatches = sum(int(job["mismatch"]) for job in self.jobs)
         meta = [len(self.jobs), len(carries), writes[0], writes[1], mismatches, unrecorded,
                 self.grant_percent, self.verdict_ready_percent, GENERATION_A, GENERATION_B,
-                width_of.get("job", 0), width_of.get("verdict", 0), width_of.get("carry", 0)]
+                width_of.get("job", 0), width_of.get("verdict", 0), width_of.get("carry", 0),
+                ones(32) if self.handovers is None else self.handovers]
         (folder / "meta.hex").write_text("\n".join(f"{m:08x}" for m in meta) + "\n")
         return len(self.jobs)
 
@@ -693,6 +696,97 @@ def short_rate_four_cells(case):
     short_rate_long(case, 4)
 
 
+def start_align(job):
+    """Stream alignment of a job's first scanned byte, carried bytes included."""
+    return (job["seq"] - (job["stream_len"] - len(job["payload"]))) & 3
+
+
+def handover_overwritten(case):
+    """DR-36: F ends in EVIL, then G scans two packets whose sequence numbers end where F's
+    next packet starts, so G's saved carry has tags that would pass for F. F's next packet
+    is not continued and must take the tracker's copy. Then F with an old retransmission
+    between two continued packets, which must not touch the saved carry."""
+    rng = case.rng
+    flow = 1000
+    for lead in range(4):
+        for second in (b"CODE", b"EFGH", b"CODEEFGH"):
+            f, g = flow + 1, flow + 2
+            flow += 2
+            case.add(b"." * (8 + lead) + b"EVIL", flow=f, gap=0)
+            first = b"+" * rng.randrange(1, 30)
+            last = b"-" * rng.randrange(4) + b"ZZZZABCD"
+            start = (case.flows[f]["seq"] - len(first) - len(last)) & 0xFFFFFFFF
+            case.flows[g] = {"seq": start, "carry": None}
+            case.add(first, flow=g, gap=0)
+            case.add(last, flow=g, gap=0, continue_flow=True)
+            case.add(second + b"=" * rng.randrange(6), flow=f, gap=0)
+            case.add(b"EVIL", flow=f, gap=0, continue_flow=True)
+            case.add(b"CODE", flow=f, gap=0, continue_flow=True)
+    for lead in range(4):
+        for second in (b"CODE", b"EFGH"):
+            flow += 1
+            older = b"#" * lead + b"..ZZZZABCD"
+            case.add(older, flow=flow, gap=0)
+            recent = b"." * (8 + lead) + b"EVIL"
+            case.add(recent, flow=flow, gap=0, continue_flow=True)
+            # Wholly old: no carry-in, no carry-out, and the flow's next sequence stays
+            expected = case.flows[flow]["seq"]
+            back = (-(len(older) + len(recent))) & 0xFFFFFFFF
+            case.add(older, flow=flow, gap=0, carry=None, carry_out=0, seq_skip=back)
+            case.flows[flow]["seq"] = expected
+            case.add(second + b"?" * rng.randrange(6), flow=flow, gap=0, continue_flow=True)
+
+
+def handover_pair(case):
+    """DR-37: the flow's packet ends in ZZZZABCD and the next starts with EFGH, and only
+    the pair entry (ABCD, EFGH) leads to ABCDEFGH. Back to back, behind a UDP packet and
+    behind a packet of another flow that takes the saved carry, at all four rotations
+    between the two packets' alignments, from a new flow and from a continued one."""
+    rng = case.rng
+    flow = 2000
+    rotations = set()
+    for lead in range(4):
+        for between in (None, "udp", "other"):
+            for continued in (False, True):
+                for second in (b"EFGH", b"QQQQ", b"EFGHQQQQ"):
+                    flow += 1
+                    if continued:
+                        case.add(b"ABCD" + b"x" * rng.randrange(5), flow=flow, gap=0)
+                    ending = case.add(b"." * lead + b"ZZZZABCD", flow=flow, gap=0,
+                                      continue_flow=continued)
+                    if between == "udp":
+                        case.add(b"EFGH" + b"!" * rng.randrange(20), UDP, gap=0)
+                    elif between == "other":
+                        case.add(b"ZZZZABCD", flow=flow + 10000, gap=0)
+                    following = case.add(second + b"+" * rng.randrange(6), flow=flow, gap=0,
+                                         continue_flow=between != "other")
+                    if between != "other":
+                        rotations.add((start_align(following) - start_align(ending)) & 3)
+    assert rotations == {0, 1, 2, 3}, rotations
+
+
+def handover_rate(case, payload_len, count):
+    """One TCP flow alone on the slice, every packet after the first continued at once.
+    Each continued packet starts one cycle after the last window of the one before."""
+    rng = case.rng
+    signatures = case.images[0].tables.signatures
+    flow = 3000
+    for index in range(count):
+        payload = matcher.make_payload(rng, signatures, payload_len, rng.choice(matcher.PAYLOAD_STYLES))
+        case.add(payload, flow=flow, offset=54, gap=0, continue_flow=index > 0)
+    case.handovers = count - 1
+
+
+def handover_rate_minimum(case):
+    """60-byte frames: 54 header bytes and 6 payload bytes."""
+    handover_rate(case, MIN_FRAME - 54, 2000)
+
+
+def handover_rate_jumbo(case):
+    """9,216-byte frames."""
+    handover_rate(case, 9216 - 54, 40)
+
+
 CASE_BUILDERS = {"directed": directed, "dr01": dr01, "carry": carries, "epoch": epoch_switch,
                  "random": random_mix, "review_endings": review_endings,
                  "review_distinct": review_distinct, "review_carry": review_carry,
@@ -701,7 +795,10 @@ CASE_BUILDERS = {"directed": directed, "dr01": dr01, "carry": carries, "epoch": 
                  "continue_random": continue_random, "short_rate": short_rate,
                  "short_rate_two_cells": short_rate_two_cells,
                  "short_rate_three_cells": short_rate_three_cells,
-                 "short_rate_four_cells": short_rate_four_cells}
+                 "short_rate_four_cells": short_rate_four_cells,
+                 "handover_overwritten": handover_overwritten, "handover_pair": handover_pair,
+                 "handover_rate_minimum": handover_rate_minimum,
+                 "handover_rate_jumbo": handover_rate_jumbo}
 
 # Fixed seeds, so that a new case leaves the others alone
 CASE_SEEDS = {"carry": 1000, "directed": 1001, "dr01": 1002, "epoch": 1003, "random": 1004,
@@ -709,11 +806,14 @@ CASE_SEEDS = {"carry": 1000, "directed": 1001, "dr01": 1002, "epoch": 1003, "ran
               "continue_between": 1100, "continue_epoch": 1101, "continue_random": 1102,
               "continue_seq": 1103, "continue_split": 1104, "short_rate": 1200,
               "short_rate_two_cells": 1201, "short_rate_three_cells": 1202,
-              "short_rate_four_cells": 1203}
+              "short_rate_four_cells": 1203, "handover_overwritten": 1300, "handover_pair": 1301,
+              "handover_rate_minimum": 1302, "handover_rate_jumbo": 1303}
 
 CASE_IMAGES = {"review_endings": (REVIEW_SETS, "evil_nested_pnr"),
                "review_distinct": ("distinct_20_pnr", "distinct_128_pnr"),
-               "review_carry": (REVIEW_SETS, REVIEW_SETS)}
+               "review_carry": (REVIEW_SETS, REVIEW_SETS),
+               "handover_overwritten": ("handover", "slice_b"),
+               "handover_pair": ("handover", "slice_b")}
 
 
 def main():

@@ -11,7 +11,7 @@ module tb_engine_slice;
   localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam int unsigned MAX_WRITES = 1 << 17;
   localparam int unsigned MAX_JOBS = 2048;
-  localparam int unsigned META_WORDS = 13;
+  localparam int unsigned META_WORDS = 14;
   localparam int unsigned WRITE_W = TABLE_WORD_W + TABLE_WORD_ADDR_W + 8;
   localparam int unsigned JOB_W = $bits(scan_job_t);
   localparam int unsigned VERDICT_W = $bits(verdict_t);
@@ -44,6 +44,7 @@ module tb_engine_slice;
   localparam int unsigned META_JOB_W = 10;
   localparam int unsigned META_VERDICT_W = 11;
   localparam int unsigned META_CARRY_W = 12;
+  localparam int unsigned META_HANDOVERS = 13;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -326,7 +327,10 @@ module tb_engine_slice;
   // window of one, and every slot up to the last packet should start a scan
   // unless all in-flight places are taken. The first packets of a run wait
   // for their cells from an idle buffer, so slots before the eighth start are
-  // counted apart. With +rate any other missed slot is an error.
+  // counted apart. A packet that continues the flow of the packet scanned
+  // just before it may lose the slot of that packet's last window, because
+  // the lanes hand their end states over through a register, so that slot is
+  // also counted apart. With +rate any other missed slot is an error.
   localparam int unsigned WARM_STARTS = 8;
   bit rate_check;
   int unsigned scan_starts;
@@ -335,6 +339,7 @@ module tb_engine_slice;
   int unsigned slots_held;
   int unsigned slots_missed;
   int unsigned slots_warm;
+  int unsigned slots_handover;
   int unsigned inflight_peak;
 
   always @(posedge clk) begin
@@ -345,7 +350,12 @@ module tb_engine_slice;
         if (scan_starts == 0) scan_first_cycle <= cycle;
         scan_starts <= scan_starts + 1;
       end else if (slot && scan_starts != 0 && scan_starts < job_count) begin
+        automatic scan_job_t next_job = scan_job_t'(jobs[scan_starts][JOB_W-1:0]);
+        automatic scan_job_t last_job = scan_job_t'(jobs[scan_starts-1][JOB_W-1:0]);
+        automatic bit handover = dut.u_scan_engine.u_feeder.scan_last && last_job.carry_out_en &&
+            next_job.continue_flow && dut.u_scan_engine.u_feeder.start_ready;
         if (!dut.scan_start_allow) slots_held <= slots_held + 1;
+        else if (handover) slots_handover <= slots_handover + 1;
         else if (scan_starts < WARM_STARTS) slots_warm <= slots_warm + 1;
         else begin
           if (slots_missed < 8)
@@ -494,6 +504,7 @@ module tb_engine_slice;
     slots_held = 0;
     slots_missed = 0;
     slots_warm = 0;
+    slots_handover = 0;
     inflight_peak = 0;
     taken_cycle = 0;
     load_running = 1'b0;
@@ -550,15 +561,21 @@ module tb_engine_slice;
       span = scan_end_cycle - scan_first_cycle;
       $display("rate %.3f packets a cycle over %0d cycles, %.2f scan cycles a packet",
                real'(job_count) / real'(span), span, real'(scan_cycles) / real'(job_count));
-      $display("start slots: %0d held by the in-flight limit, %0d missed in the first %0d starts, %0d missed later, peak %0d in flight",
-               slots_held, slots_warm, WARM_STARTS, slots_missed, inflight_peak);
+      $display("start slots: %0d held by the in-flight limit, %0d by the chain handover, %0d missed in the first %0d starts, %0d missed later, peak %0d in flight",
+               slots_held, slots_handover, slots_warm, WARM_STARTS, slots_missed, inflight_peak);
       if (rate_check && slots_missed != 0) begin
         $display("ERROR: %0d start slots missed with room in flight", slots_missed);
         errors++;
       end
-      if (rate_check && longint'(span) != scan_cycles + longint'(slots_held) + longint'(slots_warm)) begin
-        $display("ERROR: %0d cycles for %0d scan cycles and %0d held and %0d early slots", span,
-                 scan_cycles, slots_held, slots_warm);
+      if (rate_check && longint'(span) != scan_cycles + longint'(slots_held) +
+          longint'(slots_handover) + longint'(slots_warm)) begin
+        $display("ERROR: %0d cycles for %0d scan cycles and %0d held, %0d handover and %0d early slots",
+                 span, scan_cycles, slots_held, slots_handover, slots_warm);
+        errors++;
+      end
+      if (rate_check && meta[META_HANDOVERS] != '1 && slots_handover != meta[META_HANDOVERS]) begin
+        $display("ERROR: %0d start slots lost to the chain handover, the model has %0d",
+                 slots_handover, meta[META_HANDOVERS]);
         errors++;
       end
     end
