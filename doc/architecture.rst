@@ -158,7 +158,7 @@ A packet's carry normally comes from the flow tracker, which stored it when
 the flow's previous packet finished. When the dispatcher gives a slice the
 next packet of the flow that slice has just scanned, it sets
 ``continue_flow`` in the job, and the slice takes the carry from its own
-last scan instead, with no bubble between the two packets. The slice keeps
+last scan instead. The slice keeps
 one saved carry, that of the last job it took with carry-out enabled.
 Jobs without carry-out in between leave it alone, and a job of another flow
 with carry-out replaces it, so the dispatcher only continues a flow while
@@ -166,6 +166,33 @@ the slice still holds that flow's carry. The sequence and image-generation
 tags are checked exactly as for a carry from the tracker. The slice still
 writes every carry-out to the tracker, for the time the flow moves to
 another slice.
+
+The dispatcher decides by flow and never by the carry tags. If slice E ends
+F.P1 with ``EVIL``, then scans G.Q1 and G.Q2, and F.P2 (``CODE...``) comes
+to E a few cycles later, G's carry has replaced F's, so F.P2 is not
+continued. It waits for the acknowledge of F.P1's carry write and reads the
+tracker's copy. Had the slice taken the saved carry, it would have loaded
+G's states and missed ``EVILCODE``, or, with G's sequence numbers lined up
+with F's, found a match of G's in F. An old retransmission of F between two
+of F's packets has no carry-out, so it leaves F's saved carry alone.
+
+When a packet continues its flow, its start alignment usually differs from
+that of the packet before, so every lane's end state goes into the
+continuation RAM address of another lane. The four lanes' RAMs lie far
+apart, and an earlier build that passed the states straight from each
+step into the next packet's preload tied every lane's step to every other
+lane's RAMs. Its layout missed the clock by 665 ps on that path. The lanes
+now keep their end states and last chunk IDs in registers after their own
+step, and the resolver rotates them from there. A continued packet that
+directly follows the packet that saved the carry therefore starts one
+cycle after that packet's last scan cycle. The whole packet moves by that
+cycle, its feed-forward pair lookups included, because the pair key of its
+first chunk is formed several cycles before its first step and must still
+see the previous packet's last chunk ID. Its own scan cycles do not change,
+so scan time still depends on the length alone. The lane registers are the
+saved carry itself, written by every packet with carry-out and read only by
+a job marked as continuing, so a packet of another flow passing through
+them never hands its states to the wrong flow.
 
 The dispatcher keeps 64 job places for each slice in a ring, and every job
 takes the next place when it is issued. The job carries a tag with the slice
@@ -197,7 +224,9 @@ reads in flight) wait ahead of the scan. A packet starts once its first
 three cells, or all of them, are queued, and from then on the window moves
 four stream positions a cycle. The next packet starts in the cycle after the
 last window, so a packet of ``L`` stream bytes takes ``max(1, ceil(L/4))``
-cycles of the slice whatever came before it.
+cycles of the slice whatever came before it. A packet that continues the
+flow of the packet just before it starts one cycle later, for the chain
+handover described above.
 
 A packet of several cells is walked one link at a time. The read of a cell
 gives its data and the number of the next cell, which comes back three
@@ -439,9 +468,18 @@ Budgets
      - one every ``max(1, ceil(L/4))`` cycles for ``L`` stream bytes, with 32
        packets between scan start and verdict. ``make test``
        (``slice_short_rate``) gives 2,000 one-cell frames of 0 to 18 payload
-       bytes back to back and measures 0.440 packets a cycle, one per scan
-       time (2.27 cycles a packet), with 43 cycles of fixed scan overhead and
-       at most 32 packets in flight
+       bytes back to back and measures 0.433 packets a cycle, one per scan
+       time (2.27 cycles a packet) plus 67 start slots for the chain
+       handover, with 43 cycles of fixed scan overhead and at most 32
+       packets in flight
+   * - Chain handover
+     - a continued flow's lane states and chunks are registered once
+       between lanes, so no path runs from one lane's RAM into another
+       lane's step. A packet that continues the flow scanned just before
+       it on the same slice starts one cycle later. One flow alone on a
+       slice takes ``ceil(L/4) + 1`` cycles a packet, 4 for 60-byte frames
+       and 2,293 for 9,216-byte frames (``slice_handover_rate_minimum``,
+       ``slice_handover_rate_jumbo``, ``make test``)
    * - Jobs per slice in the dispatcher
      - 64 places, above the 46 a slice holds (six queued, eight descriptors
        and 32 in flight). A place is freed at the verdict, which waits for

@@ -288,7 +288,11 @@ a scanned packet's payload offset is at least 3 (every parsed TCP or UDP
 payload starts at byte 42 or later).
 
 A slice starts a packet every ``max(1, ceil(L / 4))`` cycles, whatever came
-before it, and holds up to 32 packets between scan start and verdict. It
+before it, and holds up to 32 packets between scan start and verdict. The
+one exception is a packet that continues the flow of the packet the slice
+scanned just before it (see `Carry within a slice`_). It starts one cycle
+after that packet's last scan cycle, one start slot later than a packet of
+another flow would, and its own scan cycles and scan time are unchanged. It
 reads one buffer cell a cycle, and a packet needs every cell from its first
 frame byte to its last stream byte, so a packet that needs more cells than
 it has scan cycles is held to one cell a cycle instead. That only happens
@@ -1036,6 +1040,41 @@ taken. The dispatcher's checker asserts both rules
 (``a_place_freed_after_ack``, ``a_ack_names_pending_place``). Acknowledges
 of one slice come in the order of its jobs, and those of different slices
 can interleave in any order.
+
+Carry within a slice
+~~~~~~~~~~~~~~~~~~~~
+
+A slice keeps the carry-out of the last job it took with ``carry_out_en``
+set as its saved carry. The tags and byte count are saved as the job is
+taken, the tail bytes at its last window and each lane's state and last
+chunk ID in registers of the lane after its last step. Every job with
+``carry_out_en`` set overwrites the saved carry, and jobs without it leave
+it alone.
+
+The dispatcher sets ``job.continue_flow`` when it gives a slice the next
+packet of the flow whose carry the slice still holds. It decides this by
+flow, from its own record of the slice's jobs, and never from the carry
+tags. Such a job is scanned from the saved carry and its ``carry_in`` is
+ignored. The saved tags are still checked as a carry-in would be, so a
+sequence or generation mismatch starts the lanes at the root and counts in
+``CARRY_MISMATCH``. A job without ``continue_flow`` uses its ``carry_in``,
+even when the saved carry's tags would pass. For example, if a slice ends
+F.P1, then scans two packets of flow G whose sequence numbers happen to end
+where F.P2 begins, F.P2 is not continued. It waits for the acknowledge of
+F.P1's carry write and is scanned from the tracker's copy, never from G's
+lanes.
+
+Every lane's saved state and chunk is rotated from the alignment of the
+packet that saved it to that of the continuing packet, so it goes to
+another lane. It passes through the lane's register on the way, so a
+continuing packet that directly follows the packet that saved the carry
+starts one cycle after that packet's last scan cycle. The whole packet moves
+by the cycle, its pair lookups included, so the pair key of its first chunk
+still sees the saved last chunk ID. For example, with the signatures
+``ABCDEFGH`` and ``ZZZZABCDQQQQ``, a packet ending in ``ZZZZABCD`` followed
+on the same slice by one starting with ``EFGH`` matches ``ABCDEFGH``
+through the pair entry (``ABCD``, ``EFGH``). A continuing packet that
+follows a packet without carry-out, or a gap, starts in its usual slot.
 
 Table load and epochs
 ---------------------
