@@ -200,8 +200,8 @@ bind mgd_scan_feeder mgd_scan_feeder_chk u_mgd_scan_feeder_chk (
     .cell_pop_count      (cell_pop_count),
     .lookahead_q         (lookahead_q),
     .scan_first          (scan_position_q == '0),
-    .scan_keep           (scan_desc_q.carry_out_en),
-    .scan_forward        (scan_desc_q.forward),
+    .scan_keep           (scan_keep_q),
+    .scan_forward        (scan_forward_q),
     .scan_carry_count    (scan_desc_q.carry_count),
     .tail_count          (tail_next.byte_count)
 );

@@ -57,16 +57,15 @@ module tb_gate_chain_lane;
     forever #1250 clk = !clk;
   end
 
-  // Control outputs: the valid flag of every event. The lane has no strobe
-  // of its own for its carries, which the resolver reads in the cycle that
-  // its own meta pipeline names, so their flags (a state or chunk is held)
-  // are carry data and stay unknown until the first packet ends.
-  function automatic logic [EVENTS_PER_LANE-1:0] control_outputs();
+  // Control outputs: the valid flag of every event and the flags of both
+  // carries (a state or chunk is held)
+  function automatic logic [EVENTS_PER_LANE+3:0] control_outputs();
     logic [EVENTS_PER_LANE-1:0] event_valid;
     for (int unsigned index = 0; index < EVENTS_PER_LANE; index++) begin
       event_valid[index] = events[index].valid;
     end
-    return event_valid;
+    return {event_valid, carry_out.state_valid, carry_out.last_chunk_valid, saved_carry.state_valid,
+            saved_carry.last_chunk_valid};
   endfunction
 
   // An idle stage has its flags low and the rest unknown

@@ -113,9 +113,16 @@ module mgd_chain_lane
   logic saved_chunk_valid_q;
   logic [CHUNK_ADDR_W-1:0] saved_chunk_q;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      saved_chunk_valid_q <= 1'b0;
+    end else if (meta_detect.valid && meta_detect.last && meta_detect.keep) begin
+      saved_chunk_valid_q <= prev_valid_next;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (meta_detect.valid && meta_detect.last && meta_detect.keep) begin
-      saved_chunk_valid_q <= prev_valid_next;
       saved_chunk_q <= prev_id_next;
     end
   end
@@ -199,8 +206,15 @@ module mgd_chain_lane
     range_count_next = pair_hit ? pair_result_item.range_count : '0;
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      default_valid_q <= 1'b0;
+    end else begin
+      default_valid_q <= default_valid_next;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    default_valid_q <= default_valid_next;
     default_state_q <= default_state_next;
     range_count_q   <= range_count_next;
     chunk_bytes_q   <= pair_side.chunk_bytes;
@@ -319,9 +333,7 @@ module mgd_chain_lane
 
   result_side_t result_side_detect;
   result_side_t result_side;
-  /* verilator lint_off UNUSEDSIGNAL */  // equal to the result stage meta valid
   logic result_side_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign result_side_detect.last_chunk_valid = prev_valid_next;
   assign result_side_detect.last_chunk = prev_id_next;
@@ -345,7 +357,7 @@ module mgd_chain_lane
 
   assign carry_out.state_valid = result_new_valid;
   assign carry_out.state = result_new_valid ? result_new : '0;
-  assign carry_out.last_chunk_valid = result_side.last_chunk_valid;
+  assign carry_out.last_chunk_valid = result_side_valid && result_side.last_chunk_valid;
   assign carry_out.last_chunk = result_side.last_chunk;
 
   // Output detector, keyed by the new state

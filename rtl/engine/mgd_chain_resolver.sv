@@ -380,7 +380,12 @@ module mgd_chain_resolver
 
   scan_packet_t scan_packet_q;
   logic carry_valid_q;
-  carry_t carry_q;
+  logic carry_held_q;
+  logic [IMAGE_GEN_W-1:0] carry_image_gen_q;
+  logic [31:0] carry_next_seq_q;
+  lane_carry_t [LANES-1:0] carry_lanes_q;
+  logic [CARRY_COUNT_W-1:0] carry_byte_count_q;
+  logic [CARRY_BYTES*8-1:0] carry_bytes_q;
   pkt_id_t carry_id_q;
   job_tag_t carry_tag_q;
   logic done_q;
@@ -399,8 +404,12 @@ module mgd_chain_resolver
       event_valid_q <= 1'b0;
       event_first_q <= 1'b0;
       carry_valid_q <= 1'b0;
+      carry_held_q <= 1'b0;
       done_q <= 1'b0;
     end else begin
+      if (event_last) begin
+        carry_held_q <= 1'b1;
+      end
       event_valid_q <= meta_event.valid;
       event_first_q <= event_first;
       carry_valid_q <= event_last && packet_head.carry_out_en;
@@ -415,14 +424,13 @@ module mgd_chain_resolver
     if (event_last) begin
       carry_id_q <= packet_head.packet.id;
       carry_tag_q <= packet_head.tag;
-      carry_q.valid <= 1'b1;
-      carry_q.image_gen <= packet_head.packet.image_gen;
-      carry_q.next_seq <= packet_head.next_seq;
+      carry_image_gen_q <= packet_head.packet.image_gen;
+      carry_next_seq_q <= packet_head.next_seq;
       for (int k = 0; k < LANES; k++) begin
-        carry_q.lanes[k] <= carry_lanes_head[LANE_W'(k)-packet_head.start_align];
+        carry_lanes_q[k] <= carry_lanes_head[LANE_W'(k)-packet_head.start_align];
       end
-      carry_q.byte_count <= tail_head.byte_count;
-      carry_q.bytes <= tail_head.bytes;
+      carry_byte_count_q <= tail_head.byte_count;
+      carry_bytes_q <= tail_head.bytes;
       overhead_q <= busy_cycle_q - packet_head.due_cycle;
     end
   end
@@ -434,7 +442,14 @@ module mgd_chain_resolver
   assign carry_valid = carry_valid_q;
   assign carry_id = carry_id_q;
   assign carry_tag = carry_tag_q;
-  assign carry = carry_q;
+  always_comb begin
+    carry.image_gen = carry_image_gen_q;
+    carry.next_seq = carry_next_seq_q;
+    carry.lanes = carry_lanes_q;
+    carry.byte_count = carry_byte_count_q;
+    carry.bytes = carry_bytes_q;
+    carry.valid = carry_held_q;
+  end
   assign scan_done_pulse = done_q;
   assign scan_overhead = overhead_q;
 

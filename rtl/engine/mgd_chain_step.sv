@@ -84,7 +84,8 @@ module mgd_chain_step #(
   logic [RANGES-1:0][STATE_W-1:0] range_lo_q;
   logic [RANGES-1:0][STATE_W-1:0] range_hi_q;
   logic [RANGES-1:0][STATE_W-1:0] range_target_q;
-  state_t default_q;
+  logic default_valid_q;
+  logic [STATE_W-1:0] default_number_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,15 +99,24 @@ module mgd_chain_step #(
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_valid_q <= '0;
+      default_valid_q <= 1'b0;
+    end else if (step_valid) begin
+      range_valid_q <= step_range_valid;
+      default_valid_q <= step_default_valid;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (step_valid) begin
       epoch_q <= step_epoch;
       chunk_q <= step_chunk;
-      range_valid_q <= step_range_valid;
       range_lo_q <= step_range_lo;
       range_hi_q <= step_range_hi;
       range_target_q <= step_range_target;
-      default_q <= {step_default_valid, step_default};
+      default_number_q <= step_default;
     end
   end
 
@@ -156,7 +166,7 @@ module mgd_chain_step #(
     for (int r = 0; r < RANGES; r++) begin
       range_state |= range_first[r] ? range_target_q[r] : '0;
     end
-    fallback = (range_hit != '0) ? {1'b1, range_state} : default_q;
+    fallback = (range_hit != '0) ? {1'b1, range_state} : {default_valid_q, default_number_q};
   end
 
   // Select
@@ -188,15 +198,24 @@ module mgd_chain_step #(
   // into another lane's preload, and a bypass here would tie this lane's RAM
   // to that lane's step.
   state_t state_final;
-  state_t saved_q;
+  logic saved_valid_q;
+  logic [STATE_W-1:0] saved_number_q;
 
   assign state_final = take_q ? state_step : state_q;
-  assign saved_valid = saved_q.valid;
-  assign saved_state = saved_q.number;
+  assign saved_valid = saved_valid_q;
+  assign saved_state = saved_number_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      saved_valid_q <= 1'b0;
+    end else if (save_q) begin
+      saved_valid_q <= state_final.valid;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (save_q) begin
-      saved_q <= state_final;
+      saved_number_q <= state_final.number;
     end
   end
 
@@ -211,11 +230,22 @@ module mgd_chain_step #(
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_old_valid <= 1'b0;
+      result_new_valid <= 1'b0;
+      result_continued <= 1'b0;
+    end else if (valid_q) begin
+      result_old_valid <= state_q.valid;
+      result_new_valid <= state_final.valid;
+      result_continued <= take_q && continued;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_q) begin
-      {result_old_valid, result_old} <= state_q;
-      {result_new_valid, result_new} <= state_final;
-      result_continued <= take_q && continued;
+      result_old <= state_q.number;
+      result_new <= state_final.number;
     end
   end
 

@@ -704,6 +704,8 @@ module mgd_scan_feeder
   scan_desc_t scan_desc_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic scan_active_q;
+  logic scan_forward_q;
+  logic scan_keep_q;
   logic [PKT_LEN_W-1:0] scan_position_q;
   logic [STREAM_W-1:0] scan_remaining_q;
   logic [CELL_OFFSET_W-1:0] scan_offset_q;
@@ -748,7 +750,7 @@ module mgd_scan_feeder
   // packet that keeps its carry. The lanes hand their end states over through
   // the saved carry registers, so the whole packet, its pair keys included,
   // starts one cycle later and finds the states and chunks in place.
-  assign start_handover = scan_last && scan_desc_q.carry_out_en && desc_head.forward;
+  assign start_handover = scan_last && scan_keep_q && desc_head.forward;
   assign scan_start = (!scan_active_q || scan_last) && start_ready && !start_handover;
   assign desc_pop = scan_start;
 
@@ -759,6 +761,16 @@ module mgd_scan_feeder
       scan_active_q <= 1'b1;
     end else if (scan_last) begin
       scan_active_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_forward_q <= 1'b0;
+      scan_keep_q <= 1'b0;
+    end else if (scan_start) begin
+      scan_forward_q <= desc_head.forward;
+      scan_keep_q <= desc_head.carry_out_en;
     end
   end
 
@@ -806,7 +818,7 @@ module mgd_scan_feeder
   logic [CARRY_BYTES*8-1:0] saved_tail_q;
   logic [CARRY_BYTES*8-1:0] carry_bytes;
 
-  assign carry_bytes = scan_desc_q.forward ? saved_tail_q : scan_desc_q.carry_bytes;
+  assign carry_bytes = scan_forward_q ? saved_tail_q : scan_desc_q.carry_bytes;
 
   // Carried bytes first, nothing past the stream end
   always_comb begin
@@ -825,7 +837,7 @@ module mgd_scan_feeder
     meta_next.valid = scan_active_q;
     meta_next.first = (scan_position_q == '0);
     meta_next.last = scan_last;
-    meta_next.keep = scan_desc_q.carry_out_en;
+    meta_next.keep = scan_keep_q;
     meta_next.epoch = scan_desc_q.packet.epoch;
     meta_next.position = scan_position_q;
     meta_next.carry_count = scan_desc_q.carry_count;
@@ -856,18 +868,46 @@ module mgd_scan_feeder
     if (scan_active_q) begin
       scan_previous_q <= window_next[LANES*8-1:0];
     end
-    if (scan_last && scan_desc_q.carry_out_en) begin
+    if (scan_last && scan_keep_q) begin
       saved_tail_q <= tail_next.bytes;
     end
   end
 
   // Window stage registers
+  logic window_forward_q;
+  logic window_keep_q;
+  scan_packet_t context_packet_q;
+  job_tag_t context_tag_q;
+  lane_carry_t [LANES-1:0] context_lanes_q;
+  logic [1:0] context_rotate_q;
+  logic [1:0] context_start_align_q;
+  logic [31:0] context_next_seq_q;
+  logic [PKT_LEN_W-1:0] context_len_cycles_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_meta <= '0;
+      window_forward_q <= 1'b0;
+      window_keep_q <= 1'b0;
     end else begin
       window_meta <= scan_active_q ? meta_next : '0;
+      if (scan_active_q && meta_next.first) begin
+        window_forward_q <= scan_forward_q;
+        window_keep_q <= scan_keep_q;
+      end
     end
+  end
+
+  always_comb begin
+    window_context.packet = context_packet_q;
+    window_context.tag = context_tag_q;
+    window_context.lanes = context_lanes_q;
+    window_context.forward = window_forward_q;
+    window_context.rotate = context_rotate_q;
+    window_context.start_align = context_start_align_q;
+    window_context.carry_out_en = window_keep_q;
+    window_context.next_seq = context_next_seq_q;
+    window_context.len_cycles = context_len_cycles_q;
   end
 
   always_ff @(posedge clk) begin
@@ -876,16 +916,14 @@ module mgd_scan_feeder
       window_tail  <= tail_next;
     end
     if (scan_active_q && meta_next.first) begin
-      window_context.packet <= scan_desc_q.packet;
-      window_context.tag <= scan_desc_q.tag;
-      window_context.lanes <= scan_desc_q.lanes;
-      window_context.forward <= scan_desc_q.forward;
-      window_context.rotate <= scan_desc_q.rotate;
-      window_context.start_align <= scan_desc_q.start_align;
-      window_context.carry_out_en <= scan_desc_q.carry_out_en;
-      window_context.next_seq <= scan_desc_q.next_seq;
+      context_packet_q <= scan_desc_q.packet;
+      context_tag_q <= scan_desc_q.tag;
+      context_lanes_q <= scan_desc_q.lanes;
+      context_rotate_q <= scan_desc_q.rotate;
+      context_start_align_q <= scan_desc_q.start_align;
+      context_next_seq_q <= scan_desc_q.next_seq;
       // An empty stream still takes one scan cycle
-      window_context.len_cycles <= (scan_desc_q.stream_len == '0) ? PKT_LEN_W'(1) :
+      context_len_cycles_q <= (scan_desc_q.stream_len == '0) ? PKT_LEN_W'(1) :
           PKT_LEN_W'((scan_desc_q.stream_len + STREAM_W'(LANES - 1)) >> LANE_W);
     end
   end

@@ -208,8 +208,12 @@ module mgd_tribica_lookup
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         walk_valid_q[j+1] <= 1'b0;
+        walk_alive_q[j+1] <= 1'b0;
       end else begin
         walk_valid_q[j+1] <= walk_valid_q[j];
+        if (walk_valid_q[j]) begin
+          walk_alive_q[j+1] <= walk_alive_next[j];
+        end
       end
     end
 
@@ -218,7 +222,6 @@ module mgd_tribica_lookup
         walk_epoch_q[j+1] <= walk_epoch_q[j];
         walk_key_q[j+1]   <= walk_key_q[j];
         walk_node_q[j+1]  <= walk_node_next[j];
-        walk_alive_q[j+1] <= walk_alive_next[j];
         walk_hash_q[j+1]  <= walk_hash_q[j];
       end
     end
@@ -253,15 +256,18 @@ module mgd_tribica_lookup
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_valid_q <= 1'b0;
+      tag_alive_q <= 1'b0;
     end else begin
       tag_valid_q <= walk_valid_q[LEVELS];
+      if (walk_valid_q[LEVELS]) begin
+        tag_alive_q <= walk_alive_next[LEVELS];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (walk_valid_q[LEVELS]) begin
       tag_epoch_q <= walk_epoch_q[LEVELS];
-      tag_alive_q <= walk_alive_next[LEVELS];
       tag_key_q   <= walk_key_q[LEVELS];
       tag_node_q  <= walk_node_next[LEVELS];
       tag_value_q <= walk_hash_q[LEVELS][LEVELS][31-:TRIBICA_TAG_W];
@@ -297,15 +303,18 @@ module mgd_tribica_lookup
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       item_valid_q <= 1'b0;
+      item_candidate_q <= 1'b0;
     end else begin
       item_valid_q <= tag_valid_q;
+      if (tag_valid_q) begin
+        item_candidate_q <= tag_alive_q && (|tag_match);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (tag_valid_q) begin
       item_epoch_q     <= tag_epoch_q;
-      item_candidate_q <= tag_alive_q && (|tag_match);
       item_key_q       <= tag_key_q;
       item_addr_q      <= {tag_node_q, tag_slot};
     end
@@ -338,14 +347,17 @@ module mgd_tribica_lookup
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       compare_valid_q <= 1'b0;
+      compare_candidate_q <= 1'b0;
     end else begin
       compare_valid_q <= item_valid_q;
+      if (item_valid_q) begin
+        compare_candidate_q <= item_candidate_q;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (item_valid_q) begin
-      compare_candidate_q <= item_candidate_q;
       compare_key_q       <= item_key_q;
       compare_addr_q      <= item_addr_q;
     end

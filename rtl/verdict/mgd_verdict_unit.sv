@@ -72,6 +72,18 @@ module mgd_verdict_unit
     end
   end
 
+  logic [EVENTS_PER_CYCLE-1:0] event_valid_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_valid_s1 <= '0;
+    end else if (scan_valid) begin
+      for (int i = 0; i < EVENTS_PER_CYCLE; i++) begin
+        event_valid_s1[i] <= scan_events[i].valid;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (take_packet) begin
       packet_s1.id <= scan_packet.id;
@@ -96,9 +108,16 @@ module mgd_verdict_unit
     assign destination_in = (range.lo <= scan_packet.dst_port) &&
         (scan_packet.dst_port <= range.hi);
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        range_hit_s1[r] <= 1'b0;
+      end else if (take_packet) begin
+        range_hit_s1[r] <= range.valid && (source_in || destination_in);
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (take_packet) begin
-        range_hit_s1[r]   <= range.valid && (source_in || destination_in);
         range_group_s1[r] <= range.group;
       end
     end
@@ -137,7 +156,7 @@ module mgd_verdict_unit
     assign protocol_hit = |(events_s1[i].rule.protocols & packet_protocols_s1);
     assign port_hit = (events_s1[i].rule.port_groups == '0) ||
         (|(events_s1[i].rule.port_groups & port_mask_s1));
-    assign occurs_s1[i] = in_valid_s1 && events_s1[i].valid;
+    assign occurs_s1[i] = in_valid_s1 && event_valid_s1[i];
     assign qualifies_s1[i] = occurs_s1[i] && protocol_hit && port_hit && (window_open || window_hit);
   end
 
@@ -162,13 +181,21 @@ module mgd_verdict_unit
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      occurs_s2    <= '0;
+      qualifies_s2 <= '0;
+    end else if (in_valid_s1) begin
+      occurs_s2    <= occurs_s1;
+      qualifies_s2 <= qualifies_s1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (in_first_s1) begin
       packet_s2 <= packet_s1;
     end
     if (in_valid_s1) begin
-      occurs_s2    <= occurs_s1;
-      qualifies_s2 <= qualifies_s1;
       for (int i = 0; i < EVENTS_PER_CYCLE; i++) begin
         scored_s2[i].evt        <= events_s1[i].evt;
         scored_s2[i].prio       <= events_s1[i].rule.prio;
