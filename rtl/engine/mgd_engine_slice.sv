@@ -116,15 +116,9 @@ module mgd_engine_slice
   );
 
   // The dispatcher counts the job queue's free places. A pop returns one a
-  // cycle later from a flop, which keeps the cell walk off the dispatcher's
-  // issue path.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      job_credit <= 1'b0;
-    end else begin
-      job_credit <= job_pop;
-    end
-  end
+  // cycle later from the scan engine's flop, which keeps the cell walk off
+  // the dispatcher's issue path.
+  assign job_credit = job_pop;
 
   // ---------------------------------------------------------------------------
   // Chain and suffix resolver

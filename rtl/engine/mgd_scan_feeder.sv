@@ -172,7 +172,6 @@ module mgd_scan_feeder
 
   assign job_take = job_valid && job_ready;
   assign job_take_epoch = active_epoch;
-  assign job_pop = queue_pop;
 
   // ---------------------------------------------------------------------------
   // Descriptor of the job at the queue head
@@ -516,7 +515,18 @@ module mgd_scan_feeder
       saved_start_q <= take_start_align;
     end
   end
-  assign carry_mismatch_pulse = queue_pop && take_desc.packet.carry_mismatch;
+
+  // The pop and the mismatch leave from flops, a cycle after the pop, so the
+  // slice's job credit and the statistics take no path through the walk
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_pop <= 1'b0;
+      carry_mismatch_pulse <= 1'b0;
+    end else begin
+      job_pop <= queue_pop;
+      carry_mismatch_pulse <= queue_pop && take_desc.packet.carry_mismatch;
+    end
+  end
 
   // Walk states and ranks. A new walk ranks below the busy ones, and a walk
   // that queues its last read moves every younger walk up a rank.
