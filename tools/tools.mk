@@ -107,6 +107,7 @@ PNR_RUNS ?= \
   scan_engine,mgd_scan_engine,rtl/engine/engine.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
   chain_lane,mgd_chain_lane,rtl/engine/engine.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
   chain_resolver,mgd_chain_resolver,rtl/engine/engine.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
+  chain_records,mgd_chain_records,rtl/engine/engine.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
   flow_queue,mgd_flow_queue,rtl/flow/flow.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
   flow_sweep,mgd_flow_sweep,rtl/flow/flow.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
   flow_side,mgd_flow_side,rtl/flow/flow.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
@@ -144,6 +145,7 @@ PNR_GATE_TESTS ?= \
   scan_engine,tb_gate_scan_engine,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_scan_engine.sv \
   chain_lane,tb_gate_chain_lane,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_chain_lane.sv \
   chain_resolver,tb_gate_chain_resolver,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_chain_resolver.sv \
+  chain_records,tb_gate_chain_records,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_chain_records.sv \
   flow_queue,tb_gate_flow_queue,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_flow_queue.sv \
   flow_sweep,tb_gate_flow_sweep,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/flow/mgd_flow_pkg.sv,dv/gate/tb_gate_flow_sweep.sv \
   flow_side,tb_gate_flow_side,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/flow/mgd_flow_pkg.sv,dv/gate/tb_gate_flow_side.sv \

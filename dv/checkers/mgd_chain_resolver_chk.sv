@@ -1,4 +1,4 @@
-// Bound checker of mgd_chain_resolver
+// Bound checker of mgd_chain_records, the chain resolver's packet records
 module mgd_chain_resolver_chk (
     input logic clk,
     input logic rst_n,
@@ -67,7 +67,7 @@ module mgd_chain_resolver_chk (
 
 endmodule
 
-bind mgd_chain_resolver mgd_chain_resolver_chk u_mgd_chain_resolver_chk (
+bind mgd_chain_records mgd_chain_resolver_chk u_mgd_chain_resolver_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .window_valid    (window_meta.valid),

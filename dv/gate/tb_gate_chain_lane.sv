@@ -64,8 +64,13 @@ module tb_gate_chain_lane;
     for (int unsigned index = 0; index < EVENTS_PER_LANE; index++) begin
       event_valid[index] = events[index].valid;
     end
-    return {event_valid, carry_out.state_valid, carry_out.last_chunk_valid, saved_carry.state_valid,
-            saved_carry.last_chunk_valid};
+    return {
+      event_valid,
+      carry_out.state_valid,
+      carry_out.last_chunk_valid,
+      saved_carry.state_valid,
+      saved_carry.last_chunk_valid
+    };
   endfunction
 
   // An idle stage has its flags low and the rest unknown

@@ -12,5 +12,6 @@ rtl/engine/mgd_scan_engine.sv
 rtl/engine/mgd_list_memory.sv
 rtl/engine/mgd_chain_step.sv
 rtl/engine/mgd_chain_lane.sv
+rtl/engine/mgd_chain_records.sv
 rtl/engine/mgd_chain_resolver.sv
 rtl/engine/mgd_engine_slice.sv

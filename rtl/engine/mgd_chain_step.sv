@@ -101,10 +101,10 @@ module mgd_chain_step #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      range_valid_q <= '0;
+      range_valid_q   <= '0;
       default_valid_q <= 1'b0;
     end else if (step_valid) begin
-      range_valid_q <= step_range_valid;
+      range_valid_q   <= step_range_valid;
       default_valid_q <= step_default_valid;
     end
   end

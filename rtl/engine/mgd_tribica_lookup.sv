@@ -314,9 +314,9 @@ module mgd_tribica_lookup
 
   always_ff @(posedge clk) begin
     if (tag_valid_q) begin
-      item_epoch_q     <= tag_epoch_q;
-      item_key_q       <= tag_key_q;
-      item_addr_q      <= {tag_node_q, tag_slot};
+      item_epoch_q <= tag_epoch_q;
+      item_key_q   <= tag_key_q;
+      item_addr_q  <= {tag_node_q, tag_slot};
     end
   end
 
@@ -358,8 +358,8 @@ module mgd_tribica_lookup
 
   always_ff @(posedge clk) begin
     if (item_valid_q) begin
-      compare_key_q       <= item_key_q;
-      compare_addr_q      <= item_addr_q;
+      compare_key_q  <= item_key_q;
+      compare_addr_q <= item_addr_q;
     end
   end
 
