@@ -57,12 +57,8 @@ module tb_gate_chain_lane;
     forever #1250 clk = !clk;
   end
 
-  // Control outputs: the valid flag of every event and the held flags of
-  // both carries (a state or chunk is held). The carries have no strobe of
-  // their own, because the resolver reads them in the cycle that its meta
-  // pipeline names, so their flags must be known from reset on. Checking
-  // them needs the reset of the step's result and saved-state registers and
-  // of the lane's saved chunk register.
+  // Control outputs: the valid flag of every event and the flags of both
+  // carries (a state or chunk is held)
   function automatic logic [EVENTS_PER_LANE+3:0] control_outputs();
     logic [EVENTS_PER_LANE-1:0] event_valid;
     for (int unsigned index = 0; index < EVENTS_PER_LANE; index++) begin

@@ -8,9 +8,8 @@
 // pair entry, and pick the child, the first range hit or the default. The
 // ranges and the default arrive one cycle ahead and are registered here, so
 // the only loop is RAM data, compare, select and RAM address. The state after
-// the last step of a packet with keep set is saved for a later packet of the
-// flow; in the cycle of that step it is passed straight through, so the next
-// packet can preload it with no bubble.
+// the last step of a packet with keep set is saved in a register for a later
+// packet of the flow, which preloads it no earlier than the cycle after.
 module mgd_chain_step #(
     parameter  int unsigned STATES  = mgd_pkg::STATES,
     parameter  int unsigned STATE_W = mgd_pkg::STATE_W,
@@ -85,7 +84,8 @@ module mgd_chain_step #(
   logic [RANGES-1:0][STATE_W-1:0] range_lo_q;
   logic [RANGES-1:0][STATE_W-1:0] range_hi_q;
   logic [RANGES-1:0][STATE_W-1:0] range_target_q;
-  state_t default_q;
+  logic default_valid_q;
+  logic [STATE_W-1:0] default_number_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -99,15 +99,24 @@ module mgd_chain_step #(
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_valid_q   <= '0;
+      default_valid_q <= 1'b0;
+    end else if (step_valid) begin
+      range_valid_q   <= step_range_valid;
+      default_valid_q <= step_default_valid;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (step_valid) begin
       epoch_q <= step_epoch;
       chunk_q <= step_chunk;
-      range_valid_q <= step_range_valid;
       range_lo_q <= step_range_lo;
       range_hi_q <= step_range_hi;
       range_target_q <= step_range_target;
-      default_q <= {step_default_valid, step_default};
+      default_number_q <= step_default;
     end
   end
 
@@ -157,7 +166,7 @@ module mgd_chain_step #(
     for (int r = 0; r < RANGES; r++) begin
       range_state |= range_first[r] ? range_target_q[r] : '0;
     end
-    fallback = (range_hit != '0) ? {1'b1, range_state} : default_q;
+    fallback = (range_hit != '0) ? {1'b1, range_state} : {default_valid_q, default_number_q};
   end
 
   // Select
@@ -185,19 +194,28 @@ module mgd_chain_step #(
     end
   end
 
-  // Saved state, bypassed in the cycle of the last step
+  // Saved state. It is read only from the register: the resolver rotates it
+  // into another lane's preload, and a bypass here would tie this lane's RAM
+  // to that lane's step.
   state_t state_final;
-  state_t saved_q;
-  state_t saved;
+  logic saved_valid_q;
+  logic [STATE_W-1:0] saved_number_q;
 
   assign state_final = take_q ? state_step : state_q;
-  assign saved = save_q ? state_final : saved_q;
-  assign saved_valid = saved.valid;
-  assign saved_state = saved.number;
+  assign saved_valid = saved_valid_q;
+  assign saved_state = saved_number_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      saved_valid_q <= 1'b0;
+    end else if (save_q) begin
+      saved_valid_q <= state_final.valid;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (save_q) begin
-      saved_q <= state_final;
+      saved_number_q <= state_final.number;
     end
   end
 
@@ -212,11 +230,22 @@ module mgd_chain_step #(
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_old_valid <= 1'b0;
+      result_new_valid <= 1'b0;
+      result_continued <= 1'b0;
+    end else if (valid_q) begin
+      result_old_valid <= state_q.valid;
+      result_new_valid <= state_final.valid;
+      result_continued <= take_q && continued;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_q) begin
-      {result_old_valid, result_old} <= state_q;
-      {result_new_valid, result_new} <= state_final;
-      result_continued <= take_q && continued;
+      result_old <= state_q.number;
+      result_new <= state_final.number;
     end
   end
 

@@ -6,12 +6,13 @@
 // walked at once. A packet starts only once its first three cells (or all of
 // them) are queued, so from then on the window moves four stream positions a
 // cycle until the packet ends, and the next packet can follow in the very
-// next cycle. Carried bytes are put in front of
-// the payload by overwriting the header bytes just before it. A job that
+// next cycle. Carried bytes are put in front of the payload by overwriting
+// the header bytes just before it. A job that
 // continues the flow takes its carry from the slice's own saved carry (the
 // last packet scanned with carry-out enabled) instead of its carry-in: the
 // tags and byte count are kept here at the job input, the tail bytes at the
-// window, and the lanes in the resolver.
+// window, and the lanes in the resolver. Such a packet starts one cycle after
+// the last window of the packet that saved the carry, not in that cycle.
 module mgd_scan_feeder
   import mgd_pkg::*;
   import mgd_engine_pkg::*;
@@ -171,7 +172,6 @@ module mgd_scan_feeder
 
   assign job_take = job_valid && job_ready;
   assign job_take_epoch = active_epoch;
-  assign job_pop = queue_pop;
 
   // ---------------------------------------------------------------------------
   // Descriptor of the job at the queue head
@@ -515,7 +515,18 @@ module mgd_scan_feeder
       saved_start_q <= take_start_align;
     end
   end
-  assign carry_mismatch_pulse = queue_pop && take_desc.packet.carry_mismatch;
+
+  // The pop and the mismatch leave from flops, a cycle after the pop, so the
+  // slice's job credit and the statistics take no path through the walk
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_pop <= 1'b0;
+      carry_mismatch_pulse <= 1'b0;
+    end else begin
+      job_pop <= queue_pop;
+      carry_mismatch_pulse <= queue_pop && take_desc.packet.carry_mismatch;
+    end
+  end
 
   // Walk states and ranks. A new walk ranks below the busy ones, and a walk
   // that queues its last read moves every younger walk up a rank.
@@ -703,6 +714,8 @@ module mgd_scan_feeder
   scan_desc_t scan_desc_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic scan_active_q;
+  logic scan_forward_q;
+  logic scan_keep_q;
   logic [PKT_LEN_W-1:0] scan_position_q;
   logic [STREAM_W-1:0] scan_remaining_q;
   logic [CELL_OFFSET_W-1:0] scan_offset_q;
@@ -714,6 +727,7 @@ module mgd_scan_feeder
   logic [SLOT_COUNT_W-1:0] slot_count_after;
   logic [CELL_INDEX_W:0] start_cells_needed;
   logic start_ready;
+  logic start_handover;
 
   assign scan_last = scan_active_q && (scan_remaining_q <= STREAM_W'(LANES));
   assign scan_offset_step = (CELL_OFFSET_W + 1)'(scan_offset_q) + (CELL_OFFSET_W + 1)'(LANES);
@@ -741,7 +755,13 @@ module mgd_scan_feeder
       desc_head.stream_cells : (CELL_INDEX_W + 1)'(START_CELLS);
   assign start_ready = desc_valid && scan_start_allow &&
       ((CELL_INDEX_W + 1)'(slot_count_after) >= start_cells_needed);
-  assign scan_start = (!scan_active_q || scan_last) && start_ready;
+
+  // A forwarded packet may not start in the slot of the last window of a
+  // packet that keeps its carry. The lanes hand their end states over through
+  // the saved carry registers, so the whole packet, its pair keys included,
+  // starts one cycle later and finds the states and chunks in place.
+  assign start_handover = scan_last && scan_keep_q && desc_head.forward;
+  assign scan_start = (!scan_active_q || scan_last) && start_ready && !start_handover;
   assign desc_pop = scan_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -751,6 +771,16 @@ module mgd_scan_feeder
       scan_active_q <= 1'b1;
     end else if (scan_last) begin
       scan_active_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_forward_q <= 1'b0;
+      scan_keep_q <= 1'b0;
+    end else if (scan_start) begin
+      scan_forward_q <= desc_head.forward;
+      scan_keep_q <= desc_head.carry_out_en;
     end
   end
 
@@ -798,7 +828,7 @@ module mgd_scan_feeder
   logic [CARRY_BYTES*8-1:0] saved_tail_q;
   logic [CARRY_BYTES*8-1:0] carry_bytes;
 
-  assign carry_bytes = scan_desc_q.forward ? saved_tail_q : scan_desc_q.carry_bytes;
+  assign carry_bytes = scan_forward_q ? saved_tail_q : scan_desc_q.carry_bytes;
 
   // Carried bytes first, nothing past the stream end
   always_comb begin
@@ -817,7 +847,7 @@ module mgd_scan_feeder
     meta_next.valid = scan_active_q;
     meta_next.first = (scan_position_q == '0);
     meta_next.last = scan_last;
-    meta_next.keep = scan_desc_q.carry_out_en;
+    meta_next.keep = scan_keep_q;
     meta_next.epoch = scan_desc_q.packet.epoch;
     meta_next.position = scan_position_q;
     meta_next.carry_count = scan_desc_q.carry_count;
@@ -848,18 +878,46 @@ module mgd_scan_feeder
     if (scan_active_q) begin
       scan_previous_q <= window_next[LANES*8-1:0];
     end
-    if (scan_last && scan_desc_q.carry_out_en) begin
+    if (scan_last && scan_keep_q) begin
       saved_tail_q <= tail_next.bytes;
     end
   end
 
   // Window stage registers
+  logic window_forward_q;
+  logic window_keep_q;
+  scan_packet_t context_packet_q;
+  job_tag_t context_tag_q;
+  lane_carry_t [LANES-1:0] context_lanes_q;
+  logic [1:0] context_rotate_q;
+  logic [1:0] context_start_align_q;
+  logic [31:0] context_next_seq_q;
+  logic [PKT_LEN_W-1:0] context_len_cycles_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_meta <= '0;
+      window_forward_q <= 1'b0;
+      window_keep_q <= 1'b0;
     end else begin
       window_meta <= scan_active_q ? meta_next : '0;
+      if (scan_active_q && meta_next.first) begin
+        window_forward_q <= scan_forward_q;
+        window_keep_q <= scan_keep_q;
+      end
     end
+  end
+
+  always_comb begin
+    window_context.packet = context_packet_q;
+    window_context.tag = context_tag_q;
+    window_context.lanes = context_lanes_q;
+    window_context.forward = window_forward_q;
+    window_context.rotate = context_rotate_q;
+    window_context.start_align = context_start_align_q;
+    window_context.carry_out_en = window_keep_q;
+    window_context.next_seq = context_next_seq_q;
+    window_context.len_cycles = context_len_cycles_q;
   end
 
   always_ff @(posedge clk) begin
@@ -868,16 +926,14 @@ module mgd_scan_feeder
       window_tail  <= tail_next;
     end
     if (scan_active_q && meta_next.first) begin
-      window_context.packet <= scan_desc_q.packet;
-      window_context.tag <= scan_desc_q.tag;
-      window_context.lanes <= scan_desc_q.lanes;
-      window_context.forward <= scan_desc_q.forward;
-      window_context.rotate <= scan_desc_q.rotate;
-      window_context.start_align <= scan_desc_q.start_align;
-      window_context.carry_out_en <= scan_desc_q.carry_out_en;
-      window_context.next_seq <= scan_desc_q.next_seq;
+      context_packet_q <= scan_desc_q.packet;
+      context_tag_q <= scan_desc_q.tag;
+      context_lanes_q <= scan_desc_q.lanes;
+      context_rotate_q <= scan_desc_q.rotate;
+      context_start_align_q <= scan_desc_q.start_align;
+      context_next_seq_q <= scan_desc_q.next_seq;
       // An empty stream still takes one scan cycle
-      window_context.len_cycles <= (scan_desc_q.stream_len == '0) ? PKT_LEN_W'(1) :
+      context_len_cycles_q <= (scan_desc_q.stream_len == '0) ? PKT_LEN_W'(1) :
           PKT_LEN_W'((scan_desc_q.stream_len + STREAM_W'(LANES - 1)) >> LANE_W);
     end
   end
