@@ -13,6 +13,9 @@ module mgd_table_manager_chk
     input logic                           active_epoch,
     input logic         [IMAGE_GEN_W-1:0] image_gen,
     input logic         [     EPOCHS-1:0] slice_epoch_busy[SLICES],
+    input logic                           slice_active_epoch[SLICES],
+    input logic         [IMAGE_GEN_W-1:0] epoch_image_gen[EPOCHS],
+    input logic         [IMAGE_GEN_W-1:0] slice_epoch_image_gen[SLICES][EPOCHS],
     input table_write_t                   table_write,
     input logic         [     SEED_W-1:0] seeds           [EPOCHS][HASHED_DETECTORS][MAX_LEVELS],
     input port_range_t                    port_ranges     [EPOCHS][     PORT_RANGES],
@@ -80,7 +83,7 @@ module mgd_table_manager_chk
     for (int e = 0; e < EPOCHS; e++) begin
       write_open[e] = (active_epoch != 1'(e));
       for (int s = 0; s < SLICES; s++) begin
-        if (slice_epoch_busy[s][e]) write_open[e] = 1'b0;
+        if (slice_epoch_busy[s][e] || (slice_active_epoch[s] == 1'(e))) write_open[e] = 1'b0;
       end
       seeds_changed[e] = 1'b0;
       for (int d = 0; d < HASHED_DETECTORS; d++) begin
@@ -190,6 +193,30 @@ module mgd_table_manager_chk
   c_load_while_scanning :
   cover property (@(posedge clk) disable iff (!rst_n) load_busy && slice_epoch_busy[0][active_epoch]);
 
+  // Each slice's copy of the epoch state is the manager's of the cycle before
+  logic active_epoch_q;
+  logic [IMAGE_GEN_W-1:0] epoch_image_gen_q[EPOCHS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_epoch_q <= 1'b0;
+      epoch_image_gen_q <= '{default: '0};
+    end else begin
+      active_epoch_q <= active_epoch;
+      epoch_image_gen_q <= epoch_image_gen;
+    end
+  end
+
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice_copy
+    a_slice_epoch_copy :
+    assert property (@(posedge clk) disable iff (!rst_n) slice_active_epoch[s] == active_epoch_q);
+    for (genvar e = 0; e < EPOCHS; e++) begin : g_gen
+      a_slice_gen_copy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          slice_epoch_image_gen[s][e] == epoch_image_gen_q[e]);
+    end
+  end
+
 endmodule
 
 bind mgd_table_manager mgd_table_manager_chk #(
@@ -204,6 +231,9 @@ bind mgd_table_manager mgd_table_manager_chk #(
     .active_epoch    (active_epoch),
     .image_gen       (image_gen),
     .slice_epoch_busy(slice_epoch_busy),
+    .slice_active_epoch(slice_active_epoch),
+    .epoch_image_gen(epoch_image_gen),
+    .slice_epoch_image_gen(slice_epoch_image_gen),
     .table_write     (table_write),
     .seeds           (seeds),
     .port_ranges     (port_ranges),

@@ -38,6 +38,8 @@ module epoch_formal
   logic [IMAGE_GEN_W-1:0] image_gen;
   logic [IMAGE_GEN_W-1:0] epoch_image_gen[EPOCHS];
   logic [EPOCHS-1:0] slice_epoch_busy[SLICES];
+  logic slice_active_epoch[SLICES];
+  logic [IMAGE_GEN_W-1:0] slice_epoch_image_gen[SLICES][EPOCHS];
   table_write_t table_write;
   logic [SEED_W-1:0] seeds[EPOCHS][HASHED_DETECTORS][MAX_LEVELS];
   port_range_t port_ranges[EPOCHS][PORT_RANGES];
@@ -65,6 +67,8 @@ module epoch_formal
       .image_gen        (image_gen),
       .epoch_image_gen  (epoch_image_gen),
       .slice_epoch_busy (slice_epoch_busy),
+      .slice_active_epoch(slice_active_epoch),
+      .slice_epoch_image_gen(slice_epoch_image_gen),
       .table_write      (table_write),
       .seeds            (seeds),
       .port_ranges      (port_ranges),
@@ -108,8 +112,8 @@ module epoch_formal
       .job_ready               (job_ready),
       .job_credit              (job_credit),
       .job                     (job),
-      .active_epoch            (active_epoch),
-      .epoch_image_gen         (epoch_image_gen),
+      .active_epoch            (slice_active_epoch[0]),
+      .epoch_image_gen         (slice_epoch_image_gen[0]),
       .epoch_busy              (slice_epoch_busy[0]),
       .table_write             (table_write),
       .seeds                   (seeds),
@@ -137,7 +141,8 @@ module epoch_formal
 
   // Writes into each epoch: the broadcast bus, and the first seed slot and
   // port range, whose write enables share their epoch term with every other
-  // slot
+  // slot. An epoch is open while neither the manager nor the slice's copy
+  // has it active and the slice holds no packet of it.
   logic [EPOCHS-1:0] write_open;
   logic [EPOCHS-1:0] write_open_q;
   logic [SEED_W-1:0] seed_q[EPOCHS];
@@ -146,7 +151,8 @@ module epoch_formal
 
   always_comb begin
     for (int e = 0; e < EPOCHS; e++) begin
-      write_open[e] = (active_epoch != 1'(e)) && !slice_epoch_busy[0][e];
+      write_open[e] = (active_epoch != 1'(e)) && (slice_active_epoch[0] != 1'(e))
+          && !slice_epoch_busy[0][e];
     end
   end
 

@@ -8,8 +8,8 @@ module tb_gate_table_manager;
   localparam int unsigned SEED_SLOTS = EPOCHS * HASHED_DETECTORS * MAX_LEVELS;
   localparam int unsigned RANGE_SLOTS = EPOCHS * PORT_RANGES;
   localparam int unsigned RANGE_W = $bits(port_range_t);
-  localparam int unsigned FLAGS_W = 8 + 4 + EPOCHS + IMAGE_GEN_W;
-  localparam int unsigned CONTROL_W = FLAGS_W + EPOCHS * IMAGE_GEN_W + SEED_SLOTS * SEED_W +
+  localparam int unsigned FLAGS_W = 8 + 4 + EPOCHS + IMAGE_GEN_W + SLICES;
+  localparam int unsigned CONTROL_W = FLAGS_W + (SLICES + 1) * EPOCHS * IMAGE_GEN_W + SEED_SLOTS * SEED_W +
       RANGE_SLOTS * RANGE_W;
 
   logic clk;
@@ -27,6 +27,8 @@ module tb_gate_table_manager;
   logic [IMAGE_GEN_W-1:0] image_gen;
   logic [EPOCHS*IMAGE_GEN_W-1:0] epoch_image_gen;
   logic [SLICES*EPOCHS-1:0] slice_epoch_busy;
+  logic [SLICES-1:0] slice_active_epoch;
+  logic [SLICES*EPOCHS*IMAGE_GEN_W-1:0] slice_epoch_image_gen;
   table_write_t table_write;
   logic [SEED_SLOTS*SEED_W-1:0] seeds;
   logic [RANGE_SLOTS*RANGE_W-1:0] port_ranges;
@@ -65,6 +67,8 @@ module tb_gate_table_manager;
       .image_gen        (image_gen),
       .epoch_image_gen  (epoch_image_gen),
       .slice_epoch_busy (slice_epoch_busy),
+      .slice_active_epoch(slice_active_epoch),
+      .slice_epoch_image_gen(slice_epoch_image_gen),
       .table_write      (table_write),
       .seeds            (seeds),
       .port_ranges      (port_ranges),
@@ -120,6 +124,7 @@ module tb_gate_table_manager;
       load_done_pulse,
       load_error_pulse,
       active_epoch,
+      slice_active_epoch,
       image_valid,
       epoch_image_valid,
       image_gen,
@@ -132,6 +137,8 @@ module tb_gate_table_manager;
       outputs[bit_index+:IMAGE_GEN_W] = epoch_gen(epoch);
       bit_index += IMAGE_GEN_W;
     end
+    outputs[bit_index+:SLICES*EPOCHS*IMAGE_GEN_W] = slice_epoch_image_gen;
+    bit_index += SLICES * EPOCHS * IMAGE_GEN_W;
     for (int unsigned epoch = 0; epoch < EPOCHS; epoch++) begin
       for (int unsigned detector = 0; detector < HASHED_DETECTORS; detector++) begin
         for (int unsigned level = 0; level < MAX_LEVELS; level++) begin

@@ -32,6 +32,10 @@ module mgd_table_manager
     output logic [IMAGE_GEN_W-1:0] epoch_image_gen  [EPOCHS],
     input  logic [     EPOCHS-1:0] slice_epoch_busy [SLICES],
 
+    // Epoch copies of each slice
+    output logic                   slice_active_epoch   [SLICES],
+    output logic [IMAGE_GEN_W-1:0] slice_epoch_image_gen[SLICES][EPOCHS],
+
     // Tables of the slices
     output table_write_t              table_write,
     output logic         [SEED_W-1:0] seeds      [EPOCHS][HASHED_DETECTORS][MAX_LEVELS],
@@ -123,7 +127,12 @@ module mgd_table_manager
   // Both flags are registered and the target's is picked after the flop,
   // because the target flips in the cycle that takes the start. A stale clear
   // flag is safe, since an epoch that is not active takes no new packets.
-  assign target_busy = epoch_busy_q[target_epoch];
+  // The slices see a switch a cycle late and can still take a packet into
+  // the old epoch then, so the idle epoch counts as busy until that packet
+  // shows in epoch_busy_q.
+  logic [1:0] switch_recent_q;
+
+  assign target_busy = epoch_busy_q[target_epoch] || (switch_recent_q != '0);
 
   // Read requests
   localparam int unsigned PAGE_LOW = $clog2(PAGE_BEATS * WORD_BYTES);
@@ -312,10 +321,17 @@ module mgd_table_manager
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_error_s1 <= 1'b0;
+    end else if (beat_accept) begin
+      beat_error_s1 <= (host_rresp != AXI_RESP_OKAY);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (beat_accept) begin
-      beat_error_s1 <= (host_rresp != AXI_RESP_OKAY);
-      beat_data_s1  <= host_rdata;
+      beat_data_s1 <= host_rdata;
     end
   end
 
@@ -448,7 +464,14 @@ module mgd_table_manager
     if (beat_valid_s1 && !trailer_word) begin
       crc_data_q <= crc32_data_step(beat_data_s1);
     end
-    if (header_word0) begin
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_magic_bad_q  <= 1'b0;
+      header_config_bad_q <= 1'b0;
+      header_length_bad_q <= 1'b0;
+    end else if (header_word0) begin
       header_magic_bad_q <= (beat_data_s1[31:0] != IMAGE_MAGIC) ||
           (beat_data_s1[39:32] != IMAGE_VERSION);
       header_config_bad_q <= (beat_data_s1[47:40] != CONFIG_ID);
@@ -548,5 +571,31 @@ module mgd_table_manager
   end
 
   assign image_valid = epoch_image_valid[active_epoch];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      switch_recent_q <= '0;
+    end else begin
+      switch_recent_q <= {switch_recent_q[0], switch_epoch};
+    end
+  end
+
+  // One copy of the epoch state for each slice, a cycle behind, so that no
+  // register drives all ten slices
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice_epoch
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slice_active_epoch[slice] <= 1'b0;
+        for (int e = 0; e < EPOCHS; e++) begin
+          slice_epoch_image_gen[slice][e] <= '0;
+        end
+      end else begin
+        slice_active_epoch[slice] <= active_epoch;
+        for (int e = 0; e < EPOCHS; e++) begin
+          slice_epoch_image_gen[slice][e] <= epoch_image_gen[e];
+        end
+      end
+    end
+  end
 
 endmodule

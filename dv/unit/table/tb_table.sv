@@ -23,6 +23,8 @@ module tb_table;
   logic [IMAGE_GEN_W-1:0] image_gen;
   logic [IMAGE_GEN_W-1:0] epoch_image_gen[EPOCHS];
   logic [EPOCHS-1:0] slice_epoch_busy[SLICES];
+  logic slice_active_epoch[SLICES];
+  logic [IMAGE_GEN_W-1:0] slice_epoch_image_gen[SLICES][EPOCHS];
   table_write_t table_write;
   logic [SEED_W-1:0] seeds[EPOCHS][HASHED_DETECTORS][MAX_LEVELS];
   port_range_t port_ranges[EPOCHS][PORT_RANGES];
@@ -56,6 +58,8 @@ module tb_table;
       .image_gen        (image_gen),
       .epoch_image_gen  (epoch_image_gen),
       .slice_epoch_busy (slice_epoch_busy),
+      .slice_active_epoch(slice_active_epoch),
+      .slice_epoch_image_gen(slice_epoch_image_gen),
       .table_write      (table_write),
       .seeds            (seeds),
       .port_ranges      (port_ranges),
