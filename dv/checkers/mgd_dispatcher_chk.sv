@@ -39,6 +39,8 @@ module mgd_dispatcher_chk
     input logic                                direct_valid,
     input logic                                direct_ready,
     input release_verdict_t                    direct,
+    input logic             [      SLICES-1:0] job_next_valid,
+    input scan_job_t                           job_next,
     input logic                                needs_carry,
     input pkt_id_t                             response_id,
     input logic                                i1_job,
@@ -151,12 +153,17 @@ module mgd_dispatcher_chk
   end
 
   // A continued job brings no carry, and a read carry belongs to its job
+  // Both are checked as the job leaves the queue for the output register
   a_continue_no_carry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (job_valid != '0) && job.continue_flow |-> !needs_carry && (job.carry_in == '0));
+      (job_next_valid != '0) && job_next.continue_flow |-> !needs_carry
+      && (job_next.carry_in == '0));
   a_carry_for_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (job_valid != '0) && needs_carry |-> response_id == job.id);
+      (job_next_valid != '0) && needs_carry |-> response_id == job_next.id);
+  a_job_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (job_next_valid != '0) |=> (job_valid == $past(job_next_valid)) && (job == $past(job_next)));
 
   // A job's tag names the slice it goes to
   a_job_tag_slice :
@@ -228,7 +235,7 @@ module mgd_dispatcher_chk
   c_continued :
   cover property (@(posedge clk) disable iff (!rst_n) (job_valid != '0) && job.continue_flow);
   c_carry_read :
-  cover property (@(posedge clk) disable iff (!rst_n) (job_valid != '0) && needs_carry);
+  cover property (@(posedge clk) disable iff (!rst_n) (job_next_valid != '0) && needs_carry);
   c_job_with_choice :
   cover property (@(posedge clk) disable iff (!rst_n) (job_valid != '0) && !$onehot(job_ready));
   for (genvar r = 0; r < 8; r++) begin : g_reason_cover
@@ -276,14 +283,16 @@ bind mgd_dispatcher mgd_dispatcher_chk u_dispatcher_chk (
     .direct_valid(direct_valid),
     .direct_ready(direct_ready),
     .direct(direct),
-    .needs_carry(job_head.needs_carry),
-    .response_id(response_head.id),
+    .job_next_valid(u_jobs.job_next_valid),
+    .job_next(u_jobs.job_next),
+    .needs_carry(u_jobs.job_head.needs_carry),
+    .response_id(u_jobs.response_head.id),
     .i1_job(i1_job_q),
     .i1_direct(i1_direct_q),
     .i1_needs_carry(i1_job.needs_carry),
-    .job_in_ready(job_in_ready),
-    .request_in_ready(request_in_ready),
-    .response_in_ready(response_in_ready),
+    .job_in_ready(u_jobs.job_in_ready),
+    .request_in_ready(u_jobs.request_in_ready),
+    .response_in_ready(u_jobs.response_in_ready),
     .direct_in_ready(direct_in_ready),
     .ready_list_count(ready_list_count)
 );

@@ -63,4 +63,21 @@ package mgd_dispatch_pkg;
     logic taken;
   } order_finish_t;
 
+  // Job on its way to a slice, and its carry read
+  typedef struct packed {
+    logic [SLICE_W-1:0] slice;
+    logic needs_carry;
+    scan_job_t job;
+  } job_out_t;
+
+  typedef struct packed {
+    flow_handle_t flow;
+    pkt_id_t id;
+  } carry_request_t;
+
+  typedef struct packed {
+    pkt_id_t id;
+    carry_t  carry;
+  } carry_response_t;
+
 endpackage

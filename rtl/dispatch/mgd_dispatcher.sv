@@ -71,22 +71,6 @@ module mgd_dispatcher
   } input_t;
 
   typedef struct packed {
-    logic [SLICE_INDEX_W-1:0] slice;
-    logic needs_carry;
-    scan_job_t job;
-  } job_out_t;
-
-  typedef struct packed {
-    flow_handle_t flow;
-    pkt_id_t id;
-  } carry_request_t;
-
-  typedef struct packed {
-    pkt_id_t id;
-    carry_t  carry;
-  } carry_response_t;
-
-  typedef struct packed {
     release_verdict_t verdict;
     logic tracked;
   } direct_out_t;
@@ -174,27 +158,10 @@ module mgd_dispatcher
   direct_out_t i1_direct;
 
   // Job output and carry
-  logic job_out_valid;
-  logic [$bits(job_out_t)-1:0] job_out_data;
-  job_out_t job_head;
   logic [$clog2(JOB_DEPTH+1)-1:0] job_count;
-  logic job_deliver;
-  logic carry_ok;
-  /* verilator lint_off UNUSEDSIGNAL */  // room is reserved at issue, checked by the checker
-  logic request_in_ready;
-  logic response_in_ready;
-  logic direct_in_ready;
-  logic job_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [$bits(carry_request_t)-1:0] request_out;
   logic [$clog2(JOB_DEPTH+1)-1:0] request_count;
-  logic response_valid;
-  logic [$bits(carry_response_t)-1:0] response_out;
-  /* verilator lint_off UNUSEDSIGNAL */  // the response ID is checked against the job by the checker
-  carry_response_t response_head;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // occupancy, watched by the checker
-  logic [$clog2(JOB_DEPTH+1)-1:0] response_count;
+  /* verilator lint_off UNUSEDSIGNAL */  // room is reserved at issue, checked by the checker
+  logic direct_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   logic direct_out_valid;
   logic [$bits(direct_out_t)-1:0] direct_out_data;
@@ -236,12 +203,14 @@ module mgd_dispatcher
   always_comb begin
     input_new = '0;
     input_new.link.id = flow_desc.desc.id;
-    input_new.link.pred = flow_desc.pred;
+    if (flow_desc.tracked && flow_desc.pred_valid) begin
+      input_new.link.pred  = flow_desc.pred;
+      input_new.order.pred = flow_desc.pred;
+    end
     input_new.link.pred_valid = flow_desc.tracked && flow_desc.pred_valid;
     input_new.link.pkt_len = flow_desc.desc.pkt_len;
     input_new.link.port = flow_desc.desc.port;
     input_new.order.id = flow_desc.desc.id;
-    input_new.order.pred = flow_desc.pred;
     input_new.order.pred_valid = flow_desc.tracked && flow_desc.pred_valid;
     input_new.order.entry.gen = flow_desc.desc.id.gen;
     input_new.order.entry.arrival = arrival_q;
@@ -561,14 +530,25 @@ module mgd_dispatcher
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (job_go || direct_go) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      i1_slice_q <= '0;
+      i1_tracked_q <= 1'b0;
+      i1_continuing_q <= 1'b0;
+      i1_holds_carry_q <= 1'b0;
+      i1_index_q <= '0;
+    end else if (job_go || direct_go) begin
       i1_slice_q <= issue_slice;
-      i1_id_q <= issue_id;
       i1_tracked_q <= issue_tracked;
       i1_continuing_q <= issue_continuing;
       i1_holds_carry_q <= holds_carry_q[issue_slice];
       i1_index_q <= slice_job_tail_q[issue_slice];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_go || direct_go) begin
+      i1_id_q <= issue_id;
     end
   end
 
@@ -601,74 +581,27 @@ module mgd_dispatcher
     i1_direct.verdict.cause = i1_fate.cause;
   end
 
-  mgd_fifo #(
-      .DEPTH(JOB_DEPTH),
-      .WIDTH($bits(job_out_t))
+  // Job and carry queues, and the job output register
+  mgd_dispatch_jobs #(
+      .DEPTH(JOB_DEPTH)
   ) u_jobs (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(i1_job_q),
-      .in_ready(job_in_ready),
-      .in_data(i1_job),
-      .out_valid(job_out_valid),
-      .out_ready(job_deliver),
-      .out_data(job_out_data),
-      .count(job_count)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .issue_valid     (i1_job_q),
+      .issue_job       (i1_job),
+      .issue_flow      (i1_packet.flow),
+      .job_count       (job_count),
+      .request_count   (request_count),
+      .carry_read_valid(carry_read_valid),
+      .carry_read_ready(carry_read_ready),
+      .carry_read_flow (carry_read_flow),
+      .carry_read_id   (carry_read_id),
+      .carry_resp_valid(carry_resp_valid),
+      .carry_resp_id   (carry_resp_id),
+      .carry_resp      (carry_resp),
+      .job_valid       (job_valid),
+      .job             (job)
   );
-
-  mgd_fifo #(
-      .DEPTH(JOB_DEPTH),
-      .WIDTH($bits(carry_request_t))
-  ) u_carry_requests (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(i1_job_q && i1_job.needs_carry),
-      .in_ready(request_in_ready),
-      .in_data({i1_packet.flow, i1_id_q}),
-      .out_valid(carry_read_valid),
-      .out_ready(carry_read_ready),
-      .out_data(request_out),
-      .count(request_count)
-  );
-
-  assign {carry_read_flow, carry_read_id} = request_out;
-
-  // Every read waits for its response with a job in the job queue, so this
-  // queue cannot overflow although responses have no backpressure.
-  mgd_fifo #(
-      .DEPTH(JOB_DEPTH),
-      .WIDTH($bits(carry_response_t))
-  ) u_carry_responses (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(carry_resp_valid),
-      .in_ready(response_in_ready),
-      .in_data({carry_resp_id, carry_resp}),
-      .out_valid(response_valid),
-      .out_ready(job_deliver && job_head.needs_carry),
-      .out_data(response_out),
-      .count(response_count)
-  );
-
-  assign response_head = carry_response_t'(response_out);
-
-  // Job output from registers. The job spent a credit of its slice at
-  // issue, so it has a place in the slice's queue and is always taken.
-  assign job_head = job_out_t'(job_out_data);
-  assign carry_ok = !job_head.needs_carry || response_valid;
-
-  always_comb begin
-    job_valid = '0;
-    for (int unsigned slice = 0; slice < SLICES; slice++) begin
-      job_valid[slice] = job_out_valid && carry_ok && (job_head.slice == SLICE_INDEX_W'(slice));
-    end
-    job = job_head.job;
-    if (job_head.needs_carry) begin
-      job.carry_in = response_head.carry;
-    end
-  end
-
-  assign job_deliver = |(job_valid & job_ready);
 
   // Direct verdicts
   mgd_fifo #(
@@ -717,8 +650,10 @@ module mgd_dispatcher
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (finish_read) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      finish_taken_q <= 1'b0;
+    end else if (finish_read) begin
       finish_taken_q <= finish_taken;
     end
   end
