@@ -11,4 +11,5 @@ rtl/mgd_pkg.sv
 -f rtl/release/release.f
 -f rtl/alert/alert.f
 rtl/top/mgd_carry_pacer.sv
+rtl/top/mgd_top_glue.sv
 rtl/top/mgd_top.sv

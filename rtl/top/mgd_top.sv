@@ -154,8 +154,12 @@ module mgd_top
   logic table_image_valid;
   logic [EPOCHS-1:0] table_epoch_image_valid;
   logic [IMAGE_GEN_W-1:0] table_image_gen;
+  /* verilator lint_off UNUSEDSIGNAL */  // the slices read their own copies
   logic [IMAGE_GEN_W-1:0] table_epoch_image_gen[EPOCHS];
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [EPOCHS-1:0] slice_epoch_busy[SLICES];
+  logic slice_active_epoch[SLICES];
+  logic [IMAGE_GEN_W-1:0] slice_epoch_image_gen[SLICES][EPOCHS];
   table_write_t table_write;
   logic [SEED_W-1:0] table_seeds[EPOCHS][HASHED_DETECTORS][MAX_LEVELS];
   port_range_t table_port_ranges[EPOCHS][PORT_RANGES];
@@ -228,6 +232,7 @@ module mgd_top
   logic [SLICES-1:0] slice_verdict_ready;
   logic [SLICES-1:0] finished_verdict_valid;
   logic [SLICES-1:0] finished_verdict_ready;
+  logic [SLICES-1:0] alert_verdict_valid;
   logic [SLICES-1:0] release_verdict_valid;
   logic [SLICES-1:0] release_verdict_ready;
   verdict_t slice_verdict[SLICES];
@@ -311,6 +316,11 @@ module mgd_top
   logic alert_irq_written;
   logic alert_irq_dropped;
 
+  // Enables
+  logic admit_enable;
+  logic status_ready;
+  logic alert_desc_valid;
+
   mgd_regs u_regs (
       .clk(clk),
       .rst_n(core_rst_n),
@@ -347,7 +357,7 @@ module mgd_top
       .regs_coalesce_time(regs_coalesce_time),
       .regs_flow_table_base(regs_flow_table_base),
       .regs_flow_sweep_interval(regs_flow_sweep_interval),
-      .status_ready(release_sweep_done && dispatch_sweep_done && flow_index_ready),
+      .status_ready(status_ready),
       .status_active_epoch(table_active_epoch),
       .status_image_valid(table_image_valid),
       .status_load_busy(table_load_busy),
@@ -381,6 +391,8 @@ module mgd_top
       .image_gen        (table_image_gen),
       .epoch_image_gen  (table_epoch_image_gen),
       .slice_epoch_busy (slice_epoch_busy),
+      .slice_active_epoch(slice_active_epoch),
+      .slice_epoch_image_gen(slice_epoch_image_gen),
       .table_write      (table_write),
       .seeds            (table_seeds),
       .port_ranges      (table_port_ranges),
@@ -410,7 +422,7 @@ module mgd_top
       .ingress_tkeep(ingress_tkeep),
       .ingress_tlast(ingress_tlast),
       .ingress_tuser(ingress_user_t'(ingress_tuser)),
-      .admit_enable(parser_ready && release_sweep_done && dispatch_sweep_done && flow_index_ready),
+      .admit_enable(admit_enable),
       .ingress_beat_valid(buffer_beat_valid),
       .ingress_id(buffer_ingress_id),
       .cells_used(buffer_cells_used),
@@ -496,15 +508,6 @@ module mgd_top
       .tracker_desc      (queue_desc),
       .tracker_desc_scan (queue_desc_scan)
   );
-
-  // The tracker's head applies the overload policy to lookups that miss
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      flow_overload_q <= 1'b0;
-    end else begin
-      flow_overload_q <= buffer_cells_used > regs_overload_threshold;
-    end
-  end
 
   mgd_flow_tracker u_flow_tracker (
       .clk(clk),
@@ -619,8 +622,8 @@ module mgd_top
         .job_ready               (slice_job_ready[slice]),
         .job_credit              (slice_job_credit[slice]),
         .job                     (dispatch_job),
-        .active_epoch            (table_active_epoch),
-        .epoch_image_gen         (table_epoch_image_gen),
+        .active_epoch            (slice_active_epoch[slice]),
+        .epoch_image_gen         (slice_epoch_image_gen[slice]),
         .epoch_busy              (slice_epoch_busy[slice]),
         .table_write             (table_write),
         .seeds                   (table_seeds),
@@ -658,11 +661,6 @@ module mgd_top
         .out_tag  (paced_carry_tag[slice]),
         .out_carry(paced_carry[slice])
     );
-
-    // A verdict is taken only once the dispatcher lets its flow go
-    assign finished_verdict_valid[slice] = slice_verdict_valid[slice] && slice_finish_ok[slice];
-    assign slice_verdict_ready[slice] = finished_verdict_ready[slice] && slice_finish_ok[slice];
-    assign slice_done[slice] = slice_verdict_valid[slice] && slice_verdict_ready[slice];
   end
 
   mgd_completion u_completion (
@@ -752,83 +750,73 @@ module mgd_top
 
   assign egress_tuser = egress_user;
 
-  // Counter increments
+  // Glue between the units, and the counter events
   ingress_user_t ingress_user;
   assign ingress_user = ingress_user_t'(ingress_tuser);
 
-  always_comb begin
-    counter_increment = '0;
-    if (buffer_beat_valid && ingress_tlast) begin
-      counter_increment[CNT_RX_PORT+int'(ingress_user.port)] = 1'b1;
-    end
-    if (count_sent_valid) begin
-      counter_increment[CNT_TX_PORT+int'(count_sent_port)] = 1'b1;
-    end
-    if (count_mac_error_valid) begin
-      counter_increment[CNT_MAC_ERROR_PORT+int'(count_mac_error_port)] = 1'b1;
-    end
-    if (count_class_valid) begin
-      counter_increment[CNT_CLASS+int'(count_class)] = 1'b1;
-    end
-    if (count_verdict_valid) begin
-      counter_increment[CNT_ACTION+int'(count_verdict_action)] = 1'b1;
-    end
-    counter_increment[CNT_OVERLOAD_FORWARD] = count_overload_forward;
-    counter_increment[CNT_OVERLOAD_DROP] = count_overload_drop;
-    counter_increment[CNT_NO_TABLE_FORWARD] = count_no_table_forward;
-    counter_increment[CNT_NO_TABLE_DROP] = count_no_table_drop;
-    counter_increment[CNT_CLASS_DROP] = count_class_drop;
-    counter_increment[CNT_ALERT_WRITTEN] = alert_count_written;
-    counter_increment[CNT_ALERT_DROPPED] = alert_count_ring_drop;
-    counter_increment[CNT_ALERT_QUEUE_DROP] = alert_count_queue_drop;
-    counter_increment[CNT_ALERT_WRITE_ERROR] = alert_count_write_error;
-    if (count_group_valid) begin
-      counter_increment[CNT_STAT_GROUP+int'(count_group)] = 1'b1;
-    end
-    counter_increment = counter_increment | flow_count_pulse;
-    counter_increment[CNT_DROP_FLOW] = 1'b0;
-  end
+  mgd_top_glue u_glue (
+      .clk                    (clk),
+      .rst_n                  (core_rst_n),
+      .parser_ready           (parser_ready),
+      .release_sweep_done     (release_sweep_done),
+      .dispatch_sweep_done    (dispatch_sweep_done),
+      .flow_index_ready       (flow_index_ready),
+      .admit_enable           (admit_enable),
+      .status_ready           (status_ready),
+      .buffer_cells_used      (buffer_cells_used),
+      .overload_threshold     (regs_overload_threshold),
+      .overload_active        (flow_overload_q),
+      .slice_verdict_valid    (slice_verdict_valid),
+      .slice_verdict_ready    (slice_verdict_ready),
+      .slice_finish_ok        (slice_finish_ok),
+      .slice_done             (slice_done),
+      .finished_verdict_valid (finished_verdict_valid),
+      .finished_verdict_ready (finished_verdict_ready),
+      .alert_verdict_valid    (alert_verdict_valid),
+      .parser_desc_valid      (parser_desc_valid),
+      .parser_desc_ready      (parser_desc_ready),
+      .alert_desc_valid       (alert_desc_valid),
+      .ingress_beat_valid     (buffer_beat_valid),
+      .ingress_last           (ingress_tlast),
+      .ingress_user           (ingress_user),
+      .count_sent_valid       (count_sent_valid),
+      .count_sent_port        (count_sent_port),
+      .count_mac_error_valid  (count_mac_error_valid),
+      .count_mac_error_port   (count_mac_error_port),
+      .count_class_valid      (count_class_valid),
+      .count_class            (count_class),
+      .count_verdict_valid    (count_verdict_valid),
+      .count_verdict_action   (count_verdict_action),
+      .count_group_valid      (count_group_valid),
+      .count_group            (count_group),
+      .count_overload_forward (count_overload_forward),
+      .count_overload_drop    (count_overload_drop),
+      .count_no_table_forward (count_no_table_forward),
+      .count_no_table_drop    (count_no_table_drop),
+      .count_class_drop       (count_class_drop),
+      .count_flow_drop_valid  (count_flow_drop_valid),
+      .alert_count_written    (alert_count_written),
+      .alert_count_ring_drop  (alert_count_ring_drop),
+      .alert_count_queue_drop (alert_count_queue_drop),
+      .alert_count_write_error(alert_count_write_error),
+      .flow_count_pulse       (flow_count_pulse),
+      .slice_carry_mismatch   (slice_carry_mismatch),
+      .slice_unrecorded_valid (slice_unrecorded_valid),
+      .slice_unrecorded       (slice_unrecorded),
+      .counter_increment      (counter_increment),
+      .carry_mismatch_amount  (carry_mismatch_amount),
+      .unrecorded_valid       (unrecorded_valid),
+      .unrecorded_amount      (unrecorded_amount),
+      .drop_flow_amount       (drop_flow_amount)
+  );
 
-  // The tracker and the release scheduler can both count a drop-flow packet
-  // in one cycle, so the register block takes their sum
-  assign drop_flow_amount = 2'(flow_count_pulse[CNT_DROP_FLOW]) + 2'(count_flow_drop_valid);
-
-  // Slices can report in the same cycle, so their amounts are summed
-  logic [SLICE_W:0] carry_mismatch_sum;
-  logic [EVENT_COUNT_W+SLICE_W-1:0] unrecorded_sum;
-
-  always_comb begin
-    carry_mismatch_sum = '0;
-    unrecorded_sum = '0;
-    for (int slice = 0; slice < SLICES; slice++) begin
-      carry_mismatch_sum = carry_mismatch_sum + (SLICE_W + 1)'(slice_carry_mismatch[slice]);
-      if (slice_unrecorded_valid[slice]) begin
-        unrecorded_sum = unrecorded_sum + (EVENT_COUNT_W + SLICE_W)'(slice_unrecorded[slice]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      carry_mismatch_amount <= '0;
-      unrecorded_valid <= 1'b0;
-      unrecorded_amount <= '0;
-    end else begin
-      carry_mismatch_amount <= carry_mismatch_sum;
-      unrecorded_valid <= |slice_unrecorded_valid;
-      unrecorded_amount <= unrecorded_sum;
-    end
-  end
-
-  // The completion path takes one slice verdict a cycle, so at most one
-  // verdict reaches the alert DMA in any cycle
   mgd_alert_dma u_alert_dma (
       .clk              (clk),
       .rst_n            (core_rst_n),
       .time_ns          (time_ns),
-      .desc_valid       (parser_desc_valid && parser_desc_ready),
+      .desc_valid       (alert_desc_valid),
       .desc             (parser_desc),
-      .verdict_valid    (finished_verdict_valid & finished_verdict_ready),
+      .verdict_valid    (alert_verdict_valid),
       .verdict          (slice_verdict),
       .ring_base        (regs_ring_base),
       .ring_size        (regs_ring_size),
@@ -865,8 +853,7 @@ module mgd_top
   logic unused_idle;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_idle = ^{
-      table_epoch_image_valid, release_drop_id.gen, release_drop_len, release_drop_reason,
-      ingress_user.mac_error
+      table_epoch_image_valid, release_drop_id.gen, release_drop_len, release_drop_reason
   };
 
 endmodule
