@@ -144,7 +144,6 @@ module free_list_formal
       assert (32'(list_free_count) == BANK_CELLS - 32'(u_list.virgin_next_q)
           + 32'(u_list.queue_count_q) + 32'(u_list.fetch_valid_s1) + 32'(u_list.fetch_valid_s2)
           + 32'(u_list.prefetch_count));
-      i_take_pending : assert (take_q == u_list.take_q);
     end
   end
 

@@ -34,7 +34,7 @@ module mgd_buffer_free_list
   logic [BANK_CELL_W-1:0] queue_read_ptr_q;
   logic [BANK_CELL_W:0] queue_count_q;
   logic [BANK_CELL_W:0] free_count_q;
-  logic take_q;
+  logic [BANK_CELL_W:0] free_after_push;
   logic [BANK_CELL_W-1:0] queue_read_data_s1;
   logic [PKT_GEN_W-1:0] gen_read_data_s2;
 
@@ -62,6 +62,8 @@ module mgd_buffer_free_list
   assign fetch_valid_s0 = (fetch_virgin_s0 || (queue_count_q != '0))
       && (prefetch_claimed < (PREFETCH_COUNT_W + 2)'(PREFETCH_DEPTH));
 
+  assign free_after_push = walker_list_push ? free_count_q + 1'b1 : free_count_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       virgin_next_q <= '0;
@@ -69,7 +71,6 @@ module mgd_buffer_free_list
       queue_read_ptr_q <= '0;
       queue_count_q <= '0;
       free_count_q <= ALL_CELLS;
-      take_q <= 1'b0;
       fetch_valid_s1 <= 1'b0;
       fetch_valid_s2 <= 1'b0;
     end else begin
@@ -85,25 +86,34 @@ module mgd_buffer_free_list
       if (walker_list_push != (fetch_valid_s0 && !fetch_virgin_s0)) begin
         queue_count_q <= walker_list_push ? queue_count_q + 1'b1 : queue_count_q - 1'b1;
       end
-      // The take comes late in the cycle, so it is counted a cycle later
-      // and subtracted at the output until then.
-      if (walker_list_push != take_q) begin
-        free_count_q <= walker_list_push ? free_count_q + 1'b1 : free_count_q - 1'b1;
-      end
-      take_q <= writer_list_take;
+      // The take comes late in the cycle, so it only picks between two
+      // counts worked out ahead of it
+      free_count_q <= writer_list_take ? free_after_push - 1'b1 : free_after_push;
       fetch_valid_s1 <= fetch_valid_s0;
       fetch_valid_s2 <= fetch_valid_s1;
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_virgin_s1 <= 1'b0;
+      fetch_virgin_s2 <= 1'b0;
+    end else begin
+      if (fetch_valid_s0) begin
+        fetch_virgin_s1 <= fetch_virgin_s0;
+      end
+      if (fetch_valid_s1) begin
+        fetch_virgin_s2 <= fetch_virgin_s1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (fetch_valid_s0) begin
-      fetch_virgin_s1 <= fetch_virgin_s0;
-      fetch_index_s1  <= virgin_next_q[BANK_CELL_W-1:0];
+      fetch_index_s1 <= virgin_next_q[BANK_CELL_W-1:0];
     end
     if (fetch_valid_s1) begin
-      fetch_virgin_s2 <= fetch_virgin_s1;
-      fetch_index_s2  <= fetch_cell_s1;
+      fetch_index_s2 <= fetch_cell_s1;
     end
   end
 
@@ -167,6 +177,6 @@ module mgd_buffer_free_list
 
   assign list_writer_index = prefetch_out.index;
   assign list_writer_gen = prefetch_out.gen;
-  assign list_free_count = take_q ? free_count_q - 1'b1 : free_count_q;
+  assign list_free_count = free_count_q;
 
 endmodule
