@@ -119,14 +119,12 @@ module mgd_parser
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_valid[2] <= 1'b0;
+      walk_state[2] <= '0;
     end else begin
       walk_valid[2] <= walk_valid[1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_valid[1]) begin
-      walk_state[2] <= ext3_state;
+      if (walk_valid[1]) begin
+        walk_state[2] <= ext3_state;
+      end
     end
   end
 

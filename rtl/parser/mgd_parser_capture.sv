@@ -150,21 +150,36 @@ module mgd_parser_capture
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_third_tag_q <= 1'b0;
+    end else if (frame_first) begin
+      frame_third_tag_q <= tag_outer && tag_inner && tag_third;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (frame_first) begin
       frame_tags_q <= tags;
-      frame_third_tag_q <= tag_outer && tag_inner && tag_third;
       frame_ethertype_q <= ethertype;
       frame_ext_offset_q <= ext_offset;
     end
   end
 
   // Last-beat fields
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_slot_q <= '0;
+      frame_mac_error_q <= 1'b0;
+    end else if (frame_last) begin
+      frame_slot_q <= slot_q;
+      frame_mac_error_q <= ingress_user.mac_error;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (frame_last) begin
-      frame_slot_q <= slot_q;
       frame_len_q <= frame_len;
-      frame_mac_error_q <= ingress_user.mac_error;
     end
   end
 

@@ -170,10 +170,17 @@ module mgd_parser_ip
   // The third extension header's word is read here, a stage early, to keep
   // two window reads in a row out of the next stage. It is read wherever the
   // second header ends and used only where that header passed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_state_s1 <= '0;
+    end else if (walk_valid_s0) begin
+      walk_state_s1 <= state_ext1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (walk_valid_s0) begin
-      walk_state_s1 <= state_ext1;
-      walk_word_s1  <= slot_word(walk_windows, walk_state_s0.slot, ext2_offset);
+      walk_word_s1 <= slot_word(walk_windows, walk_state_s0.slot, ext2_offset);
     end
   end
 

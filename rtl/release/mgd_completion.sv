@@ -123,7 +123,11 @@ module mgd_completion
     picked.source = source;
     picked.id = direct.id;
     picked.action = direct.action;
-    picked.direct = direct;
+    // The direct verdict goes into the queues only when it is the source,
+    // so that a slice's entry holds no unknown bits
+    if (32'(source) == DIRECT_SOURCE) begin
+      picked.direct = direct;
+    end
     for (int unsigned slice = 0; slice < SLICES; slice++) begin
       if (source == SOURCE_W'(slice)) begin
         picked.id = slice_verdict[slice].id;
@@ -168,8 +172,10 @@ module mgd_completion
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (completion_valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_source_q <= '0;
+    end else if (completion_valid) begin
       locked_source_q <= source;
     end
   end

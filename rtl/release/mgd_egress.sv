@@ -196,17 +196,15 @@ module mgd_egress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_valid_q <= '0;
+      tag_q <= '{default: '0};
     end else begin
       tag_valid_q <= {tag_valid_q[0], read_fire};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_fire) begin
-      tag_q[0] <= cell_out;
-    end
-    if (tag_valid_q[0]) begin
-      tag_q[1] <= tag_q[0];
+      if (read_fire) begin
+        tag_q[0] <= cell_out;
+      end
+      if (tag_valid_q[0]) begin
+        tag_q[1] <= tag_q[0];
+      end
     end
   end
 

@@ -311,7 +311,9 @@ module mgd_release
     end else if (take_link) begin
       op_s0.kind = OP_LINK;
       op_s0.id = link.id;
-      op_s0.pred = link.pred;
+      // A link without a predecessor reads its tables at cell 0 and ignores
+      // the words, so that the RAMs are never read at an unknown address
+      op_s0.pred = link.pred_valid ? link.pred : '0;
       op_s0.pred_valid = link.pred_valid;
       op_s0.len = link.pkt_len;
       op_s0.port = link.port;
@@ -343,8 +345,10 @@ module mgd_release
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (take_any) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_s1 <= '0;
+    end else if (take_any) begin
       op_s1 <= op_s0;
     end
   end
