@@ -34,6 +34,7 @@ SYNTH_RUNS ?= \
   parser,mgd_parser,rtl/parser/parser.f \
   dispatch_policy,mgd_dispatch_policy,rtl/dispatch/dispatch.f \
   dispatcher,mgd_dispatcher,rtl/dispatch/dispatch.f \
+  dispatch_jobs,mgd_dispatch_jobs,rtl/dispatch/dispatch.f \
   release,mgd_release,rtl/release/release.f \
   completion,mgd_completion,rtl/release/release.f \
   egress,mgd_egress,rtl/release/release.f \
@@ -54,6 +55,7 @@ SYNTH_RUNS ?= \
   flow_cache_pnr,mgd_flow_cache,rtl/flow/flow.f,-D,MGD_CFG_PNR \
   flow_tags_pnr,mgd_flow_tags,rtl/flow/flow.f,-D,MGD_CFG_PNR \
   flow_entries_pnr,mgd_flow_entries,rtl/flow/flow.f,-D,MGD_CFG_PNR \
+  top_glue,mgd_top_glue,rtl/mgd_top.f \
   top_pnr,mgd_top,rtl/mgd_top_pnr.f,-T,*u_step.state_q*,-W,*u_parser.walk_state* \
   top_pnr_kept,mgd_top,rtl/mgd_top_pnr.f,-T,*u_step.state_q*,-W,*u_parser.walk_state*,-K,mgd_engine_slice \
   top,mgd_top,rtl/mgd_top.f,-T,*u_step.state_q*,-W,*u_parser.walk_state*,-K,mgd_engine_slice
@@ -122,7 +124,9 @@ PNR_RUNS ?= \
   flow_index_skid,mgd_skid,rtl/flow/flow.f,-D,MGD_CFG_PNR,-G,WIDTH=723,-U,20 \
   flow_out_queue,mgd_fifo,rtl/flow/flow.f,-D,MGD_CFG_PNR,-G,DEPTH=4,-G,WIDTH=530,-U,30 \
   carry_pacer,mgd_carry_pacer,rtl/mgd_top_pnr.f \
+  top_glue,mgd_top_glue,rtl/mgd_top.f \
   dispatcher_pnr,mgd_dispatcher,rtl/dispatch/dispatch.f,-D,MGD_CFG_PNR \
+  dispatch_jobs_pnr,mgd_dispatch_jobs,rtl/dispatch/dispatch.f,-D,MGD_CFG_PNR \
   table_manager_pnr,mgd_table_manager,rtl/table/table.f,-D,MGD_CFG_PNR,-U,12 \
   alert_dma_pnr,mgd_alert_dma,rtl/alert/alert.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
   dispatch_policy_pnr,mgd_dispatch_policy,rtl/dispatch/dispatch.f,-D,MGD_CFG_PNR \
