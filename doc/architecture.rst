@@ -199,6 +199,14 @@ four stream positions a cycle. The next packet starts in the cycle after the
 last window, so a packet of ``L`` stream bytes takes ``max(1, ceil(L/4))``
 cycles of the slice whatever came before it.
 
+Each slice reads its own copy of the active epoch and of the image
+generations. The table manager registers the copies a cycle after its own
+state, so that no register drives all ten slices. A slice can therefore
+still stamp the old epoch on a job taken in the cycle after a switch. To
+cover that job, the table manager counts the idle epoch as busy for two
+cycles after every switch, which is how long the job takes to show in the
+slice's busy flags, and only then lets a new load start writing it.
+
 A packet of several cells is walked one link at a time. The read of a cell
 gives its data and the number of the next cell, which comes back three
 cycles after the read was queued, so one packet alone would keep the read
@@ -284,15 +292,18 @@ its own carry read.
        the pop
 
 A job is chosen and issued in one cycle, built from the packet RAM in the
-next, and offered from the dispatcher's four-entry job queue in the third,
-or once its carry has come back. A carry read leaves in that third cycle
-and is answered about three cycles later, so a job with a carry reaches
-its slice about six cycles after issue. The slice pops it a cycle later at
-the earliest, and the credit is counted two cycles after the pop, so one
-credit comes round in about nine cycles. At the dispatcher's rate of one
-job every two cycles five places keep a slice fed, and the sixth covers a
-pop that waits a cycle for the cell walk. Jobs without a carry read come
-round in five.
+next, and leaves the dispatcher's four-entry job queue in the third, or
+once its carry has come back. It leaves into one output register, which
+drives the job bus of all slices, and reaches its slice in the cycle after.
+The register keeps the queue's read select, which fans out to every bit of
+the bus, away from the slices' inputs. A carry read leaves in that third
+cycle and is answered about three cycles later, so a job with a carry
+reaches its slice about seven cycles after issue. The slice pops it a cycle
+later at the earliest, and the credit is counted two cycles after the pop,
+so one credit comes round in about ten cycles. At the dispatcher's rate of
+one job every two cycles five places keep a slice fed, and the sixth covers
+a pop that waits a cycle for the cell walk. Jobs without a carry read come
+round in six.
 
 The dispatcher's job queue is shared by all slices and delivers in issue
 order, so a job waiting for its carry holds the jobs behind it for up to

@@ -230,29 +230,38 @@ does not finish within CI's limit of 120 minutes.
   run does not settle a slack (see Synthesis results, Misses).
 - The full top, with the engine slice kept, misses 2.5 ns by the estimate
   (-33 ps) and with ideal clocks (-266 ps) on the RTL of commit d1e4b50
-  (`make synth SYNTH_ONLY=top`). The estimate's miss is at the kept slice's
-  border. The table manager's `active_epoch` register drives all ten slices
-  and reaches their inputs 33 ps after the share of the clock that the
-  slice's budget leaves. Timed whole in the `slice_border` run, with one
-  slice between its neighbours' registers, every border path meets, but
-  that run carries one slice's load on the shared buses rather than ten.
-  With ideal clocks the worst endpoints are the parser's header walk
-  (-266 ps), the top's sum of the slices' unrecorded events (-227 ps), the
-  packet buffer writer's `half_fullest_q` (-202 ps) and the job bus from
-  the dispatcher's job queue into every slice's feeder sequence adder
-  (-180 ps, a select net of 100 loads that layout is expected to buffer). A flat run
-  needs about 15 GB and was not made. The `make pnr` top meets by the
-  estimate (+2 ps) and misses with ideal clocks (-297 ps), worst from the
-  flow tracker's C1 entry register into the lookup array's write data,
-  `l_last_tcp_q` (-283 ps)
-  and the output queue (-197 ps), and in the parser's header walk
-  (-269 ps). The same top with the slice kept misses by 14 ps by the
-  estimate and by 520 ps with ideal clocks, in the tracker's parking links
-  from the cache's displaced record register. The miss-wait entries, which
-  led the run of commit 2d312af at -726 ps, are not among the 200 worst
-  endpoints of either (`make synth SYNTH_ONLY="top_pnr top_pnr_kept"`, RTL
-  of commit d1e4b50). The tracker's parking links are now written a cycle
-  after C0, and neither top has been synthesized again since.
+  (`make synth SYNTH_ONLY=top`). Since then the table manager gives each
+  slice a registered copy of the epoch state, the dispatcher drives the job
+  bus from an output register, the top sums the slices' unrecorded events
+  over three registered stages and the packet buffer's free counts take the
+  writer's take directly (see Synthesis results, Pipelined top paths). The
+  full top has not been synthesized again, so its figures are not known for
+  the new RTL, and the two `make pnr` tops have two slices and do not
+  exercise the ten-way sum or the job bus to ten slices. On the new RTL the
+  `make pnr` top meets by the estimate (+1 ps) and misses with ideal clocks
+  (-446 ps), and the same top with the slice kept meets by the estimate
+  (+85 ps) and misses with ideal clocks (-227 ps), both worst from the flow
+  tracker's displaced record register (`make synth SYNTH_ONLY="top_pnr
+  top_pnr_kept"`, RTL of commit b9bf67b). By the estimate the kept slice's
+  border still misses on the job bus (-31 ps), from the new output register
+  into the slice's `job` input, whose share of the clock is small because
+  the slice runs the job on into its feeder's sequence adder. The parser's
+  header walk (`walk_state[2]`) is not pipelined. It gave -109 ps with ideal
+  clocks in the `make pnr` top. A split of the walk with a third window slot
+  moved the miss into the IP stage (-415 ps), because of the three-way slot
+  select, and was not kept.
+- The new port budgets (output plus input delay at least the period plus
+  300 ps) are not met by several outputs of the top's units, in synthesis
+  at the `make pnr` sizes on the RTL of commit 101d9ce: combinational
+  paths from input to output in the scan policy (`desc` to `fate`,
+  -620 ps), the release scheduler (`slice_verdict_valid` to
+  `slice_verdict_ready`, -415 ps), the completion unit (`direct_valid` to
+  `completion`, -541 ps), egress (`egress_link_next` to `egress_link_cell`,
+  -356 ps) and the packet buffer (`read_cell` to `read_ready`, -615 ps),
+  and FIFO read selects in front of the parser's `desc` (-188 ps by the
+  estimate), the completion unit's `release_direct` (-215 ps) and egress
+  (-65 ps). These outputs are not registered yet. The dispatcher's `job`
+  output (-243 ps by the estimate) now comes from a register.
 - Layout (`make pnr`, unit by unit): units with large RAM macros get large
   dies whose clock tree reaches the registers 280 to 860 ps after the clock
   port, so their port delays are counted from the clock at their registers
