@@ -88,7 +88,7 @@ module mgd_buffer_free_list
       end
       // The take comes late in the cycle, so it only picks between two
       // counts worked out ahead of it
-      free_count_q <= writer_list_take ? free_after_push - 1'b1 : free_after_push;
+      free_count_q   <= writer_list_take ? free_after_push - 1'b1 : free_after_push;
       fetch_valid_s1 <= fetch_valid_s0;
       fetch_valid_s2 <= fetch_valid_s1;
     end

@@ -15,9 +15,9 @@ module mgd_dispatch_jobs
     input logic rst_n,
 
     // Issued jobs
-    input  logic                             issue_valid,
-    input  job_out_t                         issue_job,
-    input  flow_handle_t                     issue_flow,
+    input  logic                               issue_valid,
+    input  job_out_t                           issue_job,
+    input  flow_handle_t                       issue_flow,
     output logic         [$clog2(DEPTH+1)-1:0] job_count,
     output logic         [$clog2(DEPTH+1)-1:0] request_count,
 

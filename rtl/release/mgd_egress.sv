@@ -196,7 +196,8 @@ module mgd_egress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_valid_q <= '0;
-      tag_q <= '{default: '0};
+      tag_q[0] <= '0;
+      tag_q[1] <= '0;
     end else begin
       tag_valid_q <= {tag_valid_q[0], read_fire};
       if (read_fire) begin

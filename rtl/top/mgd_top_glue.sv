@@ -39,38 +39,38 @@ module mgd_top_glue
     output logic alert_desc_valid,
 
     // Counter events
-    input  logic                              ingress_beat_valid,
-    input  logic                              ingress_last,
-    input  ingress_user_t                     ingress_user,
-    input  logic                              count_sent_valid,
-    input  logic          [       PORT_W-1:0] count_sent_port,
-    input  logic                              count_mac_error_valid,
-    input  logic          [       PORT_W-1:0] count_mac_error_port,
-    input  logic                              count_class_valid,
-    input  pkt_class_e                        count_class,
-    input  logic                              count_verdict_valid,
-    input  action_e                           count_verdict_action,
-    input  logic                              count_group_valid,
-    input  logic          [ STAT_GROUP_W-1:0] count_group,
-    input  logic                              count_overload_forward,
-    input  logic                              count_overload_drop,
-    input  logic                              count_no_table_forward,
-    input  logic                              count_no_table_drop,
-    input  logic                              count_class_drop,
-    input  logic                              count_flow_drop_valid,
-    input  logic                              alert_count_written,
-    input  logic                              alert_count_ring_drop,
-    input  logic                              alert_count_queue_drop,
-    input  logic                              alert_count_write_error,
-    input  logic          [     COUNTERS-1:0] flow_count_pulse,
-    input  logic          [       SLICES-1:0] slice_carry_mismatch,
-    input  logic          [       SLICES-1:0] slice_unrecorded_valid,
-    input  logic          [EVENT_COUNT_W-1:0] slice_unrecorded      [SLICES],
-    output logic          [     COUNTERS-1:0] counter_increment,
-    output logic          [        SLICE_W:0] carry_mismatch_amount,
-    output logic                              unrecorded_valid,
+    input  logic                                      ingress_beat_valid,
+    input  logic                                      ingress_last,
+    input  ingress_user_t                             ingress_user,
+    input  logic                                      count_sent_valid,
+    input  logic          [               PORT_W-1:0] count_sent_port,
+    input  logic                                      count_mac_error_valid,
+    input  logic          [               PORT_W-1:0] count_mac_error_port,
+    input  logic                                      count_class_valid,
+    input  pkt_class_e                                count_class,
+    input  logic                                      count_verdict_valid,
+    input  action_e                                   count_verdict_action,
+    input  logic                                      count_group_valid,
+    input  logic          [         STAT_GROUP_W-1:0] count_group,
+    input  logic                                      count_overload_forward,
+    input  logic                                      count_overload_drop,
+    input  logic                                      count_no_table_forward,
+    input  logic                                      count_no_table_drop,
+    input  logic                                      count_class_drop,
+    input  logic                                      count_flow_drop_valid,
+    input  logic                                      alert_count_written,
+    input  logic                                      alert_count_ring_drop,
+    input  logic                                      alert_count_queue_drop,
+    input  logic                                      alert_count_write_error,
+    input  logic          [             COUNTERS-1:0] flow_count_pulse,
+    input  logic          [               SLICES-1:0] slice_carry_mismatch,
+    input  logic          [               SLICES-1:0] slice_unrecorded_valid,
+    input  logic          [        EVENT_COUNT_W-1:0] slice_unrecorded       [SLICES],
+    output logic          [             COUNTERS-1:0] counter_increment,
+    output logic          [                SLICE_W:0] carry_mismatch_amount,
+    output logic                                      unrecorded_valid,
     output logic          [EVENT_COUNT_W+SLICE_W-1:0] unrecorded_amount,
-    output logic          [              1:0] drop_flow_amount
+    output logic          [                      1:0] drop_flow_amount
 );
 
   localparam int unsigned UNRECORDED_W = EVENT_COUNT_W + SLICE_W;
@@ -195,20 +195,20 @@ module mgd_top_glue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unrecorded_valid_s2 <= 1'b0;
-      unrecorded_half_s2 <= '{default: '0};
+      unrecorded_half_s2  <= '{default: '0};
     end else begin
       unrecorded_valid_s2 <= unrecorded_valid_s1;
-      unrecorded_half_s2 <= unrecorded_half;
+      unrecorded_half_s2  <= unrecorded_half;
     end
   end
 
   // Total
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unrecorded_valid <= 1'b0;
+      unrecorded_valid  <= 1'b0;
       unrecorded_amount <= '0;
     end else begin
-      unrecorded_valid <= unrecorded_valid_s2;
+      unrecorded_valid  <= unrecorded_valid_s2;
       unrecorded_amount <= unrecorded_half_s2[0] + unrecorded_half_s2[1];
     end
   end
