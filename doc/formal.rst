@@ -256,7 +256,18 @@ and then the table words of epoch 0 while the packet reads them.
 
 A flag one cycle old is still safe. Only the active epoch takes new packets,
 and a packet taken in the last cycle before a switch is counted in the next
-cycle, which is also the earliest cycle that can take a start. The unit test
+cycle, which is also the earliest cycle that can take a start.
+
+The slice reads a copy of the active epoch that the table manager registers
+a cycle after its own, so a job taken in the cycle after a switch is still
+stamped with the old epoch and counted a cycle later. The table manager
+therefore counts the idle epoch as busy for the two cycles after every
+switch. In the ``epoch`` proof the slice reads that copy, and an epoch is
+open to writes only while neither the table manager nor the slice's copy
+has it active and the slice holds no packet of it. With the copies, ``epoch``
+finds no failure in its 17 cycles (760 s) and ``slice_epoch`` none in its
+12 (51 s), each run by ``dv/formal/run.sh`` one at a time on a loaded
+machine. The unit test
 ``table_epoch_handover`` runs the case of the trace with a full image. It
 starts the next load in the first idle cycle after a good load, keeps
 packets of the target epoch in flight for 300 cycles, and checks that the
