@@ -30,9 +30,10 @@ module mgd_dispatch_jobs
     input  pkt_id_t      carry_resp_id,
     input  carry_t       carry_resp,
 
-    // Slices
+    // Slices, and the job leaving the queue for each
     output logic      [SLICES-1:0] job_valid,
-    output scan_job_t              job
+    output scan_job_t              job,
+    output logic      [SLICES-1:0] job_sent
 );
 
   logic job_out_valid;
@@ -122,6 +123,8 @@ module mgd_dispatch_jobs
       job_next_valid[slice] = job_pop && (job_head.slice == SLICE_W'(slice));
     end
   end
+
+  assign job_sent = job_next_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -30,7 +30,9 @@ module mgd_dispatcher
     input  fate_t                         fate,
     // jobs
     output logic             [SLICES-1:0] job_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // a slice takes every job it is offered, as the checker asserts
     input  logic             [SLICES-1:0] job_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
     output scan_job_t                     job,
     input  logic             [SLICES-1:0] job_credit,
     output logic             [SLICES-1:0] slice_finish_ok,
@@ -160,6 +162,7 @@ module mgd_dispatcher
   // Job output and carry
   logic [$clog2(JOB_DEPTH+1)-1:0] job_count;
   logic [$clog2(JOB_DEPTH+1)-1:0] request_count;
+  logic [SLICES-1:0] job_sent;
   /* verilator lint_off UNUSEDSIGNAL */  // room is reserved at issue, checked by the checker
   logic direct_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -373,7 +376,7 @@ module mgd_dispatcher
       .clk(clk),
       .rst_n(rst_n),
       .job_ready(want),
-      .job_taken(job_valid & job_ready),
+      .job_taken(job_sent),
       .slice_done(slice_done),
       .select_onehot(select_onehot),
       .select_any(select_any)
@@ -600,7 +603,8 @@ module mgd_dispatcher
       .carry_resp_id   (carry_resp_id),
       .carry_resp      (carry_resp),
       .job_valid       (job_valid),
-      .job             (job)
+      .job             (job),
+      .job_sent        (job_sent)
   );
 
   // Direct verdicts
