@@ -602,6 +602,14 @@ class tb_mac_sink;
   local function bit next_ready();
     if (tb_cycle < ready_until) return 1;
     if (!bursty) return $urandom_range(99) < ready_percent;
+
+    // A rate of 0 holds egress, and the next burst after it starts ready
+    if (ready_percent == 0) begin
+      ready = 0;
+      burst_left = 0;
+      return 0;
+    end
+
     if (burst_left == 0) begin
       ready = !ready;
       if (ready) burst_left = $urandom_range(burst_max, 1);

@@ -1333,7 +1333,10 @@ module tb_top;
       sink.ready_percent = 0;
       fork
         begin
+          automatic longint taken = beats_out;
           repeat (sink_stall) @(posedge clk);
+          if (beats_out != taken)
+            fail($sformatf("%0d egress beats taken while the sink was held", beats_out - taken));
           sink.ready_percent = sink_ready_percent;
         end
       join_none
