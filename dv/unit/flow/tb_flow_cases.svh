@@ -2142,7 +2142,13 @@ task automatic run_case(string name);
     "sweep_race": case_sweep_race();
     "sweep_wait": case_sweep_wait();
     "sweep_reset": case_sweep_reset();
-    "miss_rate": case_miss_rate(7000, 8192);
+    "miss_rate": begin
+      int flows = 7000;
+      int count = 8192;
+      void'($value$plusargs("flows=%d", flows));
+      void'($value$plusargs("count=%d", count));
+      case_miss_rate(flows, count);
+    end
     "overload_candidate": case_overload_candidate();
     "stall_shed": case_stall_shed();
     "way_race": begin
