@@ -18,11 +18,15 @@ package mgd_tb_pkg;
   longint tb_cycle;
 
   // Carry writes seen by the probe bound into the flow tracker, per slice, and the
-  // continued packets among them that another slice scanned than the flow's previous one
+  // continued packets among them that another slice scanned than the flow's previous one.
+  // Of those on the same slice, probe_follows had no other flow's carry written by that
+  // slice in between, and probe_returns had one.
   int probe_slice_writes[int];
   int probe_unknown_writes;
   int probe_continued;
   int probe_handovers;
+  int probe_follows;
+  int probe_returns;
 
   function automatic longint unsigned cycle_time_ns(longint cycle);
     return longint'(cycle) * 5 / 2;

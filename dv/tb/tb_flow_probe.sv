@@ -16,12 +16,14 @@ module tb_flow_probe
   flow_handle_t flow_of[id_bits_t];
   bit continued[id_bits_t];
   int last_slice[int];
+  int last_flow_of_slice[int];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       flow_of.delete();
       continued.delete();
       last_slice.delete();
+      last_flow_of_slice.delete();
     end else begin
       if (flow_desc_valid && flow_desc_ready && flow_desc.tracked && flow_desc.carry_out_en) begin
         flow_of[flow_desc.desc.id] = flow_desc.flow;
@@ -39,8 +41,13 @@ module tb_flow_probe
               mgd_tb_pkg::probe_continued++;
               if (last_slice.exists(flow) && last_slice[flow] != slice)
                 mgd_tb_pkg::probe_handovers++;
+              else if (last_slice.exists(flow) && last_flow_of_slice[slice] == flow)
+                mgd_tb_pkg::probe_follows++;
+              else if (last_slice.exists(flow))
+                mgd_tb_pkg::probe_returns++;
             end
             last_slice[flow] = slice;
+            last_flow_of_slice[slice] = flow;
             flow_of.delete(id);
             continued.delete(id);
           end

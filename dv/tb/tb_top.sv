@@ -241,6 +241,7 @@ module tb_top;
 
   // Slice use and jumbo latency checks
   int min_handovers = -1;
+  int min_returns = -1;
   longint latency_max = -1;
 
   // Steady state at line rate: the p99.9 latency of the last window of frames may not
@@ -1093,6 +1094,8 @@ module tb_top;
     probe_unknown_writes = 0;
     probe_continued = 0;
     probe_handovers = 0;
+    probe_follows = 0;
+    probe_returns = 0;
   endtask
 
   // Which slice wrote each carry is only seen through the probe bound into the flow
@@ -1107,7 +1110,9 @@ module tb_top;
     end
     $display("carry writes per slice:%s; %0d continued packets, %0d on another slice than the previous packet of their flow",
              text, probe_continued, probe_handovers);
-    if (min_handovers >= 0 && writes == 0)
+    $display("on the same slice: %0d right behind their flow's previous packet, %0d behind another flow's",
+             probe_follows, probe_returns);
+    if ((min_handovers >= 0 || min_returns >= 0) && writes == 0)
       fail("the flow tracker probe saw no carry write, so slice use could not be checked");
     if (probe_unknown_writes != 0)
       fail($sformatf("%0d carry writes for packets the flow tracker never handed on",
@@ -1115,6 +1120,9 @@ module tb_top;
     if (min_handovers >= 0 && probe_handovers < min_handovers)
       fail($sformatf("%0d continued packets scanned on another slice, expected at least %0d",
                      probe_handovers, min_handovers));
+    if (min_returns >= 0 && probe_returns < min_returns)
+      fail($sformatf("%0d continued packets came back to their slice behind another flow, expected at least %0d",
+                     probe_returns, min_returns));
   endtask
 
   // Checks at the end of a case, once its traffic has gone quiet
@@ -1238,6 +1246,7 @@ module tb_top;
     void'($value$plusargs("sink_stall=%d", sink_stall));
     void'($value$plusargs("reset_after_frames=%d", reset_after_frames));
     void'($value$plusargs("min_handovers=%d", min_handovers));
+    void'($value$plusargs("min_returns=%d", min_returns));
     void'($value$plusargs("latency_max=%d", latency_max));
     void'($value$plusargs("steady_window=%d", steady_window));
     equal_seeds = $test$plusargs("equal_seeds");
