@@ -281,6 +281,7 @@ module tb_flow_tracker;
   bit allow_displaced;
   int restarts_seen;
   bit stopped;
+  longint watchdog_cycles = WATCHDOG_CYCLES;
   string test_name;
 
   task automatic fail(string text);
@@ -298,7 +299,7 @@ module tb_flow_tracker;
   always @(negedge clk) begin
     tb_cycle <= tb_cycle + 1;
     time_ns <= 64'(cycle_time_ns(tb_cycle + 1)) + 64'h0000_0100_0000_0000 + time_offset;
-    if (tb_cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", tb_cycle);
+    if (tb_cycle > watchdog_cycles) $fatal(1, "watchdog: %0d cycles", tb_cycle);
     if (rst_n && tb_cycle - last_progress > STALL_LIMIT && !stopped) begin
       $fatal(1, "watchdog: no progress for %0d cycles, %0d packets in the model", STALL_LIMIT,
              packets.size());
@@ -1022,6 +1023,7 @@ module tb_flow_tracker;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
     void'($urandom(seed));
     tb_cycle = 0;
     last_progress = 0;
@@ -1062,7 +1064,12 @@ module tb_flow_tracker;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     in_reset = 0;
+
+    // The index clear at full size takes longer than the stall limit
+    stopped = 1;
     wait (index_ready);
+    stopped = 0;
+    last_progress = tb_cycle;
     @(posedge clk);
     run_case(test_name);
     check_counters();
