@@ -422,6 +422,8 @@ NEW_CASES = {
     "flow_overload_backpressure": CaseSettings(sigs="flow", verdicts=True),
     "flow_deep_bytes": CaseSettings(sigs="flow"),
     "flow_row_crowd": CaseSettings(sigs="flow"),
+    "flow_chain_return": CaseSettings(sigs="chain"),
+    "flow_chain_split": CaseSettings(sigs="chain"),
     "ring_full": CaseSettings(pcap="short_sigs", tracking=False, ring_entries=8),
     "no_image_open": CaseSettings(pcap="split_chunk", tracking=False, scanning="no_image"),
     "no_image_closed": CaseSettings(pcap="split_chunk", tracking=False, scanning="no_image",

@@ -833,6 +833,108 @@ def flow_split_slices_cases():
     return frames
 
 
+# Chain handover cases
+
+CHAIN_SIGNATURES = [
+    (1, b"EVILCODE", "stat=1", "split across segments"),
+    (2, b"ABCDEFGH", "stat=2", "continues a prefix of signature 3"),
+    (3, b"ZZZZABCDQQQQ", "stat=3", "holds the first half of signature 2"),
+]
+
+
+def non_ip_minimum(note):
+    """An unscanned 60-byte frame that only takes wire time."""
+    packet = Ether(src=MAC_A, dst=MAC_B, type=0x88B5) / Raw(bytes(MIN_FRAME - 14))
+    return Frame(packet, note=note, expect="not_ip")
+
+
+def flow_chain_return_cases(blocks=64, resends=36):
+    # Only flows F and G, in short segments back to back, so both slices stay busy and F's
+    # second half often comes back to the slice that ended its first half after that slice
+    # has scanned G. G keeps the same sequence numbers as F, and its segments at F's next
+    # number start with CODE, so a carry or lane state taken from the wrong flow either
+    # loses EVILCODE in F or finds it in G.
+    rng = random.Random(211)
+    start = rng.getrandbits(32)
+    f = TcpFlow("10.61.0.1", "10.61.0.9", 41000, 80, seq=start, port=1)
+    g = TcpFlow("10.61.0.2", "10.61.0.9", 41001, 80, seq=start, port=2)
+    frames = [f.segment(filler(rng, 6), note="F opens"), g.segment(filler(rng, 6), note="G opens")]
+    for block in range(blocks):
+        first = rng.randint(2, 40)
+        g_third = rng.randint(0, 12)
+        g_fourth = rng.randint(2, 12)
+        g_open = g.segment(filler(rng, first + 4), note=f"block {block} G to F's number")
+        f_first = f.segment(filler(rng, first) + b"EVIL", note=f"block {block} F first half")
+        g_trap = g.segment(b"CODE" + filler(rng, g_third), note=f"block {block} G at F's number")
+        g_next = g.segment(filler(rng, g_fourth), note=f"block {block} G goes on")
+        gap = [non_ip_minimum(f"block {block} wire time")
+               for _ in range(rng.randint(1, 4) if block % 4 == 3 else 0)]
+        f_second = f.segment(b"CODE" + filler(rng, g_third + g_fourth),
+                             note=f"block {block} F second half")
+        # Half the time G's opening segment goes ahead of F's last second half
+        if block > 0 and block % 2 == 1:
+            frames.insert(len(frames) - 1, g_open)
+            frames += [f_first, g_trap, g_next, *gap, f_second]
+        else:
+            frames += [g_open, f_first, g_trap, g_next, *gap, f_second]
+
+    # F, an old retransmission of F, then F again
+    for block in range(resends):
+        first = rng.randint(8, 40)
+        begin = f.seq
+        f_first = f.segment(filler(rng, first) + b"EVIL", note=f"resend block {block} F first half")
+        kind = block % 3
+        if kind == 0:
+            old = f.segment(b"CODE" + filler(rng, 2), seq=(begin - 8) & 0xFFFFFFFF, advance=False,
+                            note=f"resend block {block} wholly old, other bytes")
+        elif kind == 1:
+            old = Frame(f_first.data, port=f.port, note=f"resend block {block} first half again",
+                        expect="tcp")
+        else:
+            old = f.segment(b"CODE" + filler(rng, 4), seq=(f.seq - 8) & 0xFFFFFFFF, advance=False,
+                            note=f"resend block {block} ends at the expected number, other bytes")
+        f_second = f.segment(b"CODE" + filler(rng, rng.randint(2, 12)),
+                             note=f"resend block {block} F second half")
+        frames += [f_first, old, f_second]
+    return frames
+
+
+def flow_chain_split_cases(repeats=4):
+    # ABCDEFGH split after ABCD at the end of a segment that ends ZZZZABCD, with the
+    # stream length of that segment at every remainder modulo 4, the second half right
+    # behind it or behind a segment of flow H. H keeps the flow's sequence numbers and
+    # starts EFGH there, so a lane state handed to the wrong flow shows up in H.
+    rng = random.Random(223)
+    frames = []
+    flow_number = 0
+    for alignment in range(4):
+        for between in (False, True):
+            for repeat in range(repeats):
+                flow_number += 1
+                start = rng.getrandbits(32)
+                port = flow_number % 4
+                flow = TcpFlow(f"10.62.{flow_number}.1", "10.62.0.9", 42000 + flow_number, 80,
+                               seq=start, port=port)
+                other = TcpFlow(f"10.62.{flow_number}.2", "10.62.0.9", 42500 + flow_number, 80,
+                                seq=start, port=port)
+                opening = rng.randint(4, 20)
+                carried = 3 if opening >= 3 else opening
+                body = rng.randint(0, 12)
+                body += (alignment - (carried + body + 8)) % 4
+                where = f"alignment {alignment}, {'behind H' if between else 'back to back'}"
+                frames.append(flow.segment(filler(rng, opening), note=f"{where} opens"))
+                frames.append(flow.segment(filler(rng, body) + b"ZZZZABCD", note=f"{where} first half"))
+                if between:
+                    frames.append(other.segment(filler(rng, opening + body + 8),
+                                                note=f"{where} H to the flow's number"))
+                    frames.append(other.segment(b"EFGH" + filler(rng, rng.randint(2, 10)),
+                                                note=f"{where} H at the flow's number"))
+                second = b"QQQQ" if repeat == repeats - 1 and not between else b"EFGH"
+                frames.append(flow.segment(second + filler(rng, rng.randint(2, 20)),
+                                           note=f"{where} second half {second.decode()}"))
+    return frames
+
+
 def truncated_inside(flow, options, cut_into, note, ip_options=None, whole_ip_length=False):
     """A frame of the flow cut cut_into bytes past the start of its TCP options."""
     if flow.v6:
@@ -1859,6 +1961,8 @@ def main():
     write_case("flow_overload_backpressure", flow_overload_backpressure_cases(), written)
     write_case("flow_deep_bytes", flow_deep_bytes_cases(), written)
     write_case("flow_row_crowd", flow_row_crowd_cases(), written)
+    write_case("flow_chain_return", flow_chain_return_cases(), written)
+    write_case("flow_chain_split", flow_chain_split_cases(), written)
     write_case("flow_random_3", flow_random_cases(3, packet_count=2000, bursts=(500, 1400),
                                                   shapes=True, fragments=True, overlaps=True),
                written)
@@ -1867,6 +1971,7 @@ def main():
     write_signatures("corner", CORNER_SIGNATURES, CORNER_PORT_RANGES, written)
     write_signatures("flow", FLOW_SIGNATURES, CORNER_PORT_RANGES, written)
     write_signatures("sparse", SPARSE_SIGNATURES, [], written)
+    write_signatures("chain", CHAIN_SIGNATURES, CORNER_PORT_RANGES, written)
     for name, count in written:
         print(f"{name}: {count}")
 
