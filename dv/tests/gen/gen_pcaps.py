@@ -848,40 +848,42 @@ def non_ip_minimum(note):
     return Frame(packet, note=note, expect="not_ip")
 
 
-def flow_chain_return_cases(blocks=64, resends=36):
-    # Only flows F and G, in short segments back to back, so both slices stay busy and F's
-    # second half often comes back to the slice that ended its first half after that slice
-    # has scanned G. G keeps the same sequence numbers as F, and its segments at F's next
-    # number start with CODE, so a carry or lane state taken from the wrong flow either
-    # loses EVILCODE in F or finds it in G.
+def flow_chain_return_cases(blocks=48, resends=24):
+    # A jumbo of flow J holds one slice, so the short segments of flows F and G behind it
+    # all go to the other slice E in arrival order: F ends its first half of EVILCODE, G
+    # follows with two segments and F goes on, all within a few cycles of each other. G
+    # keeps the same sequence numbers as F, and its segment at F's next number starts with
+    # CODE, so a carry or lane state taken from the wrong flow either loses EVILCODE in F
+    # or finds it in G. Unscanned jumbos then let both slices drain.
     rng = random.Random(211)
     start = rng.getrandbits(32)
     f = TcpFlow("10.61.0.1", "10.61.0.9", 41000, 80, seq=start, port=1)
     g = TcpFlow("10.61.0.2", "10.61.0.9", 41001, 80, seq=start, port=2)
+    holder = TcpFlow("10.61.0.3", "10.61.0.9", 41002, 80, seq=rng.getrandbits(32), port=3)
+    room = tcp_payload_room(MAX_FRAME)
     frames = [f.segment(filler(rng, 6), note="F opens"), g.segment(filler(rng, 6), note="G opens")]
     for block in range(blocks):
         first = rng.randint(2, 40)
         g_third = rng.randint(0, 12)
         g_fourth = rng.randint(2, 12)
+        jumbo = holder.segment(filler(rng, room), note=f"block {block} J holds a slice")
         g_open = g.segment(filler(rng, first + 4), note=f"block {block} G to F's number")
-        f_first = f.segment(filler(rng, first) + b"EVIL", note=f"block {block} F first half")
-        g_trap = g.segment(b"CODE" + filler(rng, g_third), note=f"block {block} G at F's number")
-        g_next = g.segment(filler(rng, g_fourth), note=f"block {block} G goes on")
-        gap = [non_ip_minimum(f"block {block} wire time")
-               for _ in range(rng.randint(1, 4) if block % 4 == 3 else 0)]
-        f_second = f.segment(b"CODE" + filler(rng, g_third + g_fourth),
-                             note=f"block {block} F second half")
-        # Half the time G's opening segment goes ahead of F's last second half
-        if block > 0 and block % 2 == 1:
-            frames.insert(len(frames) - 1, g_open)
-            frames += [f_first, g_trap, g_next, *gap, f_second]
-        else:
-            frames += [g_open, f_first, g_trap, g_next, *gap, f_second]
+        # G's segment before the block goes ahead of the jumbo on half the blocks
+        frames += [g_open, jumbo] if block % 2 else [jumbo, g_open]
+        frames.append(f.segment(filler(rng, first) + b"EVIL", note=f"block {block} F first half"))
+        frames.append(g.segment(b"CODE" + filler(rng, g_third), note=f"block {block} G at F's number"))
+        frames.append(g.segment(filler(rng, g_fourth), note=f"block {block} G goes on"))
+        if block % 4 == 3:
+            frames += [non_ip_minimum(f"block {block} wire time") for _ in range(rng.randint(1, 4))]
+        frames.append(f.segment(b"CODE" + filler(rng, g_third + g_fourth),
+                                note=f"block {block} F second half"))
+        frames.extend(unscanned_jumbos(8, "both slices drain"))
 
-    # F, an old retransmission of F, then F again
+    # F, an old retransmission of F, then F again, on the slice that J leaves free
     for block in range(resends):
         first = rng.randint(8, 40)
         begin = f.seq
+        frames.append(holder.segment(filler(rng, room), note=f"resend block {block} J holds a slice"))
         f_first = f.segment(filler(rng, first) + b"EVIL", note=f"resend block {block} F first half")
         kind = block % 3
         if kind == 0:
@@ -896,6 +898,7 @@ def flow_chain_return_cases(blocks=64, resends=36):
         f_second = f.segment(b"CODE" + filler(rng, rng.randint(2, 12)),
                              note=f"resend block {block} F second half")
         frames += [f_first, old, f_second]
+        frames.extend(unscanned_jumbos(8, "both slices drain"))
     return frames
 
 
@@ -903,8 +906,12 @@ def flow_chain_split_cases(repeats=4):
     # ABCDEFGH split after ABCD at the end of a segment that ends ZZZZABCD, with the
     # stream length of that segment at every remainder modulo 4, the second half right
     # behind it or behind a segment of flow H. H keeps the flow's sequence numbers and
-    # starts EFGH there, so a lane state handed to the wrong flow shows up in H.
+    # starts EFGH there, so a lane state handed to the wrong flow shows up in H. On even
+    # repeats a jumbo of another flow holds one slice first, so every short segment goes
+    # to the other slice.
     rng = random.Random(223)
+    holder = TcpFlow("10.62.0.3", "10.62.0.9", 42999, 80, seq=rng.getrandbits(32), port=3)
+    room = tcp_payload_room(MAX_FRAME)
     frames = []
     flow_number = 0
     for alignment in range(4):
@@ -922,6 +929,9 @@ def flow_chain_split_cases(repeats=4):
                 body = rng.randint(0, 12)
                 body += (alignment - (carried + body + 8)) % 4
                 where = f"alignment {alignment}, {'behind H' if between else 'back to back'}"
+                held = repeat % 2 == 0
+                if held:
+                    frames.append(holder.segment(filler(rng, room), note=f"{where} J holds a slice"))
                 frames.append(flow.segment(filler(rng, opening), note=f"{where} opens"))
                 frames.append(flow.segment(filler(rng, body) + b"ZZZZABCD", note=f"{where} first half"))
                 if between:
@@ -932,8 +942,9 @@ def flow_chain_split_cases(repeats=4):
                 second = b"QQQQ" if repeat == repeats - 1 and not between else b"EFGH"
                 frames.append(flow.segment(second + filler(rng, rng.randint(2, 20)),
                                            note=f"{where} second half {second.decode()}"))
+                if held:
+                    frames.extend(unscanned_jumbos(8, "both slices drain"))
     return frames
-
 
 def truncated_inside(flow, options, cut_into, note, ip_options=None, whole_ip_length=False):
     """A frame of the flow cut cut_into bytes past the start of its TCP options."""
