@@ -372,6 +372,11 @@ fail a correct one. The DRAM model can hold its responses for a window
 channels. ``tb_models_axi_faults`` checks these against the traffic
 generator.
 
+The egress sink is ready on ``+sink_ready`` percent of the cycles, chosen at
+random or, with ``+bursty``, in bursts of up to 64 cycles. ``+sink_stall``
+holds egress for that many cycles from the start of traffic in either mode,
+and the test fails if a beat leaves during the hold.
+
 .. list-table:: Stress and rate cases
    :header-rows: 1
    :widths: 30 70
@@ -539,9 +544,7 @@ no frame lost at the MAC source.
        ``top_flow_overload_backpressure_closed``
      - The overload policy driven by egress backpressure rather than by a
        slow DRAM, with ``CONTROL.fail_closed`` clear or set. Egress takes
-       nothing for the first 30,000 cycles of traffic (the sink is not
-       bursty here, because a bursty sink ignores a ready rate of 0), so
-       the buffer passes an ``OVERLOAD_THRESHOLD`` of 1,000 cells while
+       nothing for the first 30,000 cycles of traffic, so the buffer passes an ``OVERLOAD_THRESHOLD`` of 1,000 cells while
        packets of 512 new flows arrive, and about 320 packets arrive past
        it. The policy must take at least 100 of them (``+overload_min``).
        Later, 1,100 new flows evict the 512, which come back through record
@@ -641,6 +644,63 @@ In that run of ``top_dram_slow_open`` the overload policy took no packet
 (counters 25, 26, 59 and 60 all 0), because the buffer never passed the
 reset threshold of 7,168 cells, so its policy accounting held trivially.
 ``top_dram_slow_closed`` was not run.
+
+Chain handover
+--------------
+
+A packet that continues the flow its slice scanned last may start right
+behind that flow's previous packet, with the lane states passed on inside
+the slice. At the ports nothing changes: every occurrence in an in-order flow
+is reported exactly once. We cannot pick a slice from the ports, so the two
+cases below shape the traffic. A TCP jumbo of a third flow (2,291 scan
+cycles) holds one of the two slices, and the short segments behind it all go
+to the other slice in arrival order. The probe bound into the flow tracker
+counts the continued packets that come back to their flow's slice behind
+another flow's carry write, and ``+min_returns`` fails a case that saw too
+few. Signatures are in ``chain.sigs``, each in its own statistics group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Case
+   * - ``top_flow_chain_return``
+     - Flows F and G, 48 blocks behind a jumbo. F ends in ``EVIL``, G sends
+       two segments and F goes on with ``CODE``, all within a few cycles. G
+       keeps F's sequence numbers, and its segment at F's next number starts
+       with ``CODE``, so a carry or lane state taken from the wrong flow
+       either loses ``EVILCODE`` in F or finds it in G. Then 24 blocks of F,
+       an old retransmission of F (wholly old, a copy of the first half, or
+       ending at the expected number with other bytes) and F again. At least
+       32 returns are required
+   * - ``top_flow_chain_split``
+     - ``ABCDEFGH`` and ``ZZZZABCDQQQQ``. A segment ends ``ZZZZABCD`` with
+       its stream length at each remainder modulo 4, and the next one starts
+       ``EFGH`` (or ``QQQQ`` once for every remainder), right behind it or
+       behind a segment of flow H that starts ``EFGH`` at the same sequence
+       number. Half the groups run behind a jumbo, and at least 6 of the 8
+       such groups with H between must come back to their slice
+
+Both passed in single runs through ``dv/run_tests.py`` on the two-slice
+build of this RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Test
+     - CPU seconds
+     - Seen in the run
+   * - ``top_flow_chain_return``
+     - 255
+     - 991 frames as the model, 72 records (``EVILCODE`` once in each of the
+       72 blocks, never in G), 136 continued packets back on their slice
+       behind another flow and 68 handed to the other slice
+   * - ``top_flow_chain_split``
+     - 42
+     - 272 frames as the model, 32 records (one a group), 15 continued
+       packets back on their slice behind another flow
 
 End of a case
 -------------
