@@ -470,6 +470,14 @@ only the 16,384-frame case has been run, with its plusargs on the ``make
 test`` build (725 CPU seconds). The long jumbo and uniform runs have not
 been made.
 
+``make rate`` also runs the flow tracker alone at full size
+(``flow_miss_rate_long``, file list ``dv/unit/flow/flow_full.f``): 65,536
+established flows whose records are all in DRAM after two aging passes,
+then 16,384 minimum-size lookups over them in random order, with the DRAM at
+60 cycles and reordering. It must keep 2.69 cycles a packet with at least 23
+misses in flight, and three lookups in four must miss. The full-size cache
+keeps every flow it has read back, so the lookups are fewer than the flows.
+
 ``dv/tb/tb_rate_probe.sv`` is bound into the top and watches the ports of the
 tracker, dispatcher and slices as the top connects them. When the traffic
 of a top-level test goes quiet it prints how long packets waited between
