@@ -466,9 +466,10 @@ The cases of these last four rows are too large to commit, and
 the line-rate cases from ``dv/tb/rate_tests.txt``, outside CI: 16,384 frames
 of 64 bytes and 48 jumbos per flow, with the latency compared over the first
 and last 4,096 (or 96) frames, and 4,096 frames of uniform sizes. So far
-only the 16,384-frame case has been run, with its plusargs on the ``make
-test`` build (725 CPU seconds). The long jumbo and uniform runs have not
-been made.
+only the 16,384-frame case has been run, once with its plusargs on the
+``make test`` build (725 CPU seconds) and once by ``make rate`` on the RTL
+of commit 101d9ce (235 CPU seconds, after a build of 1,190 s on one core).
+The long jumbo and uniform runs have not been made.
 
 ``make rate`` also runs the flow tracker alone at full size
 (``flow_miss_rate_long``, file list ``dv/unit/flow/flow_full.f``): 65,536
