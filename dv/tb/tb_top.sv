@@ -1206,6 +1206,19 @@ module tb_top;
         foreach (skipped[i]) scoreboard.expected_counter.delete(skipped[i]);
       end
       for (int index = 64; index < 96; index++) scoreboard.expected_counter.delete(index);
+
+      // A new flow shed at the tracker's head gets no record, so FLOW_NEW may fall short of
+      // the model by as many packets as the head shed
+      if (scoreboard.expected_counter.exists(45)) begin
+        longint unsigned head_forwarded, head_dropped, shed;
+        registers.read_counter(59, head_forwarded);
+        registers.read_counter(60, head_dropped);
+        shed = head_forwarded + head_dropped;
+        scoreboard.expected_high[45] = scoreboard.expected_counter[45];
+        scoreboard.expected_low[45] =
+            scoreboard.expected_counter[45] > shed ? scoreboard.expected_counter[45] - shed : 0;
+        scoreboard.expected_counter.delete(45);
+      end
     end else if (alerts_may_drop) begin
       scoreboard.expected_counter.delete(31);
       scoreboard.expected_counter.delete(32);
