@@ -442,8 +442,6 @@ does not finish within CI's limit of 120 minutes.
   traffic is reached by `top_flow_overload_backpressure_open` and `_closed`
   at arrival only (410 and 333 packets), and at the tracker's head by the
   head-shedding cases.
-- The testbench's bursty egress sink ignores a ready rate of 0, so
-  `+sink_stall` holds egress only without `+bursty`.
 - CI is over its half-hour aim on 8 cores and does not finish within its
   120-minute limit on a machine of 2 cores. `.ci/run` from a clean clone
   of commit 05929c0 took 44 min 48 s on 8 cores on 2026-12-21 (test
