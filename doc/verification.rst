@@ -360,6 +360,10 @@ for exactly, and the counters are checked against what came out:
      - 31 equals the records read from the ring, and 31, 32 and 54 add up
        to the scanned packets whose verdict writes a record
 
+A new flow shed at the tracker's head gets no record, so with
+``+account_policy`` counter 45 (``FLOW_NEW``) may fall short of the model by
+at most counters 59 and 60 together.
+
 With ``+alerts_may_drop`` alone, the frames are checked exactly and only the
 alert records are accounted for that way. ``+tready_room_check`` fails a test
 in which ingress ``tready`` stays low for three cycles or more while the
@@ -408,7 +412,10 @@ packets at arrival.
        exactly as the model after a reset (DR-27)
    * - ``top_dram_slow_open``, ``top_dram_slow_closed``
      - DRAM at 400 ns, 10,238 packets at 148.8 Mpps, most of them missing
-       the cache, with overload accounting (DR-28)
+       the cache, with overload accounting (DR-28). The buffer stays below
+       the reset ``OVERLOAD_THRESHOLD`` of 7,168 cells here, so the register
+       is written to 1,024, and the policy must take at least 400 packets
+       (``+overload_min``)
    * - ``top_flow_write_error``
      - every DRAM write answered ``SLVERR``: the evicted flow restarts
        (``FLOW_STALE_RESTART``), and counter 57 equals the write-backs
@@ -687,14 +694,14 @@ few. Signatures are in ``chain.sigs``, each in its own statistics group.
        either loses ``EVILCODE`` in F or finds it in G. Then 24 blocks of F,
        an old retransmission of F (wholly old, a copy of the first half, or
        ending at the expected number with other bytes) and F again. At least
-       32 returns are required
+       32 returns are required, where the 48 blocks give one or two each
    * - ``top_flow_chain_split``
      - ``ABCDEFGH`` and ``ZZZZABCDQQQQ``. A segment ends ``ZZZZABCD`` with
        its stream length at each remainder modulo 4, and the next one starts
        ``EFGH`` (or ``QQQQ`` once for every remainder), right behind it or
        behind a segment of flow H that starts ``EFGH`` at the same sequence
-       number. Half the groups run behind a jumbo, and at least 6 of the 8
-       such groups with H between must come back to their slice
+       number. Half the groups run behind a jumbo, and at least 6 returns are
+       required
 
 Both passed in single runs through ``dv/run_tests.py`` on the two-slice
 build of this RTL:
