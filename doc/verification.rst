@@ -381,10 +381,11 @@ random or, with ``+bursty``, in bursts of up to 64 cycles. ``+sink_stall``
 holds egress for that many cycles from the start of traffic in either mode,
 and the test fails if a beat leaves during the hold. Before the bursty sink
 held egress at a rate of 0, it went on giving ready bursts during a hold.
-After the change, every case that sets ``+bursty`` or ``+sink_stall`` passed
-in one run each on the two-slice build of commit 101d9ce's RTL, among them
-``top_flow_overload_backpressure_bursty``, where the policy forwarded 401
-packets at arrival.
+After the change, every case that sets ``+bursty`` or ``+sink_stall`` (the
+10 top-level ones and ``tb_models_stream_backpressure`` and
+``tb_models_reset_in_traffic``) passed in one run each on the RTL of commit
+101d9ce, among them ``top_flow_overload_backpressure_bursty``, where the
+policy forwarded 401 packets at arrival.
 
 .. list-table:: Stress and rate cases
    :header-rows: 1
