@@ -667,6 +667,32 @@ In that run of ``top_dram_slow_open`` the overload policy took no packet
 reset threshold of 7,168 cells, so its policy accounting held trivially.
 ``top_dram_slow_closed`` was not run.
 
+Both slow-DRAM cases now lower the threshold to 1,024 cells. The buffer held
+at most 1,629 cells in the run above and 5,568 in a trial with the DRAM at
+1 us, so more latency alone does not reach the reset value. A trial of the
+fail-open case at 1,024 cells failed only on counter 45, because new flows
+shed at the tracker's head get no record, and the testbench now checks that
+counter as a range under ``+account_policy``. Then both passed in one run
+each on the two-slice build of the RTL of commit 101d9ce:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Test
+     - CPU seconds
+     - Seen in the run
+   * - ``top_dram_slow_open``
+     - 68
+     - 1,081 packets forwarded unscanned (544 at arrival, 537 at the
+       tracker's head), 9,666 frames matched, at most 1,036 cells in use,
+       counter 45 at 3,917 against 3,557 to 4,094
+   * - ``top_dram_slow_closed``
+     - 34
+     - 874 packets dropped by the policy (389 at arrival, 485 at the
+       tracker's head), 8,782 frames matched, at most 1,033 cells in use,
+       counter 45 at 3,960 against 3,609 to 4,094
+
 Chain handover
 --------------
 

@@ -435,13 +435,15 @@ does not finish within CI's limit of 120 minutes.
   record is in flight.
 - The drop-flow counter's adder at the top is not hit with two pulses in one
   cycle by any test; the register block's input is (`regs_*`).
-- In its one run on this RTL, `top_dram_slow_open` never passed the reset
-  `OVERLOAD_THRESHOLD` of 7,168 cells, so the overload policy took no
-  packet (counters 25, 26, 59 and 60 at 0) and its policy accounting held
-  trivially. `top_dram_slow_closed` was not checked. The policy under
-  traffic is reached by `top_flow_overload_backpressure_open` and `_closed`
-  at arrival only (410 and 333 packets), and at the tracker's head by the
-  head-shedding cases.
+- No test reaches the reset `OVERLOAD_THRESHOLD` of 7,168 cells under a
+  slow DRAM. In `flow_dram_slow` the buffer held at most 1,629 cells with
+  the DRAM at 400 ns and 5,568 at 1 us, so `top_dram_slow_open` and
+  `_closed` write the threshold to 1,024 cells. There the policy took 1,081
+  packets fail-open (544 at arrival, 537 at the tracker's head) and 874
+  fail-closed (389 and 485).
+- With `+account_policy`, `FLOW_NEW` (counter 45) is checked only as a
+  range, from the model's count less the packets shed at the tracker's head
+  up to the model's count, because a new flow shed there gets no record.
 - CI is over its half-hour aim on 8 cores and does not finish within its
   120-minute limit on a machine of 2 cores. `.ci/run` from a clean clone
   of commit 05929c0 took 44 min 48 s on 8 cores on 2026-12-21 (test
