@@ -445,6 +445,10 @@ for exactly, and the counters are checked against what came out:
      - 31 equals the records read from the ring, and 31, 32 and 54 add up
        to the scanned packets whose verdict writes a record
 
+A new flow shed at the tracker's head gets no record, so with
+``+account_policy`` counter 45 (``FLOW_NEW``) may fall short of the model by
+at most counters 59 and 60 together.
+
 With ``+alerts_may_drop`` alone, the frames are checked exactly and only the
 alert records are accounted for that way. ``+tready_room_check`` fails a test
 in which ingress ``tready`` stays low for three cycles or more while the
@@ -456,6 +460,17 @@ fail a correct one. The DRAM model can hold its responses for a window
 (``+dram_read_error``, ``+dram_write_error``, in percent) and hold the write
 channels. ``tb_models_axi_faults`` checks these against the traffic
 generator.
+
+The egress sink is ready on ``+sink_ready`` percent of the cycles, chosen at
+random or, with ``+bursty``, in bursts of up to 64 cycles. ``+sink_stall``
+holds egress for that many cycles from the start of traffic in either mode,
+and the test fails if a beat leaves during the hold. Before the bursty sink
+held egress at a rate of 0, it went on giving ready bursts during a hold.
+After the change, every case that sets ``+bursty`` or ``+sink_stall`` (the
+10 top-level ones and ``tb_models_stream_backpressure`` and
+``tb_models_reset_in_traffic``) passed in one run each on the RTL of commit
+101d9ce, among them ``top_flow_overload_backpressure_bursty``, where the
+policy forwarded 401 packets at arrival.
 
 .. list-table:: Stress and rate cases
    :header-rows: 1
@@ -483,7 +498,10 @@ generator.
        exactly as the model after a reset (DR-27)
    * - ``top_dram_slow_open``, ``top_dram_slow_closed``
      - DRAM at 400 ns, 10,238 packets at 148.8 Mpps, most of them missing
-       the cache, with overload accounting (DR-28)
+       the cache, with overload accounting (DR-28). The buffer stays below
+       the reset ``OVERLOAD_THRESHOLD`` of 7,168 cells here, so the register
+       is written to 1,024, and the policy must take at least 400 packets
+       (``+overload_min``)
    * - ``top_flow_write_error``
      - every DRAM write answered ``SLVERR``: the evicted flow restarts
        (``FLOW_STALE_RESTART``), and counter 57 equals the write-backs
@@ -546,9 +564,18 @@ The cases of these last four rows are too large to commit, and
 the line-rate cases from ``dv/tb/rate_tests.txt``, outside CI: 16,384 frames
 of 64 bytes and 48 jumbos per flow, with the latency compared over the first
 and last 4,096 (or 96) frames, and 4,096 frames of uniform sizes. So far
-only the 16,384-frame case has been run, with its plusargs on the ``make
-test`` build (725 CPU seconds). The long jumbo and uniform runs have not
-been made.
+only the 16,384-frame case has been run, once with its plusargs on the
+``make test`` build (725 CPU seconds) and once by ``make rate`` on the RTL
+of commit 101d9ce (235 CPU seconds, after a build of 1,190 s on one core).
+The long jumbo and uniform runs have not been made.
+
+``make rate`` also runs the flow tracker alone at full size
+(``flow_miss_rate_long``, file list ``dv/unit/flow/flow_full.f``): 65,536
+established flows whose records are all in DRAM after two aging passes,
+then 16,384 minimum-size lookups over them in random order, with the DRAM at
+60 cycles and reordering. It must keep 2.69 cycles a packet with at least 23
+misses in flight, and three lookups in four must miss. The full-size cache
+keeps every flow it has read back, so the lookups are fewer than the flows.
 
 ``dv/tb/tb_rate_probe.sv`` is bound into the top and watches the ports of the
 tracker, dispatcher and slices as the top connects them. When the traffic
@@ -624,9 +651,7 @@ no frame lost at the MAC source.
        ``top_flow_overload_backpressure_closed``
      - The overload policy driven by egress backpressure rather than by a
        slow DRAM, with ``CONTROL.fail_closed`` clear or set. Egress takes
-       nothing for the first 30,000 cycles of traffic (the sink is not
-       bursty here, because a bursty sink ignores a ready rate of 0), so
-       the buffer passes an ``OVERLOAD_THRESHOLD`` of 1,000 cells while
+       nothing for the first 30,000 cycles of traffic, so the buffer passes an ``OVERLOAD_THRESHOLD`` of 1,000 cells while
        packets of 512 new flows arrive, and about 320 packets arrive past
        it. The policy must take at least 100 of them (``+overload_min``).
        Later, 1,100 new flows evict the 512, which come back through record
@@ -726,6 +751,89 @@ In that run of ``top_dram_slow_open`` the overload policy took no packet
 (counters 25, 26, 59 and 60 all 0), because the buffer never passed the
 reset threshold of 7,168 cells, so its policy accounting held trivially.
 ``top_dram_slow_closed`` was not run.
+
+Both slow-DRAM cases now lower the threshold to 1,024 cells. The buffer held
+at most 1,629 cells in the run above and 5,568 in a trial with the DRAM at
+1 us, so more latency alone does not reach the reset value. A trial of the
+fail-open case at 1,024 cells failed only on counter 45, because new flows
+shed at the tracker's head get no record, and the testbench now checks that
+counter as a range under ``+account_policy``. Then both passed in one run
+each on the two-slice build of the RTL of commit 101d9ce:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Test
+     - CPU seconds
+     - Seen in the run
+   * - ``top_dram_slow_open``
+     - 68
+     - 1,081 packets forwarded unscanned (544 at arrival, 537 at the
+       tracker's head), 9,666 frames matched, at most 1,036 cells in use,
+       counter 45 at 3,917 against 3,557 to 4,094
+   * - ``top_dram_slow_closed``
+     - 34
+     - 874 packets dropped by the policy (389 at arrival, 485 at the
+       tracker's head), 8,782 frames matched, at most 1,033 cells in use,
+       counter 45 at 3,960 against 3,609 to 4,094
+
+Chain handover
+--------------
+
+A packet that continues the flow its slice scanned last may start right
+behind that flow's previous packet, with the lane states passed on inside
+the slice. At the ports nothing changes: every occurrence in an in-order flow
+is reported exactly once. We cannot pick a slice from the ports, so the two
+cases below shape the traffic. A TCP jumbo of a third flow (2,291 scan
+cycles) holds one of the two slices, and the short segments behind it all go
+to the other slice in arrival order. The probe bound into the flow tracker
+counts the continued packets that come back to their flow's slice behind
+another flow's carry write, and ``+min_returns`` fails a case that saw too
+few. Signatures are in ``chain.sigs``, each in its own statistics group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Case
+   * - ``top_flow_chain_return``
+     - Flows F and G, 48 blocks behind a jumbo. F ends in ``EVIL``, G sends
+       two segments and F goes on with ``CODE``, all within a few cycles. G
+       keeps F's sequence numbers, and its segment at F's next number starts
+       with ``CODE``, so a carry or lane state taken from the wrong flow
+       either loses ``EVILCODE`` in F or finds it in G. Then 24 blocks of F,
+       an old retransmission of F (wholly old, a copy of the first half, or
+       ending at the expected number with other bytes) and F again. At least
+       32 returns are required, where the 48 blocks give one or two each
+   * - ``top_flow_chain_split``
+     - ``ABCDEFGH`` and ``ZZZZABCDQQQQ``. A segment ends ``ZZZZABCD`` with
+       its stream length at each remainder modulo 4, and the next one starts
+       ``EFGH`` (or ``QQQQ`` once for every remainder), right behind it or
+       behind a segment of flow H that starts ``EFGH`` at the same sequence
+       number. Half the groups run behind a jumbo, and at least 6 returns are
+       required
+
+Both passed in single runs through ``dv/run_tests.py`` on the two-slice
+build of this RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Test
+     - CPU seconds
+     - Seen in the run
+   * - ``top_flow_chain_return``
+     - 255
+     - 991 frames as the model, 72 records (``EVILCODE`` once in each of the
+       72 blocks, never in G), 136 continued packets back on their slice
+       behind another flow and 68 handed to the other slice
+   * - ``top_flow_chain_split``
+     - 42
+     - 272 frames as the model, 32 records (one a group), 15 continued
+       packets back on their slice behind another flow
 
 End of a case
 -------------
