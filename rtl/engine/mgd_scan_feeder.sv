@@ -509,9 +509,12 @@ module mgd_scan_feeder
 
   assign walk_arrive = buffer_data_valid;
 
-  // Start alignment of the saved carry's packet, for the lane rotation
-  always_ff @(posedge clk) begin
-    if (queue_pop && queue_out.job.carry_out_en) begin
+  // Start alignment of the saved carry's packet, for the lane rotation. It
+  // is reset because the descriptor queue checks every field it takes.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      saved_start_q <= '0;
+    end else if (queue_pop && queue_out.job.carry_out_en) begin
       saved_start_q <= take_start_align;
     end
   end
