@@ -443,9 +443,11 @@ testbench build, where the index has only four rows and the tag rows take
 longer). ``index_ready`` stays low until both clears have ended, and it must
 hold ingress closed. The stash, the cache's per-entry state (open-miss bits,
 in-flight counts and the other ownership fields), the miss table, the pool,
-its free list and the sweep are reset with the flops. So no lookup after a
-reset finds a way left valid, with an open miss or owned from before the
-reset or from the RAM's power-up contents.
+its free list and the sweep are reset with the flops, and so is every
+control flag, including the flags that are read only under a strobe (C1's
+restart and fill flags, the stale and error bits of a fill, the C0 late
+flags). So no lookup after a reset finds a way left valid, with an open
+miss or owned from before the reset or from the RAM's power-up contents.
 The last-seen array is not cleared. It is read only for records of valid
 entries, and a record is cached from its install until its first packet
 has written its time, so the sweep never frees on a stale word. DRAM contents are never
@@ -563,6 +565,20 @@ aging sweep clears the way it frees. The two never write in the same cycle,
 because the aging sweep only steps in a cycle with no op in I2. A read in
 the cycle of a write returns the old row, so the write of the cycle before
 is forwarded into every read.
+
+A reader reads only when it has a request, and its set then comes from
+reset registers or from an op that is valid. The tag stage reads for the
+head op when its row is in no register, or for the tracked op behind it
+(``next_valid`` of the index). The carry reader reads with a carry request
+the tracker takes, the table sweep's reader from the cycle after its probe
+until its step ends, and the aging sweep in every cycle at its own reset
+pointer. Each reader's answer counts only in the cycle after such a read,
+so no control flop takes a value from a row read at an unknown set or
+before the clear wrote it. The same holds for C1's copy of the last-packet
+array, which is read only for an op that has an entry (a hit, an install, a
+fill or a replay). The link to the previous packet (``pred``) is zero
+unless ``pred_valid`` is set, because an entry's last-packet word is not
+written before its first packet.
 
 The rest of the entry state, about 30 bits for each of the 4,096 entries,
 stays in flops, because C1 and the side path update it by entry number in

@@ -23,6 +23,7 @@ module tb_gate_flow_index;
   logic [RETURN_SLOTS-1:0] slot_freed;
   logic give_back;
   logic [FLOW_RECORD_W-1:0] give_back_record;
+  logic next_valid;
   logic [FLOW_SET_W-1:0] next_set;
   logic [3:0] displace_slot;
   index_write_t write;
@@ -56,6 +57,7 @@ module tb_gate_flow_index;
       .slot_freed      (slot_freed),
       .give_back       (give_back),
       .give_back_record(give_back_record),
+      .next_valid      (next_valid),
       .next_set        (next_set),
       .displace_slot   (displace_slot),
       .write           (write),
@@ -79,8 +81,9 @@ module tb_gate_flow_index;
 
   // Control outputs: the row clear flag, the handshakes, the stash flags and
   // the sweep strobes
-  function automatic logic [FLOW_STASH+5:0] control_outputs();
-    return {ready, in_ready, out_valid, stash_used, sweep_probe_done, sweep_free_done, sweep_freed};
+  function automatic logic [FLOW_STASH+6:0] control_outputs();
+    return {ready, in_ready, out_valid, next_valid, stash_used, sweep_probe_done, sweep_free_done,
+            sweep_freed};
   endfunction
 
   // No op, write, give-back or sweep request is offered. The slot masks of

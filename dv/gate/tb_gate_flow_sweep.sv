@@ -16,6 +16,7 @@ module tb_gate_flow_sweep;
   logic seen_valid;
   logic [FLOW_RECORD_W-1:0] seen_record;
   logic cached;
+  logic query_valid;
   logic [FLOW_RECORD_W-1:0] writeback_query;
   logic writeback_busy;
   logic probe;
@@ -39,6 +40,7 @@ module tb_gate_flow_sweep;
       .seen_valid         (seen_valid),
       .seen_record        (seen_record),
       .cached             (cached),
+      .query_valid        (query_valid),
       .writeback_query    (writeback_query),
       .writeback_busy     (writeback_busy),
       .probe              (probe),
@@ -58,8 +60,8 @@ module tb_gate_flow_sweep;
   end
 
   // Control outputs: the probe and free requests and the busy flag
-  function automatic logic [2:0] control_outputs();
-    return {probe, free, busy};
+  function automatic logic [3:0] control_outputs();
+    return {probe, free, busy, query_valid};
   endfunction
 
   // The settings and the time are known, as they are in the block. The

@@ -13,6 +13,7 @@ module tb_gate_flow_tags;
   logic in_valid;
   logic head_needs_row;
   logic [FLOW_SET_W-1:0] stay_set;
+  logic in_next_valid;
   logic [FLOW_SET_W-1:0] in_next_set;
   logic in_take;
   logic tag_valid_q;
@@ -48,11 +49,13 @@ module tb_gate_flow_tags;
   logic [ENTRY_W-1:0] age_entry;
   logic age_free;
   tag_row_t age_row;
+  logic carry_lookahead_valid;
   logic [FLOW_SET_W-1:0] carry_lookahead_set;
   logic [FLOW_RECORD_W-1:0] carry_lookup_record;
   logic carry_lookup_hit;
   logic [ENTRY_W-1:0] carry_lookup_entry;
   logic carry_read_ok;
+  logic sweep_query_valid;
   logic [FLOW_RECORD_W-1:0] sweep_query;
   logic sweep_cached;
   int errors;
@@ -64,6 +67,7 @@ module tb_gate_flow_tags;
       .in_valid           (in_valid),
       .head_needs_row     (head_needs_row),
       .stay_set           (stay_set),
+      .in_next_valid      (in_next_valid),
       .in_next_set        (in_next_set),
       .in_take            (in_take),
       .tag_valid_q        (tag_valid_q),
@@ -99,11 +103,13 @@ module tb_gate_flow_tags;
       .age_entry          (age_entry),
       .age_free           (age_free),
       .age_row            (age_row),
+      .carry_lookahead_valid(carry_lookahead_valid),
       .carry_lookahead_set(carry_lookahead_set),
       .carry_lookup_record(carry_lookup_record),
       .carry_lookup_hit   (carry_lookup_hit),
       .carry_lookup_entry (carry_lookup_entry),
       .carry_read_ok      (carry_read_ok),
+      .sweep_query_valid  (sweep_query_valid),
       .sweep_query        (sweep_query),
       .sweep_cached       (sweep_cached)
   );
@@ -130,6 +136,7 @@ module tb_gate_flow_tags;
     in_valid = 1'b0;
     head_needs_row = 1'b0;
     stay_set = 'x;
+    in_next_valid = 1'b0;
     in_next_set = 'x;
     in_take = 1'b0;
     allocate = 1'b0;
@@ -161,8 +168,10 @@ module tb_gate_flow_tags;
     in_flight_q = '0;
     age_entry = '0;
     age_free = 1'b0;
+    carry_lookahead_valid = 1'b0;
     carry_lookahead_set = 'x;
     carry_lookup_record = 'x;
+    sweep_query_valid = 1'b0;
     sweep_query = 'x;
 
     `include "dv/gate/mgd_gate_reset_check.svh"

@@ -136,53 +136,67 @@ module mgd_flow_c1
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       c1_valid_q <= 1'b0;
+      c1_kind_q <= KIND_PASS;
+      c1_writeback_q <= 1'b0;
+      c1_fill_q <= 1'b0;
+      c1_fill_error_q <= 1'b0;
+      c1_shed_q <= 1'b0;
+      c1_shed_drop_q <= 1'b0;
+      c1_set_flags_q <= '0;
     end else begin
       c1_valid_q <= c1_valid_next;
+      c1_kind_q <= (take_fill || take_replay) ? KIND_HIT : index_kind;
+      c1_writeback_q <= writeback;
+      c1_fill_q <= take_fill;
+      c1_fill_error_q <= fill_error;
+      c1_shed_q <= !take_fill && !take_replay && index_shed;
+      c1_shed_drop_q <= fail_closed;
+      // The four ways of the set are captured before the victim is known and
+      // the victim's way is picked in C1, to keep the victim choice off this
+      // path
+      for (int way = 0; way < FLOW_WAYS; way++) begin
+        c1_set_flags_q[way] <= {
+          carry_ok_q[{capture_set, 2'(way)}],
+          range_valid_q[{capture_set, 2'(way)}],
+          drop_flow_q[{capture_set, 2'(way)}],
+          1'b0
+        };
+        if (late_valid_q && late_fresh_q && late_entry_q == {capture_set, 2'(way)}) begin
+          c1_set_flags_q[way] <= '0;
+        end
+      end
+      // A fill writes its flags in this cycle
+      if (take_fill) begin
+        c1_set_flags_q[c1_entry_next[1:0]] <= {
+          fill_record.carry_ok && !fill_error,
+          fill_record.range_valid && !fill_error,
+          fill_record.drop_flow && !fill_error,
+          1'b0
+        };
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    c1_writeback_q <= writeback;
-    c1_fill_q <= take_fill;
-    c1_fill_error_q <= fill_error;
     c1_fill_key_q <= fill_record.key;
     c1_fill_tcp_q <= fill_record.tcp;
     if (take_fill || take_replay) begin
-      c1_kind_q <= KIND_HIT;
       c1_op_q <= replay_op;
       c1_record_q <= replay_record;
     end else begin
-      c1_kind_q <= index_kind;
       c1_op_q <= in_op;
       c1_record_q <= c0_record;
     end
-    c1_shed_q <= !take_fill && !take_replay && index_shed;
-    c1_shed_drop_q <= fail_closed;
     c1_entry_q <= c1_entry_next;
-    // The four ways of the set are captured before the victim is known and
-    // the victim's way is picked in C1, to keep the victim choice off this path
     for (int way = 0; way < FLOW_WAYS; way++) begin
       c1_set_generation_q[way] <= generation_q[{capture_set, 2'(way)}];
-      c1_set_flags_q[way] <= {
-        carry_ok_q[{capture_set, 2'(way)}],
-        range_valid_q[{capture_set, 2'(way)}],
-        drop_flow_q[{capture_set, 2'(way)}],
-        1'b0
-      };
       if (late_valid_q && late_fresh_q && late_entry_q == {capture_set, 2'(way)}) begin
         c1_set_generation_q[way] <= late_generation_q;
-        c1_set_flags_q[way] <= '0;
       end
     end
-    // A fill writes its generation and flags in this cycle
+    // A fill writes its generation in this cycle
     if (take_fill) begin
       c1_set_generation_q[c1_entry_next[1:0]] <= fill_record.generation;
-      c1_set_flags_q[c1_entry_next[1:0]] <= {
-        fill_record.carry_ok && !fill_error,
-        fill_record.range_valid && !fill_error,
-        fill_record.drop_flow && !fill_error,
-        1'b0
-      };
     end
   end
 
@@ -273,6 +287,7 @@ module mgd_flow_c1
 
   // Last packet of each entry, two copies with the same writes: one read for
   // C1 and one for release notices
+  logic last_read;
   logic last_write;
   pkt_id_t last_write_id;
   logic [$bits(pkt_id_t)-1:0] last_c1_raw;
@@ -282,6 +297,8 @@ module mgd_flow_c1
   pkt_id_t last_forward_id_q;
   pkt_id_t c1_last;
 
+  // An op that passes untracked has no entry, so it reads nothing
+  assign last_read = take_fill || take_replay || (c1_valid_next && index_kind != KIND_PASS);
   assign last_write = c1_update;
   assign last_write_id = c1_op_q.desc.id;
 
@@ -291,7 +308,7 @@ module mgd_flow_c1
   ) u_last_array (
       .clk       (clk),
       .rst_n     (rst_n),
-      .read_en   (c1_valid_next),
+      .read_en   (last_read),
       .read_addr (c1_entry_next),
       .read_data (last_c1_raw),
       .write_en  (last_write),
@@ -466,7 +483,8 @@ module mgd_flow_c1
       out_desc.tcp_case = tcp_case;
       out_desc.carry_in_use = tcp_case == TCP_CASE_IN_ORDER;
       out_desc.carry_out_en = tcp_case != TCP_CASE_NONE && tcp_case != TCP_CASE_RETRANSMIT;
-      out_desc.pred = c1_last;
+      // The last packet's word may never have been written, so it is masked
+      out_desc.pred = pred_valid ? c1_last : '0;
       out_desc.pred_valid = pred_valid;
     end
     rematch_op = c1_op_q;

@@ -20,6 +20,7 @@ module mgd_flow_cache
     input  logic                              in_valid,
     input  flow_op_t                          in_op,
     input  index_result_t                     in_result,
+    input  logic                              in_next_valid,
     input  logic          [   FLOW_SET_W-1:0] in_next_set,
     input  logic                              in_queued_valid,
     input  logic          [   FLOW_SET_W-1:0] in_queued_set,
@@ -104,7 +105,9 @@ module mgd_flow_cache
     input  logic          [      ENTRY_W-1:0] carry_write_entry,
     input  carry_t                            carry_write_data,
     // Tag reads of the carry lookup and the table sweep, a cycle ahead
+    input  logic                              carry_lookahead_valid,
     input  logic          [   FLOW_SET_W-1:0] carry_lookahead_set,
+    input  logic                              sweep_query_valid,
     input  logic          [FLOW_RECORD_W-1:0] sweep_query,
     output logic                              sweep_cached,
     // Overload policy at the tracker's head
@@ -339,14 +342,16 @@ module mgd_flow_cache
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       displace_ready_q <= 1'b0;
+      displace_valid_q <= 1'b0;
     end else begin
       displace_ready_q <= in_valid && !in_take && decision != ACT_ROTATE;
+      displace_valid_q <= in_valid && (displace_pointer_q[3] ?
+          in_result.right[displace_pointer_q[2:0]].valid :
+          in_result.left[displace_pointer_q[2:0]].valid);
     end
   end
 
   always_ff @(posedge clk) begin
-    displace_valid_q <= displace_pointer_q[3] ? in_result.right[displace_pointer_q[2:0]].valid :
-        in_result.left[displace_pointer_q[2:0]].valid;
     displace_record_q <= displace_pointer_q[3] ? in_result.right[displace_pointer_q[2:0]].record :
         in_result.left[displace_pointer_q[2:0]].record;
   end
@@ -614,6 +619,7 @@ module mgd_flow_cache
       .in_valid           (in_valid),
       .head_needs_row     (head_needs_row),
       .stay_set           (stay_set),
+      .in_next_valid      (in_next_valid),
       .in_next_set        (in_next_set),
       .in_queued_valid    (in_queued_valid),
       .in_queued_set      (in_queued_set),
@@ -651,11 +657,13 @@ module mgd_flow_cache
       .age_entry          (age_entry_q),
       .age_free           (age_free),
       .age_row            (age_row),
+      .carry_lookahead_valid(carry_lookahead_valid),
       .carry_lookahead_set(carry_lookahead_set),
       .carry_lookup_record(carry_lookup_record),
       .carry_lookup_hit   (carry_lookup_hit),
       .carry_lookup_entry (carry_lookup_entry),
       .carry_read_ok      (carry_read_ok),
+      .sweep_query_valid  (sweep_query_valid),
       .sweep_query        (sweep_query),
       .sweep_cached       (sweep_cached)
   );

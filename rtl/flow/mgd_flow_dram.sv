@@ -501,25 +501,33 @@ module mgd_flow_dram
     if (!rst_n) begin
       stale_write_q   <= 1'b0;
       stale_capture_q <= 1'b0;
+      stale_write_value_q <= 1'b0;
+      stale_forward_q <= 1'b0;
+      stale_forward_value_q <= 1'b0;
+      miss_stale_q <= '0;
     end else begin
       stale_write_q   <= write_response_take;
       stale_capture_q <= ar_load;
+      if (write_response_take) begin
+        stale_write_value_q <= dram_bresp != 2'b00;
+      end
+      if (ar_load) begin
+        stale_forward_q <= stale_write_q && stale_write_record_q == miss_record_q[read_index];
+        stale_forward_value_q <= stale_write_value_q;
+      end
+      if (stale_capture_q) begin
+        miss_stale_q[stale_capture_miss_q] <= stale_forward_q ? stale_forward_value_q
+            : stale_read_data;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (write_response_take) begin
       stale_write_record_q <= pending_record_q[answered];
-      stale_write_value_q  <= dram_bresp != 2'b00;
     end
     if (ar_load) begin
-      stale_forward_q <= stale_write_q && stale_write_record_q == miss_record_q[read_index];
-      stale_forward_value_q <= stale_write_value_q;
       stale_capture_miss_q <= read_index;
-    end
-    if (stale_capture_q) begin
-      miss_stale_q[stale_capture_miss_q] <= stale_forward_q ? stale_forward_value_q
-          : stale_read_data;
     end
   end
 
@@ -584,7 +592,13 @@ module mgd_flow_dram
       fill_tail_q   <= '0;
       fill_loaded_q <= 1'b0;
       fill_valid_q  <= 1'b0;
+      fill_error_q  <= 1'b0;
+      fill_stale_q  <= 1'b0;
     end else begin
+      if (fill_read) begin
+        fill_error_q <= miss_error_q[fill_queue_q[fill_head_q]];
+        fill_stale_q <= miss_stale_q[fill_queue_q[fill_head_q]];
+      end
       fill_count_q <= fill_count_q + (MISS_W + 1)'(fill_push) - (MISS_W + 1)'(fill_read);
       if (fill_push) begin
         fill_tail_q <= fill_tail_q + 1'b1;
@@ -607,8 +621,6 @@ module mgd_flow_dram
     end
     if (fill_read) begin
       fill_miss_q  <= fill_queue_q[fill_head_q];
-      fill_error_q <= miss_error_q[fill_queue_q[fill_head_q]];
-      fill_stale_q <= miss_stale_q[fill_queue_q[fill_head_q]];
     end
     if (fill_loaded_q) begin
       fill_record <= {beat_data[1], beat_data[0]};

@@ -78,20 +78,23 @@ module mgd_flow_entries
     if (!rst_n) begin
       late_valid_q <= 1'b0;
       late_allocate_q <= 1'b0;
+      late_fresh_q <= 1'b0;
+      late_miss_q <= 1'b0;
       c1_write_q <= 1'b0;
+      c1_write_restart_q <= 1'b0;
     end else begin
       late_valid_q <= take;
       late_allocate_q <= allocate;
+      late_fresh_q <= take_fresh;
+      late_miss_q <= allocate_miss;
       c1_write_q <= c1_update;
+      c1_write_restart_q <= restart;
     end
   end
 
   always_ff @(posedge clk) begin
-    late_fresh_q <= take_fresh;
-    late_miss_q <= allocate_miss;
     late_entry_q <= take_entry;
     late_generation_q <= next_generation_q;
-    c1_write_restart_q <= restart;
     c1_write_entry_q <= c1_entry;
     c1_write_generation_q <= next_generation_q;
   end
@@ -110,15 +113,17 @@ module mgd_flow_entries
     if (!rst_n) begin
       set_drop_flow_last_q <= 1'b0;
       set_range_last_q <= 1'b0;
+      completion_drop_flow_q <= 1'b0;
+      completion_range_valid_q <= 1'b0;
     end else begin
       set_drop_flow_last_q <= set_drop_flow;
       set_range_last_q <= set_range;
+      completion_drop_flow_q <= drop_flow_q[range_read_entry];
+      completion_range_valid_q <= range_valid_q[range_read_entry];
     end
   end
 
   always_ff @(posedge clk) begin
-    completion_drop_flow_q <= drop_flow_q[range_read_entry];
-    completion_range_valid_q <= range_valid_q[range_read_entry];
     completion_generation_q <= generation_q[range_read_entry];
     set_entry_last_q <= set_entry;
   end

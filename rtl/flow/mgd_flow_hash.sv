@@ -117,18 +117,18 @@ module mgd_flow_hash
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid_q <= '0;
+      stage_scan_q  <= '0;
     end else if (advance) begin
       stage_valid_q <= {stage_valid_q[2:0], in_valid};
+      stage_scan_q  <= {stage_scan_q[2:0], in_scan};
     end
   end
 
   always_ff @(posedge clk) begin
     if (advance) begin
       stage_desc_q[0] <= in_desc;
-      stage_scan_q[0] <= in_scan;
       for (int stage = 1; stage < 4; stage++) begin
         stage_desc_q[stage] <= stage_desc_q[stage-1];
-        stage_scan_q[stage] <= stage_scan_q[stage-1];
       end
       round1_q <= round1;
       round2_q <= round2;

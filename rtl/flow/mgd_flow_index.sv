@@ -34,6 +34,7 @@ module mgd_flow_index
     input  logic          [FLOW_RECORD_W-1:0] give_back_record,
     // Set of the op that follows the head, for the cache's tag stage, and
     // the same set from I2's second slot alone
+    output logic                              next_valid,
     output logic          [   FLOW_SET_W-1:0] next_set,
     output logic                              queued_valid,
     output logic          [   FLOW_SET_W-1:0] queued_set,
@@ -747,6 +748,7 @@ module mgd_flow_index
   assign i1_row = displace_slot[3] ? i1_out_result.right : i1_out_result.left;
   assign i1_set = i1_displace ? i1_row[displace_slot[2:0]].record[FLOW_SET_W-1:0] :
       i1_out_result.record[FLOW_SET_W-1:0];
+  assign next_valid = i2_valid_q[1] ? i2_op_q[1].tracked : i1_valid_q && i1_op_q.tracked;
   assign next_set = i2_valid_q[1] ? queued_set : i1_set;
 
   assign out_valid = i2_valid_q[0];

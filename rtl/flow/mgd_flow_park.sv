@@ -156,8 +156,16 @@ module mgd_flow_park
       fill_count_q <= '0;
       fill_head_q  <= 1'b0;
       fill_tail_q  <= 1'b0;
+      fill_load_error_q <= 1'b0;
+      fill_error_q <= '0;
     end else begin
       fill_load_q  <= fill_fetch;
+      if (fill_fetch) begin
+        fill_load_error_q <= dram_fill_error;
+      end
+      if (fill_load_q) begin
+        fill_error_q[fill_tail_q] <= fill_load_error_q;
+      end
       fill_count_q <= fill_count_q + 2'(fill_load_q) - 2'(take_fill);
       if (fill_load_q) begin
         fill_tail_q <= !fill_tail_q;
@@ -170,13 +178,11 @@ module mgd_flow_park
 
   always_ff @(posedge clk) begin
     if (fill_fetch) begin
-      fill_load_error_q  <= dram_fill_error;
       fill_load_miss_q   <= dram_fill_miss;
       fill_load_entry_q  <= dram_fill_entry;
       fill_load_record_q <= dram_fill_record;
     end
     if (fill_load_q) begin
-      fill_error_q[fill_tail_q] <= fill_load_error_q;
       fill_miss_q[fill_tail_q] <= fill_load_miss_q;
       fill_entry_q[fill_tail_q] <= fill_load_entry_q;
       fill_record_q[fill_tail_q] <= fill_load_record_q;

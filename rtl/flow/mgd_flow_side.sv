@@ -176,10 +176,12 @@ module mgd_flow_side
       completion_1_q <= 1'b0;
       completion_2_q <= 1'b0;
       range_forward_q <= 1'b0;
+      tracked_2_q <= 1'b0;
     end else begin
       completion_1_q <= completion_take;
       completion_2_q <= completion_1_q;
       range_forward_q <= set_range && set_entry == range_read_entry;
+      tracked_2_q <= range_read;
     end
   end
 
@@ -187,7 +189,6 @@ module mgd_flow_side
     completion_1_q_data <= completion;
     completion_2_q_data <= completion_1_q_data;
     packet_2_q <= table_data[1];
-    tracked_2_q <= range_read;
     range_last_q <= set_range_data;
   end
 
@@ -216,25 +217,36 @@ module mgd_flow_side
   assign set_range_data = '{start: packet_2_q.seq, length: packet_2_q.length};
 
   logic result_valid_q;
-  flow_result_t result_q;
+  logic result_drop_flow_q;
+  logic result_drop_range_q;
+  pkt_id_t result_id_q;
+  logic [FLOW_TAG_W-1:0] result_tag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       result_valid_q <= 1'b0;
+      result_drop_flow_q <= 1'b0;
+      result_drop_range_q <= 1'b0;
     end else begin
       result_valid_q <= completion_2_q;
+      result_drop_flow_q <= live && completion_drop_flow;
+      result_drop_range_q <= live && overlap;
     end
   end
 
   always_ff @(posedge clk) begin
-    result_q.id <= completion_2_q_data.id;
-    result_q.tag <= completion_2_q_data.tag;
-    result_q.drop_flow <= live && completion_drop_flow;
-    result_q.drop_range <= live && overlap;
+    result_id_q <= completion_2_q_data.id;
+    result_tag_q <= completion_2_q_data.tag;
   end
 
   assign result_valid = result_valid_q;
-  assign result = result_q;
+
+  assign result = '{
+          id: result_id_q,
+          tag: result_tag_q,
+          drop_flow: result_drop_flow_q,
+          drop_range: result_drop_range_q
+      };
 
   // Carry writes: one holding register per slice, round robin
   // Sized to a power of two so that the pick can not index past the end
@@ -385,11 +397,14 @@ module mgd_flow_side
       read_1_q <= 1'b0;
       resp_valid_q <= 1'b0;
       write_last_valid_q <= 1'b0;
+      read_1_ok_q <= 1'b0;
     end else begin
       request_q <= read_take;
       read_1_q <= request_q;
       resp_valid_q <= read_1_q;
       write_last_valid_q <= carry_write;
+      read_1_ok_q <= carry_read && (carry_read_ok ||
+          (carry_write && carry_write_entry == carry_lookup_entry));
     end
   end
 
@@ -398,8 +413,6 @@ module mgd_flow_side
     request_id_q <= carry_read_id;
     read_1_id_q <= request_id_q;
     read_1_entry_q <= carry_lookup_entry;
-    read_1_ok_q <= carry_read && (carry_read_ok ||
-        (carry_write && carry_write_entry == carry_lookup_entry));
     write_last_entry_q <= carry_write_entry;
     write_last_q <= carry_write_data;
     resp_id_q <= read_1_id_q;

@@ -21,6 +21,7 @@ module mgd_flow_sweep
     input  logic         [FLOW_RECORD_W-1:0] seen_record,
     // Cache and write-back view
     input  logic                             cached,
+    output logic                             query_valid,
     output logic         [FLOW_RECORD_W-1:0] writeback_query,
     input  logic                             writeback_busy,
     // Index
@@ -150,6 +151,7 @@ module mgd_flow_sweep
   // Write-backs without their response, asked of the DRAM side
   logic writeback_busy_q;
 
+  assign query_valid = state_q inside {SWEEP_READ, SWEEP_AGE, SWEEP_DECIDE, SWEEP_FREE};
   assign writeback_query = record_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -211,8 +213,12 @@ module mgd_flow_sweep
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (state_q == SWEEP_PROBE && probe_done) begin
+  // The record is reset, so the pending-write table compares it from
+  // reset on
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_q <= '0;
+    end else if (state_q == SWEEP_PROBE && probe_done) begin
       record_q <= entry.record;
     end
   end

@@ -4,7 +4,8 @@
 // the next op a cycle ahead and keeps the head op's four ways in a register
 // that takes every update of its set, so C0 decides from registers only. The
 // rows have no reset and are written invalid after reset, one set a cycle,
-// before ready rises.
+// before ready rises. Every reader reads only with a valid request, so no
+// row is read at an unknown set.
 module mgd_flow_tags
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
@@ -16,6 +17,7 @@ module mgd_flow_tags
     input  logic                                           in_valid,
     input  logic                                           head_needs_row,
     input  logic      [   FLOW_SET_W-1:0]                  stay_set,
+    input  logic                                           in_next_valid,
     input  logic      [   FLOW_SET_W-1:0]                  in_next_set,
     input  logic                                           in_queued_valid,
     input  logic      [   FLOW_SET_W-1:0]                  in_queued_set,
@@ -61,12 +63,14 @@ module mgd_flow_tags
     input  logic                                           age_free,
     output tag_row_t                                       age_row,
     // Carry lookup, requested a cycle ahead
+    input  logic                                           carry_lookahead_valid,
     input  logic      [   FLOW_SET_W-1:0]                  carry_lookahead_set,
     input  logic      [FLOW_RECORD_W-1:0]                  carry_lookup_record,
     output logic                                           carry_lookup_hit,
     output logic      [      ENTRY_W-1:0]                  carry_lookup_entry,
     output logic                                           carry_read_ok,
     // Table sweep
+    input  logic                                           sweep_query_valid,
     input  logic      [FLOW_RECORD_W-1:0]                  sweep_query,
     output logic                                           sweep_cached
 );
@@ -107,6 +111,8 @@ module mgd_flow_tags
   logic [FLOW_WAYS-1:0] tag_last_q;
   logic [FLOW_SET_W-1:0] tag_last_set_q;
   way_tag_t tag_last_data_q;
+  logic [TAG_READERS-1:0] tag_read;
+  logic [TAG_READERS-1:0] tag_read_q;
   logic [FLOW_SET_W-1:0] tag_read_set[TAG_READERS];
   logic [FLOW_SET_W-1:0] tag_read_set_q[TAG_READERS];
   tag_row_t tag_read_row[TAG_READERS];
@@ -121,7 +127,7 @@ module mgd_flow_tags
       ) u_rows (
           .clk       (clk),
           .rst_n     (rst_n),
-          .read_en   (1'b1),
+          .read_en   (tag_read[reader]),
           .read_addr (tag_read_set[reader]),
           .read_data (read_raw),
           .write_en  (tag_write[way]),
@@ -142,8 +148,10 @@ module mgd_flow_tags
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_last_q <= '0;
+      tag_read_q <= '0;
     end else begin
       tag_last_q <= tag_write;
+      tag_read_q <= tag_read;
     end
   end
 
@@ -175,7 +183,11 @@ module mgd_flow_tags
     end
   end
 
-  // Aging sweep, carry lookup and table sweep
+  // Aging sweep, carry lookup and table sweep. The aging sweep's entry is
+  // reset, so its reader runs in every cycle.
+  assign tag_read[READ_AGE] = 1'b1;
+  assign tag_read[READ_CARRY] = carry_lookahead_valid;
+  assign tag_read[READ_SWEEP] = sweep_query_valid;
   assign tag_read_set[READ_AGE] = age_entry[ENTRY_W-1:2];
   assign tag_read_set[READ_CARRY] = carry_lookahead_set;
   assign tag_read_set[READ_SWEEP] = sweep_query[FLOW_SET_W-1:0];
@@ -190,7 +202,7 @@ module mgd_flow_tags
     for (int way = 0; way < FLOW_WAYS; way++) begin
       logic [ENTRY_W-1:0] entry;
       entry = {carry_lookup_record[FLOW_SET_W-1:0], 2'(way)};
-      if (tag_read_row[READ_CARRY][way].valid &&
+      if (tag_read_q[READ_CARRY] && tag_read_row[READ_CARRY][way].valid &&
           tag_read_row[READ_CARRY][way].tag == carry_lookup_record[FLOW_RECORD_W-1:FLOW_SET_W]) begin
         carry_lookup_hit   = 1'b1;
         carry_lookup_entry = entry;
@@ -208,7 +220,7 @@ module mgd_flow_tags
   always_comb begin
     sweep_cached = 1'b0;
     for (int way = 0; way < FLOW_WAYS; way++) begin
-      if ((tag_read_row[READ_SWEEP][way].valid ||
+      if (tag_read_q[READ_SWEEP] && (tag_read_row[READ_SWEEP][way].valid ||
            pending_q[{sweep_query_q[FLOW_SET_W-1:0], 2'(way)}]) &&
           tag_read_row[READ_SWEEP][way].tag == sweep_query_q[FLOW_RECORD_W-1:FLOW_SET_W]) begin
         sweep_cached = 1'b1;
@@ -327,6 +339,8 @@ module mgd_flow_tags
   assign head_reread = head_needs_row && !(tag_valid_q && tag_set_q == stay_set) &&
       !(behind_valid_q && behind_set_q == stay_set) &&
       !(read_valid_q && tag_read_set_q[READ_TAG_STAGE] == stay_set);
+  assign tag_read[READ_TAG_STAGE] = !clear_active_q && (head_reread || in_next_valid);
+  assign read_valid_q = tag_read_q[READ_TAG_STAGE];
   assign tag_read_set[READ_TAG_STAGE] = head_reread ? stay_set : in_next_set;
 
   // The per-entry bits are read by the registered set number. C0's own
@@ -388,12 +402,10 @@ module mgd_flow_tags
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_valid_q <= 1'b0;
       read_for_head_q <= 1'b0;
       tag_valid_q <= 1'b0;
       behind_valid_q <= 1'b0;
     end else begin
-      read_valid_q <= !clear_active_q;
       read_for_head_q <= head_reread;
       if (!head_keep) begin
         tag_valid_q <= copy_ready[in_take];

@@ -237,6 +237,8 @@ module mgd_flow_tracker
 
   // Index
   index_result_t index_out_result;
+  logic index_next_valid;
+  logic carry_read_take;
   logic [FLOW_SET_W-1:0] index_next_set;
   logic index_queued_valid;
   logic [FLOW_SET_W-1:0] index_queued_set;
@@ -258,6 +260,7 @@ module mgd_flow_tracker
   index_entry_t sweep_entry;
   logic sweep_free_done;
   logic sweep_freed;
+  logic sweep_query_valid;
   logic [FLOW_RECORD_W-1:0] sweep_writeback_query;
   logic sweep_writeback_busy;
 
@@ -284,6 +287,7 @@ module mgd_flow_tracker
       .slot_freed      (slot_freed),
       .give_back       (pool_give_back),
       .give_back_record(pool_give_back_record),
+      .next_valid      (index_next_valid),
       .next_set        (index_next_set),
       .queued_valid    (index_queued_valid),
       .queued_set      (index_queued_set),
@@ -462,6 +466,7 @@ module mgd_flow_tracker
       .in_valid              (index_out_valid),
       .in_op                 (index_out_op),
       .in_result             (index_out_result),
+      .in_next_valid         (index_next_valid),
       .in_next_set           (index_next_set),
       .in_queued_valid       (index_queued_valid),
       .in_queued_set         (index_queued_set),
@@ -538,7 +543,9 @@ module mgd_flow_tracker
       .side_range_write      (side_range_write),
       .carry_write_entry     (carry_write_entry),
       .carry_write_data      (carry_write_data),
+      .carry_lookahead_valid (carry_read_take),
       .carry_lookahead_set   (carry_read_flow[FLOW_SET_W-1:0]),
+      .sweep_query_valid     (sweep_query_valid),
       .sweep_query           (sweep_writeback_query),
       .sweep_cached          (sweep_cached),
       .overload_active       (overload_active),
@@ -557,6 +564,7 @@ module mgd_flow_tracker
       .seen_valid         (out_push && out_desc.tracked),
       .seen_record        (out_desc.flow),
       .cached             (sweep_cached),
+      .query_valid        (sweep_query_valid),
       .writeback_query    (sweep_writeback_query),
       .writeback_busy     (sweep_writeback_busy),
       .probe              (sweep_probe),
@@ -570,7 +578,9 @@ module mgd_flow_tracker
       .free_done          (sweep_free_done)
   );
 
-  // Side path
+  // Side path. Its carry read also reads the cache's tag rows a cycle ahead.
+  assign carry_read_take = carry_read_valid && carry_read_ready;
+
   mgd_flow_side u_side (
       .clk                   (clk),
       .rst_n                 (rst_n),

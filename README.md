@@ -340,12 +340,14 @@ does not finish within CI's limit of 120 minutes.
   random two-state values grew past 10 GB after 18 minutes, before the
   table load, and was stopped, so that start has no result either.
 - In four-state simulation of the RTL from x (top-level testbench with its
-  checkers, table preloaded), the flow tracker's tag-row RAMs are read at
-  unknown addresses on every cycle from the first cycles on, and C1's
-  `u_last_array` and the release scheduler's RAMs a few times, so their
-  RAM checkers fail. The tests start from random two-state values, where
-  this does not show. It was seen in one run stopped after two minutes and
-  is not in the suite.
+  checkers, table preloaded), the release scheduler's RAMs are read at
+  unknown addresses a few times, so their RAM checkers fail. The tests
+  start from random two-state values, where this does not show. It was seen
+  in one run stopped after two minutes and is not in the suite. The flow
+  tracker's tag-row RAMs and C1's `u_last_array` were read at unknown
+  addresses in the same run. Their reads are now enabled only by reset
+  registers and valid ops, and `flow_basic` runs from x in Poppy with no
+  assertion failing, but the top-level run from x has not been repeated.
 - In the chain lane the valid flags inside the carry outputs
   (`state_valid`, `last_chunk_valid`) come from registers with no reset, so
   they stay unknown after reset until the first packet. They are read only
