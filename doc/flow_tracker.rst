@@ -1896,6 +1896,14 @@ row in I2 and no install writing a row in the same cycle.
        flight. G is not freed while F waits, F goes back as a false match,
        and G is freed on a later pass. Fails unless the sweep's lock waited
        on F (FT-25)
+   * - ``flow_sweep_lock_install``
+     - every way of set 0 owned by a held packet, a new flow of set 0
+       waiting at the head of I2, the sweep's lock on the row of an idle
+       entry and a new flow of that row waiting in I1. The test fails
+       unless the lookup was held in I1 for at least half of the 3,000
+       cycles of the hold, and unless the install, the sweep's commit and
+       the held lookup all go through within 1,000 cycles of the release of
+       the held packets (FT-31)
    * - ``flow_pool_recycle``
      - tiny build: 14 rounds of 90 new flows, each round idle past the
        timeout before the next, so 1,260 flows run on 1,024 records with no

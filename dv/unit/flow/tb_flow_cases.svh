@@ -2090,6 +2090,121 @@ task automatic case_stall_shed();
   check_counter(CNT_FLOW_OVERLOAD_DROP, "FLOW_OVERLOAD_DROP");
 endtask
 
+// Every way of set 0 is owned by a packet in flight, so the install of a new
+// flow on set 0 waits at the head of I2. The table sweep locks the row of an
+// idle entry and waits to commit behind that install, and a lookup of the
+// locked row is held in I1 meanwhile. Once the packets of set 0 are released,
+// the install, the commit and the held lookup must all go through within
+// SWEEP_LOCK_BOUND cycles.
+localparam int SWEEP_LOCK_HOLD = 3000;
+localparam int SWEEP_LOCK_BOUND = 1000;
+
+task automatic case_sweep_lock_install();
+  int held[4];
+  int waiting;
+  int locked_row;
+  bit locked_right;
+  int row_flow;
+  int row_packet;
+  int held_cycles;
+  longint frees_before;
+  longint start;
+  longint released;
+  longint committed;
+  longint left_i1;
+  flow_timeout = 2;
+  flow_sweep_interval = 0;
+
+  // Records 0 to 1,023, four to a set, with the packets of set 0 held
+  for (int flow = 0; flow < 1024; flow++) begin
+    int number;
+    number = add_next(flow, 10, ACTION_PASS, (flow % FLOW_SETS) == 0);
+    if ((flow % FLOW_SETS) == 0) held[flow/FLOW_SETS] = number;
+  end
+  start = tb_cycle;
+  while ((send_queue.size() > 0 || finished < sent - 4) && tb_cycle - start < 100_000) begin
+    @(posedge clk);
+  end
+  stopped = 1;
+  repeat (3 * FLOW_SETS * FLOW_WAYS * mgd_flow_pkg::AGE_STEP_CYCLES) @(posedge clk);
+  stopped = 0;
+  last_progress = tb_cycle;
+  if (finished != sent - 4) fail($sformatf("%0d of %0d packets out", finished, sent));
+
+  // Every flow idle past the timeout, then the fifth record of set 0
+  time_offset += 64'd4 << 20;
+  waiting = add_next(5000, 10);
+  repeat (200) @(posedge clk);
+  if (counts[CNT_FLOW_SET_FULL] == 0) fail("the new flow of set 0 did not wait for a way");
+  if (packets[waiting].step != STEP_OUT) fail("the new flow of set 0 left with every way owned");
+
+  // The sweep locks a row and waits behind the install
+  frees_before = sweep_frees;
+  flow_sweep_interval = 1;
+  start = tb_cycle;
+  stopped = 1;
+  while (!(dut.u_index.lock_q && dut.u_index.free_state_q == 2'd3) &&
+         tb_cycle - start < 100_000) begin
+    @(posedge clk);
+  end
+  if (!dut.u_index.lock_q) begin
+    fail("the sweep never locked a row");
+    return;
+  end
+  locked_row = int'(dut.u_index.sweep_row);
+  locked_right = dut.u_index.sweep_right;
+
+  // A new flow of the locked row, which must wait in I1
+  row_flow = -1;
+  for (int flow = 6000; flow < 200_000 && row_flow < 0; flow++) begin
+    flow_place_t place;
+    place = flow_place(flow);
+    if ((locked_right ? place.right : place.left) == locked_row) row_flow = flow;
+  end
+  if (row_flow < 0) begin
+    fail("no flow found on the locked row");
+    return;
+  end
+  stopped = 0;
+  row_packet = add_next(row_flow, 10);
+  held_cycles = 0;
+  repeat (SWEEP_LOCK_HOLD) begin
+    @(posedge clk);
+    if (dut.u_index.lock_q && dut.u_index.i1_valid_q && dut.u_index.i1_hold) held_cycles++;
+  end
+  last_progress = tb_cycle;
+  if (held_cycles < SWEEP_LOCK_HOLD / 2) begin
+    fail($sformatf("the lookup of the locked row was held in I1 for %0d cycles only",
+                   held_cycles));
+  end
+  if (sweep_frees != frees_before) fail("the sweep committed past the waiting install");
+  if (packets[waiting].step != STEP_OUT || packets[row_packet].step != STEP_OUT) begin
+    fail("a lookup left while every way of set 0 was owned");
+  end
+
+  // Release set 0 and bound the rest
+  released = tb_cycle;
+  foreach (held[index]) release_held(held[index]);
+  committed = -1;
+  left_i1 = -1;
+  while ((committed < 0 || left_i1 < 0 || packets[waiting].step == STEP_OUT) &&
+         tb_cycle - released < SWEEP_LOCK_BOUND) begin
+    @(posedge clk);
+    if (committed < 0 && sweep_frees != frees_before) committed = tb_cycle - released;
+    if (left_i1 < 0 && packets[row_packet].step != STEP_OUT) left_i1 = tb_cycle - released;
+  end
+  if (committed < 0 || left_i1 < 0 || packets[waiting].step == STEP_OUT) begin
+    fail($sformatf("not resolved %0d cycles after the release: commit %0d, held lookup out %0d",
+                   SWEEP_LOCK_BOUND, committed, left_i1));
+  end
+  flow_sweep_interval = 0;
+  wait_done();
+  $display("sweep_lock_install: row %0d of bank %0d locked, lookup held %0d cycles, %s",
+           locked_row, locked_right, held_cycles,
+           $sformatf("commit %0d and held lookup out %0d cycles after the release", committed,
+                     left_i1));
+endtask
+
 task automatic run_case(string name);
   desc_percent = 100;
   ready_percent = 100;
@@ -2141,6 +2256,7 @@ task automatic run_case(string name);
     "stash_drain": case_stash_drain();
     "sweep_race": case_sweep_race();
     "sweep_wait": case_sweep_wait();
+    "sweep_lock_install": case_sweep_lock_install();
     "sweep_reset": case_sweep_reset();
     "miss_rate": case_miss_rate(7000, 8192);
     "overload_candidate": case_overload_candidate();
