@@ -60,6 +60,6 @@ bind mgd_flow_index mgd_flow_index_chk u_flow_index_chk (
     .committed_entry(lock_data_q[sweep_slot]),
     .probed_entry(probe_entry_q),
     .give_back(give_back),
-    .spare_pop(spare_pop),
-    .spare_valid(spare_valid_q)
+    .spare_pop(u_pool.spare_pop),
+    .spare_valid(u_pool.spare_valid_q)
 );

@@ -13,7 +13,7 @@ exec -expect-return 0 -- sed -i -e "s/FLOW_RECORD_W = 10;/FLOW_RECORD_W = 3;/" -
 exec -expect-return 0 -- grep -q "FLOW_SET_W = 1;" mgd_pkg.sv
 exec -expect-return 0 -- sed -i -e "s/AGE_STEP_CYCLES = 4;/AGE_STEP_CYCLES = 2;/" mgd_flow_pkg.sv
 exec -expect-return 0 -- grep -q "AGE_STEP_CYCLES = 2;" mgd_flow_pkg.sv
-read_slang -D MGD_FLOW_TINY mgd_pkg.sv mgd_flow_pkg.sv mgd_ram_1r1w.sv mgd_flow_tags.sv mgd_flow_entries.sv mgd_flow_age.sv mgd_flow_park.sv mgd_flow_c1.sv mgd_flow_cache.sv cache_formal.sv --top cache_formal
+read_slang -D MGD_FLOW_TINY mgd_pkg.sv mgd_flow_pkg.sv mgd_ram_1r1w.sv mgd_flow_tags.sv mgd_flow_entries.sv mgd_flow_age.sv mgd_flow_park.sv mgd_flow_c1.sv mgd_flow_c0.sv mgd_flow_cache.sv cache_formal.sv --top cache_formal
 prep -top cache_formal
 
 [files]
@@ -26,5 +26,6 @@ rtl/flow/mgd_flow_age.sv
 rtl/flow/mgd_flow_park.sv
 rtl/flow/mgd_flow_returns.sv
 rtl/flow/mgd_flow_c1.sv
+rtl/flow/mgd_flow_c0.sv
 rtl/flow/mgd_flow_cache.sv
 dv/formal/cache_formal.sv

@@ -395,106 +395,26 @@ module mgd_flow_index
     end
   end
 
-  // Free pool. The head register holds the next record, so that I1 never
-  // waits on the list. Records given back by the sweep go out first, and
-  // records never used come from a counter after reset.
+  // Free pool
   logic pool_take;
-  logic pool_load;
-  logic [FLOW_RECORD_W:0] pool_next_q;
   logic list_push;
   logic list_room;
-  logic list_valid;
-  logic list_pop;
-  logic [FLOW_RECORD_W-1:0] list_record;
-  /* verilator lint_off UNUSEDSIGNAL */  // room is read from in_ready
-  logic [$clog2(FREE_LIST+1)-1:0] list_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   index_entry_t probe_entry_q;
 
   assign pool_take = i1_advance && i1_op_q.tracked && !found &&
       (place == PLACE_ROW || place == PLACE_STASH);
-  assign pool_load = pool_take || !pool_head_valid_q;
 
-  // Records handed to new flows that the cache stage then held or shed come
-  // back here and go out first. At most the two ops of I2 hold a record
-  // that has left the head, so two places never overflow.
-  logic [1:0] spare_valid_q;
-  logic [1:0][FLOW_RECORD_W-1:0] spare_q;
-  logic spare_pop;
-
-  assign spare_pop = pool_load && spare_valid_q[0];
-  assign list_pop  = pool_load && !spare_valid_q[0] && list_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spare_valid_q <= '0;
-    end else begin
-      case ({
-        give_back, spare_pop
-      })
-        2'b10:   spare_valid_q <= {spare_valid_q[0], 1'b1};
-        2'b01:   spare_valid_q <= {1'b0, spare_valid_q[1]};
-        default: ;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    case ({
-      give_back, spare_pop
-    })
-      2'b10: begin
-        if (spare_valid_q[0]) begin
-          spare_q[1] <= give_back_record;
-        end else begin
-          spare_q[0] <= give_back_record;
-        end
-      end
-      2'b01:   spare_q[0] <= spare_q[1];
-      2'b11: begin
-        if (spare_valid_q[1]) begin
-          spare_q[0] <= spare_q[1];
-          spare_q[1] <= give_back_record;
-        end else begin
-          spare_q[0] <= give_back_record;
-        end
-      end
-      default: ;
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pool_next_q <= '0;
-      pool_head_valid_q <= 1'b0;
-    end else if (pool_load) begin
-      pool_head_valid_q <= spare_valid_q[0] || list_valid || !pool_next_q[FLOW_RECORD_W];
-      if (!spare_valid_q[0] && !list_valid && !pool_next_q[FLOW_RECORD_W]) begin
-        pool_next_q <= pool_next_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pool_load) begin
-      pool_head_q <= spare_valid_q[0] ? spare_q[0] :
-          list_valid ? list_record : pool_next_q[FLOW_RECORD_W-1:0];
-    end
-  end
-
-  mgd_fifo #(
-      .DEPTH(FREE_LIST),
-      .WIDTH(FLOW_RECORD_W)
-  ) u_free_list (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (list_push),
-      .in_ready (list_room),
-      .in_data  (probe_entry_q.record),
-      .out_valid(list_valid),
-      .out_ready(list_pop),
-      .out_data (list_record),
-      .count    (list_count)
+  mgd_flow_pool u_pool (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .take            (pool_take),
+      .head_valid_q    (pool_head_valid_q),
+      .head_q          (pool_head_q),
+      .give_back       (give_back),
+      .give_back_record(give_back_record),
+      .push            (list_push),
+      .push_room       (list_room),
+      .push_record     (probe_entry_q.record)
   );
 
   // Table sweep. A probe reads one row in a cycle that I0 leaves free. A free

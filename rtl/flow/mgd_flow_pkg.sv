@@ -157,6 +157,20 @@ package mgd_flow_pkg;
     KIND_FILL
   } kind_e;
 
+  // What C0 does with the op at the head of the index lane
+  typedef enum logic [3:0] {
+    ACT_WAIT,
+    ACT_PASS,
+    ACT_HIT,
+    ACT_JOIN,
+    ACT_MISS,
+    ACT_INSTALL,
+    ACT_TAKEOVER,
+    ACT_ROTATE,
+    ACT_SHED,
+    ACT_HOLD
+  } decision_e;
+
   // A lookup parked on an open miss
   typedef struct packed {
     flow_op_t op;

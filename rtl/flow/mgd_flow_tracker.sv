@@ -161,47 +161,26 @@ module mgd_flow_tracker
   logic out_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The skid keeps the cache stage's stall off the hash and slot readies.
-  // A descriptor offered to it stays offered until taken, even when a
-  // lookup comes back from its slot meanwhile.
+  // The skid keeps the cache stage's stall off the hash and slot readies
+  logic skid_in_valid;
   logic skid_in_ready;
+  flow_op_t skid_in_op;
   logic [$bits(flow_op_t)-1:0] skid_out;
-  logic hash_offered_q;
-  logic take_reentry;
-  logic hash_offer;
-
-  assign take_reentry = reentry_valid && !hash_offered_q;
-  assign hash_offer   = hash_valid && admit_credit;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hash_offered_q <= 1'b0;
-    end else begin
-      hash_offered_q <= hash_offer && !take_reentry && !skid_in_ready;
-    end
-  end
-
-  always_comb begin
-    admit_op = hash_op;
-    admit_op.slot = admit_slot;
-  end
 
   mgd_skid #(
       .WIDTH($bits(flow_op_t))
   ) u_index_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (take_reentry || hash_offer),
+      .in_valid (skid_in_valid),
       .in_ready (skid_in_ready),
-      .in_data  (take_reentry ? reentry_op : admit_op),
+      .in_data  (skid_in_op),
       .out_valid(index_in_valid),
       .out_ready(index_in_ready),
       .out_data (skid_out)
   );
 
   assign index_in_op = flow_op_t'(skid_out);
-  assign reentry_take = skid_in_ready && take_reentry;
-  assign admit = skid_in_ready && !take_reentry && hash_offer;
   assign hash_ready = admit;
 
   mgd_flow_returns u_returns (
@@ -641,18 +620,30 @@ module mgd_flow_tracker
       .count_pulse           (side_count)
   );
 
-  // Counter pulses leave from a register, one cycle after their event
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count_pulse <= '0;
-    end else begin
-      count_pulse <= cache_count | side_count;
-      count_pulse[CNT_FLOW_WRITE_ERRORS] <= write_error;
-      count_pulse[CNT_FLOW_SWEEP_FREED] <= sweep_freed;
-      // A stale record is filled as a read error and counted apart
-      count_pulse[CNT_FLOW_READ_ERRORS] <= cache_count[CNT_FLOW_READ_ERRORS] && !fill_stale;
-      count_pulse[CNT_FLOW_STALE_RESTART] <= fill_take && fill_stale;
-    end
-  end
+  // Pick of the skid input and the counter pulses, one cycle after their
+  // events
+  mgd_flow_glue u_glue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .hash_valid   (hash_valid),
+      .hash_op      (hash_op),
+      .admit_credit (admit_credit),
+      .admit_slot   (admit_slot),
+      .reentry_valid(reentry_valid),
+      .reentry_op   (reentry_op),
+      .skid_in_ready(skid_in_ready),
+      .skid_in_valid(skid_in_valid),
+      .skid_in_op   (skid_in_op),
+      .admit_op     (admit_op),
+      .admit        (admit),
+      .reentry_take (reentry_take),
+      .cache_count  (cache_count),
+      .side_count   (side_count),
+      .write_error  (write_error),
+      .sweep_freed  (sweep_freed),
+      .fill_take    (fill_take),
+      .fill_stale   (fill_stale),
+      .count_pulse  (count_pulse)
+  );
 
 endmodule

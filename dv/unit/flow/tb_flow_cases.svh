@@ -576,7 +576,7 @@ always @(posedge clk) begin
     end
     if (dut.u_cache.in_valid && !dut.u_cache.in_result.found &&
         dut.u_cache.in_result.place == mgd_flow_pkg::PLACE_DISPLACE &&
-        dut.u_cache.displace_ready_q && dut.u_cache.displace_valid_q &&
+        dut.u_cache.u_c0.displace_ready_q && dut.u_cache.u_c0.displace_valid_q &&
         dut.u_cache.busy_result && !dut.u_cache.in_take) begin
       displace_skipped_busy++;
     end
@@ -1058,7 +1058,7 @@ task automatic case_rejected_takeover();
   repeat (20) @(posedge clk);
   found = 0;
   for (int round = 0; round < 4; round++) begin
-    pointer = int'(dut.u_cache.displace_pointer_q);
+    pointer = int'(dut.u_cache.u_c0.displace_pointer_q);
     // Flows whose row at the pointer holds a valid entry with their fingerprint
     flow = -1;
     for (int candidate = 1000 + 200000 * round; candidate < 1000 + 200000 * (round + 1);
@@ -1462,7 +1462,7 @@ task automatic case_sweep_reset();
   stopped = 0;
   if (!dut.u_index.lock_q) fail("the sweep never locked a row");
   apply_reset(5);
-  if (dut.u_index.stash_valid_q != 0 || dut.u_index.lock_q || dut.u_index.list_valid) begin
+  if (dut.u_index.stash_valid_q != 0 || dut.u_index.lock_q || dut.u_index.u_pool.list_valid) begin
     fail("sweep state left after the reset");
   end
   reads = dram_model.reads;

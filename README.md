@@ -206,8 +206,8 @@ the sign-off is not met: the flow tracker misses the
 clock with ideal clocks (-255 ps in its last run), the chain resolver
 misses in layout (-665.2 ps), the full top misses by the estimate (-33 ps,
 at the kept slice's border) and with ideal clocks (-266 ps), the flow
-tracker is laid out only unit by unit (the cache's own logic and its glue
-are not), a few counters of the engine slice and the whole
+tracker is laid out only unit by unit (C0, the record pool and the glue
+are not yet), a few counters of the engine slice and the whole
 block are not laid out, the synthesized top has not passed a top-level
 test, release and dispatch order
 are proved only to a bounded depth, and a CI run on a machine of 2 cores
@@ -285,11 +285,11 @@ does not finish within CI's limit of 120 minutes.
   (`pnr/config.mk`). The parking lists stopped at the floorplan, because
   their RAM did not fit the default core. The entry flags (160,130 cells,
   224,116 in layout) were laid out last and meet (+438.7 ps of setup at
-  WC, hold +39.2 ps at BC), but have no reset test. The cache's own logic (C0's decision, about 2,000 cells, and its
-  five context arrays) has no module boundary of its own and can only be
-  laid out with the whole cache (258,212 cells), which was not tried, and
-  the tracker's own glue (the skid's input select and two registers) is in
-  no run. Paths between the units are timed only in halves, against the
+  WC, hold +39.2 ps at BC), but have no reset test. C0's decision (about
+  2,000 cells) with its five context arrays, the index's record pool and
+  the tracker's glue (the skid's input select and two registers) are now
+  modules of their own with runs in `make pnr` (`flow_c0`, `flow_pool`,
+  `flow_glue`), but none of the three has been laid out. Paths between the units are timed only in halves, against the
   port budgets. The index, tag rows and parking lists changed after
   these layouts (the tag stage's head set and the parking links written a
   cycle after C0). The index and the parking lists were laid out again on
@@ -348,6 +348,18 @@ does not finish within CI's limit of 120 minutes.
   addresses in the same run. Their reads are now enabled only by reset
   registers and valid ops, and `flow_basic` runs from x in Poppy with no
   assertion failing, but the top-level run from x has not been repeated.
+- In four-state runs from x in Poppy of the flow unit tests
+  `flow_dram_errors`, `flow_evict_remiss`, `flow_stash` and
+  `flow_sweep_lock_install`, the cache checker's `a_no_evict_in_flight` or
+  `a_takeover_idle` fails (1,424, 300, 136 and 1 times) although the test
+  passes, and it fails the same way on the RTL before the read enables of
+  the tag rows were qualified (`flow_stash`, 136 times). A probe of the
+  signals the assertion reads (in-flight count, C1's entry, the late write
+  and the open-miss bit) showed them known and not owned at each failing
+  takeover of `flow_stash`, and Verilator passes the same cases, so the
+  cause (checker or simulator) was not found. These runs are not in the
+  suite. `flow_basic`, `flow_sweep_free`, `flow_random_aging` and
+  `flow_random_small` run from x with no assertion failing.
 - In the chain lane the valid flags inside the carry outputs
   (`state_valid`, `last_chunk_valid`) come from registers with no reset, so
   they stay unknown after reset until the first packet. They are read only
