@@ -54,6 +54,9 @@ SYNTH_RUNS ?= \
   flow_cache_pnr,mgd_flow_cache,rtl/flow/flow.f,-D,MGD_CFG_PNR \
   flow_tags_pnr,mgd_flow_tags,rtl/flow/flow.f,-D,MGD_CFG_PNR \
   flow_entries_pnr,mgd_flow_entries,rtl/flow/flow.f,-D,MGD_CFG_PNR \
+  flow_c0_pnr,mgd_flow_c0,rtl/flow/flow.f,-D,MGD_CFG_PNR \
+  flow_pool_pnr,mgd_flow_pool,rtl/flow/flow.f,-D,MGD_CFG_PNR \
+  flow_glue_pnr,mgd_flow_glue,rtl/flow/flow.f,-D,MGD_CFG_PNR \
   top_pnr,mgd_top,rtl/mgd_top_pnr.f,-T,*u_step.state_q*,-W,*u_parser.walk_state* \
   top_pnr_kept,mgd_top,rtl/mgd_top_pnr.f,-T,*u_step.state_q*,-W,*u_parser.walk_state*,-K,mgd_engine_slice \
   top,mgd_top,rtl/mgd_top.f,-T,*u_step.state_q*,-W,*u_parser.walk_state*,-K,mgd_engine_slice
@@ -121,6 +124,9 @@ PNR_RUNS ?= \
   flow_entries,mgd_flow_entries,rtl/flow/flow.f,-D,MGD_CFG_PNR,-U,30 \
   flow_index_skid,mgd_skid,rtl/flow/flow.f,-D,MGD_CFG_PNR,-G,WIDTH=723,-U,20 \
   flow_out_queue,mgd_fifo,rtl/flow/flow.f,-D,MGD_CFG_PNR,-G,DEPTH=4,-G,WIDTH=530,-U,30 \
+  flow_c0,mgd_flow_c0,rtl/flow/flow.f,-D,MGD_CFG_PNR,-U,7,-S,syn/mgd_tree.sdc \
+  flow_pool,mgd_flow_pool,rtl/flow/flow.f,-D,MGD_CFG_PNR \
+  flow_glue,mgd_flow_glue,rtl/flow/flow.f,-D,MGD_CFG_PNR,-U,20 \
   carry_pacer,mgd_carry_pacer,rtl/mgd_top_pnr.f \
   dispatcher_pnr,mgd_dispatcher,rtl/dispatch/dispatch.f,-D,MGD_CFG_PNR \
   table_manager_pnr,mgd_table_manager,rtl/table/table.f,-D,MGD_CFG_PNR,-U,12 \
@@ -157,6 +163,9 @@ PNR_GATE_TESTS ?= \
   flow_tags,tb_gate_flow_tags,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/flow/mgd_flow_pkg.sv,dv/gate/tb_gate_flow_tags.sv \
   flow_index_skid,tb_gate_flow_index_skid,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_flow_index_skid.sv \
   flow_out_queue,tb_gate_flow_out_queue,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_flow_out_queue.sv \
+  flow_c0,tb_gate_flow_c0,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/flow/mgd_flow_pkg.sv,dv/gate/tb_gate_flow_c0.sv \
+  flow_pool,tb_gate_flow_pool,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/flow/mgd_flow_pkg.sv,dv/gate/tb_gate_flow_pool.sv \
+  flow_glue,tb_gate_flow_glue,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/flow/mgd_flow_pkg.sv,dv/gate/tb_gate_flow_glue.sv \
   carry_pacer,tb_gate_carry_pacer,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_carry_pacer.sv \
   dispatcher_pnr,tb_gate_dispatcher,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/dispatch/mgd_dispatch_pkg.sv,dv/gate/tb_gate_dispatcher.sv \
   alert_dma_pnr,tb_gate_alert_dma,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_alert_dma.sv \
