@@ -238,7 +238,7 @@ module mgd_flow_c0
       displace_valid_q <= 1'b0;
     end else begin
       displace_ready_q <= in_valid && !in_take && decision != ACT_ROTATE;
-      displace_valid_q <= in_valid && (displace_pointer_q[3] ?
+      displace_valid_q <= in_valid && in_op.tracked && (displace_pointer_q[3] ?
           in_result.right[displace_pointer_q[2:0]].valid :
           in_result.left[displace_pointer_q[2:0]].valid);
     end

@@ -295,8 +295,10 @@ module mgd_flow_cache
   logic side_flag;
 
   // The head op's set if it stays, for a displacement the set of the entry
-  // at the rotating position
-  assign stay_set = (!in_result.found && in_result.place == PLACE_DISPLACE) ? (
+  // at the rotating position. An untracked op has no index result, so its
+  // set is zero to keep the tag stage's compare known.
+  assign stay_set = !in_op.tracked ? '0 :
+      (!in_result.found && in_result.place == PLACE_DISPLACE) ? (
       displace_slot[3] ? in_result.right[displace_slot[2:0]].record[FLOW_SET_W-1:0] :
       in_result.left[displace_slot[2:0]].record[FLOW_SET_W-1:0]) :
       in_result.record[FLOW_SET_W-1:0];

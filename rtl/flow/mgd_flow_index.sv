@@ -661,7 +661,8 @@ module mgd_flow_index
   assign queued_displace = !i2_result_q[1].found && i2_result_q[1].place == PLACE_DISPLACE;
   assign queued_row = displace_slot[3] ? i2_result_q[1].right : i2_result_q[1].left;
   assign queued_valid = i2_valid_q[1];
-  assign queued_set = queued_displace ? queued_row[displace_slot[2:0]].record[FLOW_SET_W-1:0] :
+  assign queued_set = !i2_op_q[1].tracked ? '0 :
+      queued_displace ? queued_row[displace_slot[2:0]].record[FLOW_SET_W-1:0] :
       i2_result_q[1].record[FLOW_SET_W-1:0];
 
   assign i1_displace = !i1_out_result.found && i1_out_result.place == PLACE_DISPLACE;
