@@ -761,6 +761,15 @@ in the cycle after the miss was opened, because the read leaves at least a
 cycle after its check state, and the tracker's checker asserts that every
 fill finds its list linked.
 
+A pop takes either the list of the miss at the head of the drain queue (a
+replay) or the list of the fill, and the replay goes first. The miss at the
+drain queue's head, with its entry, is kept in registers, loaded from the
+slot behind it when the head drains, or from the fill that enters a queue
+about to run empty. The head, tail and next link of both lists are read
+side by side, so the pop's choice only picks one of the two answers and no
+longer sets the addresses of the reads. The pop takes the same cycle as
+before.
+
 Write-backs
 ~~~~~~~~~~~
 
@@ -1352,7 +1361,11 @@ ps in the table.
 
 The last packet of each entry (86,016 bits) sits in two 1R1W RAMs instead of
 flops. C0 captures the generation and flags of all four ways of the set
-before the victim is known, and C1 picks the victim's way. The stash write is
+before the victim is known, and C1 picks the victim's way. For an op of the
+index lane the set comes from the tag stage's register, which holds the
+op's own set whenever C0 takes it as a hit or an install (the cache's
+checker asserts this), so the capture does not wait for the displaced
+record. The stash write is
 registered in the index, the carry-written bit is read beside the tag
 compare, a completion's flags are read a stage early with forwarding, the
 packet table takes the generation from the captured ways, and the hash seeds

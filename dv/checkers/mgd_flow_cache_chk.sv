@@ -33,7 +33,9 @@ module mgd_flow_cache_chk
     input logic                                     overload_active,
     input logic                                     miss_alloc,
     input logic                                     more_candidates,
-    input logic                                     new_flow
+    input logic                                     new_flow,
+    input logic                                     c1_takes_set,
+    input logic                                     tag_set_is_c0
 );
 
   // An entry with packets in flight or an open miss is never given away. The
@@ -54,6 +56,11 @@ module mgd_flow_cache_chk
   a_takeover_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       takeover |-> !owned(hit_entry) && !pending_q[hit_entry]);
+
+  // C1 captures the generations and flags of a hit or an install by the tag
+  // stage's set, which must be the set of the op's record
+  a_capture_set :
+  assert property (@(posedge clk) disable iff (!rst_n) c1_takes_set |-> tag_set_is_c0);
 
   // A fill enters C0 with the first lookup parked on its own entry
   a_fill_first :
@@ -123,5 +130,7 @@ bind mgd_flow_cache mgd_flow_cache_chk u_flow_cache_chk (
     .overload_active(overload_active),
     .miss_alloc(miss_alloc),
     .more_candidates(in_result.more),
-    .new_flow(in_take && (decision == ACT_INSTALL || decision == ACT_TAKEOVER))
+    .new_flow(in_take && (decision == ACT_INSTALL || decision == ACT_TAKEOVER)),
+    .c1_takes_set(in_take && decision inside {ACT_HIT, ACT_INSTALL, ACT_TAKEOVER}),
+    .tag_set_is_c0(tag_set_q == c0_record[FLOW_SET_W-1:0])
 );

@@ -462,8 +462,11 @@ module mgd_flow_c0
 
   // What C1 takes
 
+  // An index op that C1 takes as a hit or an install was decided with its
+  // set in the tag stage's register, so the set comes from that register
+  // and not through the displaced record
   assign capture_set = take_fill ? park_fill_entry[ENTRY_W-1:2] :
-      take_replay ? replay_q.entry[ENTRY_W-1:2] : in_valid ? c0_set : age_entry_q[ENTRY_W-1:2];
+      take_replay ? replay_q.entry[ENTRY_W-1:2] : in_valid ? tag_set_q : age_entry_q[ENTRY_W-1:2];
 
   assign c1_valid_next = take_fill || take_replay ||
       (in_take && decision != ACT_JOIN && decision != ACT_MISS);

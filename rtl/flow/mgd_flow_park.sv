@@ -115,13 +115,40 @@ module mgd_flow_park
   logic [1:0] replay_out_q;
   logic replay_fetch;
 
-  assign drain_miss = drain_miss_q[drain_head_q];
+  logic [MISS_W-1:0] drain_head_miss_q;
+  logic [ENTRY_W-1:0] drain_head_entry_q;
+
+  assign drain_miss = drain_head_miss_q;
   assign replay_fetch = (drain_count_q != 0) && list_busy_q[drain_miss] &&
       !replay_loading_q && (!replay_valid_q || take_replay);
+
+  // A pop takes the list of the drain head or of the fill, and the head,
+  // tail and next link of both lists are read beside each other, so the
+  // pop's choice only picks between them
+  logic [PARK_W-1:0] drain_list_head;
+  logic [PARK_W-1:0] drain_list_next;
+  logic drain_list_last;
+  logic [PARK_W-1:0] fill_list_head;
+  logic [PARK_W-1:0] fill_list_next;
+  logic fill_list_last;
+  logic [PARK_W-1:0] pop_head;
+  logic [PARK_W-1:0] pop_next;
+  logic pop_last;
+
+  assign drain_list_head = list_head_q[drain_miss];
+  assign drain_list_next = park_next_q[drain_list_head];
+  assign drain_list_last = drain_list_head == list_tail_q[drain_miss];
+  assign fill_list_head = list_head_q[dram_fill_miss];
+  assign fill_list_next = park_next_q[fill_list_head];
+  assign fill_list_last = fill_list_head == list_tail_q[dram_fill_miss];
+  assign pop_head = replay_fetch ? drain_list_head : fill_list_head;
+  assign pop_next = replay_fetch ? drain_list_next : fill_list_next;
+  assign pop_last = replay_fetch ? drain_list_last : fill_list_last;
+
   assign park_write = park_append;
   assign park_write_slot = park_free_slot;
   assign park_read = list_pop;
-  assign park_read_slot = list_head_q[pop_miss];
+  assign park_read_slot = pop_head;
 
   // Fill queue. A fill is taken from the DRAM side only when the queue will
   // have room for it in the cycle its first lookup comes out of the RAM,
@@ -232,13 +259,12 @@ module mgd_flow_park
       drain_tail_q  <= '0;
     end else begin
       if (list_pop) begin
-        park_used_q[list_head_q[pop_miss]] <= 1'b0;
+        park_used_q[pop_head] <= 1'b0;
       end
       if (link_valid_q) begin
         park_used_q[link_slot_q] <= 1'b1;
       end
-      if (list_pop && !(link_valid_q && link_miss_q == pop_miss) &&
-          list_head_q[pop_miss] == list_tail_q[pop_miss]) begin
+      if (list_pop && !(link_valid_q && link_miss_q == pop_miss) && pop_last) begin
         list_busy_q[pop_miss] <= 1'b0;
       end
       if (link_valid_q) begin
@@ -256,12 +282,10 @@ module mgd_flow_park
 
   always_ff @(posedge clk) begin
     if (list_pop) begin
-      list_head_q[pop_miss] <= park_next_q[list_head_q[pop_miss]];
+      list_head_q[pop_miss] <= pop_next;
     end
     if (link_valid_q) begin
-      if (!list_busy_q[link_miss_q] ||
-          (list_pop && pop_miss == link_miss_q &&
-           list_head_q[pop_miss] == list_tail_q[pop_miss])) begin
+      if (!list_busy_q[link_miss_q] || (list_pop && pop_miss == link_miss_q && pop_last)) begin
         list_head_q[link_miss_q] <= link_slot_q;
       end
       // The old tail's link is written even when a pop takes that tail in
@@ -278,6 +302,22 @@ module mgd_flow_park
     end
   end
 
-  assign drain_entry = drain_entry_q[drain_head_q];
+  // The drain head is kept in registers, loaded from the slot behind it or
+  // from a fill that enters a queue about to run empty
+  logic [MISS_W-1:0] drain_after_head;
+
+  assign drain_after_head = drain_head_q + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (drain_done ? drain_count_q == 1 : drain_count_q == 0) begin
+      drain_head_miss_q  <= fill_miss;
+      drain_head_entry_q <= fill_entry;
+    end else if (drain_done) begin
+      drain_head_miss_q  <= drain_miss_q[drain_after_head];
+      drain_head_entry_q <= drain_entry_q[drain_after_head];
+    end
+  end
+
+  assign drain_entry = drain_head_entry_q;
 
 endmodule
