@@ -1639,10 +1639,17 @@ the set's generations and flags (-255 ps), the DRAM side's miss states
 
 Neither the pop path nor the victim path changed between the last two
 runs, and both were better than -141 ps in the first of them, so most of
-the move is the run-to-run spread noted above. The paths that remain are
-the pop of the parking lists, whose next head is read from the link of
-the head it pops, and C0's decision from the displaced record. Neither is
-mended, and no timing exception is used.
+the move is the run-to-run spread noted above.
+
+Both paths are now cut. The drain queue's head miss sits in registers, the
+lists of the drain head and of the fill are read side by side and the pop
+only picks one (see `Misses`_), and C1 captures the set's generations by
+the tag stage's set. At full size ``make synth SYNTH_ONLY=flow_tracker``
+then meets with ideal clocks (+12 ps, +65 ps by the estimate), with neither
+path among the 200 listed endpoints. At the ``make pnr`` sizes the run
+misses by 184 ps with ideal clocks, in I1's search into the tag rows' read
+address (flops at that size), and the results of the synthesis give the
+rest. No timing exception is used.
 
 Tests
 -----

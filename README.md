@@ -181,7 +181,7 @@ pacer's last changes, but its printed figures were not read again.
 | Minimum-size packets of established flows whose records are all in DRAM, random order, DRAM at 60 cycles, flow tracker alone | 2.69 cycles a packet and 23 misses in flight | 2.40 cycles a packet, 32 misses in flight at the peak (8,192 packets over 7,000 flows at the `make pnr` size; the run over 65,536 flows at full size was not made) | `make test` (`flow_miss_rate`) |
 | Flow index placement, 1,000,000 live flows, five seeds | no displacement | no stash use, no displacement, fullest row 6 of 8 | `make test` (`test_placement.py`) |
 | Chain step alone at full size (continuation RAM, compare, 16 ranges, select), ASAP7 slow corner, 2.5 ns | no negative slack | +445 ps by the estimate, +597 ps with ideal clocks | `make synth` (`chain_step`) |
-| Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +3 ps (+25 ps with ideal clocks), packet buffer +47 ps, egress +571 ps, flow tracker +11 ps; the flow tracker misses with ideal clocks, -255 ps (RTL of commit c07542e), in the pop of its parking lists and in C0's decision from the displaced record | `make synth` |
+| Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +3 ps (+25 ps with ideal clocks), packet buffer +47 ps, egress +571 ps, flow tracker +65 ps at full size (+12 ps with ideal clocks) and +1 ps at the `make pnr` sizes, where it misses with ideal clocks, -184 ps (RTL of commit 1cab8e0), in I1's search into the tag rows' read address | `make synth` |
 | Full top with the flow tracker, ten slices, engine slice kept | no negative slack | -33 ps by the estimate, at the kept slice's border (the table manager's `active_epoch` into the slices' input, timed in two halves); -266 ps with ideal clocks (the parser's header walk, then the sum of the slices' unrecorded events at -227 ps, the buffer writer's `half_fullest_q` at -202 ps and the job bus into every slice's feeder at -180 ps); RTL of commit d1e4b50 | `make synth` (`top`) |
 | Engine slice at full size between its neighbours' registers, border paths timed whole | no negative slack | every border path meets: +5 ps by the estimate for the whole run (its latest path inside the slice), and with ideal clocks +357 ps from the input registers and +900 ps into the output registers; one slice, so the ten-slice fan-out of the shared buses is not in it; RTL of commit d1e4b50 | `make synth` (`slice_border`) |
 | `make pnr` top with the flow tracker, two slices | no negative slack | +2 ps by the estimate, -297 ps with ideal clocks (the flow tracker's C1 entry register into the lookup array's write data, the parser's header walk at -269 ps), RTL of commit d1e4b50; with the engine slice kept (`top_pnr_kept`) -14 ps and -520 ps, in the tracker's parking links | `make synth` (`top_pnr`, `top_pnr_kept`) |
@@ -203,7 +203,7 @@ single units, not of the block (see `syn/results.rst`).
 
 This is not release 1.0. Every feature of the requirements is built, but
 the sign-off is not met: the flow tracker misses the
-clock with ideal clocks (-255 ps in its last run), the chain resolver
+clock with ideal clocks at the `make pnr` sizes (-184 ps in its last run), the chain resolver
 misses in layout (-665.2 ps), the full top misses by the estimate (-33 ps,
 at the kept slice's border) and with ideal clocks (-266 ps), the flow
 tracker is laid out only unit by unit (C0, the record pool and the glue
@@ -215,19 +215,18 @@ does not finish within CI's limit of 120 minutes.
 
 ## Known issues
 
-- The flow tracker meets 2.5 ns by the synthesis estimate but misses with
-  ideal clocks, at full size by 255 ps (+11 ps by the estimate, `make synth
-  SYNTH_ONLY=flow_tracker`) and at the `make pnr` sizes by 211 ps (+2 ps,
-  `make synth SYNTH_ONLY=flow_tracker_pnr`), both on the RTL of commit
-  c07542e. The tag stage's head register no longer loads from I1's search
-  and the parking links are written a cycle after C0, so no path from I1's
-  op register into the head register and none from I2's result into the
-  parking links is listed any more. What remains is the pop of the parking
-  lists (drain queue head to list head, -252 ps), C0's decision from the
-  displaced record (-255 ps) and, at the `make pnr` sizes where the tag rows
-  are flops, I1's search into their read address (-211 ps). Paths that the
-  change does not touch moved by more than 200 ps between runs, so a single
-  run does not settle a slack (see Synthesis results, Misses).
+- The flow tracker at the `make pnr` sizes meets 2.5 ns by the synthesis
+  estimate (+1 ps) but misses with ideal clocks by 184 ps (`make synth
+  SYNTH_ONLY=flow_tracker_pnr`, RTL of commit 1cab8e0), in I1's search
+  into the tag rows' read address, which are flops at that size. The new
+  head registers of the drain queue miss by 28 ps there, from I2's result
+  through C0's decision. At full size it meets by the estimate (+65 ps) and
+  with ideal clocks (+12 ps, `make synth SYNTH_ONLY=flow_tracker`, same
+  RTL), where the pop of the parking lists (-252 ps before) and C0's
+  decision from the displaced record (-255 ps before) are no longer among
+  the 200 listed endpoints. Paths that a change does not touch have moved
+  by more than 200 ps between runs, so a single run does not settle a
+  slack (see Synthesis results, Misses).
 - The full top, with the engine slice kept, misses 2.5 ns by the estimate
   (-33 ps) and with ideal clocks (-266 ps) on the RTL of commit d1e4b50
   (`make synth SYNTH_ONLY=top`). The estimate's miss is at the kept slice's
@@ -338,7 +337,12 @@ does not finish within CI's limit of 120 minutes.
   likely comes from a tag-row RAM word read before it was written, but the
   trace stopped there. A four-state run of the same netlist started from
   random two-state values grew past 10 GB after 18 minutes, before the
-  table load, and was stopped, so that start has no result either.
+  table load, and was stopped, so that start has no result either. A trace
+  of the four-state RTL run from x found the source: the tag stage kept a
+  row read at an unknown set in its register behind the head, and its copy
+  compare used the unknown set of an untracked op. The RTL of commits
+  3deaa49 and 9ac462d reads the tag rows only on valid requests and keeps
+  that compare known, but the netlist run has not been repeated on it.
 - In four-state simulation of the RTL from x (top-level testbench with its
   checkers, table preloaded), the release scheduler's RAMs are read at
   unknown addresses a few times, so their RAM checkers fail. The tests
