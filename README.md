@@ -352,6 +352,21 @@ does not finish within CI's limit of 120 minutes.
   addresses in the same run. Their reads are now enabled only by reset
   registers and valid ops, and `flow_basic` runs from x in Poppy with no
   assertion failing, but the top-level run from x has not been repeated.
+- With the port budgets of `syn/mgd.sdc` raised to a sum of the period
+  plus 300 ps, a synthesis survey of the flow tracker's units at the `make
+  pnr` sizes (synthesis estimate, RTL of commit 101d9ce) finds ports that
+  miss in most of them. The worst are combinational paths between units
+  of the tracker, which the unit-by-unit layout times in two halves: the
+  pending-write and miss queries of the DRAM side (`busy_query` to
+  `busy_result`, -845 ps), C1's outputs from the entry flags (-862 ps),
+  the tag rows' carry lookup (-871 ps), the index's sweep handshake
+  (-865 ps), the return slots' `i1_slot` to `i1_before` (-768 ps), the
+  aging sweep's strobes (-745 ps), the side path's counter pulses and
+  range flags (-797 ps), the parking lists' `drain_done` and
+  `dram_fill_take` (-414 ps), the hash stage's ready (-345 ps) and the
+  sweep's `flow_sweep_interval` input (-100 ps). None of these outputs has
+  been registered yet. Most are same-cycle handshakes between C0 and its
+  neighbours, so a register there moves a decision by a cycle.
 - In four-state runs from x in Poppy of the flow unit tests
   `flow_dram_errors`, `flow_evict_remiss`, `flow_stash` and
   `flow_sweep_lock_install`, the cache checker's `a_no_evict_in_flight` or
