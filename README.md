@@ -368,17 +368,19 @@ does not finish within CI's limit of 120 minutes.
   been registered yet. Most are same-cycle handshakes between C0 and its
   neighbours, so a register there moves a decision by a cycle.
 - In four-state runs from x in Poppy of the flow unit tests
-  `flow_dram_errors`, `flow_evict_remiss`, `flow_stash` and
-  `flow_sweep_lock_install`, the cache checker's `a_no_evict_in_flight` or
-  `a_takeover_idle` fails (1,424, 300, 136 and 1 times) although the test
-  passes, and it fails the same way on the RTL before the read enables of
+  `flow_dram_errors`, `flow_evict_remiss`, `flow_stash`,
+  `flow_sweep_lock_install`, `flow_held_behind_miss`, `flow_overload` and
+  `flow_random`, the cache checker's `a_no_evict_in_flight` or
+  `a_takeover_idle` fails (1,424, 300, 136, 1, 384, 400 and 982 times)
+  although the test passes, and no other assertion fails, and it fails the same way on the RTL before the read enables of
   the tag rows were qualified (`flow_stash`, 136 times). A probe of the
   signals the assertion reads (in-flight count, C1's entry, the late write
   and the open-miss bit) showed them known and not owned at each failing
   takeover of `flow_stash`, and Verilator passes the same cases, so the
   cause (checker or simulator) was not found. These runs are not in the
-  suite. `flow_basic`, `flow_sweep_free`, `flow_random_aging` and
-  `flow_random_small` run from x with no assertion failing.
+  suite. `flow_basic`, `flow_sweep_free`, `flow_random_aging`,
+  `flow_random_small` and `flow_reject_limit` run from x with no assertion
+  failing.
 - In the chain lane the valid flags inside the carry outputs
   (`state_valid`, `last_chunk_valid`) come from registers with no reset, so
   they stay unknown after reset until the first packet. They are read only
