@@ -443,9 +443,11 @@ testbench build, where the index has only four rows and the tag rows take
 longer). ``index_ready`` stays low until both clears have ended, and it must
 hold ingress closed. The stash, the cache's per-entry state (open-miss bits,
 in-flight counts and the other ownership fields), the miss table, the pool,
-its free list and the sweep are reset with the flops. So no lookup after a
-reset finds a way left valid, with an open miss or owned from before the
-reset or from the RAM's power-up contents.
+its free list and the sweep are reset with the flops, and so is every
+control flag, including the flags that are read only under a strobe (C1's
+restart and fill flags, the stale and error bits of a fill, the C0 late
+flags). So no lookup after a reset finds a way left valid, with an open
+miss or owned from before the reset or from the RAM's power-up contents.
 The last-seen array is not cleared. It is read only for records of valid
 entries, and a record is cached from its install until its first packet
 has written its time, so the sweep never frees on a stale word. DRAM contents are never
@@ -563,6 +565,20 @@ aging sweep clears the way it frees. The two never write in the same cycle,
 because the aging sweep only steps in a cycle with no op in I2. A read in
 the cycle of a write returns the old row, so the write of the cycle before
 is forwarded into every read.
+
+A reader reads only when it has a request, and its set then comes from
+reset registers or from an op that is valid. The tag stage reads for the
+head op when its row is in no register, or for the tracked op behind it
+(``next_valid`` of the index). The carry reader reads with a carry request
+the tracker takes, the table sweep's reader from the cycle after its probe
+until its step ends, and the aging sweep in every cycle at its own reset
+pointer. Each reader's answer counts only in the cycle after such a read,
+so no control flop takes a value from a row read at an unknown set or
+before the clear wrote it. The same holds for C1's copy of the last-packet
+array, which is read only for an op that has an entry (a hit, an install, a
+fill or a replay). The link to the previous packet (``pred``) is zero
+unless ``pred_valid`` is set, because an entry's last-packet word is not
+written before its first packet.
 
 The rest of the entry state, about 30 bits for each of the 4,096 entries,
 stays in flops, because C1 and the side path update it by entry number in
@@ -744,6 +760,15 @@ later than before, and nothing else changes. A fill never comes for a miss
 in the cycle after the miss was opened, because the read leaves at least a
 cycle after its check state, and the tracker's checker asserts that every
 fill finds its list linked.
+
+A pop takes either the list of the miss at the head of the drain queue (a
+replay) or the list of the fill, and the replay goes first. The miss at the
+drain queue's head, with its entry, is kept in registers, loaded from the
+slot behind it when the head drains, or from the fill that enters a queue
+about to run empty. The head, tail and next link of both lists are read
+side by side, so the pop's choice only picks one of the two answers and no
+longer sets the addresses of the reads. The pop takes the same cycle as
+before.
 
 Write-backs
 ~~~~~~~~~~~
@@ -1336,7 +1361,11 @@ ps in the table.
 
 The last packet of each entry (86,016 bits) sits in two 1R1W RAMs instead of
 flops. C0 captures the generation and flags of all four ways of the set
-before the victim is known, and C1 picks the victim's way. The stash write is
+before the victim is known, and C1 picks the victim's way. For an op of the
+index lane the set comes from the tag stage's register, which holds the
+op's own set whenever C0 takes it as a hit or an install (the cache's
+checker asserts this), so the capture does not wait for the displaced
+record. The stash write is
 registered in the index, the carry-written bit is read beside the tag
 compare, a completion's flags are read a stage early with forwarding, the
 packet table takes the generation from the captured ways, and the hash seeds
@@ -1610,10 +1639,17 @@ the set's generations and flags (-255 ps), the DRAM side's miss states
 
 Neither the pop path nor the victim path changed between the last two
 runs, and both were better than -141 ps in the first of them, so most of
-the move is the run-to-run spread noted above. The paths that remain are
-the pop of the parking lists, whose next head is read from the link of
-the head it pops, and C0's decision from the displaced record. Neither is
-mended, and no timing exception is used.
+the move is the run-to-run spread noted above.
+
+Both paths are now cut. The drain queue's head miss sits in registers, the
+lists of the drain head and of the fill are read side by side and the pop
+only picks one (see `Misses`_), and C1 captures the set's generations by
+the tag stage's set. At full size ``make synth SYNTH_ONLY=flow_tracker``
+then meets with ideal clocks (+12 ps, +65 ps by the estimate), with neither
+path among the 200 listed endpoints. At the ``make pnr`` sizes the run
+misses by 184 ps with ideal clocks, in I1's search into the tag rows' read
+address (flops at that size), and the results of the synthesis give the
+rest. No timing exception is used.
 
 Tests
 -----
@@ -1880,6 +1916,14 @@ row in I2 and no install writing a row in the same cycle.
        flight. G is not freed while F waits, F goes back as a false match,
        and G is freed on a later pass. Fails unless the sweep's lock waited
        on F (FT-25)
+   * - ``flow_sweep_lock_install``
+     - every way of set 0 owned by a held packet, a new flow of set 0
+       waiting at the head of I2, the sweep's lock on the row of an idle
+       entry and a new flow of that row waiting in I1. The test fails
+       unless the lookup was held in I1 for at least half of the 3,000
+       cycles of the hold, and unless the install, the sweep's commit and
+       the held lookup all go through within 1,000 cycles of the release of
+       the held packets (FT-31)
    * - ``flow_pool_recycle``
      - tiny build: 14 rounds of 90 new flows, each round idle past the
        timeout before the next, so 1,260 flows run on 1,024 records with no

@@ -23,6 +23,7 @@ module tb_gate_flow_index;
   logic [RETURN_SLOTS-1:0] slot_freed;
   logic give_back;
   logic [FLOW_RECORD_W-1:0] give_back_record;
+  logic next_valid;
   logic [FLOW_SET_W-1:0] next_set;
   logic queued_valid;
   logic [FLOW_SET_W-1:0] queued_set;
@@ -58,6 +59,7 @@ module tb_gate_flow_index;
       .slot_freed      (slot_freed),
       .give_back       (give_back),
       .give_back_record(give_back_record),
+      .next_valid      (next_valid),
       .next_set        (next_set),
       .queued_valid    (queued_valid),
       .queued_set      (queued_set),
@@ -81,13 +83,15 @@ module tb_gate_flow_index;
     forever #1250 clk = !clk;
   end
 
-  // Control outputs: the row clear flag, the handshakes, the valid of the op
-  // queued behind the head, the stash flags and the sweep strobes
-  function automatic logic [FLOW_STASH+6:0] control_outputs();
+  // Control outputs: the row clear flag, the handshakes, the valids of the
+  // next set and of the op queued behind the head, the stash flags and the
+  // sweep strobes
+  function automatic logic [FLOW_STASH+7:0] control_outputs();
     return {
       ready,
       in_ready,
       out_valid,
+      next_valid,
       queued_valid,
       stash_used,
       sweep_probe_done,

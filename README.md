@@ -187,11 +187,11 @@ pacer's last changes, but its printed figures were not read again.
 | Minimum-size packets of established flows whose records are all in DRAM, random order, DRAM at 60 cycles, flow tracker alone | 2.69 cycles a packet and 23 misses in flight | 2.40 cycles a packet, 32 misses in flight at the peak (8,192 packets over 7,000 flows at the `make pnr` size); at full size 2.67 cycles a packet and 32 misses in flight at the peak, 16,384 packets over 65,536 flows with 15,583 misses (RTL of commit 101d9ce) | `make test` (`flow_miss_rate`), `make rate` (`flow_miss_rate_long`) |
 | Flow index placement, 1,000,000 live flows, five seeds | no displacement | no stash use, no displacement, fullest row 6 of 8 | `make test` (`test_placement.py`) |
 | Chain step alone at full size (continuation RAM, compare, 16 ranges, select), ASAP7 slow corner, 2.5 ns | no negative slack | +445 ps by the estimate, +597 ps with ideal clocks | `make synth` (`chain_step`) |
-| Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +3 ps (+25 ps with ideal clocks), packet buffer +47 ps, egress +571 ps, flow tracker +11 ps; the flow tracker misses with ideal clocks, -255 ps (RTL of commit c07542e), in the pop of its parking lists and in C0's decision from the displaced record | `make synth` |
+| Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +3 ps (+25 ps with ideal clocks), packet buffer +47 ps, egress +571 ps, flow tracker +65 ps at full size (+12 ps with ideal clocks) and +1 ps at the `make pnr` sizes, where it misses with ideal clocks, -184 ps (RTL of commit 1cab8e0), in I1's search into the tag rows' read address | `make synth` |
 | Full top with the flow tracker, ten slices, engine slice kept | no negative slack | -33 ps by the estimate, at the kept slice's border (the table manager's `active_epoch` into the slices' input, timed in two halves); -266 ps with ideal clocks (the parser's header walk, then the sum of the slices' unrecorded events at -227 ps, the buffer writer's `half_fullest_q` at -202 ps and the job bus into every slice's feeder at -180 ps); RTL of commit d1e4b50 | `make synth` (`top`) |
 | Engine slice at full size between its neighbours' registers, border paths timed whole | no negative slack | every border path meets: +5 ps by the estimate for the whole run (its latest path inside the slice), and with ideal clocks +357 ps from the input registers and +900 ps into the output registers; one slice, so the ten-slice fan-out of the shared buses is not in it; RTL of commit d1e4b50 | `make synth` (`slice_border`) |
 | `make pnr` top with the flow tracker, two slices | no negative slack | +2 ps by the estimate, -297 ps with ideal clocks (the flow tracker's C1 entry register into the lookup array's write data, the parser's header walk at -269 ps), RTL of commit d1e4b50; with the engine slice kept (`top_pnr_kept`) -14 ps and -520 ps, in the tracker's parking links | `make synth` (`top_pnr`, `top_pnr_kept`) |
-| Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 30 of 30 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net: 13 units at full size, the reset synchronizer, and 16 at `make pnr` sizes, the verdict unit (RTL of commit 2d312af), on the RTL of commit ee0912c the packet buffer, scan engine, chain lane, alert DMA, egress and the flow tracker's descriptor queue, the carry pacer on that of commit 6a0e175 (its queue on a RAM, on a die set for the macro), and on the RTL of commit d1e4b50 the dispatcher, release scheduler, scan policy (on a 40 um die set for its 1,034 pins), the engine slice's verdict queue, table manager, completion, register block and parser (+190.7 ps setup and +2.9 ps hold at worst at `make pnr` sizes); the chain resolver at `make pnr` sizes did not finish in two layouts on the RTL of commit 2d312af (worst setup -3,776 ps after placement with the macro placer alone; with its continuation RAMs placed together -2,351 ps after placement, -1,182 ps after repair with the clock tree and -665.2 ps routed with no DRC violation or unrouted net, hold met; equivalence and reset checks not run); the flow tracker at `make pnr` sizes, unit by unit on the RTL of commit d1e4b50 (the index, parking lists and entry flags on that of commit ef2e960): 13 of 13 runs routed, every one meeting setup and hold at both corners with no DRC violation or unrouted net (+79.5 ps setup and +14.0 ps hold at worst); the cache's own logic and the tracker's own glue in no run | `make pnr` |
+| Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 30 of 30 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net: 13 units at full size, the reset synchronizer, and 16 at `make pnr` sizes, the verdict unit (RTL of commit 2d312af), on the RTL of commit ee0912c the packet buffer, scan engine, chain lane, alert DMA, egress and the flow tracker's descriptor queue, the carry pacer on that of commit 6a0e175 (its queue on a RAM, on a die set for the macro), and on the RTL of commit d1e4b50 the dispatcher, release scheduler, scan policy (on a 40 um die set for its 1,034 pins), the engine slice's verdict queue, table manager, completion, register block and parser (+190.7 ps setup and +2.9 ps hold at worst at `make pnr` sizes); the chain resolver at `make pnr` sizes did not finish in two layouts on the RTL of commit 2d312af (worst setup -3,776 ps after placement with the macro placer alone; with its continuation RAMs placed together -2,351 ps after placement, -1,182 ps after repair with the clock tree and -665.2 ps routed with no DRC violation or unrouted net, hold met; equivalence and reset checks not run); the flow tracker at `make pnr` sizes, unit by unit on the RTL of commit d1e4b50 (the index, parking lists and entry flags on that of commit ef2e960): 13 of 13 runs routed, every one meeting setup and hold at both corners with no DRC violation or unrouted net (+79.5 ps setup and +14.0 ps hold at worst); C0 with its context arrays, the record pool and the tracker's glue not laid out (runs `flow_c0`, `flow_pool`, `flow_glue`) | `make pnr` |
 | Routed netlists against their RTL | equivalent | 30 of 30 equivalent, and 13 of 13 routed runs of the flow tracker's sub-units | `make pnr` |
 | Routed units started from X, control outputs after reset | every control output known | 19 of 19 tested: scan policy (full and `make pnr` sizes), egress (full and `make pnr` sizes), release scheduler, packet buffer, chain lane, scan engine, verdict unit, dispatcher, alert DMA, descriptor queue, carry pacer, and on the RTL of commit d1e4b50 the reset synchronizer, the engine slice's verdict queue, register block, table manager (each of its seeds and port ranges), parser and completion unit; 12 of 12 routed runs of the flow tracker's sub-units; the chain lane's test now also checks the held flags of its carries, which have no reset, so it fails until they are reset (RTL from x, not rerun on a netlist); the entry flags pass on their synthesized and routed netlists (160,130 cells before layout, RTL of commit 101d9ce), run by `tools/gate_poppy.sh` outside `make pnr`; the scan engine, flow index and aging sweep tests now also check the job pop, urgent read flag, queued valid and aging pointer, and pass on the RTL from x but have not run on a netlist since | `make pnr` |
 | One top-level test on the synthesized `make pnr` top | passes | passes on the RTL of commit 101d9ce (1,341,223 cells, engine slice kept) in Poppy's four-state simulator with every register and macro word started at a random value (seed 45): 119 of 119 frames matched and 7 alerts checked in 1,518 s at 2.8 GB. Verilator's two-state build of the netlist does not fit in 11 GB, and neither did Poppy's Verilator-compatible build; a start from x stopped at the tag stage's unknown read valid on the RTL of commit d1e4b50 | `make pnr PNR_ONLY=top_gate` |
@@ -209,11 +209,11 @@ single units, not of the block (see `syn/results.rst`).
 
 This is not release 1.0. Every feature of the requirements is built, but
 the sign-off is not met: the flow tracker misses the
-clock with ideal clocks (-255 ps in its last run), the chain resolver
+clock with ideal clocks at the `make pnr` sizes (-184 ps in its last run), the chain resolver
 misses in layout (-665.2 ps), the full top misses by the estimate (-33 ps,
 at the kept slice's border) and with ideal clocks (-266 ps), the flow
-tracker is laid out only unit by unit (the cache's own logic and its glue
-are not), a few counters of the engine slice and the whole
+tracker is laid out only unit by unit (C0, the record pool and the glue
+are not yet), a few counters of the engine slice and the whole
 block are not laid out, the synthesized top has not passed a top-level
 test, release and dispatch order
 are proved only to a bounded depth, and a CI run on a machine of 2 cores
@@ -221,19 +221,18 @@ does not finish within CI's limit of 120 minutes.
 
 ## Known issues
 
-- The flow tracker meets 2.5 ns by the synthesis estimate but misses with
-  ideal clocks, at full size by 255 ps (+11 ps by the estimate, `make synth
-  SYNTH_ONLY=flow_tracker`) and at the `make pnr` sizes by 211 ps (+2 ps,
-  `make synth SYNTH_ONLY=flow_tracker_pnr`), both on the RTL of commit
-  c07542e. The tag stage's head register no longer loads from I1's search
-  and the parking links are written a cycle after C0, so no path from I1's
-  op register into the head register and none from I2's result into the
-  parking links is listed any more. What remains is the pop of the parking
-  lists (drain queue head to list head, -252 ps), C0's decision from the
-  displaced record (-255 ps) and, at the `make pnr` sizes where the tag rows
-  are flops, I1's search into their read address (-211 ps). Paths that the
-  change does not touch moved by more than 200 ps between runs, so a single
-  run does not settle a slack (see Synthesis results, Misses).
+- The flow tracker at the `make pnr` sizes meets 2.5 ns by the synthesis
+  estimate (+1 ps) but misses with ideal clocks by 184 ps (`make synth
+  SYNTH_ONLY=flow_tracker_pnr`, RTL of commit 1cab8e0), in I1's search
+  into the tag rows' read address, which are flops at that size. The new
+  head registers of the drain queue miss by 28 ps there, from I2's result
+  through C0's decision. At full size it meets by the estimate (+65 ps) and
+  with ideal clocks (+12 ps, `make synth SYNTH_ONLY=flow_tracker`, same
+  RTL), where the pop of the parking lists (-252 ps before) and C0's
+  decision from the displaced record (-255 ps before) are no longer among
+  the 200 listed endpoints. Paths that a change does not touch have moved
+  by more than 200 ps between runs, so a single run does not settle a
+  slack (see Synthesis results, Misses).
 - The full top, with the engine slice kept, misses 2.5 ns by the estimate
   (-33 ps) and with ideal clocks (-266 ps) on the RTL of commit d1e4b50
   (`make synth SYNTH_ONLY=top`). Since then the table manager gives each
@@ -302,11 +301,11 @@ does not finish within CI's limit of 120 minutes.
   (`pnr/config.mk`). The parking lists stopped at the floorplan, because
   their RAM did not fit the default core. The entry flags (160,130 cells,
   224,116 in layout) were laid out last and meet (+438.7 ps of setup at
-  WC, hold +39.2 ps at BC). The cache's own logic (C0's decision, about 2,000 cells, and its
-  five context arrays) has no module boundary of its own and can only be
-  laid out with the whole cache (258,212 cells), which was not tried, and
-  the tracker's own glue (the skid's input select and two registers) is in
-  no run. Paths between the units are timed only in halves, against the
+  WC, hold +39.2 ps at BC). C0's decision (about
+  2,000 cells) with its five context arrays, the index's record pool and
+  the tracker's glue (the skid's input select and two registers) are now
+  modules of their own with runs in `make pnr` (`flow_c0`, `flow_pool`,
+  `flow_glue`), but none of the three has been laid out. Paths between the units are timed only in halves, against the
   port budgets. The index, tag rows and parking lists changed after
   these layouts (the tag stage's head set and the parking links written a
   cycle after C0). The index and the parking lists were laid out again on
@@ -377,6 +376,35 @@ does not finish within CI's limit of 120 minutes.
   lane's saved chunk register are reset. On the RTL from x (`poppy`, the
   testbench with the seeds as arrays) all four flags are x in each of the 16
   cycles after reset.
+- With the port budgets of `syn/mgd.sdc` raised to a sum of the period
+  plus 300 ps, a synthesis survey of the flow tracker's units at the `make
+  pnr` sizes (synthesis estimate, RTL of commit 101d9ce) finds ports that
+  miss in most of them. The worst are combinational paths between units
+  of the tracker, which the unit-by-unit layout times in two halves: the
+  pending-write and miss queries of the DRAM side (`busy_query` to
+  `busy_result`, -845 ps), C1's outputs from the entry flags (-862 ps),
+  the tag rows' carry lookup (-871 ps), the index's sweep handshake
+  (-865 ps), the return slots' `i1_slot` to `i1_before` (-768 ps), the
+  aging sweep's strobes (-745 ps), the side path's counter pulses and
+  range flags (-797 ps), the parking lists' `drain_done` and
+  `dram_fill_take` (-414 ps), the hash stage's ready (-345 ps) and the
+  sweep's `flow_sweep_interval` input (-100 ps). None of these outputs has
+  been registered yet. Most are same-cycle handshakes between C0 and its
+  neighbours, so a register there moves a decision by a cycle.
+- In four-state runs from x in Poppy of the flow unit tests
+  `flow_dram_errors`, `flow_evict_remiss`, `flow_stash`,
+  `flow_sweep_lock_install`, `flow_held_behind_miss`, `flow_overload` and
+  `flow_random`, the cache checker's `a_no_evict_in_flight` or
+  `a_takeover_idle` fails (1,424, 300, 136, 1, 384, 400 and 982 times)
+  although the test passes, and no other assertion fails, and it fails the same way on the RTL before the read enables of
+  the tag rows were qualified (`flow_stash`, 136 times). A probe of the
+  signals the assertion reads (in-flight count, C1's entry, the late write
+  and the open-miss bit) showed them known and not owned at each failing
+  takeover of `flow_stash`, and Verilator passes the same cases, so the
+  cause (checker or simulator) was not found. These runs are not in the
+  suite. `flow_basic`, `flow_sweep_free`, `flow_random_aging`,
+  `flow_random_small` and `flow_reject_limit` run from x with no assertion
+  failing.
 - A run of packets of 4 bytes or less at one a cycle fills the slice's 32
   places, and the slice then waits for verdicts (found by reasoning).
 - A slice reads one buffer cell a cycle, so a frame with more cells than
