@@ -15,7 +15,11 @@ The design as built already handled DR-29 and DR-30. The review of the
 third revision, after the flow tracker's rework, gave DR-31 to DR-34 on
 ordering through false matches, the cost of a miss, the overload policy at
 the tracker's head and the cache's per-entry writes, and DR-35 on the
-dispatcher's carry acknowledge.
+dispatcher's carry acknowledge. After the chain resolver missed the clock
+in layout on the handover of a continued flow, that handover was given a
+register and the timing sign-off of units laid out apart was written
+down. The review of that revision gave DR-36 and DR-37 on the saved carry
+behind the register and DR-38 on port budgets.
 
 A test named here exists in the repository. A test marked "known failure"
 is registered and listed in ``dv/known_failures.txt`` with the reason it
@@ -396,3 +400,56 @@ responses.
        ready, the phase fails below a third, and the testbench fails a job
        whose tag names a place still held. Both assertions are on in every
        test that builds the dispatcher
+   * - DR-36
+     - Slice E ends F.P1, whose payload ends ``EVIL``, then scans G.Q1 and
+       G.Q2, whose end states pass the handover register. F.P2 (``CODE...``)
+       arrives within 40 cycles and goes to E. If the register were the only
+       store, E would load G's states into F.P2, so ``EVILCODE`` would be
+       missed, or G would plant a match in F when the sender aligns both
+       flows' sequence numbers. The same holds with an old retransmission of
+       F between P1 and P3.
+     - high
+     - The handover register is a pipeline stage behind the slice's saved
+       carry and holds no carry of its own. Only a packet with a carry-out
+       writes the saved carry, and only a job that the dispatcher marks, by
+       flow, as continuing that packet's flow reads it. A flow whose saved
+       carry was overwritten waits for its own acknowledge and reads the
+       tracker's copy.
+     - ``slice_handover_overwritten`` (F, G, G, F and F, an old
+       retransmission of F, F on one slice, expected events from the
+       reference model) and ``top_flow_chain_return`` (the same at the top
+       level, with a jumbo of a third flow holding one slice, and at least 32
+       of 48 blocks coming back to their slice behind the other flow)
+   * - DR-37
+     - Signatures ``ABCDEFGH`` and ``ZZZZABCDQQQQ``. P1 ends
+       ``...ZZZZABCD``, and P2 continues on the same slice with ``EFGH`` at
+       that alignment. Only the pair entry (``ABCD``, ``EFGH``) leads to
+       ``ABCDEFGH``, and the pair key is formed several cycles before the
+       step. If only the step moved by the added cycle, P2's pair key would
+       use a stale chunk ID and the match would be lost.
+     - high
+     - The whole continued packet starts one cycle later, its feed-forward
+       lookups included, so the pair key of its first chunk sees P1's last
+       chunk ID. The checker asserts that a forwarded packet never
+       starts in the cycle after the last window of a packet that saves its
+       carry (``a_forward_handover`` in the scan feeder's checker).
+     - ``slice_handover_pair`` (all four alignments, back to back and with a
+       packet of another flow between) and ``top_flow_chain_split`` (the same
+       at the top level). ``slice_handover_rate_minimum`` and
+       ``slice_handover_rate_jumbo`` run one flow alone on one slice at the
+       rate the model predicts
+   * - DR-38
+     - The dispatcher's grant to a slice, or the table manager's broadcast
+       of image words to every lane's RAMs, leaves one unit and enters
+       another. With a port budget of 500 ps at each end, two units that
+       each meet their own layout may together need far more than a cycle,
+       and the wire between them lies in no layout run.
+     - medium
+     - Every unit is laid out against 2,000 ps of output delay and 800 ps of
+       input delay, so the two ends of a connection leave the wire 300 ps,
+       which in practice needs registered unit outputs. The full top's
+       synthesis estimate also times these paths whole. No top-level
+       assembly of the laid-out units is made.
+     - ``make pnr`` of the units under the new budgets and ``make synth
+       SYNTH_ONLY=top`` (see the synthesis results, Port budgets). The units
+       that still miss are listed in the README's known issues
