@@ -146,54 +146,15 @@ the mutants. Those builds keep the C++ of each module in files of their own,
 because a joined file would be compiled again whole.
 
 Note that every C++ file of a build includes its precompiled header, and
-that header includes the header of every module. A mutant often changes one
-module's header, mostly by dropping the member of a signal that became
-constant or of a memory that is no longer read, and a new header would have
-every file compiled again. So a header that only lost lines keeps the base
-build's text. It still declares everything the mutant's C++ uses, and every
-file then agrees on one layout, so only the changed C++ files are compiled.
-A header that gained or changed a line is laid over as it came out, and so
-are the kept headers whenever the build with them does not compile, in which
-case the whole model is compiled again. A kept header therefore never makes
-a mutant fail to build. The mutant's copy lists the kept headers in
-``build/mutants/<id>/kept-headers.txt``.
+that header includes the header of every module, so a mutant that changes
+a module's header has the whole model compiled again. We tried keeping the
+base build's header where the mutant's only lost lines, and building the
+mutants' base builds without Verilator's DFG optimizer so that a change
+stays in its own module's files. On the merged RTL those builds let the
+loader mutant M039 survive ``tribica_lookup``, which kills it in a plain
+build of a copy and again once both were taken out, so neither is used.
 
-The builds that mutants are built on also go without Verilator's DFG
-optimizer (``-fno-dfg``). It numbers its temporaries across the whole
-design, so a mutant that adds or drops one renames them in every module:
-M019 changed 57 of the 687 C++ sources and headers of ``tb_engine`` (slice
-file list, no coverage) with DFG, among them the headers of 14 other
-modules, and 4 without it, of which one header, its own module's. The
-runs on those builds can be slower. ``engine_smoke`` took 40 and 41 CPU
-seconds in two runs without DFG and 31 with it, and ``engine_slice_smoke``
-46 without and 50 with, each on one core of the shared machine.
-
-Measured with ``make mutants MUTANT_IDS=...`` and ``JOBS=1 BUILD_JOBS=1``
-under ``taskset`` on one core of the shared machine (load average about
-18), the engine mutants now compile only the C++ files that changed (M019
-three, M022 eight). The seconds take in the mutant's build and
-its test, and not the base build:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 44 44
-
-   * - Row
-     - Before, whole model compiled again
-     - Kept headers, no DFG
-   * - M019
-     - 724 s (435 CPU seconds), killed
-     - 114 s (64 CPU seconds), killed
-   * - M022
-     - 478 s (302 CPU seconds), killed
-     - 121 s (57 CPU seconds), killed
-
-M018 still has its whole model compiled again, because its extra loop pass
-adds members to the chain lane's classes (the random value of the read past
-the end of the state list and a temporary of ``make_event``), which no kept
-header can hold.
-
-Before headers were kept, a mutant cost about a whole build of its
+A mutant whose header changes costs about a whole build of its
 testbench, so each row names a test on the smallest build that kills it.
 The loader mutant M039 runs on ``tribica_lookup``, where it was built and killed in 98 s, against 604 s on
 ``engine_smoke`` in ``dv/run_times.txt``. M019 and M022 were also tried on

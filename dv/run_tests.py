@@ -226,11 +226,9 @@ def verilator_command(key, args, mdir, compile_jobs, binary=True):
         command += COVERAGE_FLAGS
     # Verilator joins the C++ of all modules into one file per compile job
     # unless told otherwise. A mutant's build changes one small file of its
-    # base build only when the base was not joined. The DFG optimizer numbers
-    # its temporaries across the whole design, so a mutant that adds or
-    # drops one renames them in every module, and such builds go without it.
+    # base build only when the base was not joined.
     if ungrouped(key, args):
-        command += ["--output-groups", "0", "-fno-dfg"]
+        command += ["--output-groups", "0"]
     return command
 
 
@@ -241,37 +239,16 @@ def make_command(key, mdir, jobs):
     return ["make", "-C", str(mdir), "-f", f"V{top}.mk", "-j", str(jobs), *make_flags, f"V{top}"]
 
 
-def only_drops(old, new):
-    """True when the file new holds the lines of the file old with some left out."""
-    remaining = iter(old.read_text(errors="replace").splitlines())
-    return all(any(line == kept for kept in remaining)
-               for line in new.read_text(errors="replace").splitlines())
-
-
-def lay_over(fresh, mdir, keep_headers=False):
+def lay_over(fresh, mdir):
     """Move Verilator's output from fresh into mdir, keeping the files that
     came out the same with their old times, so that make compiles only the
-    files that changed since the build in mdir.
-
-    With keep_headers, a class header that only lost lines, such as the
-    member of a signal that became constant, keeps its old text. Every file
-    includes every header through the precompiled header, so a new header
-    would have the whole model compiled again. The old header declares
-    everything the new C++ uses, and all files then agree on one layout.
-    Returns the names of the headers kept."""
+    files that changed since the build in mdir."""
     mdir.mkdir(parents=True, exist_ok=True)
-    kept = []
     for path in fresh.iterdir():
         old = mdir / path.name
-        if old.exists() and filecmp.cmp(path, old, shallow=False):
-            continue
-        if keep_headers and path.suffix == ".h" and old.exists() and only_drops(old, path):
-            kept.append(path.name)
-            continue
-        shutil.copyfile(path, old)
-    if not kept:
-        shutil.rmtree(fresh)
-    return kept
+        if not (old.exists() and filecmp.cmp(path, old, shallow=False)):
+            shutil.copyfile(path, old)
+    shutil.rmtree(fresh)
 
 
 def verilate(key, args, compile_jobs):
@@ -306,10 +283,7 @@ def build_mutant(key, args, copy, base):
 
     The copy is verilated on its own, and its C++ files are laid over a copy
     of the base build of the same testbench, so make compiles only the files
-    that the mutant changes and links again. Headers that only lost lines
-    keep the base's text (see lay_over). Should the model then not compile,
-    the new headers are laid over as well and it compiles again whole, so a
-    kept header never makes a mutant fail to build.
+    that the mutant changes and links again.
     """
     top = key[1]
     mdir = copy / "build/sim" / base.name
@@ -320,22 +294,12 @@ def build_mutant(key, args, copy, base):
     code, seconds, _ = run_command(command, log, cwd=copy)
     if code != 0:
         return (None, f"verilation failed, see {log}"), seconds
-    kept = lay_over(fresh, mdir, keep_headers=True)
+    lay_over(fresh, mdir)
     code, more, _ = run_command(make_command(key, mdir, 1), copy / "make.log")
-    seconds += more
-    if kept:
-        if code != 0:
-            (copy / "make.log").rename(copy / "make-kept-headers.log")
-            lay_over(fresh, mdir)
-            code, more, _ = run_command(make_command(key, mdir, 1), copy / "make.log")
-            seconds += more
-        else:
-            (copy / "kept-headers.txt").write_text("\n".join(kept) + "\n")
-            shutil.rmtree(fresh)
     binary = mdir / f"V{top}"
     if code != 0 or not binary.exists():
-        return (None, f"compile failed, see {copy / 'make.log'}"), seconds
-    return (binary, None), seconds
+        return (None, f"compile failed, see {copy / 'make.log'}"), seconds + more
+    return (binary, None), seconds + more
 
 
 def last_line(text):
