@@ -180,7 +180,8 @@ pacer's last changes, but its printed figures were not read again.
 | Eight flows of 64-byte frames in turn at 148.8 Mpps, 16,384 frames, ten slices | largest latency 1,200 cycles, no growth | 16,384 of 16,384 frames out as the model, none lost, latency p50 98, p99.9 104, largest 153 cycles, p99.9 138 over the first 4,096 frames and 98 over the last 4,096, 1,536 of 1,536 alert records written; about 2.70 cycles a frame from the table load to the last frame out (RTL of commit 101d9ce) | `make rate` (`top_rate_min_eight_long`) |
 | Lookups shed at the tracker's head, threshold lowered inside a DRAM stall, 2,048 returning flows, two slices | at least 976 | 1,248 (fail-open, counter 59) and 1,248 (fail-closed, counter 60), counters 25 and 26 at 0, and the 32 lookups parked on open reads leave tracked once the stall ends, so counter 40 is 6,144 in both | `make test` (`top_flow_head_shed_open`, `top_flow_head_shed_closed`) |
 | Scan cycles less `max(1, ceil(L/4))`, over every packet of a run | constant | 43 cycles for every packet | `make test` (`top_*`, `slice_*`, `engine_*`) |
-| One slice, 2,000 one-cell frames of 0 to 18 payload bytes, mixed and continued flows | one packet per scan time | 0.440 packets a cycle, one per scan time (2.27 scan cycles a packet), 32 in flight at most | `make test` (`slice_short_rate`) |
+| One slice, 2,000 one-cell frames of 0 to 18 payload bytes, mixed and continued flows | one packet per scan time, one start slot later for a packet that continues the flow scanned last | 0.433 packets a cycle, one per scan time but for 67 starts one slot later behind the packet that saved their flow's carry, 32 in flight at most (0.440 before the chain handover was registered) | `make test` (`slice_short_rate`) |
+| One slice, one flow alone, continued packets back to back: 60-byte frames, and 40 frames of 9,216 bytes | the rate the reference model predicts | 0.250 packets a cycle (4 cycles a packet, as the model), 1,999 starts one slot later; 91,718 cycles for the jumbos (2,293 a packet), 39 starts one slot later | `make test` (`slice_handover_rate_minimum`, `slice_handover_rate_jumbo`) |
 | One slice, the same mix with two-cell frames, ending in 40 two-cell frames of 11 bytes, or in 60 three- or four-cell frames behind 54 to 242 header bytes, half of them with as many scan cycles as cells | one packet per scan time | no start slot missed: 0.361, 0.332 and 0.314 packets a cycle (2.77, 3.01 and 3.18 scan cycles a packet) | `make test` (`slice_short_rate_two_cells`, `_three_cells`, `_four_cells`) |
 | Linked minimum-size packets through the release scheduler | 148.8 Mpps | 200 Mpps, one every two cycles | `make test` (`release_rate`) |
 | 4,096 new flows of minimum-size packets, flow tracker alone | 2.69 cycles a packet (148.8 Mpps) | 1.88 cycles on an empty index, 2.13 with the record pool empty | `make test` (`flow_new_flows`, `flow_new_flows_full`) |
@@ -188,7 +189,7 @@ pacer's last changes, but its printed figures were not read again.
 | Flow index placement, 1,000,000 live flows, five seeds | no displacement | no stash use, no displacement, fullest row 6 of 8 | `make test` (`test_placement.py`) |
 | Chain step alone at full size (continuation RAM, compare, 16 ranges, select), ASAP7 slow corner, 2.5 ns | no negative slack | +445 ps by the estimate, +597 ps with ideal clocks | `make synth` (`chain_step`) |
 | Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +3 ps (+25 ps with ideal clocks), packet buffer +47 ps, egress +571 ps, flow tracker +65 ps at full size (+12 ps with ideal clocks) and +1 ps at the `make pnr` sizes, where it misses with ideal clocks, -184 ps (RTL of commit 1cab8e0), in I1's search into the tag rows' read address | `make synth` |
-| Full top with the flow tracker, ten slices, engine slice kept | no negative slack | -33 ps by the estimate, at the kept slice's border (the table manager's `active_epoch` into the slices' input, timed in two halves); -266 ps with ideal clocks (the parser's header walk, then the sum of the slices' unrecorded events at -227 ps, the buffer writer's `half_fullest_q` at -202 ps and the job bus into every slice's feeder at -180 ps); RTL of commit d1e4b50 | `make synth` (`top`) |
+| Full top with the flow tracker, ten slices, engine slice kept | no negative slack | -284 ps by the estimate, at the block's output ports under the new budgets (DRAM write data, egress data), -225 ps inside (the parser's header walk); -608 ps with ideal clocks (the header walk, then the job bus into every slice's feeder at -467 ps); RTL of commit 754c4f0 | `make synth` (`top`) |
 | Engine slice at full size between its neighbours' registers, border paths timed whole | no negative slack | every border path meets: +5 ps by the estimate for the whole run (its latest path inside the slice), and with ideal clocks +357 ps from the input registers and +900 ps into the output registers; one slice, so the ten-slice fan-out of the shared buses is not in it; RTL of commit d1e4b50 | `make synth` (`slice_border`) |
 | `make pnr` top with the flow tracker, two slices | no negative slack | +2 ps by the estimate, -297 ps with ideal clocks (the flow tracker's C1 entry register into the lookup array's write data, the parser's header walk at -269 ps), RTL of commit d1e4b50; with the engine slice kept (`top_pnr_kept`) -14 ps and -520 ps, in the tracker's parking links | `make synth` (`top_pnr`, `top_pnr_kept`) |
 | Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 30 of 30 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net: 13 units at full size, the reset synchronizer, and 16 at `make pnr` sizes, the verdict unit (RTL of commit 2d312af), on the RTL of commit ee0912c the packet buffer, scan engine, chain lane, alert DMA, egress and the flow tracker's descriptor queue, the carry pacer on that of commit 6a0e175 (its queue on a RAM, on a die set for the macro), and on the RTL of commit d1e4b50 the dispatcher, release scheduler, scan policy (on a 40 um die set for its 1,034 pins), the engine slice's verdict queue, table manager, completion, register block and parser (+190.7 ps setup and +2.9 ps hold at worst at `make pnr` sizes); the chain resolver at `make pnr` sizes did not finish in two layouts on the RTL of commit 2d312af (worst setup -3,776 ps after placement with the macro placer alone; with its continuation RAMs placed together -2,351 ps after placement, -1,182 ps after repair with the clock tree and -665.2 ps routed with no DRC violation or unrouted net, hold met; equivalence and reset checks not run); the flow tracker at `make pnr` sizes, unit by unit on the RTL of commit d1e4b50 (the index, parking lists and entry flags on that of commit ef2e960): 13 of 13 runs routed, every one meeting setup and hold at both corners with no DRC violation or unrouted net (+79.5 ps setup and +14.0 ps hold at worst); C0 with its context arrays, the record pool and the tracker's glue not laid out (runs `flow_c0`, `flow_pool`, `flow_glue`) | `make pnr` |
@@ -234,27 +235,33 @@ does not finish within CI's limit of 120 minutes.
   by more than 200 ps between runs, so a single run does not settle a
   slack (see Synthesis results, Misses).
 - The full top, with the engine slice kept, misses 2.5 ns by the estimate
-  (-33 ps) and with ideal clocks (-266 ps) on the RTL of commit d1e4b50
-  (`make synth SYNTH_ONLY=top`). Since then the table manager gives each
-  slice a registered copy of the epoch state, the dispatcher drives the job
-  bus from an output register, the top sums the slices' unrecorded events
-  over three registered stages and the packet buffer's free counts take the
-  writer's take directly (see Synthesis results, Pipelined top paths). The
-  full top has not been synthesized again, so its figures are not known for
-  the new RTL, and the two `make pnr` tops have two slices and do not
-  exercise the ten-way sum or the job bus to ten slices. On the new RTL the
-  `make pnr` top meets by the estimate (+1 ps) and misses with ideal clocks
-  (-446 ps), and the same top with the slice kept meets by the estimate
-  (+85 ps) and misses with ideal clocks (-227 ps), both worst from the flow
-  tracker's displaced record register (`make synth SYNTH_ONLY="top_pnr
-  top_pnr_kept"`, RTL of commit b9bf67b). By the estimate the kept slice's
-  border still misses on the job bus (-31 ps), from the new output register
-  into the slice's `job` input, whose share of the clock is small because
-  the slice runs the job on into its feeder's sequence adder. The parser's
-  header walk (`walk_state[2]`) is not pipelined. It gave -109 ps with ideal
-  clocks in the `make pnr` top. A split of the walk with a third window slot
-  moved the miss into the IP stage (-415 ps), because of the three-way slot
-  select, and was not kept.
+  by 284 ps and with ideal clocks by 608 ps (`make synth SYNTH_ONLY=top`,
+  RTL of commit 754c4f0, 5,696,309 cells, 1,351 s, 4,493 MB). By the
+  estimate the worst paths end at the block's own output ports, which the
+  new port budgets give 500 ps after the clock: the DRAM write data from
+  the flow tracker's beat register through its select (-284 ps) and the
+  egress data from the egress beat queue's read select (-282 ps). Inside
+  the block the parser's header walk misses by 225 ps (`walk_word_s1`
+  from the capture's frame tags, and `walk_state` into the L4 stage's
+  descriptor), and the flow tracker's I1 op register into the tag rows'
+  read address and I2's result into C1's set generation by about 216 ps.
+  At the kept slice's border the chain resolver's `carry_valid` misses by
+  17 ps and the verdict unit's `verdict_unrecorded` by 1 ps. With ideal
+  clocks the header walk leads (-608 ps), then the job bus from the
+  dispatcher's new output register into every slice's feeder, whose saved
+  sequence number compare it feeds (-467 ps). Since the last run on the RTL
+  of commit d1e4b50 (-33 ps and -266 ps, under the earlier port budgets)
+  the table manager gives each slice a registered copy of the epoch state,
+  the dispatcher drives the job bus from an output register, the top sums
+  the slices' unrecorded events over three registered stages and the
+  packet buffer's free counts take the writer's take directly (see
+  Synthesis results, Pipelined top paths). None of the four named paths of
+  that run is among the worst now. A split of the header walk with a third
+  window slot moved the miss into the IP stage (-415 ps) and was not kept.
+  The two `make pnr` tops (RTL of commit b9bf67b, before the new budgets
+  were merged) meet by the estimate (+1 ps and, with the slice kept,
+  +85 ps) and miss with ideal clocks (-446 ps and -227 ps), worst from the
+  flow tracker's displaced record register.
 - The new port budgets (output plus input delay at least the period plus
   300 ps) are not met by several outputs of the top's units, in synthesis
   at the `make pnr` sizes on the RTL of commit 101d9ce: combinational
@@ -267,23 +274,35 @@ does not finish within CI's limit of 120 minutes.
   estimate), the completion unit's `release_direct` (-215 ps) and egress
   (-65 ps). These outputs are not registered yet. The dispatcher's `job`
   output (-243 ps by the estimate) now comes from a register.
-- Layout (`make pnr`, unit by unit): units with large RAM macros get large
-  dies whose clock tree reaches the registers 280 to 860 ps after the clock
-  port, so their port delays are counted from the clock at their registers
-  (`syn/mgd_tree.sdc`, read after the constraints). With that every unit
-  laid out meets setup and hold at both corners, except the chain resolver
-  below. Every unit of the `make pnr` top but the flow tracker (in part,
-  below) is laid out at `make pnr` sizes, the verdict unit and chain
-  resolver on the RTL of commit 2d312af, the dispatcher, release scheduler,
-  scan policy, reset synchronizer, the engine slice's verdict queue,
-  register block, table manager, parser and completion unit on that of
-  commit d1e4b50, and the rest on that of commit ee0912c. The scan
-  policy's 1,034 pins did not fit the die perimeter at 40 % or 12 %
-  utilization, so its run now sets a die of 40 um for them
-  (`pnr/dispatch_policy_pnr.mk`). The engine slice's in-flight count,
-  epoch use counts and job credit register (19 registers outside its
-  sub-units and verdict queue), the top's own logic and the whole block are
-  not laid out (see Synthesis results, Not laid out). The RAM macros are
+- Layout (`make pnr`, unit by unit) under the port budgets of
+  `syn/mgd.sdc`, 2,000 ps of output delay and 800 ps of input delay, so
+  that the two ends of a connection leave the wire 300 ps (the
+  architecture's budget row on timing sign-off). Under these budgets the
+  register block (RTL of commit 47bc649), the reset synchronizer, table
+  manager, the TriBiCa lookup at `ADDR_W` 11, the tracker's index skid and
+  the verdict unit (RTL of commit 517ebb7) meet setup and hold at both
+  corners with no DRC violation and no unrouted net, equivalent to their
+  RTL, with their reset tests passed. The table manager and the verdict
+  unit changed after those runs (the slices' epoch copies, and the
+  verdict unit's flag resets) and were not laid out again. The flow
+  cache's tag rows miss setup by 812.8 ps at WC on a path from an input
+  to an output (`carry_lookup_record` to `carry_read_ok`), the alert DMA
+  stopped at detailed routing because the router could not allocate its
+  grid under an 8 GB address-space cap, and the entry flags stopped with
+  one router short among their dense pins (RTL of commit 32e3d69). Every
+  other unit was laid out only under the earlier budgets of 500 ps each
+  way (the figures of Synthesis results, Layout results), and the
+  synthesis survey under the new budgets (Synthesis results, Port survey)
+  shows most of them missing at outputs that are not registered. Units
+  with large RAM macros still count their port delays from the clock at
+  their registers (`syn/mgd_tree.sdc`). The new modules of this release,
+  the top's own logic (`top_glue`), the dispatcher's job queue
+  (`dispatch_jobs_pnr`) and the flow tracker's C0, record pool and glue
+  (`flow_c0`, `flow_pool`, `flow_glue`), have layout runs in `make pnr`
+  that were not made, the engine slice's in-flight count, epoch use counts
+  and job credit register (19 registers) and two counter registers of the
+  flow cache (`collisions_owed_q`, `set_full_counted_q`) are in no run, and
+  no top-level assembly of the laid-out units is made. The RAM macros are
   abstracts scaled from the ASAP7 fakeram.
 - The flow tracker at `make pnr` sizes (413,361 cells) is too large to lay
   out whole on this machine, so it is laid out unit by unit, one run for
@@ -310,72 +329,53 @@ does not finish within CI's limit of 120 minutes.
   these layouts (the tag stage's head set and the parking links written a
   cycle after C0). The index and the parking lists were laid out again on
   the RTL of commit ef2e960 and meet (+629.6 ps and +734.0 ps of setup at
-  WC, reset tests from X passed); the tag rows' run has not been made
-  again.
-- The chain resolver at `make pnr` sizes misses setup in layout (`make pnr
-  PNR_ONLY=chain_resolver`, RTL of commit 2d312af). With the macro placer
-  alone one lane's continuation RAMs lay over 1 mm apart, the worst slack
-  after placement was -3,776 ps, and timing repair made it worse and grew
-  to about 14 GB, so that run was stopped. With the eight continuation RAMs
-  placed together at the centre (`pnr/mgd_chain_resolver_macros.tcl`) the
-  layout routed with no DRC violation and no unrouted net, and signs off
-  at -665.2 ps of setup at WC, from the result-stage meta line into a
-  lane's chain step (setup +636.2 ps at BC, hold +26.1 and +4.9 ps). That
-  run was stopped during its equivalence check, so neither that nor the
-  reset check has run. The cause we see is the handover of a
-  continued flow, which passes each lane's new state through a rotation
-  into another lane's RAM address in the same cycle, so every lane's step
-  is tied to every other lane's RAMs. The next step is a register in that
-  handover, at the cost of one start slot when a packet of the same flow
-  follows at once. That register was built and tried as a third attempt:
-  the engine and slice tests passed with it, and synthesis at `make pnr`
-  sizes met by the estimate (+37 ps against -72 ps, the latest path inside
-  one lane's own loop) and by +314.7 ps with ideal clocks, but its layout
-  (`make pnr PNR_ONLY=chain_resolver`) stopped at macro placement at 40 %
-  and at 36 % utilization, because the placer could not fit the other
-  macros round the eight placed continuation RAMs. It also holds a packet
-  that continues its flow one slot behind the packet that saves the carry,
-  where the architecture's Flow tracking and ordering section has a
-  continued flow's carry pass with no bubble, so it is not in the design.
-  Whether the current RTL's layout also stops at macro placement has not
-  been tried. The miss is listed with its best figure, -665.2 ps.
+  WC, reset tests from X passed). The tag rows, laid out again under the
+  new port budgets, miss setup (see the item above).
+- The chain resolver has no layout on the current RTL. The handover of a
+  continued flow now passes a register, so no path runs from one lane's
+  RAM into another lane's step, and a packet that continues the flow
+  scanned last in the same slice starts one cycle later. The resolver's
+  own logic is a module of its own (`mgd_chain_records`) and meets in
+  layout under the earlier port budgets (+1,038.5 ps of setup at WC,
+  +22.8 ps of hold at BC, equivalent, reset test passed, `make pnr
+  PNR_ONLY=chain_records`, RTL of commit b542134). The chain lane's layout
+  (54,839 cells, +3 ps by its synthesis estimate, RTL of commit b2fabd6)
+  stopped at the start of detailed routing, because the router could not
+  allocate its grid under a 10 GB address-space cap, so the lanes have no
+  layout figure, and the lane's reset test has not run on a netlist since
+  its carry flags were reset. The whole resolver was not laid out again.
+  Its best figure stays that of the layout before the register, -665.2 ps
+  of setup at WC (RTL of commit 2d312af). `mgd_chain_records` also rotates
+  the saved lanes into the start states from its inputs straight to its
+  outputs, which the new port budgets cannot meet. The rotation would have
+  to move into the lanes.
 - `tb_top_gate`, the top-level test on the synthesized `make pnr` top,
-  passes only from random register and macro values. It runs in Poppy's
-  four-state simulator, because Verilator's two-state build of the
-  1,341,223-cell netlist does not fit in the machine's memory (an estimated
-  14 GB from the entry flags' build), and Poppy's own Verilator-compatible
-  build stopped for memory too. A run of the netlist from x, on the RTL of
-  commit d1e4b50, saw `egress_tvalid` unknown 333 cycles after the table
-  load. That x comes from the flow cache's tag stage (the next item), so
-  the netlist cannot yet leave reset from x with every control output
-  known at the top level.
-- The two-slice top from x fails its checkers (`top_flow_header_mix` in
-  four-state simulation with every register and RAM word at x, run by `make
-  formal` and listed in `dv/known_failures.txt`). The flow cache's tag rows
-  are read at unknown addresses from the first cycle after reset, because
-  their read enable is tied high and the tag stage, carry lookup and table
-  sweep drive the address from unqualified payloads (the sweep's from a
-  record register with no reset, x for the whole run when flow timeouts are
-  off). The tag stage's behind register takes such a row as valid, so
-  `tag_valid_q` is unknown for 53 cycles after the first frames. That is
-  the register to which the unknown `egress_tvalid` of the gate-level run
-  from x was traced. C1 reads its last array
-  at an unknown address for untracked packets, whose index result is x. A
-  new flow leaves C1 with an unknown predecessor beside `pred_valid` at 0,
-  and the release scheduler and the dispatcher's order list read their RAMs
-  at it. The scan feeder's `rotate` and the completion unit's direct verdict
-  are pushed unknown in fields that are not used. The tests of `make test`
-  start from random two-state values, where none of this shows.
-- In the chain lane the held flags of both carry outputs (`state_valid`,
-  `last_chunk_valid`) come from registers with no reset, so they stay
-  unknown after reset until the first packet. The resolver reads the
-  carries in the cycles its own pipeline names, without a strobe from the
-  lane, so these flags are control outputs, and the lane's gate-level reset
-  test (`dv/gate/tb_gate_chain_lane.sv`) checks them beside the event valid
-  bits. It fails until the step's result and saved-state registers and the
-  lane's saved chunk register are reset. On the RTL from x (`poppy`, the
-  testbench with the seeds as arrays) all four flags are x in each of the 16
-  cycles after reset.
+  passes only from random register and macro values, on the RTL of commit
+  101d9ce. It runs in Poppy's four-state simulator, because Verilator's
+  two-state build of the 1,341,223-cell netlist does not fit in the
+  machine's memory (an estimated 14 GB from the entry flags' build), and
+  Poppy's own Verilator-compatible build stopped for memory too. A run of
+  the netlist from x, on the RTL of commit d1e4b50, saw `egress_tvalid`
+  unknown 333 cycles after the table load. The RTL causes of that x (the
+  tag rows read at unknown addresses, and the tag stage's behind register
+  taking such a row as valid) are fixed, and the two-slice top now runs
+  from x with every checker on (next item), but the netlist has not been
+  synthesized and run again on the fixed RTL.
+- The two-slice top runs from x in four-state simulation with every
+  register and RAM word at x and every checker on (`top_flow_header_mix`,
+  384 frames, in `make formal`), and passes. The unit tests of `make test`
+  start from random two-state values. Before the fixes of this release the
+  same run showed the flow cache's tag rows read at unknown addresses from
+  the first cycle after reset, C1's last array read at an unknown address
+  for untracked packets, an unknown predecessor beside `pred_valid` at 0
+  that the release scheduler and the dispatcher's order list used as a RAM
+  address, and unknown unused fields pushed into the scan feeder's and the
+  completion unit's queues.
+- The chain lane's carry and saved-carry flags are reset, and its
+  gate-level reset test counts them as control outputs. State numbers,
+  chunk IDs and other pure data stay without reset. The start carries of
+  `mgd_chain_records` come from delay-line data and are unknown after
+  reset; they are read only with a packet's first meta.
 - With the port budgets of `syn/mgd.sdc` raised to a sum of the period
   plus 300 ps, a synthesis survey of the flow tracker's units at the `make
   pnr` sizes (synthesis estimate, RTL of commit 101d9ce) finds ports that
@@ -441,6 +441,16 @@ does not finish within CI's limit of 120 minutes.
   `flow_held_behind_miss_slow`, `flow_held_behind_miss_busy`,
   `flow_return_burst`), not on a proof or a model. The return slots and
   their age matrix cost 5,222 registers at full size.
+- The return slots offer the waiting lookup in the lowest-numbered slot
+  first. The pick proof shows a waiting lookup is offered within 2 x
+  `RETURN_SLOTS` cycles only at 3 slots and under two fairness
+  assumptions (the index takes a re-entry when offered, and a lookup takes
+  at least 4 cycles from the slot port to C0). At 64 slots, by reasoning,
+  five lookups in lower slots that keep going back could take every
+  re-entry offer, so a lookup in a higher slot and the packets of its flow
+  held behind it would wait for as long as that traffic lasts. No test has
+  shown it. The order and age-row proofs at 4 slots are full proofs, with
+  1-bit rows and fingerprints (see the formal verification document).
 - The table SRAM is 42.8 Mbit per lane and epoch, about 428 MB for the
   full-size block, above the architecture's estimate of about 300 MB. The
   TriBiCa levels and low slots of the pair and output detectors cost more
@@ -476,13 +486,17 @@ does not finish within CI's limit of 120 minutes.
   the default time-out of `dv/formal/faults.py` (971 s against 600 s),
   because the cache's registered entry writes doubled its trace.
 - M034, M018 and M026 survive their tests and are proved equivalent by
-  eqy, M034 at reduced sizes and the other two at full size. The mutant
-  runner counts them only when their proofs pass again in the same run,
-  which adds about 14 minutes on one core to every run that includes the
-  verdict unit's mutants and about 13 minutes to every run that includes
-  the table manager's. M007, M023, M028, M032 and M056 left the table
-  because their faults do not build on any line that does their job today
-  (see the table's header note).
+  eqy at reduced sizes that keep each mutated line with the logic that
+  feeds and reads it (the verification document says why each size holds
+  its line), not at full size. The mutant runner counts them only when
+  their proofs pass again in the same run. A mutant is built on its test's
+  build, and a mutant that changes a module's header compiles the whole
+  model again. Keeping the base build's headers and building without
+  Verilator's DFG optimizer were tried to cut that cost, and gave a false
+  survivor (M039), so they are not used.
+  M007, M023, M028, M032 and M056 left the table because
+  their faults do not build on any line that does their job today (see the
+  table's header note).
 - Alerts: one record takes about 10 cycles to write, and a longer run of
   alerts than the 64-record queue absorbs is dropped and counted (counter
   54). A write response left from before a reset is ignored only if no new
