@@ -192,12 +192,12 @@ pacer's last changes, but its printed figures were not read again.
 | Full top with the flow tracker, ten slices, engine slice kept | no negative slack | -284 ps by the estimate, at the block's output ports under the new budgets (DRAM write data, egress data), -225 ps inside (the parser's header walk); -608 ps with ideal clocks (the header walk, then the job bus into every slice's feeder at -467 ps); RTL of commit 754c4f0 | `make synth` (`top`) |
 | Engine slice at full size between its neighbours' registers, border paths timed whole | no negative slack | every border path meets: +5 ps by the estimate for the whole run (its latest path inside the slice), and with ideal clocks +357 ps from the input registers and +900 ps into the output registers; one slice, so the ten-slice fan-out of the shared buses is not in it; RTL of commit d1e4b50 | `make synth` (`slice_border`) |
 | `make pnr` top with the flow tracker, two slices | no negative slack | +2 ps by the estimate, -297 ps with ideal clocks (the flow tracker's C1 entry register into the lookup array's write data, the parser's header walk at -269 ps), RTL of commit d1e4b50; with the engine slice kept (`top_pnr_kept`) -14 ps and -520 ps, in the tracker's parking links | `make synth` (`top_pnr`, `top_pnr_kept`) |
-| Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | 30 of 30 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net: 13 units at full size, the reset synchronizer, and 16 at `make pnr` sizes, the verdict unit (RTL of commit 2d312af), on the RTL of commit ee0912c the packet buffer, scan engine, chain lane, alert DMA, egress and the flow tracker's descriptor queue, the carry pacer on that of commit 6a0e175 (its queue on a RAM, on a die set for the macro), and on the RTL of commit d1e4b50 the dispatcher, release scheduler, scan policy (on a 40 um die set for its 1,034 pins), the engine slice's verdict queue, table manager, completion, register block and parser (+190.7 ps setup and +2.9 ps hold at worst at `make pnr` sizes); the chain resolver at `make pnr` sizes did not finish in two layouts on the RTL of commit 2d312af (worst setup -3,776 ps after placement with the macro placer alone; with its continuation RAMs placed together -2,351 ps after placement, -1,182 ps after repair with the clock tree and -665.2 ps routed with no DRC violation or unrouted net, hold met; equivalence and reset checks not run); the flow tracker at `make pnr` sizes, unit by unit on the RTL of commit d1e4b50 (the index, parking lists and entry flags on that of commit ef2e960): 13 of 13 runs routed, every one meeting setup and hold at both corners with no DRC violation or unrouted net (+79.5 ps setup and +14.0 ps hold at worst); C0 with its context arrays, the record pool and the tracker's glue not laid out (runs `flow_c0`, `flow_pool`, `flow_glue`) | `make pnr` |
+| Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | under the earlier port budgets of 500 ps each way, 30 of 30 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net: 13 units at full size, the reset synchronizer, and 16 at `make pnr` sizes, the verdict unit (RTL of commit 2d312af), on the RTL of commit ee0912c the packet buffer, scan engine, chain lane, alert DMA, egress and the flow tracker's descriptor queue, the carry pacer on that of commit 6a0e175 (its queue on a RAM, on a die set for the macro), and on the RTL of commit d1e4b50 the dispatcher, release scheduler, scan policy (on a 40 um die set for its 1,034 pins), the engine slice's verdict queue, table manager, completion, register block and parser (+190.7 ps setup and +2.9 ps hold at worst at `make pnr` sizes); the chain resolver at `make pnr` sizes did not finish in two layouts on the RTL of commit 2d312af (worst setup -3,776 ps after placement with the macro placer alone; with its continuation RAMs placed together -2,351 ps after placement, -1,182 ps after repair with the clock tree and -665.2 ps routed with no DRC violation or unrouted net, hold met; equivalence and reset checks not run); the flow tracker at `make pnr` sizes, unit by unit on the RTL of commit d1e4b50 (the index, parking lists and entry flags on that of commit ef2e960): 13 of 13 runs routed, every one meeting setup and hold at both corners with no DRC violation or unrouted net (+79.5 ps setup and +14.0 ps hold at worst); C0 with its context arrays, the record pool and the tracker's glue not laid out (runs `flow_c0`, `flow_pool`, `flow_glue`); under the new port budgets (2,000 ps out, 800 ps in): register block, reset synchronizer, table manager, TriBiCa lookup at `ADDR_W` 11, index skid and verdict unit meet (+60.6 ps setup and +11.4 ps hold at worst), the tag rows miss setup (-812.8 ps at WC), the alert DMA and the chain lane stopped at detailed routing under an address-space cap, the entry flags stopped with a router short; the chain resolver's own logic meets under the earlier budgets (+1,038.5 ps) | `make pnr` |
 | Routed netlists against their RTL | equivalent | 30 of 30 equivalent, and 13 of 13 routed runs of the flow tracker's sub-units | `make pnr` |
-| Routed units started from X, control outputs after reset | every control output known | 19 of 19 tested: scan policy (full and `make pnr` sizes), egress (full and `make pnr` sizes), release scheduler, packet buffer, chain lane, scan engine, verdict unit, dispatcher, alert DMA, descriptor queue, carry pacer, and on the RTL of commit d1e4b50 the reset synchronizer, the engine slice's verdict queue, register block, table manager (each of its seeds and port ranges), parser and completion unit; 12 of 12 routed runs of the flow tracker's sub-units; the chain lane's test now also checks the held flags of its carries, which have no reset, so it fails until they are reset (RTL from x, not rerun on a netlist); the entry flags pass on their synthesized and routed netlists (160,130 cells before layout, RTL of commit 101d9ce), run by `tools/gate_poppy.sh` outside `make pnr`; the scan engine, flow index and aging sweep tests now also check the job pop, urgent read flag, queued valid and aging pointer, and pass on the RTL from x but have not run on a netlist since | `make pnr` |
+| Routed units started from X, control outputs after reset | every control output known | 19 of 19 tested: scan policy (full and `make pnr` sizes), egress (full and `make pnr` sizes), release scheduler, packet buffer, chain lane, scan engine, verdict unit, dispatcher, alert DMA, descriptor queue, carry pacer, and on the RTL of commit d1e4b50 the reset synchronizer, the engine slice's verdict queue, register block, table manager (each of its seeds and port ranges), parser and completion unit; 12 of 12 routed runs of the flow tracker's sub-units; the chain lane's test now also checks the flags of its carries, which are now reset, and passes on the RTL from x but has not run on a netlist since; the chain resolver's own logic passes on its routed netlist; the register block, reset synchronizer, table manager, index skid and verdict unit pass again on their layouts under the new budgets; the entry flags pass on their synthesized and routed netlists (160,130 cells before layout, RTL of commit 101d9ce), run by `tools/gate_poppy.sh` outside `make pnr`; the scan engine, flow index and aging sweep tests now also check the job pop, urgent read flag, queued valid and aging pointer, and pass on the RTL from x but have not run on a netlist since | `make pnr` |
 | One top-level test on the synthesized `make pnr` top | passes | passes on the RTL of commit 101d9ce (1,341,223 cells, engine slice kept) in Poppy's four-state simulator with every register and macro word started at a random value (seed 45): 119 of 119 frames matched and 7 alerts checked in 1,518 s at 2.8 GB. Verilator's two-state build of the netlist does not fit in 11 GB, and neither did Poppy's Verilator-compatible build; a start from x stopped at the tag stage's unknown read valid on the RTL of commit d1e4b50 | `make pnr PNR_ONLY=top_gate` |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
-| Formal proofs | proved | 12 proofs, 4 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; 16 of 17 deliberate faults caught. All 12 and the four four-state runs passed in the formal target of the `.ci/run` of commit a65e9b6 (1,011 s) | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
+| Formal proofs | proved | 14 proofs, 6 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; the return slots' result order and age rows at 4 slots and their pick bound at 3 slots proved in full (abc pdr); 21 of 22 deliberate faults caught (F18 to F22 of the return slots by the runs of `dv/formal/faults.py` when the proofs were written). The four-state runs include the two-slice top from x with every checker on | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
 | Line and branch coverage of `rtl/` | 90% | lines 99.5%, branches 99.0%, 37 of 37 cover points (Verilator coverage points from 216 passed tests, `.ci/run` of commit a65e9b6 on 2026-12-21) | `make ci` (`coverage-report`) |
 | Mutants killed | all but at most 2 waived | 56 rows: 51 killed, 3 proved equivalent by eqy in the same run (M034, M018, M026), 2 waived as equivalent, none open (`.ci/run` of commit a65e9b6) | `make ci` (`test`) |
 | Murphi message and pipeline models | no error | no error, 3,249,680 and 533,180 states (models unchanged since) | `make model` |
@@ -209,16 +209,28 @@ single units, not of the block (see `syn/results.rst`).
 ## Release status
 
 This is not release 1.0. Every feature of the requirements is built, but
-the sign-off is not met: the flow tracker misses the
-clock with ideal clocks at the `make pnr` sizes (-184 ps in its last run), the chain resolver
-misses in layout (-665.2 ps), the full top misses by the estimate (-33 ps,
-at the kept slice's border) and with ideal clocks (-266 ps), the flow
-tracker is laid out only unit by unit (C0, the record pool and the glue
-are not yet), a few counters of the engine slice and the whole
-block are not laid out, the synthesized top has not passed a top-level
-test, release and dispatch order
-are proved only to a bounded depth, and a CI run on a machine of 2 cores
-does not finish within CI's limit of 120 minutes.
+the sign-off is not met:
+
+- Most units have not been laid out under the port budgets that leave the
+  wire between units 300 ps, and the synthesis survey shows most of them
+  missing at outputs that are not registered. Of the units laid out under
+  them, the flow cache's tag rows miss setup, and the alert DMA and the
+  flow tracker's entry flags did not finish.
+- The chain resolver has no layout on the current RTL. Its lanes stopped
+  at detailed routing for lack of memory, and only its own logic meets.
+- The full top misses 2.5 ns by the estimate (-284 ps at its own output
+  ports, -225 ps inside, in the parser's header walk) and with ideal clocks
+  (-608 ps), and the flow tracker at the `make pnr` sizes misses with
+  ideal clocks (-184 ps).
+- Several new modules have layout runs that were not made, and a few
+  registers of the engine slice and the flow cache lie in no layout run.
+- The synthesized top passes its top-level test only from random values,
+  and has not been run again on the RTL whose runs from x pass.
+- Release and dispatch order are proved only to a bounded depth, and the
+  return slots' pick bound only at 3 slots.
+
+See the known issues below for each, with its figure and the make target
+that measured it.
 
 ## Known issues
 
