@@ -67,8 +67,10 @@ detectors and an output detector keyed by state.
   ranges, flattened output lists with the rule inline, 23 events per lane
   a cycle all qualified in that cycle, 16 recorded events and exact counts,
   carry with a valid-byte count and tag checks. A slice keeps 32 packets
-  between scan start and verdict and forwards its own carry, with no
-  bubble, to a job that continues the flow it scanned last. Its cell walk
+  between scan start and verdict and forwards its saved carry to a job
+  that continues the flow it scanned last, through a register between the
+  lanes, so such a job starts one cycle after the packet that saved the
+  carry. Its cell walk
   runs ahead of the scan, so frames of up to four cells start one per scan
   time. Scan time depends on payload length alone.
 - Table compiler for any 8,192 signatures of 1 to 128 bytes within the
