@@ -160,9 +160,10 @@ Top-level figures use the small tables of the `make pnr` configuration,
 because the full tables do not fit a simulation. They run all ten slices
 with the flow tracker, flows scanned one packet at a time, and the DRAM
 model at 150 ns (60 cycles) with reordered responses. The figures were read on
-earlier commits of this release. Every test below passed its bound again
-in the CI run of commit a65e9b6, after the flow tracker's and the carry
-pacer's last changes, but its printed figures were not read again.
+earlier commits, where a row names no commit, and those of `make rate` on
+the RTL of commit 101d9ce. Every test of `make test` below passed its bound
+again in the `.ci/run` of commit dcb2e37 (237 tests, 246 reference-model
+tests), but the figures it printed were not read again.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
@@ -200,10 +201,10 @@ pacer's last changes, but its printed figures were not read again.
 | One top-level test on the synthesized `make pnr` top | passes | passes on the RTL of commit 101d9ce (1,341,223 cells, engine slice kept) in Poppy's four-state simulator with every register and macro word started at a random value (seed 45): 119 of 119 frames matched and 7 alerts checked in 1,518 s at 2.8 GB. Verilator's two-state build of the netlist does not fit in 11 GB, and neither did Poppy's Verilator-compatible build; a start from x stopped at the tag stage's unknown read valid on the RTL of commit d1e4b50 | `make pnr PNR_ONLY=top_gate` |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
 | Formal proofs | proved | 14 proofs, 6 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; the return slots' result order and age rows at 4 slots and their pick bound at 3 slots proved in full (abc pdr); 21 of 22 deliberate faults caught (F18 to F22 of the return slots by the runs of `dv/formal/faults.py` when the proofs were written). The four-state runs include the two-slice top from x with every checker on | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
-| Line and branch coverage of `rtl/` | 90% | lines 99.5%, branches 99.0%, 37 of 37 cover points (Verilator coverage points from 216 passed tests, `.ci/run` of commit a65e9b6 on 2026-12-21) | `make ci` (`coverage-report`) |
-| Mutants killed | all but at most 2 waived | 56 rows: 51 killed, 3 proved equivalent by eqy in the same run (M034, M018, M026), 2 waived as equivalent, none open (`.ci/run` of commit a65e9b6) | `make ci` (`test`) |
+| Line and branch coverage of `rtl/` | 90% | lines 99.5%, branches 99.1%, 37 of 37 cover points (Verilator coverage points from 224 passed tests, `.ci/run` of commit dcb2e37) | `make ci` (`coverage-report`) |
+| Mutants killed | all but at most 2 waived | 56 rows: 51 killed, 3 proved equivalent by eqy in the same run at reduced sizes (M034, M018, M026), 2 waived as equivalent, none open (`.ci/run` of commit dcb2e37) | `make ci` (`test`) |
 | Murphi message and pipeline models | no error | no error, 3,249,680 and 533,180 states (models unchanged since) | `make model` |
-| CI run on 8 cores | half an hour; within 120 minutes on 2 cores | 42 min 34 s (2,554 s) from a clean clone of commit a65e9b6 on 2026-12-21 (test 2,536 s, formal 1,011 s, lint 451 s; a layout ran beside it on two cores at low priority); on 2 cores (`taskset -c 0,1`, commit d1e4b50) it was stopped unfinished at 120 minutes, with about a quarter to a third of the test target done | `.ci/run` |
+| CI run on 8 cores | half an hour; within 120 minutes on 2 cores, under 100 with the other cores idle | 51 min 24 s (3,084 s) from a clean clone of commit dcb2e37 with nothing else running (lint 456 s, elab 25 s, test 3,068 s, formal 1,117 s beside it), about 400 CPU minutes by the kernel's busy-time counters of all cores over the run; on 2 cores (`taskset -c 0,1`, commit 4257281, other cores idle) stopped unfinished after 59 minutes and 118 CPU minutes (see Known issues) | `.ci/run` |
 
 The synthesis estimate is not sign-off, and the layout figures are those of
 single units, not of the block (see `syn/results.rst`).
@@ -230,6 +231,7 @@ the sign-off is not met:
   and has not been run again on the RTL whose runs from x pass.
 - Release and dispatch order are proved only to a bounded depth, and the
   return slots' pick bound only at 3 slots.
+- CI is not shown to finish within its limits on a machine of 2 cores.
 
 See the known issues below for each, with its figure and the make target
 that measured it.
@@ -526,29 +528,24 @@ that measured it.
 - With `+account_policy`, `FLOW_NEW` (counter 45) is checked only as a
   range, from the model's count less the packets shed at the tracker's head
   up to the model's count, because a new flow shed there gets no record.
-- CI is over its half-hour aim on 8 cores and does not finish within its
-  120-minute limit on a machine of 2 cores. `.ci/run` from a clean clone
-  of commit 05929c0 took 44 min 48 s on 8 cores on 2026-12-21 (test
-  2,675 s, formal 1,201 s beside it, lint 489 s), down from 68 min 47 s on
-  commit 9d3fdd4, and from commit a65e9b6, with ten more top-level cases,
-  in 42 min 34 s. `taskset -c 0,1 .ci/run` from a clean clone of commit
-  d1e4b50 (the same checks), on 2026-12-21 with the other six cores busy
-  with layouts and simulations, was stopped at 120 minutes: lint (602 s),
-  elab (64 s) and formal (1,400 s) had passed, and the test target had
-  built 21 of its 51 testbenches (the ten-slice one in 1,807 s) and run 55
-  of its 220 tests and 15 of its 56 mutants, so about a quarter to a third
-  of its work. A landing checked on such a machine would fail. The
-  ten-slice build now compiles one slice module for all ten instances
-  (1,051 s against 1,727 s), the longest chains of work start first, and
-  a top-level case ends 2,000 cycles after its traffic has settled. Summed
-  over the test target, jobs took 18,797 s in the run before, on the same
-  RTL (builds 6,104 s, mutants 5,434 s, top-level tests 5,980 s, each under
-  the load of the others), which the 2-core run shows to be far too much
-  for two cores. What takes the time: the eqy proofs of M034
-  (1,223 s), M026 (733 s) and M018 (608 s with its build), the engine
-  mutants M019 and M022 (882 s and 828 s), whose builds recompile nearly
-  the whole engine testbench because a changed module header reaches every
-  file through the precompiled header, and the builds of the two top-level
-  testbenches (about 1,000 s each). A hierarchical build of the slice was
-  tried and does not build, because the slice checker's bind reaches into
-  the slice's stand-in.
+- CI is over its half-hour aim on 8 cores (51 min 24 s from a clean clone
+  of commit dcb2e37) and is not shown to finish within 100 minutes on a
+  machine of 2 cores.
+  `taskset -c 0,1 .ci/run` from a clean clone of commit 101d9ce, with the
+  other six cores idle, passed in 87 min 12 s (173 CPU minutes). This
+  release adds the handover, return-slot, overload and sink cases, two
+  proofs and a four-state top-level run. The same measurement from a clean
+  clone of commit 4257281 (the RTL and checks of this release; only the
+  README changed after it), with the other six cores idle, was stopped
+  after 59 minutes to leave time for the 8-core run: lint (357 s),
+  elab (42 s) and formal (1,540 s) had passed, and the test target had
+  built its largest testbenches (the ten-slice top in 1,490 s, the
+  two-slice top in 932 s, the engine in 693 s), both case generators and
+  14 of its about 280 tests and mutants, with no failure, using 118 CPU
+  minutes. At that pace it would not finish within 100 minutes, and
+  likely not within CI's 120-minute limit. The mutant proofs now run at reduced sizes and lint
+  and formal take one process a core, but no test case was shortened. The
+  largest costs are the builds of the two top-level testbenches, the
+  engine mutants M019 and M022, whose builds compile the whole engine
+  testbench again (427 s and 345 s on two cores), and the long two-slice
+  top-level cases.
