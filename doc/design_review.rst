@@ -122,9 +122,10 @@ responses.
        flows give an estimated 99.9th-percentile wait near 2,000 cycles.
      - high
      - None, the requirement fixes one packet per flow in scan. The target
-       is measured over 1,024 flows and the eight-flow figure is reported
-       beside it.
-     - ``top_imix_1024_latency`` (target) and ``top_imix_8_latency`` (reported beside it, not checked against the target)
+       is checked over eight flows and over 1,024 flows. Over eight flows it
+       is missed, and the miss is listed in the README's known issues.
+     - ``top_imix_1024_latency`` and ``top_imix_8_latency``, both against
+       1,200 cycles (the eight-flow case is a known failure)
    * - DR-12
      - Carry reads queued behind a lookup that was blocked on a set with
        every way in flight, so the cache deadlocked.
