@@ -631,6 +631,7 @@ package mgd_pkg;
   localparam logic [31:0] BLOCK_ID = 32'h4D47_4401;
   localparam logic [7:0] CLASS_ACTION_RESET = 8'hE0;
   localparam int unsigned OVERLOAD_THRESHOLD_RESET = 7168;
+  localparam int unsigned FLOW_SWEEP_INTERVAL_RESET = 64;
 
   // Interrupt cause bits
   localparam int unsigned IRQ_LOAD_DONE = 0;

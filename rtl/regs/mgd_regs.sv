@@ -193,7 +193,7 @@ module mgd_regs
       regs_coalesce_count <= 16'd1;
       regs_coalesce_time <= '0;
       regs_flow_table_base <= '0;
-      regs_flow_sweep_interval <= '0;
+      regs_flow_sweep_interval <= 32'(FLOW_SWEEP_INTERVAL_RESET);
       irq_enable <= '0;
     end else if (bus_write_fire && write_full) begin
       unique case (bus_write_addr)

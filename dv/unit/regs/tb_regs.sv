@@ -165,6 +165,22 @@ module tb_regs;
     endcase
   endfunction
 
+  // Fields with no reset value in the register map reset to 0
+  localparam logic [15:0] ZERO_RESET[12] = '{
+      REG_IRQ_ENABLE,
+      REG_FLOW_TIMEOUT,
+      REG_TABLE_ADDR_LO,
+      REG_TABLE_ADDR_HI,
+      REG_TABLE_LEN,
+      REG_RING_BASE_LO,
+      REG_RING_BASE_HI,
+      REG_RING_SIZE,
+      REG_RING_CONSUMER,
+      REG_COALESCE_TIME,
+      REG_FLOW_TABLE_BASE_LO,
+      REG_FLOW_TABLE_BASE_HI
+  };
+
   initial begin
     logic [31:0] data;
     logic [63:0] value;
@@ -215,9 +231,11 @@ module tb_regs;
     expect_reg(REG_CONFIG, {8'd0, 8'(SIG_ID_W), CONFIG_ID, 8'(SLICES)});
     expect_reg(REG_CONTROL, 32'h1);
     expect_reg(REG_CLASS_ACTION, 32'hE0);
-    expect_reg(REG_OVERLOAD_THRESHOLD, 32'(OVERLOAD_THRESHOLD_RESET));
+    expect_reg(REG_OVERLOAD_THRESHOLD, 32'd7168);
     expect_reg(REG_COALESCE_COUNT, 32'd1);
+    expect_reg(REG_FLOW_SWEEP_INTERVAL, 32'd64);
     expect_reg(REG_IRQ_STATUS, 32'd0);
+    foreach (ZERO_RESET[index]) expect_reg(ZERO_RESET[index], 32'd0);
     expect_reg(REG_SCAN_PROFILE, 32'h0000_FFFF);
     expect_reg(16'h0FFC, 32'd0);
     check("class drop reset", 64'(regs_class_drop), 64'h1E0);
