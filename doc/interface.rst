@@ -37,7 +37,9 @@ Every port is synchronous to ``clk`` (400 MHz). There is one reset.
    * - ``time_ns``
      - in
      - 64
-     - Free-running time in nanoseconds, sampled for timestamps
+     - Free-running time in nanoseconds, sampled for timestamps. It must
+       not decrease. Only its values are used, so it may advance faster
+       than real time
    * - ``irq``
      - out
      - 1
@@ -106,24 +108,32 @@ preamble and minimum gap).
      - ingress port of the frame
    * - egress
      - [3:2]
-     - status: 0 scanned and clean, 1 scanned and alerted, 2 not scanned
+     - status: 0 scanned with a pass verdict, with or without a match,
+       1 scanned with an alert verdict, 2 not scanned
 
-Ingress ``tready`` is low during reset, during the flow index sweep after
-reset, and while the six banks of the packet buffer with the fewest free cells
+Ingress ``tready`` is low during reset, until the clears after reset have
+ended (the flow index and the flow cache's tag rows, 131,072 and 1,024
+cycles, or 1,024 and 256 in the ``make pnr`` build, and the release
+scheduler's and the dispatcher's tables, 8,192 cycles each, see `Reset`_),
+and while the six banks of the packet buffer with the fewest free cells
 held fewer than 148 free cells between them two cycles before. That is room
 for a 9,216-byte frame (145 cells of 64 bytes) and three cells more outside
 the two banks with the most free cells, so the buffer always has room for a
 frame that it starts. For example, with free cells in banks 0 and 1 only, a
 frame start waits however many cells those two banks hold. This room is looked
 at only before the first beat of a frame, and a frame once started is never
-held. ``tready`` is also low in the cycle after the first beat of every frame,
-because the parser starts frames at most every two cycles. Nothing else
-closes it. Descriptors wait for the flow tracker in a queue with one entry
-for every buffer cell, so a slow flow tracker fills the packet buffer and
-never holds ingress by itself. The MAC source is expected to hold a frame
-while ``tready`` is low. Egress follows ``tready`` on every beat, and a
-frame's beats are sent back to back whenever ``tready`` allows. Frames of
-different flows can leave in a different order from the one they arrived in.
+held. Inside a frame ``tready`` stays high, so the second beat of a
+four-beat frame is taken in the cycle after its first. Frame starts are at
+least two cycles apart, because the parser starts frames at most every two
+cycles, so ``tready`` is low in the cycle after a one-beat frame. Nothing
+else closes it. Descriptors wait for the flow tracker in a queue with one
+entry for every buffer cell, so a slow flow tracker fills the packet buffer
+and never holds ingress by itself. The MAC source is expected to hold a
+frame while ``tready`` is low. Egress follows ``tready`` on every beat. Its
+reads share the buffer's banks with the writer and with urgent engine reads,
+so ``egress_tvalid`` can drop for a cycle between two beats of one frame
+while ``tready`` is high, and the forwarding pipeline must accept such a
+pause. Frames of different flows can leave in a different order from the one they arrived in.
 Frames of one flow leave in arrival order, also when the flow tracker's
 fingerprints falsely match another flow's record. The one exception is a
 packet that meets a fourth false match: it passes untracked, unordered
@@ -135,11 +145,11 @@ serve them), ingress goes through these steps:
 
 #. Descriptors wait in the tracker's queue while their frames stay in the
    packet buffer, which fills. ``tready`` still follows only the frame rate.
-#. Once the buffer holds more than ``OVERLOAD_THRESHOLD`` cells, the overload
-   policy applies both to arriving packets and to packets whose lookup
-   misses the context cache at the tracker's head (see `Overload policy`_).
-   Those take no DRAM read, so the backlog drains at the rate of cache
-   lookups instead of DRAM reads.
+#. Once the buffer's cells in use exceed ``OVERLOAD_THRESHOLD``, the
+   overload policy applies both to arriving packets and to packets whose
+   lookup misses the context cache at the tracker's head (see
+   `Overload policy`_). Those take no DRAM read, so the backlog drains at
+   the rate of cache lookups instead of DRAM reads.
 #. ``tready`` drops only if admission refuses a frame start for want of room
    or of banks with free cells, and rises again as cells are freed.
 
@@ -343,7 +353,7 @@ because its end offset is below ``len``.
 
 The packet's port-group mask is computed once per packet from the 32 port
 ranges of the image. Bit ``g`` is set when a valid range of group ``g``
-holds the source port or the destination port.
+holds the source port or the destination port (``lo <= port <= hi``).
 
 An event qualifies when its protocol, port-group and window tests pass. The
 verdict is the action of the qualifying event with the highest ``prio``.
@@ -573,11 +583,14 @@ The checks run in a fixed order, and the first fault decides the result. A
 ``TABLE_LEN`` below 32 or not a multiple of 16 gives 4 with no read. A host
 read error on any beat gives 6. Header word 0 is checked for magic and
 version (2), then the configuration and geometry (3), then the header length
-against ``TABLE_LEN`` and the geometry (4), and only the first two header
-words are read when the length is wrong. The CRC (5) is checked after the
+against ``TABLE_LEN`` and the geometry (4). The CRC (5) is checked after the
 trailer. Once a fault is found, outstanding bursts are drained and no further
-word is written. The idle epoch counts as invalid from its first written word
-until a good load completes.
+word is written. When ``TABLE_LEN`` differs from the build's image length,
+only the first two header words are read. When ``TABLE_LEN`` is right but
+the header is not, up to 2 KB of the image (128 words) may already be
+requested when the header is checked. No read goes past ``TABLE_LEN``. The
+idle epoch counts as invalid from its first written word until a good load
+completes.
 
 TriBiCa detectors
 ~~~~~~~~~~~~~~~~~
@@ -1090,7 +1103,8 @@ every lookup of that packet uses that epoch. A bad image sets ``TABLE_STATUS.res
 load-error interrupt, and leaves the active epoch in use.
 
 Until the first good image, no packet is scanned. TCP and UDP packets are
-then handled by the overload policy and counted as ``NO_TABLE``.
+then handled by the overload policy and counted as ``NO_TABLE``. The same
+holds while ``CONTROL.enable scanning`` is clear.
 
 .. list-table:: ``TABLE_STATUS.result``
    :header-rows: 1
@@ -1116,8 +1130,10 @@ then handled by the overload policy and counted as ``NO_TABLE``.
 Overload policy
 ---------------
 
-When the packet buffer holds more cells than ``OVERLOAD_THRESHOLD``, packets
-stop being scanned in two places:
+The buffer's count of cells in use includes the cell that it takes ahead
+for the next beat, so a packet of N cells alone in an empty buffer counts
+N + 1 and is not scanned at a threshold of N. When the count is above
+``OVERLOAD_THRESHOLD``, packets stop being scanned in two places:
 
 * At arrival. A TCP or UDP packet whose descriptor enters the flow
   tracker's queue while the buffer is past the threshold is not scanned. It
@@ -1155,8 +1171,8 @@ Registers
 
 Registers are 32 bits, at byte addresses. Unlisted addresses read zero and
 ignore writes, a write whose ``wstrb`` is not all ones is ignored, and every
-access gets an OKAY response. The C header ``include/mgd_regs.h`` holds the
-same map.
+access gets an OKAY response. A field without a stated reset value resets
+to 0. The C header ``include/mgd_regs.h`` holds the same map.
 
 .. list-table::
    :header-rows: 1
@@ -1182,13 +1198,15 @@ same map.
    * - 0x00C
      - ``STATUS``
      - RO
-     - [0] ready (reset sweep done), [1] active epoch, [2] image valid,
-       [3] load busy
+     - [0] ready, set once the clears after reset have ended (flow index
+       and tag rows 131,072 and 1,024 cycles, 1,024 and 256 in the
+       ``make pnr`` build, release scheduler and dispatcher 8,192 each),
+       [1] active epoch, [2] image valid, [3] load busy
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
-     - [0] load done, [1] load error, [2] alert records written, [3] alert
-       dropped
+     - [0] load done (good image), [1] load error (rejected image), [2] alert
+       records written, [3] alert dropped
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
@@ -1201,7 +1219,8 @@ same map.
    * - 0x01C
      - ``OVERLOAD_THRESHOLD``
      - RW
-     - [12:0] cells in use, reset 7,168
+     - [12:0] cells in use, the cell taken ahead for the next beat
+       included, reset 7,168
    * - 0x020
      - ``FLOW_SEED0``
      - RW
@@ -1386,7 +1405,8 @@ range (37). Alert records have their own drop counters (32 and 54).
      - flows restarted because their record's last write-back was answered
        with an error response
    * - 64 to 95
-     - packets decided by each statistics group
+     - packets decided by each statistics group. A packet with no
+       qualifying event counts in none
 
 Alerts
 ------
@@ -1516,9 +1536,9 @@ are in. A new ring starts at entry 0. Changing ``RING_BASE`` or
 
 A reset empties the record queue and sets ``RING_PRODUCER`` to 0, and
 records in flight are lost. A write response that arrives with no record in
-flight is taken and ignored. The host side must be reset with the block, or
-have answered every write, before new records start, because a response
-from before the reset would otherwise be taken for a new record's.
+flight is taken and ignored. A response from before the reset would be
+taken for a new record's, so the host side must be reset with the block
+(see `Reset`_).
 
 Reset
 -----
@@ -1528,10 +1548,44 @@ synchronizer needs after it rises, every ``ready`` and ``valid`` output is
 low and no transfer is accepted. Egress ``tlast`` is low whenever
 ``tvalid`` is low, in reset and after it. After reset the registers hold their reset
 values, counters are zero, no image is valid, the packet buffer is empty and
-the flow index sweep runs. Packets in the block are lost, and the MAC source
-and sink models must expect that. Nothing is assumed about DRAM contents at
-start. A transfer offered in the first cycle after
-reset is accepted as soon as its ``ready`` rises.
+the tables below are cleared side by side. Ingress ``tready`` and
+``STATUS.ready`` stay low until every clear has ended. The flow index's
+clear decides in the full-size build, and in the ``make pnr`` build both
+rise 8,194 cycles after ``rst_n`` rises (``make test``,
+``top_flow_reset_mid``).
+
+.. list-table:: Clears after reset
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Table
+     - Full size (cycles)
+     - ``make pnr`` (cycles)
+   * - flow index, one row a cycle
+     - 131,072
+     - 1,024
+   * - flow cache's tag rows, one set a cycle
+     - 1,024
+     - 256
+   * - release scheduler's tables, one entry per buffer cell
+     - 8,192
+     - 8,192
+   * - dispatcher's order tables, one entry per buffer cell
+     - 8,192
+     - 8,192
+
+Packets in the block are lost, and the MAC source and sink models must
+expect that. Nothing is assumed about DRAM contents at start. A transfer
+offered in the first cycle after reset is accepted as soon as its ``ready``
+rises.
+
+The DRAM and host sides must be reset with the block, or have answered
+every read and write, before ingress opens or a load or new records start.
+AXI4 gives an interface one reset, and the block keeps no state of requests
+from before its reset. A read answered after a reset of the block alone is
+taken as the answer to a new request (a flow record read as the fill of a
+miss that no longer exists), and a write burst cut by the reset would be
+completed by the next write's beats.
 
 Requests that meet
 ------------------
