@@ -78,8 +78,8 @@ asserted.
      - 1 bit
      - set once the index clear and the clear of the cache's tag rows after
        reset have ended. Ingress admission must stay closed while it is low.
-       It drives ``STATUS.ready`` together with the release scheduler's own
-       sweep
+       It drives ``STATUS.ready`` together with the release scheduler's and
+       the dispatcher's clears of their tables (8,192 cycles each)
    * - ``overload_active``, ``fail_closed``
      - in
      - 1 bit each
@@ -197,10 +197,14 @@ Hashes
 ~~~~~~
 
 The key words of a packet are the four words of the source address, the four
-words of the destination address (IPv4 uses the low word and zeros),
-``{src_port, dst_port}`` and ``{protocol, ipv6}``. Every word ``i`` is hashed
-on its own with the package function ``tribica_hash`` and the seed
-``base ^ (0x9E3779B9 * (i + 1))``, and the ten results are folded by XOR.
+words of the destination address, ``{src_port, dst_port}`` and
+``{protocol, ipv6}``, with ``ipv6`` in bit 0 of word 9. Word ``i`` of an
+address is its bits ``[32i+31:32i]``, the address read as a 128-bit number
+with its first byte on top. An IPv4 address is taken in its IPv4-mapped
+form, so word 0 is the address, word 1 is ``0x0000FFFF`` and words 2 and 3
+are zero. Every word ``i`` is hashed on its own with the package function
+``tribica_hash`` and the seed ``base ^ (0x9E3779B9 * (i + 1))``, and the
+ten results are folded by XOR.
 The bases are ``FLOW_SEED0`` (left row), ``FLOW_SEED1`` (right row) and
 ``FLOW_SEED2`` (fingerprint). The row number is the top ``FLOW_ROW_W`` bits
 of its hash and the fingerprint the top 13 bits of its own. Because the seed
@@ -454,6 +458,11 @@ has written its time, so the sweep never frees on a stale word. DRAM contents ar
 trusted after a reset, because a record is read only through a valid index
 entry and every valid entry was set by an install after the reset. A flow
 that resumes after a reset therefore starts from the root as a new flow.
+The DRAM side must be reset with the block, or have answered every read
+and write, before ingress opens (interface specification, section Reset).
+A record read answered after a reset of the block alone is taken as the
+fill of a miss that no longer exists, and a write burst cut by the reset
+would be completed by the next write's beats.
 
 Flow record
 -----------
@@ -471,9 +480,10 @@ the packed ``flow_record_t`` of the flow package, lowest field first.
    * - [1]
      - IPv6
    * - [17:2], [33:18]
-     - destination port, source port
+     - destination port, source port, as numbers
    * - [161:34]
-     - addresses. IPv4: source in [65:34], destination in [97:66], the rest
+     - addresses. IPv4: source in [65:34], destination in [97:66], each a
+       number with the address's first byte in its top bits, the rest
        zero. IPv6: a 128-bit keyed digest of both addresses
    * - [185:162]
      - last-seen time, ``time[43:20]`` (units of 2^20 ns)
@@ -1024,13 +1034,15 @@ predecessor carried the flag. ``FLOW_DROP_FLOW`` counts the packets that the
 flag turns into drops here, and ``FLOW_DROP_RETRANSMIT`` those that the
 dropped range turns into drops. A packet whose own scan verdict is already a
 drop (counted under its verdict) or that was dropped before the scan is
-counted in neither, so every dropped packet is counted once. For example, a
-resend that overlaps the dropped range and whose own scan also says drop
-counts in the drop verdicts and not in ``FLOW_DROP_RETRANSMIT``. A packet that
-the scan policy forwards unscanned at arrival is not dropped before the scan
-in this sense. Its forward is counted (counter 25 or 27) only when release
-sends it to egress, so when the flag or the range drops it, it counts in
-``FLOW_DROP_FLOW`` or ``FLOW_DROP_RETRANSMIT`` alone.
+counted in neither, so every dropped packet is counted once. A packet that
+both the drop-flow flag and the dropped range drop counts in
+``FLOW_DROP_FLOW`` only. For example, a resend that overlaps the dropped
+range and whose own scan also says drop counts in the drop verdicts and not
+in ``FLOW_DROP_RETRANSMIT``. A packet that the scan policy forwards
+unscanned at arrival is not dropped before the scan in this sense. Its
+forward is counted (counter 25 or 27) only when release sends it to egress,
+so when the flag or the range drops it, it counts in ``FLOW_DROP_FLOW`` or
+``FLOW_DROP_RETRANSMIT`` alone.
 
 Where requests meet
 -------------------
@@ -2331,14 +2343,15 @@ Requests for the register map
        (already in the map)
    * - ``FLOW_TABLE_BASE_LO``, ``FLOW_TABLE_BASE_HI``
      - RW
-     - DRAM byte address of record 0, 64 MB aligned
+     - DRAM byte address of record 0, 64-byte aligned
    * - ``FLOW_SWEEP_INTERVAL``
      - RW
      - cycles between two steps of the table sweep (one index entry each),
        reset 64, 0 stops the sweep
    * - ``STATUS.ready``
      - RO
-     - set when the index reset sweep has ended (already in the map)
+     - set when the clears after reset, the index's among them, have ended
+       (already in the map)
    * - Counters
      - RO
      - every counter of `Counters`_, 64 bits, in the counter block
