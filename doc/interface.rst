@@ -1311,8 +1311,8 @@ to 0. The C header ``include/mgd_regs.h`` holds the same map.
    * - 0x098
      - ``FLOW_SWEEP_INTERVAL``
      - RW
-     - cycles between two index entries of the flow table sweep, 0 stops
-       it (the sweep also stops while ``FLOW_TIMEOUT`` is 0)
+     - cycles between two index entries of the flow table sweep, reset 64,
+       0 stops it (the sweep also stops while ``FLOW_TIMEOUT`` is 0)
    * - 0x1000
      - counters
      - RO
