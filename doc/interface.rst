@@ -1219,8 +1219,8 @@ to 0. The C header ``include/mgd_regs.h`` holds the same map.
    * - 0x01C
      - ``OVERLOAD_THRESHOLD``
      - RW
-     - [12:0] cells in use, the cell taken ahead for the next beat
-       included, reset 7,168
+     - [13:0] cells in use, the cell taken ahead for the next beat
+       included, reset 7,168. At 8,192 the policy never applies
    * - 0x020
      - ``FLOW_SEED0``
      - RW
