@@ -40,6 +40,36 @@ def ranges_overlap(start_a, length_a, start_b, length_b):
     return (start_a - start_b) % SEQ_MOD < length_b or (start_b - start_a) % SEQ_MOD < length_a
 
 
+def seq_earlier(a, b):
+    """a comes before b: bit 31 of a - b is set."""
+    return (a - b) % SEQ_MOD >= SEQ_MOD // 2
+
+
+def overlaps_dropped_range(seq, length, dropped_range):
+    """[seq, seq + length) meets the dropped range [start, end)."""
+    start, end = dropped_range
+    return ranges_overlap(seq, length, start, (end - start) % SEQ_MOD)
+
+
+def grow_dropped_range(dropped_range, seq, length):
+    """The hull of the dropped range and a newly dropped segment.
+
+    A hull of 2^31 bytes or more cannot be ordered by sequence number, so it is given
+    up for the new segment alone.
+    """
+    segment_end = (seq + length) % SEQ_MOD
+    if dropped_range is None:
+        return seq, segment_end
+    start, end = dropped_range
+    if seq_earlier(seq, start):
+        start = seq
+    if seq_earlier(end, segment_end):
+        end = segment_end
+    if (end - start) % SEQ_MOD >= SEQ_MOD // 2:
+        return seq, segment_end
+    return start, end
+
+
 @dataclass
 class FlowState:
     flow_id: int
@@ -53,6 +83,8 @@ class FlowState:
     carry_generation: int = 0
 
     drop_flow: bool = False
+
+    # Start and end (first number after it) of every segment dropped for its verdict
     dropped_range: tuple | None = None
     packets: int = 0
 
@@ -271,7 +303,7 @@ class FlowModel:
         if state.drop_flow:
             outcome = DROP_FLOW_FLAG
         elif (decision.is_tcp and state.dropped_range is not None
-              and ranges_overlap(decision.seq, decision.length, *state.dropped_range)):
+              and overlaps_dropped_range(decision.seq, decision.length, state.dropped_range)):
             outcome = DROPPED_RANGE
         if not dropped and action not in (ACTION_DROP, ACTION_DROP_FLOW):
             if outcome == DROP_FLOW_FLAG:
@@ -282,5 +314,6 @@ class FlowModel:
             state.drop_flow = True
         if (decision.is_tcp and not dropped and action in (ACTION_DROP, ACTION_DROP_FLOW)
                 and decision.length):
-            state.dropped_range = (decision.seq, decision.length)
+            state.dropped_range = grow_dropped_range(state.dropped_range, decision.seq,
+                                                     decision.length)
         return outcome

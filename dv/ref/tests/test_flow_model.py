@@ -7,7 +7,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from mgd_ref.flow_model import (ACTION_DROP, ACTION_DROP_FLOW, ACTION_PASS,  # noqa: E402
                                 DROP_FLOW_FLAG, DROPPED_RANGE, FIRST, GAP, IN_ORDER,
-                                OVERLAP, PASSED, RETRANSMISSION, FlowModel, ranges_overlap)
+                                OVERLAP, PASSED, RETRANSMISSION, FlowModel,
+                                grow_dropped_range, overlaps_dropped_range,
+                                ranges_overlap)
 from mgd_ref.parser_model import TCP, Descriptor, parse  # noqa: E402
 from mgd_ref.traffic import load_case  # noqa: E402
 
@@ -145,7 +147,7 @@ def test_dropped_range_catches_every_resend():
     feed(model, 0, b"....EVIL")
     decision, outcome = feed(model, 8, b"CODE....", action=ACTION_DROP)
     assert outcome == PASSED
-    assert next(iter(model.flows.values())).dropped_range == (8, 8)
+    assert next(iter(model.flows.values())).dropped_range == (8, 16)
     assert feed(model, 8, b"CODE....")[1] == DROPPED_RANGE
     assert feed(model, 12, b"........")[1] == DROPPED_RANGE
     assert feed(model, 16, b"later")[1] == PASSED
@@ -157,6 +159,62 @@ def test_dropped_range_wraps_the_sequence_space():
     assert ranges_overlap(0xFFFFFFFE, 4, 1, 2)
     assert not ranges_overlap(0xFFFFFFFE, 2, 0, 2)
     assert not ranges_overlap(5, 0, 0, 10)
+
+
+def dropped_range_of(model):
+    return next(iter(model.flows.values())).dropped_range
+
+
+def test_dropped_range_keeps_every_dropped_segment():
+    # The split signature drops P1, P2 drops on its own, and both resends are dropped
+    def at(offset):
+        return (0xFFFFFFF0 + offset) % (1 << 32)
+
+    model = FlowModel()
+    feed(model, at(0), b"......DRO")
+    feed(model, at(9), b"PPKT......", action=ACTION_DROP)
+    assert dropped_range_of(model) == (at(9), at(19))
+    feed(model, at(19), b"..........DROPPKT.....", action=ACTION_DROP)
+    assert dropped_range_of(model) == (at(9), at(41))
+    assert feed(model, at(9), b"PPKT......")[1] == DROPPED_RANGE
+    resend = feed(model, at(19), b"..........DROPPKT.....", action=ACTION_DROP)
+    assert resend[1] == DROPPED_RANGE
+    assert feed(model, at(41), b"later")[1] == PASSED
+    assert model.dropped_range_drops == 1
+
+
+def test_dropped_range_grows_both_ways():
+    assert grow_dropped_range(None, 100, 10) == (100, 110)
+    assert grow_dropped_range((100, 110), 90, 5) == (90, 110)
+    assert grow_dropped_range((100, 110), 120, 5) == (100, 125)
+    assert grow_dropped_range((100, 110), 102, 3) == (100, 110)
+    assert grow_dropped_range((0xFFFFFFF0, 0xFFFFFFF8), 4, 4) == (0xFFFFFFF0, 8)
+
+
+def test_dropped_range_of_half_the_sequence_space_is_given_up():
+    half = 1 << 31
+    assert grow_dropped_range((0, 10), half - 20, 19) == (0, half - 1)
+    assert grow_dropped_range((0, 10), half - 20, 20) == (half - 20, half)
+    assert grow_dropped_range((100, 110), 100 + half, 4) == (100 + half, 104 + half)
+
+
+def test_dropped_range_overlap_across_the_wrap():
+    dropped = (0xFFFFFFFC, 4)
+    assert overlaps_dropped_range(0xFFFFFFF0, 13, dropped)
+    assert overlaps_dropped_range(3, 1, dropped)
+    assert not overlaps_dropped_range(4, 10, dropped)
+    assert not overlaps_dropped_range(0xFFFFFFF0, 12, dropped)
+    assert not overlaps_dropped_range(0, 0, dropped)
+
+
+def test_dropped_packets_leave_the_range_alone():
+    model = FlowModel()
+    feed(model, 100, b"x" * 10, action=ACTION_DROP)
+    decision = model.lookup(segment(200, b"y" * 10), b"y" * 10)
+    model.complete(decision, ACTION_DROP, dropped=True)
+    decision = model.lookup(segment(300, b""), b"")
+    model.complete(decision, ACTION_DROP)
+    assert dropped_range_of(model) == (100, 110)
 
 
 def test_unscanned_packet_leaves_the_flow_alone():
