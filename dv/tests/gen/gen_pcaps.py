@@ -1914,6 +1914,132 @@ def write_signatures(name, signatures, port_ranges, written):
     written.append((f"{name}.sigs", len(signatures)))
 
 
+# One signature of each case below, so that nothing else in the payloads can match
+DROP_HULL_SIGNATURES = [(1, b"DROPPKT", "action=drop", "cut across two segments or whole")]
+EQUAL_SEEDS_SIGNATURES = [(1, b"EVIL", "action=alert", "cut across two segments")]
+
+
+def flow_drop_hull_cases(flows=8, spacing=40):
+    # Each flow sends P0 ......DRO, P1 PPKT...... (dropped for DROPPKT across the cut) and
+    # P2 with DROPPKT whole (dropped on its own), then resends inside the first dropped
+    # segment, which a range of the latest drop alone lets through
+    rng = random.Random(197)
+    prefix, first, second = b"......DRO", b"PPKT......", b"..........DROPPKT....."
+    streams = []
+    for index in range(flows):
+        seq = rng.getrandbits(32)
+        if index == flows - 1:
+            seq = (1 << 32) - 20
+        streams.append(TcpFlow(f"10.40.0.{index + 1}", "10.40.1.1", 52000 + index, 80,
+                               seq=seq, port=index % 4))
+
+    def at(flow, base, offset):
+        return (base + offset) & 0xFFFFFFFF
+
+    frames = []
+    bases = []
+    for index, flow in enumerate(streams):
+        base = flow.seq
+        bases.append(base)
+        frames.append(flow.segment(prefix, note=f"flow {index} P0, passes"))
+        frames.append(flow.segment(first, note=f"flow {index} P1, dropped across the cut"))
+        frames.append(flow.segment(second, note=f"flow {index} P2, dropped on its own"))
+        if index == 1:
+            frames.append(flow.segment(first, seq=at(flow, base, 9), advance=False,
+                                       note="P1 resent before P2's verdict"))
+        if index == 5:
+            frames.append(flow.segment(second, seq=at(flow, base, 19), advance=False,
+                                       note="P2 resent before its verdict"))
+            frames.append(flow.segment(first, seq=at(flow, base, 9), advance=False,
+                                       note="P1 resent right behind"))
+    frames.extend(other_flows(rng, spacing, 41))
+
+    for index, flow in enumerate(streams):
+        base = bases[index]
+        if index in (0, 1, 5, 7):
+            frames.append(flow.segment(first, seq=at(flow, base, 9), advance=False,
+                                       note=f"flow {index} P1 resent after both verdicts"))
+        if index == 2:
+            frames.append(flow.segment(second, seq=at(flow, base, 19), advance=False,
+                                       note="P2 resent"))
+            frames.append(flow.segment(first, seq=at(flow, base, 9), advance=False,
+                                       note="then P1 resent"))
+        if index == 3:
+            frames.append(flow.segment(filler(rng, 12), note="later in order, passes"))
+            frames.append(flow.segment(first, seq=at(flow, base, 9), advance=False,
+                                       note="P1 resent after the later segment"))
+        if index == 4:
+            frames.append(flow.segment(b"abcdefgh", seq=at(flow, base, 10), advance=False,
+                                       note="other bytes inside P1"))
+            frames.append(flow.segment(filler(rng, 32), seq=at(flow, base, 9), advance=False,
+                                       note="other bytes over P1 and P2"))
+        if index == 6:
+            frames.append(flow.segment(prefix, seq=base, advance=False,
+                                       note="P0 resent, clear of the range"))
+            frames.append(flow.segment(b"xyz", seq=at(flow, base, 6), advance=False,
+                                       note="ends where the range starts"))
+            frames.append(flow.segment(b"DROP", seq=at(flow, base, 15), advance=False,
+                                       note="inside P1 with the signature's head"))
+        if index == 7:
+            frames.append(flow.segment(filler(rng, 20), seq=at(flow, base, 41), advance=False,
+                                       note="starts where the range ends, passes"))
+    frames.extend(other_flows(rng, spacing, 42))
+    for index in (0, 3, 6):
+        flow = streams[index]
+        frames.append(flow.segment(first, seq=at(flow, bases[index], 9), advance=False,
+                                   note=f"flow {index} P1 resent once more"))
+    return frames
+
+
+# Written into FLOW_SEED0 to FLOW_SEED2 alike by top_flow_equal_seeds (drawn once at random)
+EQUAL_FLOW_SEED = 0x6B2F_91D4
+FINGERPRINT_BITS = 13
+
+
+def flow_hash(words, base):
+    folded = 0
+    for position, word in enumerate(words):
+        folded ^= tribica_hash(word, row_seed(base, position))
+    return folded
+
+
+def equal_seed_groups(groups, size, src, dst, dport, base):
+    """Source ports in groups whose flow hash has the same top 13 bits, a row apiece."""
+    by_key = {}
+    for sport in range(1024, 65536):
+        value = flow_hash(index_words(src, dst, sport, dport), base)
+        by_key.setdefault(value >> (32 - FINGERPRINT_BITS), []).append(sport)
+    chosen = []
+    rows = set()
+    for key in sorted(by_key):
+        row = key >> (FINGERPRINT_BITS - INDEX_ROW_BITS)
+        if len(by_key[key]) >= size and row not in rows:
+            rows.add(row)
+            chosen.append(by_key[key][:size])
+        if len(chosen) == groups:
+            return chosen
+    raise ValueError("too few source ports share a fingerprint")
+
+
+def flow_equal_seeds_cases(groups=24, size=4, rounds=6):
+    # With one seed in all three registers a flow's rows and fingerprint come from one
+    # hash, so each group of four shares a row and fingerprint and its lookups keep
+    # false-matching each other's records and going back to the return slots
+    rng = random.Random(199)
+    src, dst = "10.44.0.1", "10.44.1.1"
+    flows = []
+    for group in equal_seed_groups(groups, size, src, dst, 80, EQUAL_FLOW_SEED):
+        for sport in group:
+            flows.append(TcpFlow(src, dst, sport, 80, seq=rng.getrandbits(32),
+                                 port=len(flows) % 4))
+    frames = []
+    for round_number in range(rounds):
+        payload = b"..EV" if round_number % 2 == 0 else b"IL.."
+        for index in rng.sample(range(len(flows)), len(flows)):
+            frames.append(flows[index].segment(payload, note=f"flow {index} round {round_number}"))
+    return frames
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.parse_args()
@@ -1979,10 +2105,14 @@ def main():
                written)
     write_case("rate_small", rate_small_cases(), written)
     write_case("imix_1024_warm", imix_warm_cases(), written)
+    write_case("flow_drop_hull", flow_drop_hull_cases(), written)
+    write_case("flow_equal_seeds", flow_equal_seeds_cases(), written)
     write_signatures("corner", CORNER_SIGNATURES, CORNER_PORT_RANGES, written)
     write_signatures("flow", FLOW_SIGNATURES, CORNER_PORT_RANGES, written)
     write_signatures("sparse", SPARSE_SIGNATURES, [], written)
     write_signatures("chain", CHAIN_SIGNATURES, CORNER_PORT_RANGES, written)
+    write_signatures("drop_hull", DROP_HULL_SIGNATURES, [], written)
+    write_signatures("equal_seeds", EQUAL_SEEDS_SIGNATURES, [], written)
     for name, count in written:
         print(f"{name}: {count}")
 
