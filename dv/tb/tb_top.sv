@@ -252,6 +252,15 @@ module tb_top;
   // fingerprint once three more hash bits agree
   bit equal_seeds;
 
+  // One value written into all three seeds, which puts a flow's two rows and its
+  // fingerprint on one hash
+  bit one_seed;
+  logic [31:0] one_seed_value;
+
+  // Every register read back against its reset value after reset and again once the
+  // index sweep has opened ingress
+  bit register_reset_check;
+
   // Counter 58 read when this frame starts to arrive, and required to be nonzero
   int aged_before_frame = -1;
   bit aged_checked;
@@ -550,7 +559,9 @@ module tb_top;
   endtask
 
   task automatic apply_settings();
-    if (flow_seeds)
+    if (one_seed)
+      foreach (FLOW_SEEDS[i]) registers.write(REG_FLOW_SEED0 + 16'(4 * i), one_seed_value);
+    else if (flow_seeds)
       foreach (FLOW_SEEDS[i])
       registers.write(REG_FLOW_SEED0 + 16'(4 * i), equal_seeds && i == 2 ? FLOW_SEEDS[0] : FLOW_SEEDS[i]);
     if (flow_timeout >= 0) registers.write(REG_FLOW_TIMEOUT, flow_timeout);
@@ -708,6 +719,79 @@ module tb_top;
     if (profile[15:0] != 16'hffff && profile[15:0] != profile[31:16])
       fail($sformatf(
            "scan cycles vary beyond ceil(L / 4): %0d to %0d", profile[15:0], profile[31:16]));
+  endtask
+
+  // Reset values of the register map. Fields without a stated value reset to 0, and so
+  // do unlisted addresses, write-only registers and every counter.
+  function automatic logic [31:0] register_reset_value(logic [15:0] address, bit ready);
+    case (address)
+      16'h000: return 32'h4D47_4401;
+`ifdef MGD_CFG_PNR
+      16'h004: return 32'h000A_0102;
+`else
+      16'h004: return 32'h000D_000A;
+`endif
+      16'h008: return 32'h1;
+      16'h00C: return 32'(ready);
+      16'h018: return 32'hE0;
+      16'h01C: return 32'd7168;
+      16'h020: return 32'h9E37_79B9;
+      16'h024: return 32'h85EB_CA6B;
+      16'h028: return 32'hC2B2_AE35;
+      16'h064: return 32'h1;
+      16'h080: return 32'h0000_FFFF;
+      16'h098: return 32'd64;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  task automatic check_register_pass(string when, bit ready);
+    logic [31:0] value;
+    logic [31:0] expected;
+    int mismatches = 0;
+
+    // STATUS first, while the index sweep still holds ingress closed
+    registers.read(REG_STATUS, value);
+    if (value != register_reset_value(REG_STATUS, ready)) begin
+      fail($sformatf("%s: STATUS (0x00c) reads %h, reset value %h", when, value,
+                     register_reset_value(REG_STATUS, ready)));
+      mismatches++;
+    end
+
+    for (int address = 0; address <= 'h9C; address += 4) begin
+      if (16'(address) == REG_STATUS) continue;
+      registers.read(16'(address), value);
+      expected = register_reset_value(16'(address), ready);
+      if (value != expected) begin
+        fail($sformatf("%s: register 0x%03h reads %h, reset value %h", when, address, value,
+                       expected));
+        mismatches++;
+      end
+    end
+
+    for (int index = 0; index < 96; index++) begin
+      longint unsigned count;
+      registers.read_counter(index, count);
+      if (count != 0) begin
+        fail($sformatf("%s: counter %0d reads %0d after reset", when, index, count));
+        mismatches++;
+      end
+    end
+    $display("register reset values %s: %0d registers and 96 counters read, %0d mismatches",
+             when, 'h9C / 4 + 1, mismatches);
+  endtask
+
+  task automatic check_register_resets();
+    logic [31:0] status;
+    longint unsigned waited = 0;
+
+    check_register_pass("after reset", 1'b0);
+    do begin
+      registers.read(REG_STATUS, status);
+      waited++;
+    end while (!status[0] && waited < 100000);
+    if (!status[0]) fail("STATUS.ready never set after reset");
+    check_register_pass("after ingress opened", 1'b1);
   endtask
 
   task automatic assert_reset();
@@ -1289,6 +1373,8 @@ module tb_top;
     no_image = $test$plusargs("no_image");
     table_preload = $test$plusargs("table_preload");
     fail_closed = $test$plusargs("fail_closed");
+    one_seed = $value$plusargs("flow_seed=%h", one_seed_value);
+    register_reset_check = $test$plusargs("register_reset_check");
 
     tb_cycle = 0;
     time_ns = '0;
@@ -1334,6 +1420,7 @@ module tb_top;
     load_image_file(signatures, image_length);
     repeat (8) @(posedge clk);
     release_reset();
+    if (register_reset_check) check_register_resets();
 
     registers.read(REG_ID, id);
     if (id != 32'h4D474401) fail($sformatf("ID reads %h", id));
@@ -1450,8 +1537,7 @@ module tb_top;
       close_case();
     end
 
-    // The eight-flow figure is reported beside the target, which the
-    // requirement sets over 1,024 flows
+    // Latency figure without a bound
     if ($test$plusargs("latency_report")) begin
       scoreboard.latency_target_sizes.print();
       $display("latency report: p99.9 %0d cycles",
