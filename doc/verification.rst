@@ -445,6 +445,13 @@ policy forwarded 401 packets at arrival.
        DRAM responses held for 2,000 cycles from frame 2,650, overload
        accounting and the ready check. It fails unless a response waited in
        the stall
+   * - ``top_imix_8_latency``
+     - ten slices, IMIX at 100 Gb/s over eight flows, 600 frames, with the
+       DRAM at 150 ns and reordering. The p99.9 latency must meet the
+       1,200-cycle target (``+latency_target=1200``) as over 1,024 flows in
+       ``top_imix_1024_latency``. It misses, with 1,848 cycles (p50 419) on
+       the RTL of commit b21c966, because one packet of a flow is in scan at
+       a time, so it is listed as a known failure
    * - ``top_flow_evict_remiss``, ``top_flow_evict_remiss_late``
      - 5,000 new flows at line rate, each evicting a dirty record, with the
        DRAM at 150 ns and write responses up to 40 or up to 1,000 cycles
@@ -543,6 +550,74 @@ tracker, dispatcher and slices as the top connects them. When the traffic
 of a top-level test goes quiet it prints how long packets waited between
 each pair of them, the jobs waiting in the dispatcher, each slice's jobs,
 empty cycles and job spacing, and the carry reads and acknowledges.
+
+Dropped range, return slots and reset values
+--------------------------------------------
+
+These three cases run on the two-slice build. Each is listed in
+``dv/known_failures.txt`` until the RTL follows the rule it checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``top_flow_drop_hull``
+     - the dropped range as the hull of every dropped segment of a flow.
+       With the signature ``DROPPKT`` (drop) alone, each of eight flows sends
+       ``......DRO``, then ``PPKT......``, which is dropped for the signature
+       across the cut, then a segment that holds ``DROPPKT`` whole. The first
+       dropped segment is then resent after both verdicts, or right behind
+       the second segment before its verdict, and other flows resend the
+       second segment, send a later segment in order before the resend, or
+       resend other bytes inside the first segment and just outside the
+       hull. One flow starts 20 bytes before the sequence wrap. Every frame
+       and counter 37 are checked against the model
+   * - ``top_flow_equal_seeds``
+     - the return slots under false matches. The testbench writes one value
+       into ``FLOW_SEED0`` to ``FLOW_SEED2`` (``+flow_seed``), and 96 flows
+       of one address pair and destination port have source ports chosen in
+       24 groups of four whose flow hash has the same top 13 bits, so each
+       group shares a row and a fingerprint. Six rounds in a new random
+       order each send a 4-byte segment of every flow (``..EV``, then
+       ``IL..``) in 60-byte frames at the line rate, and every second
+       segment alerts for ``EVIL``. Every checker is bound, so the return
+       slots' ``a_pick_wait_bound`` must hold as well as the model's output
+   * - ``top_register_reset_values``
+     - every address from ``0x000`` to ``0x09C`` and every counter from 0 to
+       95 is read right after reset, while the index sweep still holds
+       ingress closed, and again once ``STATUS.ready`` is set
+       (``+register_reset_check``). Each value must be the reset value of
+       the interface specification's register map, or 64 for
+       ``FLOW_SWEEP_INTERVAL`` as the flow-tracking specification gives it.
+       A field without a stated value, an unlisted address, a write-only
+       register and every counter must read 0, and ``STATUS.ready`` must
+       read 0 in the first pass and 1 in the second. The case then runs
+       ``split_chunk`` as ``top_split_chunk`` does
+
+On the RTL of commit b21c966 the three cases failed as follows, each in one
+run through ``make test`` with its filter:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Seen in the run
+   * - ``top_flow_drop_hull``
+     - 13 frames out that the model drops for the range, counter 37 at 1
+       where the model gives 14, every other frame as the model
+   * - ``top_flow_equal_seeds``
+     - ``a_pick_wait_bound`` failed for slot 20 at simulation time 17,455
+       (cycle 8,727), a few hundred cycles after the first frame
+   * - ``top_register_reset_values``
+     - ``FLOW_SWEEP_INTERVAL`` read 0 in both passes, and every other
+       register and counter read its reset value
+
+The testbench's MAC source offers frames at the line rate at most, so
+``top_flow_equal_seeds`` sends its 60-byte frames one every 2.69 cycles and
+not closer.
 
 Combined cases
 --------------
