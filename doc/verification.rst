@@ -582,8 +582,10 @@ These three cases run on the two-slice build. Each is listed in
        group shares a row and a fingerprint. Six rounds in a new random
        order each send a 4-byte segment of every flow (``..EV``, then
        ``IL..``) in 60-byte frames at the line rate, and every second
-       segment alerts for ``EVIL``. Every checker is bound, so the return
-       slots' ``a_pick_wait_bound`` must hold as well as the model's output
+       segment alerts for ``EVIL``. That is more alerts than the ring writes
+       take, so the records are accounted for as written or counted
+       (``+alerts_may_drop``). Every checker is bound, so the return slots'
+       ``a_pick_wait_bound`` must hold as well as the model's output
    * - ``top_register_reset_values``
      - every address from ``0x000`` to ``0x09C`` and every counter from 0 to
        95 is read right after reset, while the index sweep still holds
@@ -610,7 +612,11 @@ run through ``make test`` with its filter:
        where the model gives 14, every other frame as the model
    * - ``top_flow_equal_seeds``
      - ``a_pick_wait_bound`` failed for slot 20 at simulation time 17,455
-       (cycle 8,727), a few hundred cycles after the first frame
+       (cycle 8,727), a few hundred cycles after the first frame. Run again
+       by hand with ``+verilator+error+limit+100000``, so that the
+       simulation went on past the failures, the assertion failed for 37
+       slots from 20 to 63 up to time 21,483, and every frame, alert record
+       and counter was as the model gives (13 records counted in counter 54)
    * - ``top_register_reset_values``
      - ``FLOW_SWEEP_INTERVAL`` read 0 in both passes, and every other
        register and counter read its reset value

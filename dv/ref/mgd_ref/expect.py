@@ -425,7 +425,7 @@ NEW_CASES = {
     "flow_chain_return": CaseSettings(sigs="chain"),
     "flow_chain_split": CaseSettings(sigs="chain"),
     "flow_drop_hull": CaseSettings(sigs="drop_hull"),
-    "flow_equal_seeds": CaseSettings(sigs="equal_seeds"),
+    "flow_equal_seeds": CaseSettings(sigs="equal_seeds", verdicts=True),
     "ring_full": CaseSettings(pcap="short_sigs", tracking=False, ring_entries=8),
     "no_image_open": CaseSettings(pcap="split_chunk", tracking=False, scanning="no_image"),
     "no_image_closed": CaseSettings(pcap="split_chunk", tracking=False, scanning="no_image",
