@@ -598,8 +598,8 @@ These three cases run on the two-slice build. Each is listed in
        read 0 in the first pass and 1 in the second. The case then runs
        ``split_chunk`` as ``top_split_chunk`` does
 
-On the RTL of commit b21c966 the three cases failed as follows, each in one
-run through ``make test`` with its filter:
+On the RTL of commit b21c966 the three cases failed as follows, each run
+through ``dv/run_tests.py`` with its filter:
 
 .. list-table::
    :header-rows: 1
@@ -609,7 +609,9 @@ run through ``make test`` with its filter:
      - Seen in the run
    * - ``top_flow_drop_hull``
      - 13 frames out that the model drops for the range, counter 37 at 1
-       where the model gives 14, every other frame as the model
+       where the model gives 14 and counters 4 to 7 higher by those frames,
+       every other frame as the model. This is exactly the model's output
+       under the earlier rule, which kept the latest dropped segment alone
    * - ``top_flow_equal_seeds``
      - ``a_pick_wait_bound`` failed for slot 20 at simulation time 17,455
        (cycle 8,727), a few hundred cycles after the first frame. Run again
