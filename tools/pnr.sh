@@ -5,7 +5,8 @@
 #        [-S OVERLAY]
 # -D defines a macro ahead of the package (MGD_CFG_PNR for the make pnr
 # sizes), and -S reads constraints after syn/mgd.sdc. PNR_SDC names other
-# constraints than both, for a trial.
+# constraints than both, for a trial. Synthesis also reads
+# syn/mgd_synthesis.sdc last, and layout never does.
 set -euo pipefail
 
 usage="usage: pnr.sh NAME TOP LIST [LIST ..] [-G PARAM=VALUE ..] [-D MACRO ..] [-U UTILIZATION] [-S OVERLAY]"
@@ -94,6 +95,8 @@ if [ -n "${PNR_SDC:-}" ]; then
 else
   cat syn/mgd.sdc ${overlay:+"$overlay"} >"$constraints" || fail "missing constraints"
 fi
+synthesis_constraints=$out/constraints_synthesis.sdc
+cat "$constraints" syn/mgd_synthesis.sdc >"$synthesis_constraints" || fail "missing constraints"
 
 param_flags=()
 for param in "${params[@]}"; do
@@ -138,7 +141,7 @@ done
 # Synthesis, with the inner stages kept for the equivalence check
 synth_start=$(date +%s)
 measure synthesis "$gatesyn" --run-record "$out/synth.json" \
-  --top "$top" "${lib_flags[@]}" --sdc "$constraints" --threads "$cores" \
+  --top "$top" "${lib_flags[@]}" --sdc "$synthesis_constraints" --threads "$cores" \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
   --same-polarity --stages "$out/eq/stages" "${box_flags[@]}" "${param_flags[@]}" \
   -o "$out/eq/netlist.v" -f "$out/sources.f" >"$out/synth.log" 2>&1 \

@@ -2,10 +2,12 @@
 # One synthesis run against the ASAP7 slow corner, results in build/synth/NAME
 #
 # usage: synth.sh NAME TOP LIST [LIST ..] [-G PARAM=VALUE ..] [-D MACRO ..] [-T REGISTERS]
-#        [-W REGISTERS ..] [-F REGISTERS ..] [-K MODULE ..] [-P PERIOD_PS]
+#        [-W REGISTERS ..] [-F REGISTERS ..] [-K MODULE ..] [-P PERIOD_PS] [-S OVERLAY ..]
+# -S reads constraints after syn/mgd.sdc, as in pnr.sh. syn/mgd_synthesis.sdc
+# is read last.
 set -euo pipefail
 
-usage="usage: synth.sh NAME TOP LIST [LIST ..] [-G PARAM=VALUE ..] [-D MACRO ..] [-T REGISTERS] [-W REGISTERS ..] [-F REGISTERS ..] [-K MODULE ..] [-P PERIOD_PS]"
+usage="usage: synth.sh NAME TOP LIST [LIST ..] [-G PARAM=VALUE ..] [-D MACRO ..] [-T REGISTERS] [-W REGISTERS ..] [-F REGISTERS ..] [-K MODULE ..] [-P PERIOD_PS] [-S OVERLAY ..]"
 name=${1:?$usage}
 top=${2:?$usage}
 shift 2
@@ -24,6 +26,7 @@ defines=()
 kept=()
 watched=()
 starts=()
+overlays=()
 period=
 focus=
 while [ $# -gt 0 ]; do
@@ -35,6 +38,7 @@ while [ $# -gt 0 ]; do
     -W) watched+=("$2"); shift 2 ;;
     -F) starts+=("$2"); shift 2 ;;
     -P) period=$2; shift 2 ;;
+    -S) overlays+=("$2"); shift 2 ;;
     *) lists+=("$1"); shift ;;
   esac
 done
@@ -54,6 +58,11 @@ done
 rm -rf "$out"
 mkdir -p "$out"
 start=$(date +%s)
+
+# Constraints, the synthesis-only file last. One file, because an overlay
+# reads the variables that syn/mgd.sdc sets.
+cat syn/mgd.sdc "${overlays[@]}" syn/mgd_synthesis.sdc >"$out/constraints.sdc" \
+  || { echo "synth: $name: missing constraints" >&2; exit 1; }
 
 # Source list
 # A unit list is read after the package and the common wrappers, as lint
@@ -321,7 +330,7 @@ foreach line [split [read $list_file] "\n"] {
 }
 close $list_file
 read_rtl {*}$read_options {*}$sources
-read_sdc syn/mgd.sdc
+read_sdc $out/constraints.sdc
 
 # A forced period replaces the clock of the constraints for the build, with
 # port delays of a fifth of it, to find how short a block's clock can be.

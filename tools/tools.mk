@@ -25,8 +25,11 @@ sim-poppy:
 # runs to make, as in `make synth SYNTH_ONLY="parser top_pnr"`. -K keeps a
 # module whole, built once for all its instances, -W and -F report the paths
 # into and out of more registers, and -P builds for a shorter period than the
-# constraints. The slice_border run times the engine slice between registers
-# that stand for its neighbours in the top.
+# constraints. -S reads an overlay after syn/mgd.sdc, as in PNR_RUNS: the
+# units with a long clock tree take syn/mgd_tree.sdc, and the tops take
+# syn/mgd_raw_reset.sdc, since their rst_n is the raw reset. The slice_border
+# run times the engine slice between registers that stand for its neighbours
+# in the top.
 # The full top keeps the engine slice, because flat it needs more memory than
 # the machine can spare.
 SYNTH_RUNS ?= \
@@ -60,9 +63,9 @@ SYNTH_RUNS ?= \
   flow_c0_pnr,mgd_flow_c0,rtl/flow/flow.f,-D,MGD_CFG_PNR \
   flow_pool_pnr,mgd_flow_pool,rtl/flow/flow.f,-D,MGD_CFG_PNR \
   flow_glue_pnr,mgd_flow_glue,rtl/flow/flow.f,-D,MGD_CFG_PNR \
-  top_pnr,mgd_top,rtl/mgd_top_pnr.f,-T,*u_step.state_q*,-W,*u_parser.walk_state* \
-  top_pnr_kept,mgd_top,rtl/mgd_top_pnr.f,-T,*u_step.state_q*,-W,*u_parser.walk_state*,-K,mgd_engine_slice \
-  top,mgd_top,rtl/mgd_top.f,-T,*u_step.state_q*,-W,*u_parser.walk_state*,-K,mgd_engine_slice
+  top_pnr,mgd_top,rtl/mgd_top_pnr.f,-T,*u_step.state_q*,-W,*u_parser.walk_state*,-S,syn/mgd_raw_reset.sdc \
+  top_pnr_kept,mgd_top,rtl/mgd_top_pnr.f,-T,*u_step.state_q*,-W,*u_parser.walk_state*,-K,mgd_engine_slice,-S,syn/mgd_raw_reset.sdc \
+  top,mgd_top,rtl/mgd_top.f,-T,*u_step.state_q*,-W,*u_parser.walk_state*,-K,mgd_engine_slice,-S,syn/mgd_raw_reset.sdc
 
 synth:
 	@set -f; status=0; rm -f build/synth/summary.txt; mkdir -p build/synth; \
@@ -89,7 +92,8 @@ synth:
 # utilization or take the die of pnr/RUN.mk, where a run has such a file,
 # -D,MGD_CFG_PNR builds a unit at the make pnr sizes, and the
 # units whose RAM macros give them a long clock tree read syn/mgd_tree.sdc
-# after the constraints. Runs go one after another, since a large layout
+# after the constraints, and the reset synchronizer syn/mgd_raw_reset.sdc.
+# Runs go one after another, since a large layout
 # takes several GB. The table goes to build/pnr/summary.txt. PNR_ONLY names
 # the runs to make, with their gate-level tests, as in
 # `make pnr PNR_ONLY="alert_dma chain_step"`.
@@ -142,7 +146,7 @@ PNR_RUNS ?= \
   egress_pnr,mgd_egress,rtl/release/release.f,-D,MGD_CFG_PNR \
   regs_pnr,mgd_regs,rtl/regs/regs.f,-D,MGD_CFG_PNR \
   parser_pnr,mgd_parser,rtl/parser/parser.f,-D,MGD_CFG_PNR \
-  reset_sync,mgd_reset_sync,rtl/common/common.f \
+  reset_sync,mgd_reset_sync,rtl/common/common.f,-S,syn/mgd_raw_reset.sdc \
   verdict_queue_pnr,mgd_engine_queue,rtl/engine/engine.f,-G,DEPTH=32,-G,WIDTH=502
 
 # Routed netlists run from unknown register state through reset, with the
