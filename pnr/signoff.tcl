@@ -6,7 +6,9 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 set block [ord::get_db_block]
 set out [open $::env(REPORTS_DIR)/signoff.txt w]
 
-# Setup and hold at each corner, with the worst path of each
+# Setup and hold at each corner, with the worst path of each. Recovery and
+# removal at the asynchronous clears count as setup and hold.
+set sta_recovery_removal_checks_enabled 1
 foreach corner $::env(CORNERS) {
   puts $out "setup_$corner [format %.1f [worst_slack -max -corner $corner]]"
   puts $out "hold_$corner [format %.1f [worst_slack -min -corner $corner]]"
