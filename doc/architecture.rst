@@ -544,12 +544,16 @@ unit:
      - Left inside the unit
    * - Output
      - 2,000 ps
-     - 0 ps
+     - -50 ps
      - 500 ps after the clock, for a register and the buffers to its pin
    * - Input
      - 800 ps
      - 50 ps
      - 1,700 ps of logic before the first register
+   * - Reset (``rst_n``)
+     - 1,200 ps
+     - 50 ps
+     - 1,300 ps for the unit's own reset tree and the recovery time
 
 The two halves of a connection take at most 2,200 ps together, which leaves
 300 ps for the wire. In practice every unit output must come from a
@@ -560,8 +564,27 @@ registers, so the fan-out to every lane's RAMs lies on the wire and in the
 lanes' input logic. The synthesis results (section Port survey) list the
 units whose ports do not yet follow this rule. A unit whose RAM macros give it a long clock tree counts
 its budgets from the clock at its own registers rather than at the clock
-port (see the synthesis results, section Port budgets). The minimum delays
-are kept apart and protect hold.
+port (see the synthesis results, section Port budgets).
+
+The minimum delays meet on every connection. A source holds each output
+until 50 ps after its clock, and the sink relies on exactly that. Every
+unit also takes 30 ps of clock uncertainty on hold for the top-level clock
+tree that no unit run contains, so a connection tolerates 60 ps of skew
+between the clocks of its two ends. On setup that skew comes out of the
+300 ps left for the wire. A path that runs from an input straight to an
+output cannot meet hold either, because it would need 80 ps of delay on a
+path that already misses setup.
+
+A unit's ``rst_n`` is the output of the block's reset synchronizer, a
+register that reaches its own port within the 2,000 ps output budget. The
+reset input delay of 1,200 ps leaves the block's reset tree 700 ps to reach
+every unit, and each unit's layout buffers and times its own tree from the
+port to every asynchronous clear, as recovery at the slow corner and
+removal at the fast corner. Synthesis times data pins only, because the
+reset net is unbuffered before placement. The synchronizer's own input is
+the raw asynchronous reset and keeps a false path. Its first stage may go
+metastable and is resynchronized by the second, whose input is still low
+when the raw reset releases.
 
 The paths between units are also timed whole, by the synthesis estimate of
 the full top (``make synth``, run ``top``), and the paths across the engine
