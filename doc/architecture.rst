@@ -572,8 +572,8 @@ unit also takes 30 ps of clock uncertainty on hold for the top-level clock
 tree that no unit run contains, so a connection tolerates 60 ps of skew
 between the clocks of its two ends. On setup that skew comes out of the
 300 ps left for the wire. A path that runs from an input straight to an
-output cannot meet hold either, because it would need 80 ps of delay on a
-path that already misses setup.
+output also needs 30 ps of delay inside the unit for hold, which the layout
+cannot add on a path that already misses setup.
 
 A unit's ``rst_n`` is the output of the block's reset synchronizer, a
 register that reaches its own port within the 2,000 ps output budget. The
