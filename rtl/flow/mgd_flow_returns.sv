@@ -3,7 +3,8 @@
 // lookup that goes back to the index always has a place to wait. The slot
 // holds the whole lookup in a RAM, and an age matrix records, for every
 // admitted lookup, the older lookups of its rows and fingerprint that are
-// still in the tracker. A lookup is held while one of those holds its slot.
+// still in the tracker. A lookup is held while one of those holds its slot,
+// and the lookups free to go back are offered to the index in turn.
 module mgd_flow_returns
   import mgd_pkg::*;
   import mgd_flow_pkg::*;
@@ -178,8 +179,12 @@ module mgd_flow_returns
 
   // A held lookup waits until no older lookup of its rows holds a slot. The
   // op in C1 counts as holding one, because it may go back this cycle.
-  logic [RETURN_SLOTS-1:0] back_view;
-  logic [RETURN_SLOTS-1:0] eligible;
+  // C1's own registers arrive late, so we keep a copy of its slot, loaded
+  // the way C1 loads its op, and make the pick both with and without the op
+  // in C1. The late C1 valid only selects between the two.
+  logic [SLOT_W-1:0] c1_slot_q;
+  logic [RETURN_SLOTS-1:0] eligible_free;
+  logic [RETURN_SLOTS-1:0] eligible_behind_c1;
   logic pick_any;
   logic [SLOT_W-1:0] pick_slot;
   logic pick;
@@ -188,24 +193,77 @@ module mgd_flow_returns
   flow_op_t reentry_op_q;
   logic [$bits(flow_op_t)-1:0] slot_read_raw;
 
-  assign back_view = back_q | c1_onehot;
-
-  always_comb begin
-    for (int slot = 0; slot < RETURN_SLOTS; slot++) begin
-      eligible[slot] = waiting_q[slot] && (rematched_q[slot] || !(|(before_q[slot] & back_view)));
-    end
-    pick_any  = 1'b0;
-    pick_slot = '0;
-    for (int slot = RETURN_SLOTS - 1; slot >= 0; slot--) begin
-      if (eligible[slot]) begin
-        pick_any  = 1'b1;
-        pick_slot = SLOT_W'(slot);
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c1_slot_q <= '0;
+    end else begin
+      c1_slot_q <= take_replay ? replay_op.slot : head_op.slot;
     end
   end
 
+  always_comb begin
+    for (int slot = 0; slot < RETURN_SLOTS; slot++) begin
+      eligible_free[slot] = waiting_q[slot] && (rematched_q[slot] || !(|(before_q[slot] & back_q)));
+      eligible_behind_c1[slot] = eligible_free[slot] &&
+          (rematched_q[slot] || !before_q[slot][c1_slot_q]);
+    end
+  end
+
+  // Round-robin pick from the slot after the last one picked. A fixed order
+  // would let lookups in low slots that keep going back take every offer.
+  logic [SLOT_W-1:0] last_pick_q;
+  logic [RETURN_SLOTS-1:0] after_last;
+  logic [RETURN_SLOTS-1:0] first_free;
+  logic [RETURN_SLOTS-1:0] first_behind_c1;
+  logic [SLOT_W-1:0] slot_free;
+  logic [SLOT_W-1:0] slot_behind_c1;
+
+  function automatic logic [RETURN_SLOTS-1:0] lowest_set(input logic [RETURN_SLOTS-1:0] bits);
+    logic [RETURN_SLOTS-1:0] below;
+    below = bits << 1;
+    for (int span = 1; span < RETURN_SLOTS; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return bits & ~below;
+  endfunction
+
+  function automatic logic [RETURN_SLOTS-1:0] round_robin(input logic [RETURN_SLOTS-1:0] bits,
+                                                          input logic [RETURN_SLOTS-1:0] after);
+    return |(bits & after) ? lowest_set(bits & after) : lowest_set(bits);
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] slot_number(input logic [RETURN_SLOTS-1:0] onehot);
+    logic [SLOT_W-1:0] number;
+    number = '0;
+    for (int slot = 0; slot < RETURN_SLOTS; slot++) begin
+      if (onehot[slot]) number = number | SLOT_W'(slot);
+    end
+    return number;
+  endfunction
+
+  always_comb begin
+    for (int slot = 0; slot < RETURN_SLOTS; slot++) begin
+      after_last[slot] = SLOT_W'(slot) > last_pick_q;
+    end
+  end
+
+  assign first_free = round_robin(eligible_free, after_last);
+  assign first_behind_c1 = round_robin(eligible_behind_c1, after_last);
+  assign slot_free = slot_number(first_free);
+  assign slot_behind_c1 = slot_number(first_behind_c1);
+  assign pick_any = c1_lookup ? |eligible_behind_c1 : |eligible_free;
+  assign pick_slot = c1_lookup ? slot_behind_c1 : slot_free;
+
   assign pick = pick_any && !read_pending_q && (!reentry_valid_q || reentry_take);
-  assign pick_onehot = pick ? RETURN_SLOTS'(1) << pick_slot : '0;
+  assign pick_onehot = !pick ? '0 : c1_lookup ? first_behind_c1 : first_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_pick_q <= SLOT_W'(RETURN_SLOTS - 1);
+    end else if (pick) begin
+      last_pick_q <= pick_slot;
+    end
+  end
 
   mgd_ram_1r1w #(
       .DEPTH(RETURN_SLOTS),
