@@ -18,6 +18,7 @@ module mgd_flow_returns_chk
     input logic                  c1_valid_q,
     input kind_e                 c1_kind_q,
     input flow_op_t              c1_op_q,
+    input logic     [SLOT_W-1:0] c1_slot_q,
     input logic                  c1_mismatch,
     input logic                  c1_finish,
     input logic                  rematch_push
@@ -102,6 +103,10 @@ module mgd_flow_returns_chk
   // its slot
   a_result_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) result |-> !older_holder);
+
+  // The pick's copy of C1's slot names the op in C1
+  a_c1_slot_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) c1_valid_q |-> c1_slot_q == c1_op_q.slot);
 
   // Rows of the age matrix
   function automatic logic same_rows(input int slot, input int other);
@@ -189,6 +194,7 @@ bind mgd_flow_returns mgd_flow_returns_chk u_flow_returns_chk (
     .c1_valid_q(c1_valid_q),
     .c1_kind_q(c1_kind_q),
     .c1_op_q(c1_op_q),
+    .c1_slot_q(c1_slot_q),
     .c1_mismatch(c1_mismatch),
     .c1_finish(c1_finish),
     .rematch_push(rematch_push)

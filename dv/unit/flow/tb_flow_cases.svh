@@ -1810,6 +1810,84 @@ task automatic case_replay_unrelated();
   end
 endtask
 
+// Equal seeds and 24 groups of four IPv4 TCP flows of one row and
+// fingerprint, six rounds of one 4-byte segment of every flow in a shuffled
+// order, back to back. False matches keep lookups of the low slots going back,
+// and every waiting lookup must still be offered within the checker's bound.
+// The largest wait is read from the checker's own count of every slot.
+int pick_wait_peak;
+int pick_wait_peak_slot;
+bit watch_pick_waits;
+
+always @(posedge clk) begin
+  if (watch_pick_waits) begin
+    for (int slot = 0; slot < mgd_flow_pkg::RETURN_SLOTS; slot++) begin
+      if (int'(dut.u_returns.u_flow_returns_chk.pick_wait[slot]) > pick_wait_peak) begin
+        pick_wait_peak <= int'(dut.u_returns.u_flow_returns_chk.pick_wait[slot]);
+        pick_wait_peak_slot <= slot;
+      end
+    end
+  end
+end
+
+task automatic case_pick_fair();
+  int first_seen[int];
+  int members[int][$];
+  int flows[$];
+  int groups;
+  longint false_matches;
+  flow_seed[1] = flow_seed[0];
+  flow_seed[2] = flow_seed[0];
+  repeat (8) @(posedge clk);
+
+  // Groups of four
+  groups = 0;
+  for (int flow = 0; flow < 400000 && groups < 24; flow++) begin
+    flow_place_t place;
+    int key;
+    if (!flow_is_tcp(flow) || flow % 5 == 4) continue;
+    place = flow_place(flow);
+    key = place.left * (1 << FLOW_FINGERPRINT_W) + place.fingerprint;
+    if (members.exists(key) && members[key].size() == 4) continue;
+    members[key].push_back(flow);
+    if (members[key].size() == 4) begin
+      foreach (members[key][index]) flows.push_back(members[key][index]);
+      groups++;
+    end
+  end
+  if (groups < 24) fail($sformatf("only %0d groups of four flows share a row and a fingerprint",
+                                  groups));
+
+  false_matches = counts[CNT_FLOW_FALSE_MATCHES];
+  back_peak = 0;
+  held_seen = 0;
+  pick_wait_peak = 0;
+  watch_pick_waits = 1;
+  for (int round = 0; round < 6; round++) begin
+    for (int index = flows.size() - 1; index > 0; index--) begin
+      int other;
+      int flow;
+      other = $urandom_range(index);
+      flow = flows[index];
+      flows[index] = flows[other];
+      flows[other] = flow;
+    end
+    foreach (flows[index]) void'(add_next(flows[index], 4));
+  end
+  wait_done();
+  watch_pick_waits = 0;
+
+  $display("%0d groups, %0d false matches, %0d lookups held, %0d back at once at most, longest pick wait %0d cycles (slot %0d), bound %0d",
+           groups, counts[CNT_FLOW_FALSE_MATCHES] - false_matches, held_seen, back_peak,
+           pick_wait_peak, pick_wait_peak_slot, 2 * mgd_flow_pkg::RETURN_SLOTS);
+  if (counts[CNT_FLOW_FALSE_MATCHES] - false_matches < 96) fail("too few false matches");
+  if (back_peak < 9) fail($sformatf("only %0d lookups went back at once", back_peak));
+  if (pick_wait_peak >= 2 * mgd_flow_pkg::RETURN_SLOTS) begin
+    fail($sformatf("a lookup in slot %0d waited %0d cycles to be offered, the bound is %0d",
+                   pick_wait_peak_slot, pick_wait_peak, 2 * mgd_flow_pkg::RETURN_SLOTS));
+  end
+endtask
+
 // Every return slot taken at once. Two packets of each of 32 flows whose
 // records are in DRAM miss and join while reads take 3,000 cycles, so 64
 // lookups are parked, and eight more wait for a slot.
@@ -2241,6 +2319,7 @@ task automatic run_case(string name);
     "return_burst": case_return_burst();
     "replay_unrelated": case_replay_unrelated();
     "slots_full": case_slots_full();
+    "pick_fair": case_pick_fair();
     "notice_race": case_notice_race();
     "fill_race": case_fill_race();
     "side_wait": case_side_wait();
