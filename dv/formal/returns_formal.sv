@@ -19,14 +19,6 @@ module returns_formal
     input logic                          key_mismatch
 );
 
-  // Cycles from the slot port to C0. The fair build uses the RTL's shortest
-  // path (skid, I0, I1 and I2), the other build lets an op reach C0 in the
-  // cycle after it enters, which holds every slower index too.
-`ifdef RETURNS_FAIR
-  localparam int unsigned LANE_CYCLES = 4;
-`else
-  localparam int unsigned LANE_CYCLES = 1;
-`endif
   localparam int unsigned PICK_WAIT_MAX = 2 * RETURN_SLOTS;
 
   localparam logic [2:0] DECIDE_WAIT = 3'd0;
@@ -124,7 +116,6 @@ module returns_formal
   logic [RETURN_SLOTS-1:0] mismatched_q;
   logic [1:0] rejects_q[RETURN_SLOTS];
   logic [RETURN_SLOTS-1:0] older_q[RETURN_SLOTS];
-  logic [1:0] lane_wait_q[RETURN_SLOTS];
   logic [RETURN_SLOTS-1:0] used;
   rows_t admit_rows;
 
@@ -227,16 +218,11 @@ module returns_formal
         place_q[slot] <= AT_FREE;
         older_q[slot] <= '0;
         rejects_q[slot] <= '0;
-        lane_wait_q[slot] <= '0;
       end
       tracked_q <= '0;
       back_q <= '0;
       mismatched_q <= '0;
     end else begin
-      for (int slot = 0; slot < RETURN_SLOTS; slot++) begin
-        if (lane_wait_q[slot] != '0) lane_wait_q[slot] <= lane_wait_q[slot] - 1'b1;
-      end
-
       if (parked_take) place_q[parked_slot] <= AT_C1;
       if (in_take) place_q[head_slot] <= (decision == DECIDE_PARK) ? AT_PARKED : AT_C1;
 
@@ -251,14 +237,10 @@ module returns_formal
         rejects_q[c1_slot_q] <= rematch_op.reject_count;
       end
 
-      if (reentry_take) begin
-        place_q[reentry_op.slot] <= AT_INDEX;
-        lane_wait_q[reentry_op.slot] <= 2'(LANE_CYCLES - 1);
-      end
+      if (reentry_take) place_q[reentry_op.slot] <= AT_INDEX;
 
       if (admit) begin
         place_q[admit_slot] <= AT_INDEX;
-        lane_wait_q[admit_slot] <= 2'(LANE_CYCLES - 1);
         rows_q[admit_slot] <= admit_rows;
         tracked_q[admit_slot] <= admit_tracked;
         rejects_q[admit_slot] <= '0;
@@ -277,7 +259,7 @@ module returns_formal
     if (rst_n) begin
       assume (!admit_request || (admit_credit && !reentry_accept));
       assume (!reentry_accept || reentry_valid);
-      assume (!head_offer || (place_q[head_slot] == AT_INDEX && lane_wait_q[head_slot] == '0));
+      assume (!head_offer || place_q[head_slot] == AT_INDEX);
       assume (!parked_take || place_q[parked_slot] == AT_PARKED);
       assume (decision <= DECIDE_PARK);
       assume (32'(head_slot) < RETURN_SLOTS && 32'(parked_slot) < RETURN_SLOTS &&
@@ -287,10 +269,6 @@ module returns_formal
         assume (!index_hold_wait || !(decision inside {DECIDE_PASS, DECIDE_INSTALL}));
         assume (tracked_q[head_slot] || decision inside {DECIDE_WAIT, DECIDE_PASS});
       end
-`ifdef RETURNS_FAIR
-      // The index takes a re-entry in the cycle it is offered
-      assume (!reentry_valid || reentry_accept);
-`endif
     end else begin
       assume (!admit_request && !reentry_accept && !head_offer && !parked_take);
     end
@@ -351,10 +329,15 @@ module returns_formal
     end
   end
 
-`ifdef RETURNS_FAIR
+`ifdef RETURNS_PICK
   // A lookup waiting in its slot whose older lookups of its rows have left
-  // the slots and C1 is offered to the index within PICK_WAIT_MAX cycles
+  // the slots and C1 is offered to the index within PICK_WAIT_MAX cycles.
+  // Cycles in which the index holds back an offered re-entry are not
+  // counted, as in the checker.
   logic [3:0] pick_wait_q[RETURN_SLOTS];
+  logic port_held;
+
+  assign port_held = reentry_valid && !reentry_take;
 
   for (genvar slot = 0; slot < RETURN_SLOTS; slot++) begin : g_pick
     logic pickable;
@@ -365,11 +348,28 @@ module returns_formal
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) pick_wait_q[slot] <= '0;
       else if (!pickable) pick_wait_q[slot] <= '0;
-      else if (pick_wait_q[slot] != '1) pick_wait_q[slot] <= pick_wait_q[slot] + 1'b1;
+      else if (!port_held && pick_wait_q[slot] != '1) begin
+        pick_wait_q[slot] <= pick_wait_q[slot] + 1'b1;
+      end
     end
+
+    // Each pick ahead of the slot costs two counted cycles, and a picked
+    // lookup is offered after one more
+    logic [SLOT_W-1:0] ahead;
+
+    assign ahead = SLOT_W'(slot) - u_returns.last_pick_q - 1'b1;
 
     always_ff @(posedge clk) begin
       if (rst_n) a_pick_wait_bound : assert (32'(pick_wait_q[slot]) < PICK_WAIT_MAX);
+      if (rst_n && pickable && u_returns.waiting_q[slot]) begin
+        i_pick_turn :
+        assert (32'(pick_wait_q[slot]) + 2 * 32'(ahead) + 32'(u_returns.read_pending_q) <=
+                2 * (RETURN_SLOTS - 1));
+      end
+      if (rst_n && pickable && !u_returns.waiting_q[slot]) begin
+        i_pick_read :
+        assert (u_returns.read_pending_q && 32'(pick_wait_q[slot]) < PICK_WAIT_MAX);
+      end
     end
   end
 `endif

@@ -8,9 +8,9 @@ abc pdr
 exec -expect-return 0 -- sed -i -e "s/FLOW_ROW_W = 2;/FLOW_ROW_W = 1;/" -e "s/FLOW_FINGERPRINT_W = 13;/FLOW_FINGERPRINT_W = 1;/" mgd_pkg.sv
 exec -expect-return 0 -- grep -q "FLOW_FINGERPRINT_W = 1;" mgd_pkg.sv
 exec -expect-return 0 -- grep -q "FLOW_ROW_W = 1;" mgd_pkg.sv
-exec -expect-return 0 -- sed -i -e "s/RETURN_SLOTS = 64;/RETURN_SLOTS = 3;/" mgd_flow_pkg.sv
-exec -expect-return 0 -- grep -q "RETURN_SLOTS = 3;" mgd_flow_pkg.sv
-read_slang -D MGD_FLOW_TINY -D RETURNS_FAIR mgd_pkg.sv mgd_flow_pkg.sv mgd_ram_1r1w.sv mgd_flow_returns.sv returns_formal.sv --top returns_formal
+exec -expect-return 0 -- sed -i -e "s/RETURN_SLOTS = 64;/RETURN_SLOTS = 4;/" mgd_flow_pkg.sv
+exec -expect-return 0 -- grep -q "RETURN_SLOTS = 4;" mgd_flow_pkg.sv
+read_slang -D MGD_FLOW_TINY -D RETURNS_PICK mgd_pkg.sv mgd_flow_pkg.sv mgd_ram_1r1w.sv mgd_flow_returns.sv returns_formal.sv --top returns_formal
 prep -top returns_formal
 # Drop the slot RAM's data bits that no property reads, which the flow
 # below would keep as latches
