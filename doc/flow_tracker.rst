@@ -290,6 +290,32 @@ of its rows went back while it was in the index. A false-matched one is held
 like any other lookup if an older lookup of its rows is on its way back when
 it reaches its result.
 
+The slots take turns at the index. A lookup may re-enter once it is back in
+its slot and, unless it false-matched, no older lookup of its rows and
+fingerprint is on its way back or in C1. In every cycle in which the port to
+the index is free, the unit picks, among the slots whose lookups may
+re-enter, the first one after the slot it picked last, wrapping round from
+slot 63 to slot 0. The pick addresses the slot RAM in the same cycle, the
+lookup comes out of the RAM in the next one, and it is offered to the index
+in the cycle after that. At most 63 other lookups go first, each taking the
+port for two cycles, so a lookup that may re-enter is offered within
+2 x ``RETURN_SLOTS`` (128) cycles, not counting the cycles in which the
+index holds back an offered re-entry. This holds however often the lookups
+of other slots go back. A fixed order from slot 0 would not bound the wait.
+For example, with equal flow seeds and four flows on each row and
+fingerprint, most lookups false-match two or three times, and the few
+lookups in low slots that keep coming back could take every offer, while a
+lookup in a higher slot, and every packet of its flow held behind it, waited
+for as long as that traffic lasted.
+
+The pick must know which slot the op in C1 holds, and C1's registers belong
+to the cache stage, so they reach the unit late. The unit therefore keeps
+its own copy of C1's slot, loaded from the same head and replay ops as C1,
+and makes the pick twice, once as if C1 were empty and once with the op in
+C1. C1's valid bit only chooses between the two results. The admission pick
+stays lowest-first, because free slots are interchangeable and no lookup
+waits for a particular one.
+
 The hold is decided from registers, a stage ahead of the result:
 
 * The index reads the age matrix row of the op in I1 and keeps it with the
@@ -1851,7 +1877,16 @@ row in I2 and no install writing a row in the same cycle.
        false-matched lookups go back from C1 in front of them. Every filler
        packet passes the index exactly once, and the case fails unless at
        least eight fills or replays followed a lookup of other rows that
-       went back (69 did)
+       went back (71 did)
+   * - ``flow_pick_fair``
+     - equal hash seeds, 24 groups of four IPv4 TCP flows of one row and
+       fingerprint, six rounds of one 4-byte segment of every flow in a
+       shuffled order, back to back, so lookups false-match up to three
+       times and low slots keep going back. Arrival order, at least 96 false
+       matches and nine lookups back at once, and no lookup that may
+       re-enter waits 2 x ``RETURN_SLOTS`` cycles or more (the checker's
+       count of every slot, read by the testbench). The RTL with the pick
+       from slot 0 fails ``a_pick_wait_bound`` for slot 16
    * - ``flow_slots_full``
      - 32 flows of distinct sets evicted by 1,400 others, then two packets
        of each and eight more while DRAM reads take 3,000 cycles, so the
@@ -1978,7 +2013,7 @@ row in I2 and no install writing a row in the same cycle.
    * - index passes of 192 packets of flows whose rows and fingerprint no
        other lookup shares, among held and false-matched lookups of two
        other flows
-     - one pass each, 69 fills or replays behind a lookup of other rows
+     - one pass each, 71 fills or replays behind a lookup of other rows
        going back, shortest trip round the index 9 cycles
      - exactly one pass each
      - ``make test`` (``flow_replay_unrelated``)
@@ -1987,6 +2022,12 @@ row in I2 and no install writing a row in the same cycle.
      - 64
      - 64 (every return slot)
      - ``make test`` (``flow_slots_full``)
+   * - longest wait of a lookup that may re-enter, equal flow seeds, 24
+       groups of four flows of one row and fingerprint, six rounds of
+       back-to-back packets
+     - 62 cycles, 864 false matches, all 64 slots back at once
+     - 2 x ``RETURN_SLOTS`` (128)
+     - ``make test`` (``flow_pick_fair``)
 
 The FT cases of the flow-tracker test cases not run as directed tests yet are
 FT-09 and FT-20. FT-09 is a release-scheduler case. FT-20 was written for a
@@ -2298,8 +2339,9 @@ way, more than one outstanding miss or write-back, and the TCP case table.
 Neither model has the return slots, the age matrix or the admission credit.
 The message model's lookups go back to the index at once, with no hold, so
 order through false matches and freedom from deadlock with the slots rest
-on the bound checker's assertions and the unit tests (``flow_held_behind_miss``,
-``flow_return_burst``), not on a model.
+on the bound checker's assertions, the unit tests (``flow_held_behind_miss``,
+``flow_return_burst``, ``flow_pick_fair``) and the return slots' proofs at 4
+slots, not on a model.
 Neither model covers the release scheduler beyond links, reset, link
 requests in flight (the link is formed at lookup) or packet ID reuse.
 

@@ -175,18 +175,18 @@ or an error still does.
      - 4 slots, 1-bit row numbers and fingerprints
      - abc pdr
      - full
-     - 48 (alone)
+     - 275 (beside another proof)
    * - ``returns_pick``
      - ``mgd_flow_returns``
      - ``a_pick_wait_bound`` (a lookup in its slot is offered to the index
-       within 2 × RETURN_SLOTS cycles, 6 here, once no older lookup of its
-       rows and fingerprint holds a slot or is in C1), and the properties of
+       within 2 × RETURN_SLOTS cycles, 8 here, once no older lookup of its
+       rows and fingerprint holds a slot or is in C1), the invariants
+       ``i_pick_turn`` and ``i_pick_read``, and the properties of
        ``returns``
-     - 3 slots, 1-bit row numbers and fingerprints, with the fairness
-       assumptions below
+     - 4 slots, 1-bit row numbers and fingerprints
      - abc pdr
      - full
-     - 56 (alone)
+     - 139 (alone)
 
 The seconds are the wall-clock time of each proof in the formal target of
 one CI run (``.ci/run`` from a clean clone, 8 cores), with four proofs side
@@ -202,9 +202,12 @@ rows marked alone are new or changed since that CI run, and their seconds
 come from one run of all twelve proofs one after another on the current RTL
 (``FORMAL_JOBS=1 dv/formal/run.sh``), which passed every proof in 971
 seconds in all. The formal target has not been run in CI with them yet.
-The two ``returns`` proofs are newer still. Their seconds come from
-``FORMAL_JOBS=1 dv/formal/run.sh returns`` and ``returns_pick`` on a shared
-machine. Run together with ``FORMAL_JOBS=2`` they took 45 and 85 seconds.
+The two ``returns`` proofs are newer still, and their seconds come from a
+shared machine at a load average of about 25 on 8 cores. ``returns`` took
+275 seconds in ``FORMAL_JOBS=2 dv/formal/run.sh returns returns_pick``,
+beside a version of ``returns_pick`` without ``i_pick_read`` that timed out,
+and ``returns_pick`` took 139 seconds in ``FORMAL_JOBS=1 dv/formal/run.sh
+returns_pick``.
 
 Aging sweep
 -----------
@@ -393,16 +396,17 @@ the neighbouring units do:
   never in the cycle of a re-entry. A re-entry is taken only while one is
   offered.
 - The index offers at C0 only a lookup that entered it at least one cycle
-  before (four in ``returns_pick``, the skid, I0, I1 and I2 of the RTL), and
-  which lookup it offers, and when, is free.
+  before, and which lookup it offers, and when, is free. A re-entry may be
+  held back by the index for any number of cycles.
 - C0 holds the offered lookup exactly when ``index_hold`` is high, never
   makes a pass or an install while ``index_hold_wait`` is high, passes an
   untracked lookup, and parks only a tracked one. The lane of parked lookups
   takes only parked lookups, in any order, ahead of the index.
-- C1 works as ``mgd_flow_c1`` does, with the key compare free: a held
-  lookup goes back, a hit whose key does not match goes back or, at its
-  fourth false match, passes untracked, and every other op leaves with a
-  result.
+- C1 works as ``mgd_flow_c1`` does, with the key compare free. It takes
+  the parked lookup when the lane takes one and the index's head otherwise,
+  as the unit's copy of C1's slot expects. A held lookup goes back, a hit
+  whose key does not match goes back or, at its fourth false match, passes
+  untracked, and every other op leaves with a result.
 
 The index copies a lookup's age row in I1 and clears the bit of each slot
 as it frees, just as the unit clears its own row, so the row that reaches C0
@@ -411,9 +415,9 @@ through the I1 port in the cycle in which it offers the lookup at C0. In
 every other cycle the I1 port reads any slot, and the age-row properties are
 checked against the environment's own record of every row read.
 
-``returns`` runs with ``RETURN_SLOTS`` at 4 and ``returns_pick`` at 3, both
-with 1-bit row numbers and fingerprints (``FLOW_ROW_W`` and
-``FLOW_FINGERPRINT_W`` in the proof's copy of ``mgd_pkg.sv``). The unit only
+Both proofs run with ``RETURN_SLOTS`` at 4 and with 1-bit row numbers and
+fingerprints (``FLOW_ROW_W`` and ``FLOW_FINGERPRINT_W`` in the proof's copy
+of ``mgd_pkg.sv``). The unit only
 compares rows and fingerprints for equality, and their 3 bits give 8 values,
 so four lookups can still share or differ in rows in every combination. With
 2-bit row numbers and fingerprints, pdr had not decided
@@ -437,45 +441,57 @@ Pick wait
 the first cycle in which the lookup is back in its slot and no older lookup
 of its rows and fingerprint holds a slot or is in C1 (for a lookup that
 false-matched, as soon as it is back), and it ends when the unit offers the
-lookup to the index (``reentry_valid``). The proof holds under two fairness
-assumptions on the environment:
+lookup to the index (``reentry_valid``). Cycles in which the index holds back
+an offered re-entry are not counted, as in the checker. The bound is
+2 × RETURN_SLOTS cycles, 8 at the 4 slots of the proof and 128 at the full
+64 slots in the checker.
 
-- the index takes a re-entry in the cycle it is offered, and
-- a lookup takes at least four cycles from the slot port to C0, as in the
-  RTL, so at least eight cycles pass between two offers of one slot.
+The proof needs no fairness assumption beyond the rules of the environment
+above. The index may hold a re-entry back for any time, a lookup may be back
+in its slot a few cycles after it re-entered, C0 may wait for any time and a
+parked lookup may never be taken.
 
-Everything else stays free, so C0 may wait for any time and a parked lookup
-may never be taken. The bound is 2 × RETURN_SLOTS cycles, 6 at the 3 slots
-of the proof. A copy of the environment with a bound of 5 fails in frame 16,
-so 6 is the exact bound at this size. At 4 slots, with a bound of 8, pdr
-proved the bound for three of the four slots within a minute, and we stopped
-it after about two minutes with the last slot undecided. A second run
-without the properties of ``returns`` decided none of the four slots in 6
-minutes. The checker asserts the same bound
-(128 cycles at 64 slots) in simulation, and counts only the cycles in which
-the index does not hold back an offered re-entry.
+The unit picks round-robin, from the slot after the one it picked last, and
+a pick holds the port for two counted cycles (the pick and the RAM read). So
+a waiting lookup sees at most RETURN_SLOTS − 1 picks of other slots before
+its own. pdr alone did not find this argument in time. With the bound as the
+only new property (on a first version of the same pick), it proved
+``returns``' properties and three of the four slots, and the last slot was
+still open after 10 minutes. The environment
+therefore states the argument as two invariants of its own.
+``i_pick_turn`` covers a lookup that has not been picked yet.
+For a lookup that waits in its slot and has not been picked, its counted
+cycles, plus two for every slot between the unit's last pick and its own,
+plus one in the cycle after a pick, are at most 2 × (RETURN_SLOTS − 1). For
+example, at 4 slots with slot 1 picked last, a lookup in slot 0 has slots 2
+and 3 ahead of it, so it can have waited no more than 2 cycles, and each
+pick of slot 2 or 3 adds two cycles to its wait and takes two off its share
+of the sum. ``i_pick_read`` covers the cycle after the pick, in which the
+lookup is read from the slot RAM and its wait is still under the bound. Both
+read the unit's last pick, waiting flags and read stage by name
+(``u_returns``). With ``i_pick_turn`` alone, pdr proved it for every slot
+within a minute, but the bound of three slots was still open after 10
+minutes in one run, and proved in under 4 minutes in another run of a
+slightly different netlist. With both invariants every property was proved
+in 139 seconds.
 
-The unit offers the waiting lookup in the lowest slot first. At 3 slots the
-bound holds because the port offers a lookup every second cycle and no slot
-can come back within eight cycles, so at most two others go first. At the
-full 64 slots that no longer follows. The shortest trip from C1 back into C1 takes 9
-cycles, so by our count (which no run has checked) five lookups in lower
-slots that keep going back, each up to three false matches and with new
-lookups taking the lower slots as they free, can take every offer of the
-port, and a lookup in a higher slot then waits as long as that traffic
-lasts. No test has shown such a wait. The checker's assertions, this bound
-among them, held in all 55 flow unit tests (``make test`` with
-``TEST_FILTER='^flow_'``) and in five two-slice top-level tests
-(``top_flow_row_crowd``, ``top_flow_joined_miss``, ``top_flow_random_1``,
-``top_flow_back_to_back`` and ``top_flow_evict_remiss``). We did not measure
-how long the waits in those tests were. To see that the checker can fail,
-we ran ``flow_return_order``, ``flow_return_burst``, ``flow_false_match`` and
-``flow_rematch_fill`` on two copies of the repository with F18 and F20 (see
-`Deliberate test bugs`_) applied. With F18, ``flow_return_order`` fails
-``a_result_in_order``, and with F20, ``flow_return_order`` and
-``flow_return_burst`` fail ``a_age_row_older``. The pick bound in the checker
-was not tried against a fault. At 64 slots the wait is still not
-bounded by the design, and we list it as a known issue.
+The checker asserts the same bound (128 cycles) in every simulation. With
+the round-robin pick its assertions held in all 57 flow unit tests (``make
+test`` with ``TEST_FILTER='^flow_'``) and in seven two-slice top-level tests
+(``top_flow_row_crowd``, ``top_flow_shed_order_open``,
+``top_flow_shed_order_closed``, ``top_flow_joined_miss``,
+``top_flow_random_1``, ``top_flow_back_to_back`` and
+``top_flow_evict_remiss``). ``flow_pick_fair`` drives equal flow seeds and 24 groups of four flows of one
+row and fingerprint, with back-to-back packets, so most lookups false-match
+several times. Its longest wait was 62 cycles. On the earlier RTL, which
+offered the waiting lookup in the lowest slot first, the same test failed
+``a_pick_wait_bound`` for slot 16, and F23 below puts that pick back into
+the proof, which fails it. We ran ``flow_return_order``,
+``flow_return_burst``, ``flow_false_match`` and ``flow_rematch_fill`` on two
+copies of the repository with F18 and F20 (see `Deliberate test bugs`_)
+applied, on the RTL before the round-robin pick. With F18,
+``flow_return_order`` fails ``a_result_in_order``, and with F20,
+``flow_return_order`` and ``flow_return_burst`` fail ``a_age_row_older``.
 
 Depth of the bounded proofs
 ---------------------------
@@ -729,8 +745,9 @@ Not proved
 - The return slots at 64 slots, or with row numbers and fingerprints wider
   than 1 bit. The proofs model the index, the cache stage and C1 by their
   rules above, not by their RTL.
-- A bound on the pick wait at 64 slots, which the design does not give (see
-  `Pick wait`_).
+- The pick wait bound at 64 slots. The round-robin argument of `Pick wait`_
+  does not depend on the slot count, but the proof runs at 4 slots, and at
+  64 slots the bound rests on the checker.
 
 Four-state runs
 ---------------
@@ -878,12 +895,19 @@ of them from ``dv/formal/faults.txt`` (or the ids given), outside CI.
      - ``returns_pick``
      - a held lookup waits until its older lookups free their slots rather
        than until none is on its way back, so it waits behind a parked one
-     - ``a_pick_wait_bound`` (pdr, frame 24 in one run and 48 in another)
+     - ``i_pick_turn`` (pdr, frame 21). Without the two invariants,
+       ``a_pick_wait_bound`` (frame 24) in a copy of the environment
    * - F22
      - ``returns_pick``
      - a false-matched lookup waits behind older lookups of its rows like a
        held one instead of re-entering at once
-     - ``a_pick_wait_bound`` (pdr, frame 16)
+     - ``a_pick_wait_bound`` (pdr, frame 18)
+   * - F23
+     - ``returns_pick``
+     - the pick searches from slot 0 in every cycle, so lookups in low
+       slots that keep going back take every offer
+     - ``i_pick_turn`` (pdr, frame 16). Without the two invariants,
+       ``a_pick_wait_bound`` (frame 32) in a copy of the environment
 
 The assertions named ``i_`` are the invariants that make the free-list
 induction close, and each of them is a property of the unit in its own right
