@@ -2025,7 +2025,8 @@ row in I2 and no install writing a row in the same cycle.
    * - longest wait of a lookup that may re-enter, equal flow seeds, 24
        groups of four flows of one row and fingerprint, six rounds of
        back-to-back packets
-     - 62 cycles, 864 false matches, all 64 slots back at once
+     - 62 cycles, 864 false matches, all 64 slots back at once, 5.14
+       cycles a packet from the first packet in to the last out
      - 2 x ``RETURN_SLOTS`` (128)
      - ``make test`` (``flow_pick_fair``)
 

@@ -1863,6 +1863,7 @@ task automatic case_pick_fair();
   held_seen = 0;
   pick_wait_peak = 0;
   watch_pick_waits = 1;
+  first_send_cycle = -1;
   for (int round = 0; round < 6; round++) begin
     for (int index = flows.size() - 1; index > 0; index--) begin
       int other;
@@ -1880,6 +1881,9 @@ task automatic case_pick_fair();
   $display("%0d groups, %0d false matches, %0d lookups held, %0d back at once at most, longest pick wait %0d cycles (slot %0d), bound %0d",
            groups, counts[CNT_FLOW_FALSE_MATCHES] - false_matches, held_seen, back_peak,
            pick_wait_peak, pick_wait_peak_slot, 2 * mgd_flow_pkg::RETURN_SLOTS);
+  $display("%0d packets in %0d cycles from the first in to the last out, %.2f cycles a packet",
+           flows.size() * 6, last_out_cycle - first_send_cycle,
+           real'(last_out_cycle - first_send_cycle) / real'(flows.size() * 6));
   if (counts[CNT_FLOW_FALSE_MATCHES] - false_matches < 96) fail("too few false matches");
   if (back_peak < 9) fail($sformatf("only %0d lookups went back at once", back_peak));
   if (pick_wait_peak >= 2 * mgd_flow_pkg::RETURN_SLOTS) begin
