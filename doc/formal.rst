@@ -87,7 +87,7 @@ or an error still does.
      - as ``cache``
      - abc bmc3
      - bounded, 28 cycles
-     - 139 (alone)
+     - 165 (beside ``returns``)
    * - ``side``
      - ``mgd_flow_side``
      - ``a_carry_ack_bound`` (a carry write is acknowledged within SLICES + 2
@@ -175,7 +175,7 @@ or an error still does.
      - 4 slots, 1-bit row numbers and fingerprints
      - abc pdr
      - full
-     - 275 (beside another proof)
+     - 90 (beside ``returns_pick``)
    * - ``returns_pick``
      - ``mgd_flow_returns``
      - ``a_pick_wait_bound`` (a lookup in its slot is offered to the index
@@ -202,12 +202,10 @@ rows marked alone are new or changed since that CI run, and their seconds
 come from one run of all twelve proofs one after another on the current RTL
 (``FORMAL_JOBS=1 dv/formal/run.sh``), which passed every proof in 971
 seconds in all. The formal target has not been run in CI with them yet.
-The two ``returns`` proofs are newer still, and their seconds come from a
-shared machine at a load average of about 25 on 8 cores. ``returns`` took
-275 seconds in ``FORMAL_JOBS=2 dv/formal/run.sh returns returns_pick``,
-beside a version of ``returns_pick`` without ``i_pick_read`` that timed out,
-and ``returns_pick`` took 139 seconds in ``FORMAL_JOBS=1 dv/formal/run.sh
-returns_pick``.
+The two ``returns`` proofs are newer still. Their seconds come from one run
+of ``FORMAL_JOBS=2 dv/formal/run.sh returns returns_pick`` on a shared
+machine at a load average of about 9 on 8 cores. At a load average of about
+25, ``returns`` took 275 seconds and ``returns_pick`` 139 seconds alone.
 
 Aging sweep
 -----------
@@ -473,7 +471,7 @@ read the unit's last pick, waiting flags and read stage by name
 within a minute, but the bound of three slots was still open after 10
 minutes in one run, and proved in under 4 minutes in another run of a
 slightly different netlist. With both invariants every property was proved
-in 139 seconds.
+in each of two runs.
 
 The checker asserts the same bound (128 cycles) in every simulation. With
 the round-robin pick its assertions held in all 57 flow unit tests (``make
