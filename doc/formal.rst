@@ -87,7 +87,7 @@ or an error still does.
      - as ``cache``
      - abc bmc3
      - bounded, 28 cycles
-     - 165 (beside ``returns``)
+     - 139 (alone)
    * - ``side``
      - ``mgd_flow_side``
      - ``a_carry_ack_bound`` (a carry write is acknowledged within SLICES + 2
@@ -186,7 +186,7 @@ or an error still does.
      - 4 slots, 1-bit row numbers and fingerprints
      - abc pdr
      - full
-     - 139 (alone)
+     - 165 (beside ``returns``)
 
 The seconds are the wall-clock time of each proof in the formal target of
 one CI run (``.ci/run`` from a clean clone, 8 cores), with four proofs side
@@ -415,9 +415,9 @@ checked against the environment's own record of every row read.
 
 Both proofs run with ``RETURN_SLOTS`` at 4 and with 1-bit row numbers and
 fingerprints (``FLOW_ROW_W`` and ``FLOW_FINGERPRINT_W`` in the proof's copy
-of ``mgd_pkg.sv``). The unit only
-compares rows and fingerprints for equality, and their 3 bits give 8 values,
-so four lookups can still share or differ in rows in every combination. With
+of ``mgd_pkg.sv``). The unit only compares rows and fingerprints for
+equality, and their 3 bits give 8 values, so four lookups can still share or
+differ in rows in every combination. With
 2-bit row numbers and fingerprints, pdr had not decided
 ``a_result_in_order`` after 10 minutes (frame 20) in a first run, and after
 about 3 minutes (frame 12) in a run with the memory mapped as below, and we
@@ -455,10 +455,9 @@ a waiting lookup sees at most RETURN_SLOTS − 1 picks of other slots before
 its own. pdr alone did not find this argument in time. With the bound as the
 only new property (on a first version of the same pick), it proved
 ``returns``' properties and three of the four slots, and the last slot was
-still open after 10 minutes. The environment
-therefore states the argument as two invariants of its own.
-``i_pick_turn`` covers a lookup that has not been picked yet.
-For a lookup that waits in its slot and has not been picked, its counted
+still open after 10 minutes. The environment therefore states the argument
+as two invariants of its own. ``i_pick_turn`` covers a lookup that has not
+been picked yet. For a lookup that waits in its slot and has not been picked, its counted
 cycles, plus two for every slot between the unit's last pick and its own,
 plus one in the cycle after a pick, are at most 2 × (RETURN_SLOTS − 1). For
 example, at 4 slots with slot 1 picked last, a lookup in slot 0 has slots 2
@@ -479,12 +478,14 @@ test`` with ``TEST_FILTER='^flow_'``) and in seven two-slice top-level tests
 (``top_flow_row_crowd``, ``top_flow_shed_order_open``,
 ``top_flow_shed_order_closed``, ``top_flow_joined_miss``,
 ``top_flow_random_1``, ``top_flow_back_to_back`` and
-``top_flow_evict_remiss``). ``flow_pick_fair`` drives equal flow seeds and 24 groups of four flows of one
-row and fingerprint, with back-to-back packets, so most lookups false-match
-several times. Its longest wait was 62 cycles. On the earlier RTL, which
-offered the waiting lookup in the lowest slot first, the same test failed
-``a_pick_wait_bound`` for slot 16, and F23 below puts that pick back into
-the proof, which fails it. We ran ``flow_return_order``,
+``top_flow_evict_remiss``). ``flow_pick_fair`` drives equal flow seeds and
+24 groups of four flows of one row and fingerprint, with back-to-back
+packets, so most lookups false-match several times. Its longest wait was 62
+cycles. On the earlier RTL, which offered the waiting lookup in the lowest
+slot first, the same test failed ``a_pick_wait_bound`` for slot 16. F23
+below puts that pick back into the proof, which then fails, and in a copy of
+the environment without the two invariants ``a_pick_wait_bound`` itself
+fails. We ran ``flow_return_order``,
 ``flow_return_burst``, ``flow_false_match`` and ``flow_rematch_fill`` on two
 copies of the repository with F18 and F20 (see `Deliberate test bugs`_)
 applied, on the RTL before the round-robin pick. With F18,
@@ -910,9 +911,10 @@ of them from ``dv/formal/faults.txt`` (or the ids given), outside CI.
 The assertions named ``i_`` are the invariants that make the free-list
 induction close, and each of them is a property of the unit in its own right
 (``i_one_owner`` says that every cell sits in exactly one place: unused since
-reset, queued, in the fetch pipeline, prefetched or held by a frame). F6 is a
-lost packet that none of the safety properties see, which is why
-``a_release_progress`` was added. In four-state simulation with the checkers
+reset, queued, in the fetch pipeline, prefetched or held by a frame).
+``i_pick_turn`` and ``i_pick_read`` do the same for the pick wait bound, so
+F21 and F23 are caught by the invariant first. F6 is a lost packet that none
+of the safety properties see, which is why ``a_release_progress`` was added. In four-state simulation with the checkers
 bound, F1 on ``buffer_small`` fails ``a_take_unused``, and F4 on
 ``release_random`` is stopped first by the testbench's own order check.
 
