@@ -66,9 +66,10 @@ package mgd_flow_pkg;
     logic [TIME_W-1:0] last_seen;
   } flow_tcp_t;
 
+  // Dropped range [start, stop), stop being the first sequence number past it
   typedef struct packed {
     logic [31:0] start;
-    logic [PKT_LEN_W-1:0] length;
+    logic [31:0] stop;
   } flow_range_t;
 
   // DRAM record, two 256-bit beats, low beat first

@@ -79,13 +79,20 @@ module mgd_flow_side
     return {set, way};
   endfunction
 
-  function automatic logic ranges_overlap(input logic [31:0] a_start, input logic [31:0] a_length,
-                                          input logic [31:0] b_start, input logic [31:0] b_length);
-    logic [31:0] a_minus_b;
-    logic [31:0] b_minus_a;
-    a_minus_b = a_start - b_start;
-    b_minus_a = b_start - a_start;
-    return (a_length != 0) && (b_length != 0) && ((a_minus_b < b_length) || (b_minus_a < a_length));
+  // Bit 31 of a - b. The borrow into bit 31 is taken from 8-bit compares
+  // side by side, because a ripple through 31 bits after the range read
+  // leaves no room for the selects behind it.
+  function automatic logic difference_sign(input logic [31:0] a, input logic [31:0] b);
+    logic borrow;
+    logic [7:0] a_group;
+    logic [7:0] b_group;
+    borrow = 1'b0;
+    for (int group = 0; group < 4; group++) begin
+      a_group = (group == 3) ? {1'b0, a[30:24]} : a[group*8+:8];
+      b_group = (group == 3) ? {1'b0, b[30:24]} : b[group*8+:8];
+      borrow = (a_group < b_group) || (a_group == b_group && borrow);
+    end
+    return a[31] ^ b[31] ^ borrow;
   endfunction
 
   // Ports open one cycle after reset
@@ -151,7 +158,8 @@ module mgd_flow_side
   assign notice_entry = entry_of(table_data[0].record[FLOW_SET_W-1:0], table_data[0].way);
   assign notice_dec_id = notice_1_id_q;
 
-  // Completions: table read, range read, decision
+  // Completions: table read, range read, decision, then the flag and range
+  // writes from registers a cycle later
   logic completion_take;
   logic completion_1_q;
   flow_completion_t completion_1_q_data;
@@ -161,8 +169,28 @@ module mgd_flow_side
   packet_entry_t packet_2_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic tracked_2_q;
-  logic range_forward_q;
-  flow_range_t range_last_q;
+  logic [32:0] packet_stop_2_q;
+  logic drop_flow_near_q;
+  logic range_near_q;
+  logic range_far_q;
+  flow_range_t range_far_q_data;
+  logic write_q;
+  logic write_drop_flow_q;
+  logic write_range_q;
+  logic [ENTRY_W-1:0] write_entry_q;
+  logic write_keep_start_q;
+  logic write_keep_stop_q;
+  logic [31:0] write_seq_q;
+  logic [31:0] write_seq_stop_q;
+  flow_range_t write_old_q;
+  flow_range_t write_range;
+  logic next_drop_flow;
+  logic next_range;
+  logic next_keep_start;
+  logic next_keep_stop;
+  logic [31:0] seq;
+  logic [31:0] seq_stop;
+  flow_range_t range_now;
 
   assign completion_take = completion_valid && completion_ready;
   assign table_read[1] = completion_take;
@@ -171,17 +199,31 @@ module mgd_flow_side
       table_data[1].pkt_gen == completion_1_q_data.id.gen;
   assign range_read_entry = entry_of(table_data[1].record[FLOW_SET_W-1:0], table_data[1].way);
 
+  // The completion ahead writes in the cycle this one decides, so its flags
+  // and range are forwarded here. The write a cycle before that reaches the
+  // entry flags in time, but its range misses the array read, so the range
+  // is forwarded from it too. Entries are compared a stage early.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       completion_1_q <= 1'b0;
       completion_2_q <= 1'b0;
-      range_forward_q <= 1'b0;
       tracked_2_q <= 1'b0;
+      drop_flow_near_q <= 1'b0;
+      range_near_q <= 1'b0;
+      range_far_q <= 1'b0;
+      write_q <= 1'b0;
+      write_drop_flow_q <= 1'b0;
+      write_range_q <= 1'b0;
     end else begin
       completion_1_q <= completion_take;
       completion_2_q <= completion_1_q;
-      range_forward_q <= set_range && set_entry == range_read_entry;
       tracked_2_q <= range_read;
+      drop_flow_near_q <= next_drop_flow && completion_entry == range_read_entry;
+      range_near_q <= next_range && completion_entry == range_read_entry;
+      range_far_q <= write_range_q && write_entry_q == range_read_entry;
+      write_q <= completion_2_q;
+      write_drop_flow_q <= next_drop_flow;
+      write_range_q <= next_range;
     end
   end
 
@@ -189,32 +231,104 @@ module mgd_flow_side
     completion_1_q_data <= completion;
     completion_2_q_data <= completion_1_q_data;
     packet_2_q <= table_data[1];
-    range_last_q <= set_range_data;
+    packet_stop_2_q <= {1'b0, table_data[1].seq} + 33'(table_data[1].length);
+    range_far_q_data <= write_range;
+    write_entry_q <= completion_entry;
+    write_keep_start_q <= next_keep_start;
+    write_keep_stop_q <= next_keep_stop;
+    write_seq_q <= seq;
+    write_seq_stop_q <= seq_stop;
+    write_old_q <= range_now;
   end
 
-  flow_range_t range_now;
+  logic drop_flow_now;
+  logic range_valid_now;
   logic stale;
   logic live;
   logic verdict_drop;
   logic overlap;
 
   assign completion_entry = entry_of(packet_2_q.record[FLOW_SET_W-1:0], packet_2_q.way);
-  // A range set by the completion ahead is forwarded, with the entry compare
-  // made a stage early against the range read
-  assign range_now = range_forward_q ? range_last_q : range_read_data;
+  assign range_now = range_near_q ? write_range :
+      (range_far_q ? range_far_q_data : range_read_data);
+  assign drop_flow_now = completion_drop_flow || drop_flow_near_q;
+  assign range_valid_now = completion_range_valid || range_near_q;
   assign stale = tracked_2_q && completion_generation != packet_2_q.generation;
   assign live = completion_2_q && tracked_2_q && !stale;
   assign verdict_drop = completion_2_q_data.action == ACTION_DROP ||
       completion_2_q_data.action == ACTION_DROP_FLOW;
-  assign overlap = packet_2_q.tcp && completion_range_valid && ranges_overlap(
-      packet_2_q.seq, 32'(packet_2_q.length), range_now.start, 32'(range_now.length)
-  );
-  assign set_entry = completion_entry;
-  assign set_drop_flow = live && !completion_2_q_data.dropped &&
+
+  // Packet [seq, seq_stop) against the range [start, stop). The range comes
+  // late from the array, so every compare and difference below is taken
+  // straight from it and the results are only selected afterwards. A chain of
+  // two 32-bit operations after the read does not fit the cycle.
+  logic seq_below_start;
+  logic stop_below_start;
+  logic seq_below_stop;
+  logic start_below_seq;
+  logic start_below_seq_stop;
+  logic start_wrapped_below_seq_stop;
+  logic seq_earlier;
+  logic stop_earlier;
+  logic range_wide;
+  logic start_to_seq_stop_wide;
+  logic seq_to_stop_wide;
+  logic seq_inside;
+  logic start_inside;
+  logic hull_wide;
+
+  assign seq = packet_2_q.seq;
+  assign seq_stop = packet_stop_2_q[31:0];
+
+  // Overlap compares
+  assign seq_below_start = seq < range_now.start;
+  assign stop_below_start = range_now.stop < range_now.start;
+  assign seq_below_stop = seq < range_now.stop;
+  assign start_below_seq = range_now.start < seq;
+  assign start_below_seq_stop = {1'b0, range_now.start} < packet_stop_2_q;
+  assign start_wrapped_below_seq_stop = {1'b1, range_now.start} < packet_stop_2_q;
+
+  // (seq - start) < (stop - start), both modulo 2^32, from the wrap of each
+  // difference: with equal wraps it is seq < stop, otherwise it holds when
+  // only the range wraps
+  assign seq_inside = (seq_below_start == stop_below_start) ? seq_below_stop : stop_below_start;
+  // (start - seq) modulo 2^32 < length, as start (plus 2^32 when it wraps)
+  // below the 33-bit packet end
+  assign start_inside = start_below_seq ? start_wrapped_below_seq_stop : start_below_seq_stop;
+  assign overlap = packet_2_q.tcp && range_valid_now && packet_2_q.length != 0 &&
+      (seq_inside || start_inside);
+
+  // Hull of the range and the packet, and whether it spans 2^31 bytes. The
+  // width of each possible hull is found beside the first compares and the
+  // choice is written as logic, not as a case, so that synthesis does not
+  // share one compare between the cases and chain it behind the others.
+  assign seq_earlier = difference_sign(seq, range_now.start);
+  assign stop_earlier = difference_sign(range_now.stop, seq_stop);
+  assign range_wide = difference_sign(range_now.stop, range_now.start);
+  assign start_to_seq_stop_wide = difference_sign(seq_stop, range_now.start);
+  assign seq_to_stop_wide = difference_sign(range_now.stop, seq);
+  assign hull_wide = (!seq_earlier && !stop_earlier && range_wide) ||
+      (!seq_earlier && stop_earlier && start_to_seq_stop_wide) ||
+      (seq_earlier && !stop_earlier && seq_to_stop_wide);
+
+  assign next_drop_flow = live && !completion_2_q_data.dropped &&
       completion_2_q_data.action == ACTION_DROP_FLOW;
-  assign set_range = live && !completion_2_q_data.dropped && verdict_drop && packet_2_q.tcp &&
+  assign next_range = live && !completion_2_q_data.dropped && verdict_drop && packet_2_q.tcp &&
       packet_2_q.length != 0;
-  assign set_range_data = '{start: packet_2_q.seq, length: packet_2_q.length};
+
+  // A hull of 2^31 bytes or more is given up for the packet's own range.
+  // Only the choice of each end is registered here and the new range is
+  // put together after the register, because the select would otherwise
+  // fan out to 64 flops at the end of the compares.
+  assign next_keep_start = range_valid_now && !hull_wide && !seq_earlier;
+  assign next_keep_stop = range_valid_now && !hull_wide && !stop_earlier;
+  assign write_range.start = write_keep_start_q ? write_old_q.start : write_seq_q;
+  assign write_range.stop = write_keep_stop_q ? write_old_q.stop : write_seq_stop_q;
+
+  assign set_drop_flow = write_drop_flow_q;
+  assign set_range = write_range_q;
+  assign set_entry = write_entry_q;
+  assign set_range_data = write_range;
 
   logic result_valid_q;
   logic result_drop_flow_q;
@@ -229,7 +343,7 @@ module mgd_flow_side
       result_drop_range_q <= 1'b0;
     end else begin
       result_valid_q <= completion_2_q;
-      result_drop_flow_q <= live && completion_drop_flow;
+      result_drop_flow_q <= live && drop_flow_now;
       result_drop_range_q <= live && overlap;
     end
   end
@@ -366,7 +480,7 @@ module mgd_flow_side
   assign side_carry_write = write_1_q;
   assign side_carry_read = request_q;
   assign side_range_read = completion_1_q;
-  assign side_range_write = completion_2_q;
+  assign side_range_write = write_q;
   assign carry_ack_id = ack_id_q;
   assign carry_ack_tag = ack_tag_q;
   assign carry_ack_flow = ack_flow_q;
@@ -431,14 +545,29 @@ module mgd_flow_side
   assign carry_resp_id = resp_id_q;
   assign carry_resp = resp_q;
 
-  // Counters
+  // Counters, a cycle after the decision
+  logic count_drop_flow_q;
+  logic count_dropped_resend_q;
+  logic count_stale_gen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_drop_flow_q <= 1'b0;
+      count_dropped_resend_q <= 1'b0;
+      count_stale_gen_q <= 1'b0;
+    end else begin
+      count_drop_flow_q <= live && drop_flow_now && !completion_2_q_data.dropped && !verdict_drop;
+      count_dropped_resend_q <= live && overlap && !drop_flow_now &&
+          !completion_2_q_data.dropped && !verdict_drop;
+      count_stale_gen_q <= completion_2_q && stale;
+    end
+  end
+
   always_comb begin
     count_pulse = '0;
-    count_pulse[CNT_DROP_FLOW] = live && completion_drop_flow &&
-        !completion_2_q_data.dropped && !verdict_drop;
-    count_pulse[CNT_TCP_DROPPED_RESEND] = live && overlap && !completion_drop_flow &&
-        !completion_2_q_data.dropped && !verdict_drop;
-    count_pulse[CNT_FLOW_STALE_GEN] = completion_2_q && stale;
+    count_pulse[CNT_DROP_FLOW] = count_drop_flow_q;
+    count_pulse[CNT_TCP_DROPPED_RESEND] = count_dropped_resend_q;
+    count_pulse[CNT_FLOW_STALE_GEN] = count_stale_gen_q;
   end
 
 endmodule
