@@ -137,6 +137,118 @@ task automatic case_dropped_range();
   if (counts[CNT_TCP_DROPPED_RESEND] < 2) fail("resends of a dropped segment were not dropped");
 endtask
 
+// The model must expect the drop named here, so that the monitor's compare
+// with the tracker's result checks the range rule and not just agreement
+task automatic expect_range_drop(int number, bit expected, string what);
+  if (packets[number].expect_drop_range != expected) begin
+    fail($sformatf("%s: the flow model expects drop_range %0d", what,
+                   packets[number].expect_drop_range));
+  end
+endtask
+
+task automatic case_dropped_resend();
+  logic [31:0] base;
+  int p1;
+  int p2;
+  int resend_early;
+  int resend_p1;
+  int resend_p2;
+  int after;
+  int earlier_drop;
+  int inside_hull;
+  int resend_b;
+  int below;
+  int wide_first;
+  int wide_second;
+  int wide_old;
+  int wide_new;
+  int narrow_old;
+  int narrow_middle;
+  int rounds;
+
+  // Two drops of one flow, the first resent before and after the second's
+  // verdict. Flow 0 starts 4,096 bytes below the sequence wrap.
+  void'(add_next(0, 9));
+  p1 = add_next(0, 10, ACTION_DROP);
+  p2 = add_next(0, 22, ACTION_DROP, 1);
+  resend_early = add_at(0, packets[p1].seq, 10);
+  repeat (300) @(posedge clk);
+  release_held(p2);
+  wait_done();
+  resend_p1 = add_at(0, packets[p1].seq, 10);
+  resend_p2 = add_at(0, packets[p2].seq, 22);
+  after = add_next(0, 30);
+  wait_done();
+  expect_range_drop(resend_early, 1, "first drop resent before the second verdict");
+  expect_range_drop(resend_p1, 1, "first drop resent after the second");
+  expect_range_drop(resend_p2, 1, "second drop resent");
+  expect_range_drop(after, 0, "segment past both drops");
+
+  // A drop that lies before the range, with a gap between them
+  base = stream_seq(1);
+  void'(add_next(1, 100));
+  void'(add_next(1, 100, ACTION_DROP));
+  earlier_drop = add_at(1, base + 10, 20, ACTION_DROP);
+  inside_hull = add_at(1, base + 40, 20);
+  resend_b = add_at(1, base + 100, 100);
+  below = add_at(1, base, 10);
+  wait_done();
+  expect_range_drop(earlier_drop, 0, "earlier drop outside the range");
+  expect_range_drop(inside_hull, 1, "gap between the earlier drop and the range");
+  expect_range_drop(resend_b, 1, "range resent after an earlier drop");
+  expect_range_drop(below, 0, "segment just below the hull");
+
+  // A hull of 2^31 bytes or more is replaced by the new drop alone
+  base = stream_seq(3);
+  wide_first = add_next(3, 100, ACTION_DROP);
+  wide_second = add_at(3, base + 32'h7fff_ffc0, 100, ACTION_DROP);
+  wide_old = add_at(3, base, 100);
+  wide_new = add_at(3, base + 32'h7fff_ffc0, 100);
+  wait_done();
+  expect_range_drop(wide_first, 0, "first drop of a fresh flow");
+  expect_range_drop(wide_second, 0, "far drop");
+  expect_range_drop(wide_old, 0, "range given up for a hull of 2^31 bytes");
+  expect_range_drop(wide_new, 1, "drop that replaced the range");
+
+  // Just below 2^31 the hull is kept
+  base = stream_seq(4);
+  void'(add_next(4, 100, ACTION_DROP));
+  void'(add_at(4, base + 32'h7fff_ff00, 100, ACTION_DROP));
+  narrow_old = add_at(4, base, 100);
+  narrow_middle = add_at(4, base + 32'h4000_0000, 100);
+  wait_done();
+  expect_range_drop(narrow_old, 1, "first drop inside a hull below 2^31 bytes");
+  expect_range_drop(narrow_middle, 1, "middle of a hull below 2^31 bytes");
+
+  // Completions of one flow one and two cycles apart, so a drop widens the
+  // range that the drop just ahead of it set. Held packets of other flows,
+  // released together, queue the completions up.
+  near_forwards = 0;
+  far_forwards = 0;
+  for (rounds = 0; rounds < 30 && (near_forwards < 2 || far_forwards < 2); rounds++) begin
+    int flow;
+    int head;
+    int held[$];
+    logic [31:0] start;
+    flow = 6 + 3 * rounds;
+    for (int other = 0; other < 24; other++) held.push_back(add_next(200 + other, 20, ACTION_PASS, 1));
+    head = add_next(flow, 40, ACTION_PASS, 1);
+    start = stream_seq(flow);
+    void'(add_next(flow, 50, ACTION_DROP));
+    void'(add_at(flow, start - 100, 50, ACTION_DROP));
+    void'(add_at(flow, start - 200, 20, ACTION_DROP));
+    void'(add_at(flow, start - 30, 10));
+    void'(add_at(flow, start - 150, 10));
+    repeat (200) @(posedge clk);
+    foreach (held[index]) release_held(held[index]);
+    release_held(head);
+    wait_done();
+  end
+  $display("dropped_resend: %0d ranges widened on the forward of the drop ahead, %0d on the one before, in %0d rounds",
+           near_forwards, far_forwards, rounds);
+  if (near_forwards == 0 || far_forwards == 0) fail("a range forward was not exercised");
+endtask
+
 task automatic case_mac_error();
   logic [31:0] seq;
   // A MAC-error frame, an overload forward and an overload drop between in-order segments
@@ -2216,6 +2328,7 @@ task automatic run_case(string name);
     "evict_remiss": case_evict_remiss();
     "drop_flow": case_drop_flow();
     "dropped_range": case_dropped_range();
+    "dropped_resend": case_dropped_resend();
     "mac_error": begin
       case_mac_error();
       case_mac_error_unscanned();

@@ -230,7 +230,7 @@ module tb_flow_tracker;
     bit drop_flow;
     bit range_valid;
     logic [31:0] range_start;
-    int range_len;
+    logic [31:0] range_stop;
     bit carry_valid;
     carry_t carry;
     int last_packet = -1;
@@ -439,10 +439,41 @@ module tb_flow_tracker;
     return difference != 0 && !difference[31];
   endfunction
 
-  function automatic bit overlaps(logic [31:0] a, int a_length, logic [31:0] b, int b_length);
-    return a_length != 0 && b_length != 0 &&
-        ((a - b) < 32'(b_length) || (b - a) < 32'(a_length));
+  // Packet [seq, seq + length) against the range [start, stop), modulo 2^32
+  function automatic bit overlaps(logic [31:0] seq, int length, logic [31:0] start,
+                                  logic [31:0] stop);
+    return length != 0 && ((seq - start) < (stop - start) || (start - seq) < 32'(length));
   endfunction
+
+  function automatic bit earlier(logic [31:0] a, logic [31:0] b);
+    logic [31:0] difference;
+    difference = a - b;
+    return difference[31];
+  endfunction
+
+  // A dropped segment widens the range to the hull of both, or replaces it
+  // when that hull reaches 2^31 bytes
+  task automatic add_dropped(flow_model model, logic [31:0] seq, int length);
+    logic [31:0] seq_stop;
+    logic [31:0] start;
+    logic [31:0] stop;
+    logic [31:0] span;
+    seq_stop = seq + 32'(length);
+    start = seq;
+    stop = seq_stop;
+    if (model.range_valid) begin
+      start = earlier(seq, model.range_start) ? seq : model.range_start;
+      stop = earlier(model.range_stop, seq_stop) ? seq_stop : model.range_stop;
+      span = stop - start;
+      if (span[31]) begin
+        start = seq;
+        stop = seq_stop;
+      end
+    end
+    model.range_valid = 1;
+    model.range_start = start;
+    model.range_stop = stop;
+  endtask
 
   // Model at completion, in flow order
   task automatic model_completion(int number);
@@ -457,16 +488,14 @@ module tb_flow_tracker;
       verdict_drop = packet.action == ACTION_DROP || packet.action == ACTION_DROP_FLOW;
       packet.expect_drop_flow = model.drop_flow;
       packet.expect_drop_range = packet.tcp && model.range_valid &&
-          overlaps(packet.seq, packet.len, model.range_start, model.range_len);
+          overlaps(packet.seq, packet.len, model.range_start, model.range_stop);
       if (!packet.dropped && !verdict_drop) begin
         if (packet.expect_drop_flow) expected_counts[CNT_DROP_FLOW]++;
         else if (packet.expect_drop_range) expected_counts[CNT_TCP_DROPPED_RESEND]++;
       end
       if (!packet.dropped && packet.action == ACTION_DROP_FLOW) model.drop_flow = 1;
       if (!packet.dropped && verdict_drop && packet.tcp && packet.len != 0) begin
-        model.range_valid = 1;
-        model.range_start = packet.seq;
-        model.range_len = packet.len;
+        add_dropped(model, packet.seq, packet.len);
       end
     end
     packets[number] = packet;
@@ -969,6 +998,8 @@ module tb_flow_tracker;
   longint sweep_touched;
   longint stash_moves;
   bit sweep_debug = $test$plusargs("sweep_debug");
+  int near_forwards;
+  int far_forwards;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -986,6 +1017,10 @@ module tb_flow_tracker;
         sweep_writeback_waits++;
       end
       if (dut.u_sweep.state_q == 3'd4 && dut.u_sweep.touched_q) sweep_touched++;
+      if (dut.u_side.next_range && dut.u_side.range_near_q) near_forwards++;
+      if (dut.u_side.next_range && dut.u_side.range_far_q && !dut.u_side.range_near_q) begin
+        far_forwards++;
+      end
       if (dut.u_index.sweep_commit) begin
         int record;
         record = int'(dut.u_index.probe_entry_q.record);
