@@ -485,10 +485,11 @@ the packed ``flow_record_t`` of the flow package, lowest field first.
      - drop-flow, dropped range valid, carry written
    * - [231:224]
      - flow generation
-   * - [245:232], [277:246]
-     - dropped range length, dropped range start sequence
-   * - [492:278]
-     - carry (``carry_t``, 215 bits at full size, 191 in ``make pnr``)
+   * - [263:232], [295:264]
+     - dropped range end, dropped range start (``flow_range_t``)
+   * - [510:296]
+     - carry (``carry_t``, 215 bits at full size, 191 in ``make pnr``, which
+       ends at bit 486)
    * - above
      - zero
 
@@ -544,7 +545,7 @@ split across these arrays:
      - carry write, fill
    * - Range array
      - two 1R1W RAMs with the same writes
-     - dropped range start and length
+     - dropped range start and end
      - completion (first copy), write-back (second copy)
      - completion, fill
 
@@ -1002,21 +1003,25 @@ entry until its release notice.
 * Release notice: the in-flight count drops by one at once, and a cycle
   later the last packet is cleared if it names this packet. A lookup in C1
   in either cycle gets no link to it.
-* Completion, in three stages, for a packet whose generation matches the
-  entry's:
+* Completion, for a packet whose generation matches the entry's. The
+  packet table and the entry's range are read in the first two cycles, the
+  decision below is made in the third, and the flags and the range are
+  written in the fourth:
 
   1. If drop-flow is set, ``result.drop_flow`` is set.
-  2. If the packet is TCP and ``[seq, seq + length)`` overlaps the dropped
-     range, ``result.drop_range`` is set.
+  2. If the packet is TCP with a payload and ``[seq, seq + length)``
+     overlaps the dropped range, ``result.drop_range`` is set.
   3. A drop-flow verdict sets drop-flow.
-  4. A TCP packet with a drop or drop-flow verdict and a payload records its
-     own range as the dropped range (one range, the latest). Packets with
+  4. A TCP packet with a payload and a drop or drop-flow verdict adds its
+     own range to the dropped range (see `Dropped range`_). Packets with
      ``dropped`` set (MAC error, class, overload) record nothing, so the
      sender's good resend is not dropped.
 
   A completion with a stale generation changes nothing and is counted in
   ``FLOW_STALE_GEN``. It cannot happen, because a record with packets in
-  flight is never displaced or restarted.
+  flight is never displaced or restarted. The flags and the range written
+  by the completion just ahead are forwarded into the decision, and so is
+  the range written by the one before it, which the range array read missed.
 
 Drop-flow is also handed down the link chain by the release scheduler, so a
 packet that completed before the flag was set is still dropped if its
@@ -1031,6 +1036,69 @@ the scan policy forwards unscanned at arrival is not dropped before the scan
 in this sense. Its forward is counted (counter 25 or 27) only when release
 sends it to egress, so when the flag or the range drops it, it counts in
 ``FLOW_DROP_FLOW`` or ``FLOW_DROP_RETRANSMIT`` alone.
+
+Dropped range
+~~~~~~~~~~~~~
+
+A flow keeps one dropped range ``[start, end)``, two sequence numbers with
+``end`` the first sequence number after the range. Every segment that the
+flow dropped for its verdict lies inside it. A TCP receiver acknowledges
+cumulatively, so once a segment is dropped the receiver's acknowledge point
+stays at or before its start, and the sender may resend anything from there
+on. The range therefore grows to the hull of every dropped segment rather
+than keeping the latest one.
+
+A dropped segment ``N = [S, S + L)`` with ``L > 0`` is added as follows. All
+arithmetic is modulo 2^32, and ``x`` is earlier than ``y`` when bit 31 of
+``x - y`` is set.
+
+* With no valid range, the range becomes ``N``.
+* Otherwise the range becomes the hull of ``[a, b)`` and ``N``: the start
+  is ``S`` if ``S`` is earlier than ``a``, else ``a``, and the end is
+  ``S + L`` if ``b`` is earlier than ``S + L``, else ``b``.
+* If bit 31 of ``end - start`` of that hull is set (a hull of 2^31 bytes or
+  more), the range becomes ``N`` alone. A sender that follows TCP keeps its
+  window below 2^31 bytes, so this only happens to a flow that does not.
+
+A packet ``[S, S + L)`` with ``L > 0`` overlaps the valid range ``[a, b)``
+when ``S - a < b - a`` or ``a - S < L``.
+
+For example, with one signature ``DROPPKT`` (action drop) and a TCP flow
+whose sequence starts at ``s``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Segment
+     - Payload
+     - Result
+     - Dropped range after it
+   * - P0 at ``s``
+     - ``......DRO``
+     - forwarded
+     - none
+   * - P1 at ``s + 9``
+     - ``PPKT......``
+     - in order, matches with the carry, dropped
+     - ``[s + 9, s + 19)``
+   * - P2 at ``s + 19``
+     - ``..........DROPPKT.....``
+     - dropped
+     - ``[s + 9, s + 41)``
+   * - P1 resent at ``s + 9``
+     - ``PPKT......``
+     - wholly old, scanned without carry and matches nothing, but overlaps
+       the range, so dropped
+     - ``[s + 9, s + 41)``
+
+The range sits in the range array of the context cache and in bits
+[295:232] of the record. Two 32-bit operations in a row after the array read
+do not fit the cycle, so the completion compares the range read with the
+packet in parallel, once for every choice it may make, and only selects
+among the results afterwards. The packet's end ``S + L`` is summed a stage
+earlier, and the new range is put together from registers in the cycle of
+the write, so only the choice of each end is registered behind the
+compares.
 
 Where requests meet
 -------------------
@@ -1179,6 +1247,9 @@ These limits of the built design are known:
   row RAM takes writes from C0 and the aging sweep only.
 * A fill writes the carry and range arrays in its C0 cycle, so it waits out
   every carry write and completion write of the side path.
+* The dropped range is one interval. When the hull of a flow's dropped
+  segments would reach 2^31 bytes, the range restarts at the last drop, so
+  the resend of an earlier dropped segment is forwarded.
 * New flows that evict dirty records are paced by the DRAM's write
   responses once 64 write-backs are in flight. With responses up to 1,000
   cycles late this is far slower than line rate for minimum-size packets
@@ -1704,6 +1775,11 @@ row in I2 and no install writing a row in the same cycle.
    * - ``flow_dropped_range``
      - a dropped segment resent before and after its verdict, a partial
        overlap and a later segment (FT-10, DR-16)
+   * - ``flow_dropped_resend``
+     - two drops of one flow with the first resent before and after the
+       second's verdict, a drop before the range with a gap, a hull of 2^31
+       bytes or more and one just below, and drops of one flow completed one
+       and two cycles apart, so the range forwards are used (FT-32, DR-16)
    * - ``flow_mac_error``
      - a MAC-error frame, an overload forward and an overload drop in
        mid-flow, then the good resend (FT-11, FT-12, DR-20)
