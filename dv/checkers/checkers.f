@@ -33,6 +33,7 @@ dv/checkers/mgd_flow_returns_chk.sv
 dv/checkers/mgd_flow_tags_chk.sv
 dv/checkers/mgd_flow_index_chk.sv
 dv/checkers/mgd_flow_tracker_chk.sv
+dv/checkers/mgd_flow_side_chk.sv
 dv/checkers/mgd_flow_dram_chk.sv
 dv/checkers/mgd_carry_pacer_chk.sv
 dv/checkers/mgd_flow_queue_chk.sv

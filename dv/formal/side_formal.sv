@@ -184,10 +184,57 @@ module side_formal
       end
     end
 
+`ifndef MGD_FORMAL_RANGE
     // A carry write is acknowledged within ACK_WAIT_MAX cycles
     always_ff @(posedge clk) begin
       if (rst_n) a_carry_ack_bound : assert (!waiting_q[slice] || 32'(age_q[slice]) < ACK_WAIT_MAX);
     end
+`endif
   end
+
+`ifdef MGD_FORMAL_RANGE
+  // Dropped-range rule at the completion's decision, with the range read
+  // left free, so the overlap and the new range hold for any range
+  function automatic logic earlier(input logic [31:0] a, input logic [31:0] b);
+    logic [31:0] difference;
+    difference = a - b;
+    return difference[31];
+  endfunction
+
+  logic decide;
+  logic [31:0] seq;
+  logic [31:0] seq_stop;
+  logic [PKT_LEN_W-1:0] length;
+  flow_range_t range_now;
+  logic range_valid;
+  logic expected_overlap;
+  flow_range_t hull;
+  flow_range_t expected_range;
+  flow_range_t next_range;
+  logic [31:0] hull_span;
+
+  assign decide = u_side.completion_2_q && u_side.tracked_2_q;
+  assign seq = u_side.packet_2_q.seq;
+  assign length = u_side.packet_2_q.length;
+  assign seq_stop = seq + 32'(length);
+  assign range_now = u_side.range_now;
+  assign range_valid = u_side.range_valid_now;
+  assign expected_overlap = u_side.packet_2_q.tcp && range_valid && length != 0 &&
+      ((seq - range_now.start) < (range_now.stop - range_now.start) ||
+       (range_now.start - seq) < 32'(length));
+  assign hull.start = earlier(seq, range_now.start) ? seq : range_now.start;
+  assign hull.stop = earlier(range_now.stop, seq_stop) ? seq_stop : range_now.stop;
+  assign hull_span = hull.stop - hull.start;
+  assign expected_range = (!range_valid || hull_span[31]) ? '{start: seq, stop: seq_stop} : hull;
+  assign next_range.start = u_side.next_keep_start ? range_now.start : seq;
+  assign next_range.stop = u_side.next_keep_stop ? range_now.stop : seq_stop;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && decide) a_range_overlap : assert (u_side.overlap == expected_overlap);
+    if (rst_n && decide && u_side.next_range) begin
+      a_range_hull : assert (next_range == expected_range);
+    end
+  end
+`endif
 
 endmodule

@@ -17,4 +17,5 @@ dv/checkers/mgd_flow_tags_chk.sv
 dv/checkers/mgd_flow_index_chk.sv
 dv/checkers/mgd_flow_tracker_chk.sv
 dv/checkers/mgd_flow_dram_chk.sv
+dv/checkers/mgd_flow_side_chk.sv
 dv/unit/flow/tb_flow_tracker.sv
