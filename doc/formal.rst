@@ -96,6 +96,16 @@ or an error still does.
      - abc pdr
      - full
      - 4
+   * - ``side_range``
+     - ``mgd_flow_side``
+     - ``a_range_overlap`` (a completion's packet overlaps the dropped range
+       exactly as the flow-tracking specification's rule says) and
+       ``a_range_hull`` (a dropped packet widens the range to the hull, or
+       replaces it when the hull reaches 2^31 bytes), for any range read
+     - as ``side``
+     - smtbmc bitwuzla, induction
+     - full
+     - 6
    * - ``release``
      - ``mgd_release``
      - ``a_release_in_flow_order`` (a packet leaves after the predecessor it was
@@ -205,6 +215,10 @@ seconds in all. The formal target has not been run in CI with them yet.
 The two ``returns`` proofs are newer still. Their seconds come from
 ``FORMAL_JOBS=1 dv/formal/run.sh returns`` and ``returns_pick`` on a shared
 machine. Run together with ``FORMAL_JOBS=2`` they took 45 and 85 seconds.
+The seconds of ``side_range`` come from ``FORMAL_JOBS=1 dv/formal/run.sh
+side_range`` on a shared machine. Its properties are arithmetic on the
+completion's registers, which induction closes in three steps and pdr took
+minutes over, so it runs apart from ``side`` with its own engine.
 
 Aging sweep
 -----------
@@ -884,6 +898,20 @@ of them from ``dv/formal/faults.txt`` (or the ids given), outside CI.
      - a false-matched lookup waits behind older lookups of its rows like a
        held one instead of re-entering at once
      - ``a_pick_wait_bound`` (pdr, frame 16)
+   * - F23
+     - ``side_range``
+     - a hull that ends at the packet is judged by the range's own length,
+       so a hull of 2^31 bytes or more is kept
+     - ``a_range_hull``
+   * - F24
+     - ``side_range``
+     - the overlap test ignores that the range start can lie before the
+       packet, so a packet that wraps past the range start is missed
+     - ``a_range_overlap``
+   * - F25
+     - ``side_range``
+     - a drop before the range leaves the range start where it was
+     - ``a_range_hull``
 
 The assertions named ``i_`` are the invariants that make the free-list
 induction close, and each of them is a property of the unit in its own right
