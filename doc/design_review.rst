@@ -157,10 +157,14 @@ responses.
        sequence. The sender resends it, it is classed as an old
        retransmission, scanned without carry-in, and passes.
      - high
-     - The completion of a dropped TCP segment records its sequence range
-       in the flow context, and every later completion that overlaps it is
-       dropped and counted.
-     - ``make model`` (dropped range), ``flow_dropped_range`` (unit), ``top_flow_dropped_range``
+     - The completion of a dropped TCP segment adds its sequence range to
+       the flow's dropped range, the hull of every segment the flow dropped,
+       and every later completion that overlaps it is dropped and counted.
+       A second drop of the flow therefore does not let the first one's
+       resend through.
+     - ``make model`` (dropped range), ``flow_dropped_range`` and
+       ``flow_dropped_resend`` (unit), ``side_range`` (proof),
+       ``top_flow_dropped_range``, ``top_flow_drop_hull``
    * - DR-17
      - The tables hold about two chunks per signature. 8,192 signatures of
        20 bytes that share no chunks need 40,960 chunks, and 128-byte
@@ -448,7 +452,11 @@ responses.
      - medium
      - Every unit is laid out against 2,000 ps of output delay and 800 ps of
        input delay, so the two ends of a connection leave the wire 300 ps,
-       which in practice needs registered unit outputs. The full top's
+       which in practice needs registered unit outputs. The minimum delays
+       meet (a source holds its outputs 50 ps, the sink relies on 50 ps),
+       every unit takes 30 ps of hold uncertainty for the skew between
+       units, and the reset from the synchronizer has a budget of its own,
+       timed as recovery and removal in each unit's layout. The full top's
        synthesis estimate also times these paths whole. No top-level
        assembly of the laid-out units is made.
      - ``make pnr`` of the units under the new budgets and ``make synth
