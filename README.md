@@ -105,10 +105,12 @@ detectors and an output detector keyed by state.
   same record waiting for its response. DRAM error responses are counted
   and the flow restarted, also on the next miss of a record whose write-back
   failed. The tracker applies the TCP sequence cases, carry, drop-flow and
-  the dropped range at completion, and keeps per-flow order through
-  fingerprint false matches: every admitted lookup owns one of 64 return
-  slots, age is admission order, and a lookup held behind an older one of
-  its rows waits in its slot. The DRAM master carries every record read and
+  the dropped range at completion. The dropped range is the hull of every
+  segment the flow dropped for its verdict, so the resend of any of them is
+  dropped again. Per-flow order holds through fingerprint false matches:
+  every admitted lookup owns one of 64 return slots, age is admission
+  order, a lookup held behind an older one of its rows waits in its slot,
+  and the waiting lookups are offered to the index in turn. The DRAM master carries every record read and
   write-back.
 - A Python reference model (table compiler with reseeding, table-driven
   scanner, brute-force matcher, verdict, parser, flow and flow-index
@@ -168,7 +170,7 @@ tests), but the figures it printed were not read again.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Latency, last byte in to first byte out, 99.9th percentile, IMIX at 100 Gb/s, 1,200 frames over 1,024 flows | 1,200 cycles | 641 cycles (p50 244, max 644), no frame lost | `make test` (`top_imix_1024_latency`) |
-| The same over 8 flows | reported beside it | 1,827 cycles (p50 409), no frame lost | `make test` (`top_imix_8_latency`) |
+| The same over 8 flows | 1,200 cycles | missed: 1,848 cycles (p50 419), no frame lost; a known failure | `make test` (`top_imix_8_latency`) |
 | Loss at 100 Gb/s, eight flows, 64- to 9,216-byte frames | no loss | 640 of 640 frames out (p99.9 2,671 cycles) | `make test` (`top_flow_eight_flows`) |
 | 4,096 new flows of 64-byte frames back to back (148.8 Mpps) | no loss | 4,096 of 4,096 frames out, p99.9 113 cycles | `make test` (`top_flow_new_4096`) |
 | Every 64-byte frame alerts at 148.8 Mpps, host writes held | no loss, no wait on the alert DMA | 4,096 of 4,096 frames out, largest latency 137 cycles, 65 records written and 4,031 counted as dropped | `make test` (`top_alert_line_rate_ten`) |
@@ -457,16 +459,32 @@ that measured it.
   `flow_held_behind_miss_slow`, `flow_held_behind_miss_busy`,
   `flow_return_burst`), not on a proof or a model. The return slots and
   their age matrix cost 5,222 registers at full size.
-- The return slots offer the waiting lookup in the lowest-numbered slot
-  first. The pick proof shows a waiting lookup is offered within 2 x
-  `RETURN_SLOTS` cycles only at 3 slots and under two fairness
-  assumptions (the index takes a re-entry when offered, and a lookup takes
-  at least 4 cycles from the slot port to C0). At 64 slots, by reasoning,
-  five lookups in lower slots that keep going back could take every
-  re-entry offer, so a lookup in a higher slot and the packets of its flow
-  held behind it would wait for as long as that traffic lasts. No test has
-  shown it. The order and age-row proofs at 4 slots are full proofs, with
-  1-bit rows and fingerprints (see the formal verification document).
+- The return slots offer the waiting lookups in turn, from the slot after
+  the last one picked. The pick bound (a waiting lookup that may go back
+  is offered within 2 x `RETURN_SLOTS` cycles) is proved in full at 4
+  slots, with 1-bit rows and fingerprints and no fairness assumption, and
+  at 64 slots rests on the checker's assertion (`flow_pick_fair`,
+  `top_flow_equal_seeds`). On traffic where most lookups false-match (one
+  value in all three flow seeds, 24 groups of four flows on one row and
+  fingerprint), the turn order costs the tracker about 3% of its rate
+  against the lowest-slot-first pick (5.10 to 5.16 cycles a packet in
+  `flow_pick_fair`, against 4.85 to 5.04) and holds about 1.7 times as
+  many lookups.
+- The dropped range of a flow grows to the hull of every segment the flow
+  dropped, and is replaced by the latest segment alone only once the hull
+  would reach 2^31 bytes. A TCP receiver never acknowledges past a dropped
+  segment, so a sender cannot move on past it, but a flow that keeps
+  sending far beyond its first drop (or jumps by about 2^31) and drops
+  again gets a hull that also drops its later in-order data
+  (`top_flow_header_mix`, frame 371). The range is cleared only when the
+  flow restarts (timeout or DRAM error) or its record is given back.
+- Latency over eight flows misses the 1,200-cycle target: 1,848 cycles at
+  the 99.9th percentile (p50 419) for IMIX at 100 Gb/s over eight flows
+  with the DRAM model at 150 ns (`make test`, `top_imix_8_latency`, a known
+  failure), against 641 cycles over 1,024 flows. One packet per flow in
+  scan caps a flow near 12.8 Gb/s (design review DR-11), so a flow that
+  bursts queues behind itself. The requirement fixes one packet per flow in
+  scan.
 - The table SRAM is 42.8 Mbit per lane and epoch, about 428 MB for the
   full-size block, above the architecture's estimate of about 300 MB. The
   TriBiCa levels and low slots of the pair and output detectors cost more
