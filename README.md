@@ -202,7 +202,7 @@ tests), but the figures it printed were not read again.
 | Routed units started from X, control outputs after reset | every control output known | 19 of 19 tested: scan policy (full and `make pnr` sizes), egress (full and `make pnr` sizes), release scheduler, packet buffer, chain lane, scan engine, verdict unit, dispatcher, alert DMA, descriptor queue, carry pacer, and on the RTL of commit d1e4b50 the reset synchronizer, the engine slice's verdict queue, register block, table manager (each of its seeds and port ranges), parser and completion unit; 12 of 12 routed runs of the flow tracker's sub-units; the chain lane's test now also checks the flags of its carries, which are now reset, and passes on the RTL from x but has not run on a netlist since; the chain resolver's own logic passes on its routed netlist; the register block, reset synchronizer, table manager, index skid and verdict unit pass again on their layouts under the new budgets; the entry flags pass on their synthesized and routed netlists (160,130 cells before layout, RTL of commit 101d9ce), run by `tools/gate_poppy.sh` outside `make pnr`; the scan engine, flow index and aging sweep tests now also check the job pop, urgent read flag, queued valid and aging pointer, and pass on the RTL from x but have not run on a netlist since | `make pnr` |
 | One top-level test on the synthesized `make pnr` top | passes | passes on the RTL of commit 101d9ce (1,341,223 cells, engine slice kept) in Poppy's four-state simulator with every register and macro word started at a random value (seed 45): 119 of 119 frames matched and 7 alerts checked in 1,518 s at 2.8 GB. Verilator's two-state build of the netlist does not fit in 11 GB, and neither did Poppy's Verilator-compatible build; a start from x stopped at the tag stage's unknown read valid on the RTL of commit d1e4b50 | `make pnr PNR_ONLY=top_gate` |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
-| Formal proofs | proved | 14 proofs, 6 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; the return slots' result order and age rows at 4 slots and their pick bound at 3 slots proved in full (abc pdr); 21 of 22 deliberate faults caught (F18 to F22 of the return slots by the runs of `dv/formal/faults.py` when the proofs were written). The four-state runs include the two-slice top from x with every checker on | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
+| Formal proofs | proved | 15 proofs, 7 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; the return slots' result order, age rows and pick bound at 4 slots proved in full (abc pdr, the pick bound with no fairness assumption), and the dropped range's overlap and hull rule by induction (`side_range`); 25 of 26 deliberate faults caught (F18 to F26 by the runs of `dv/formal/faults.py` when their proofs were written or changed). The four-state runs include the two-slice top from x with every checker on | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
 | Line and branch coverage of `rtl/` | 90% | lines 99.5%, branches 99.1%, 37 of 37 cover points (Verilator coverage points from 224 passed tests, `.ci/run` of commit dcb2e37) | `make ci` (`coverage-report`) |
 | Mutants killed | all but at most 2 waived | 56 rows: 51 killed, 3 proved equivalent by eqy in the same run at reduced sizes (M034, M018, M026), 2 waived as equivalent, none open (`.ci/run` of commit dcb2e37) | `make ci` (`test`) |
 | Murphi message and pipeline models | no error | no error, 3,249,680 and 533,180 states (models unchanged since) | `make model` |
@@ -232,7 +232,7 @@ the sign-off is not met:
 - The synthesized top passes its top-level test only from random values,
   and has not been run again on the RTL whose runs from x pass.
 - Release and dispatch order are proved only to a bounded depth, and the
-  return slots' pick bound only at 3 slots.
+  return slots' pick bound only at 4 slots.
 - CI is not shown to finish within its limits on a machine of 2 cores.
 
 See the known issues below for each, with its figure and the make target
@@ -454,11 +454,12 @@ that measured it.
   The stale-record bits are a RAM of 1,048,576 by 1 bit with no reset,
   which is safe only because a record reaches DRAM through a write-back
   alone (argued, not proved).
-- Order and progress through false matches rest on the bound checker's
-  assertions and the unit tests (`flow_held_behind_miss`,
+- At 64 slots, order and progress through false matches rest on the bound
+  checker's assertions and the unit tests (`flow_held_behind_miss`,
   `flow_held_behind_miss_slow`, `flow_held_behind_miss_busy`,
-  `flow_return_burst`), not on a proof or a model. The return slots and
-  their age matrix cost 5,222 registers at full size.
+  `flow_return_burst`, `flow_pick_fair`). The proofs cover 4 slots, and no
+  Murphi model has the return slots. The return slots and their age matrix
+  cost about 5,200 registers at full size.
 - The return slots offer the waiting lookups in turn, from the slot after
   the last one picked. The pick bound (a waiting lookup that may go back
   is offered within 2 x `RETURN_SLOTS` cycles) is proved in full at 4
