@@ -142,8 +142,12 @@ options of its test's build, and the C++ files that come out the same as in
 that build keep the build's objects, so the compiler runs only on the files
 the mutant changes, and then links. In CI the builds are the coverage
 builds, so one build serves the coverage runs, the plain test verdicts and
-the mutants. Those builds keep the C++ of each module in files of their own,
-because a joined file would be compiled again whole.
+the mutants. Those builds join their C++ into eight files of fast and eight
+of slow code (``--output-groups 8``), and each mutant is verilated with the
+same count, so the compiler runs again only on the joined files that hold a
+changed file. Each compiled file loads the model's precompiled header, which
+for the engine testbench is about 100 MB, so with one file a module that
+build took twice the CPU time (199 s against 97 s on two cores).
 
 Note that every C++ file of a build includes its precompiled header, and
 that header includes the header of every module, so a mutant that changes

@@ -32,6 +32,13 @@ VERILATOR_FLAGS = [
 LIST_FLAGS = {
     "dv/tb/tb_top_small.f": ["-MAKEFLAGS", "OPT_FAST=-O2"],
 }
+# Files of joined C++ a kind (fast and slow) in the build that mutants are
+# built on. Every file loads the model's precompiled header of about 100 MB,
+# so one file a module, as Verilator writes it with 0, costs the engine
+# testbench twice the compile time, and a mutant that changes a header then
+# compiles every file again. With 8 a mutant that changes one module compiles
+# about an eighth of the model.
+MUTANT_BASE_GROUPS = 8
 # Line and branch coverage and the checkers' cover properties. Toggle
 # coverage stays off: it is not a requirement and slows the runs most. The
 # counters keep Verilator from splitting some always blocks, which it then
@@ -211,10 +218,10 @@ def run_command(command, log, timeout=None, cpu_limit=None, stop=None, **options
     return (None if timed_out else process.returncode), seconds, stopped
 
 
-def ungrouped(key, args):
-    """True for a build whose C++ stays one file a module and function group,
-    as the base of a mutant's build must be."""
-    return args.ungrouped or key in args.mutant_bases
+def mutant_base(key, args):
+    """True for a build that mutants are built on, whose C++ is joined into
+    MUTANT_BASE_GROUPS files a kind."""
+    return args.mutant_groups or key in args.mutant_bases
 
 
 def verilator_command(key, args, mdir, compile_jobs, binary=True):
@@ -225,10 +232,10 @@ def verilator_command(key, args, mdir, compile_jobs, binary=True):
     if measured(filelist, args):
         command += COVERAGE_FLAGS
     # Verilator joins the C++ of all modules into one file per compile job
-    # unless told otherwise. A mutant's build changes one small file of its
-    # base build only when the base was not joined.
-    if ungrouped(key, args):
-        command += ["--output-groups", "0"]
+    # unless told otherwise. A mutant is verilated with the same group count
+    # as its base, so make compiles again only the groups that it changes.
+    if mutant_base(key, args):
+        command += ["--output-groups", str(MUTANT_BASE_GROUPS)]
     return command
 
 
@@ -771,9 +778,9 @@ def main():
     parser.add_argument("--mutant-ids", help="comma-separated mutant ids to run")
     parser.add_argument("--mutant-units",
                         help="comma-separated units whose mutants run (default: dv/mutants/enabled.txt)")
-    parser.add_argument("--ungrouped", action="store_true",
-                        help="keep the C++ of each module apart in every build, as the builds "
-                             "that mutants are built on are kept")
+    parser.add_argument("--mutant-groups", action="store_true",
+                        help="join the C++ of every build into as many files as the builds "
+                             "that mutants are built on")
     parser.add_argument("--save-times",
                         help="write the seconds of every job into this table, keeping the lines "
                              "of the jobs that did not run")
