@@ -28,9 +28,12 @@ VERILATOR_FLAGS = [
 ]
 # Simulation code at -O2 for the two-slice top: its functional cases then take
 # about a tenth less CPU time, far more in all than the longer compile. The
-# option stays out of the file list, which Poppy reads as well.
+# ten-slice top at -O1 compiles in a tenth less CPU time than at Verilator's
+# -Os and runs a tenth faster. The option stays out of the file list, which
+# Poppy reads as well.
 LIST_FLAGS = {
     "dv/tb/tb_top_small.f": ["-MAKEFLAGS", "OPT_FAST=-O2"],
+    "dv/tb/tb_top.f": ["-MAKEFLAGS", "OPT_FAST=-O1"],
 }
 # Files of joined C++ a kind (fast and slow) in the build that mutants are
 # built on. Every file loads the model's precompiled header of about 100 MB,
