@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import filecmp
+import hashlib
 import importlib.util
 import os
 import re
@@ -11,6 +12,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -53,6 +55,9 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT"]
 # builds and runs are kept as fast as they can be.
 NO_COVERAGE_LISTS = ["dv/tb/tb_top.f"]
 COVERAGE_DIR = ROOT / "build/coverage"
+# Objects of Verilator's run-time library, kept for the other builds of the
+# same run, one file per compile command
+RUNTIME_DIR = ROOT / "build/sim/runtime"
 PASS_LINE = "TEST PASSED"
 # Mutant verdicts that do not fail the run
 MUTANT_GOOD = ("KILLED", "PROVED", "WAIVED", "OPEN")
@@ -276,14 +281,49 @@ def verilate(key, args, compile_jobs):
     return None, seconds
 
 
+def runtime_commands(key, mdir):
+    """The cached file of each of a build's run-time library objects, named by
+    the command that make would compile it with, or nothing when make does
+    not tell."""
+    text = (mdir / f"V{key[1]}_classes.mk").read_text()
+    objects = []
+    for block in re.findall(r"^VM_GLOBAL_(?:FAST|SLOW) \+= \\\n((?:[ \t]+\S+ \\\n)*)", text, re.M):
+        objects += [line.split()[0] + ".o" for line in block.splitlines()]
+    dry_run = subprocess.run([*make_command(key, mdir, 1)[:-1], "-n", "-B", *objects],
+                             capture_output=True, text=True, cwd=ROOT)
+    cached = {}
+    for line in dry_run.stdout.splitlines():
+        words = line.split()
+        if "-o" in words[:-1] and words[words.index("-o") + 1] in objects:
+            digest = hashlib.sha256(" ".join(words).encode()).hexdigest()
+            cached[words[words.index("-o") + 1]] = RUNTIME_DIR / f"{digest}.o"
+    if dry_run.returncode != 0 or len(cached) != len(objects):
+        return {}
+    return cached
+
+
 def compile_build(key, args, compile_jobs):
-    """The binary or an error message, and the CPU seconds of the compiler."""
+    """The binary or an error message, and the CPU seconds of the compiler.
+
+    The run-time library compiles the same in every build with the same
+    flags, so a build takes the objects that an earlier build of the run left
+    in RUNTIME_DIR and leaves there those it compiled itself.
+    """
     mdir = ROOT / "build/sim" / build_name(*key, args)
     log = mdir / "build.log"
+    cached = runtime_commands(key, mdir)
+    for name, path in cached.items():
+        if path.exists() and not (mdir / name).exists():
+            shutil.copyfile(path, mdir / name)
     code, seconds, _ = run_command(make_command(key, mdir, compile_jobs), log, cwd=ROOT)
     binary = mdir / f"V{key[1]}"
     if code != 0 or not binary.exists():
         return (None, f"build failed, see {log.relative_to(ROOT)}"), seconds
+    for name, path in cached.items():
+        if not path.exists():
+            partial = path.with_name(f"{path.name}.{os.getpid()}.{threading.get_ident()}")
+            shutil.copyfile(mdir / name, partial)
+            os.replace(partial, path)
     return (binary, None), seconds
 
 
@@ -523,6 +563,8 @@ def generators(args, tests):
 def schedule(tests, args, mutant_rows=(), judge=None, known=None):
     """Build and run with at most args.jobs processes busy, as Plan orders it."""
     plan = Plan(tests, args, mutant_rows, read_times(args.times))
+    shutil.rmtree(RUNTIME_DIR, ignore_errors=True)
+    RUNTIME_DIR.mkdir(parents=True)
     binaries = {}
     begun_build = {}
     cpu_build = {}
