@@ -25,7 +25,8 @@ VERILATOR_FLAGS = [
     # Split evaluation functions and keep modules apart, so that the large
     # testbenches compile in minutes rather than tens of minutes. Modules kept
     # apart also keep their C++ files unchanged under a one-line mutant, so
-    # a mutant's build compiles only the files it changes.
+    # a mutant's build compiles only the joined files that hold those it
+    # changes.
     "--output-split-cfuncs", "400", "-fno-inline",
 ]
 # Simulation code at -O2 for the two-slice top: its functional cases then take
