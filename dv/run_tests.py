@@ -315,16 +315,22 @@ def compile_build(key, args, compile_jobs):
     cached = runtime_commands(key, mdir)
     for name, path in cached.items():
         if path.exists() and not (mdir / name).exists():
-            shutil.copyfile(path, mdir / name)
+            try:
+                shutil.copyfile(path, mdir / name)
+            except OSError:
+                (mdir / name).unlink(missing_ok=True)
     code, seconds, _ = run_command(make_command(key, mdir, compile_jobs), log, cwd=ROOT)
     binary = mdir / f"V{key[1]}"
     if code != 0 or not binary.exists():
         return (None, f"build failed, see {log.relative_to(ROOT)}"), seconds
     for name, path in cached.items():
-        if not path.exists():
+        if not path.exists() and (mdir / name).exists():
             partial = path.with_name(f"{path.name}.{os.getpid()}.{threading.get_ident()}")
-            shutil.copyfile(mdir / name, partial)
-            os.replace(partial, path)
+            try:
+                shutil.copyfile(mdir / name, partial)
+                os.replace(partial, path)
+            except OSError:
+                partial.unlink(missing_ok=True)
     return (binary, None), seconds
 
 

@@ -71,11 +71,17 @@ def judge(row, test, key, base, args):
         return "LINE GONE", problem
     (binary, error), seconds = run_tests.build_mutant(key, args, copy, base)
     CPU_SECONDS[row["id"]] = seconds
+    reason = more = None
+    if not error:
+        reason, more = run_tests.run(test, binary, args, log=copy / "run.log",
+                                     coverage_file=copy / "coverage.dat", stop=FAILURE_LINE)
+        CPU_SECONDS[row["id"]] += more
+    # Each copy holds a whole build of its testbench (about 230 MB for the
+    # engine's), and kept for every row they filled the disk, so the build
+    # goes once its test has run. The logs lie outside it.
+    shutil.rmtree(copy / "build", ignore_errors=True)
     if error:
         return "DOES NOT BUILD", error
-    reason, more = run_tests.run(test, binary, args, log=copy / "run.log",
-                                 coverage_file=copy / "coverage.dat", stop=FAILURE_LINE)
-    CPU_SECONDS[row["id"]] += more
     if reason is None and row["status"].startswith("proved:"):
         return prove(row, test)
     if reason is None:
