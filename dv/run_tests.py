@@ -286,7 +286,10 @@ def runtime_commands(key, mdir):
     """The cached file of each of a build's run-time library objects, named by
     the command that make would compile it with, or nothing when make does
     not tell."""
-    text = (mdir / f"V{key[1]}_classes.mk").read_text()
+    try:
+        text = (mdir / f"V{key[1]}_classes.mk").read_text()
+    except OSError:
+        return {}
     objects = []
     for block in re.findall(r"^VM_GLOBAL_(?:FAST|SLOW) \+= \\\n((?:[ \t]+\S+ \\\n)*)", text, re.M):
         objects += [line.split()[0] + ".o" for line in block.splitlines()]
