@@ -38,6 +38,13 @@ LIST_FLAGS = {
     "dv/tb/tb_top_small.f": ["-MAKEFLAGS", "OPT_FAST=-O2"],
     "dv/tb/tb_top.f": ["-MAKEFLAGS", "OPT_FAST=-O1"],
 }
+# The engine testbenches keep thousands of module instances apart, and their
+# symbol table constructor came out as 88 files of 400 statements, each
+# loading the precompiled header. At 2000 the engine testbench compiled with
+# 18 of them in about 30 CPU seconds less, and engine_smoke ran no slower.
+for engine_list in ("dv/unit/engine/engine.f", "dv/unit/engine/engine_slice.f",
+                    "dv/unit/slice/slice.f"):
+    LIST_FLAGS[engine_list] = ["--output-split-cfuncs", "2000"]
 # Files of joined C++ a kind (fast and slow) in the build that mutants are
 # built on. Every file loads the model's precompiled header of about 100 MB,
 # so one file a module, as Verilator writes it with 0, costs the engine
