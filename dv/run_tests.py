@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import filecmp
+import hashlib
 import importlib.util
 import os
 import re
@@ -11,6 +12,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -23,15 +25,33 @@ VERILATOR_FLAGS = [
     # Split evaluation functions and keep modules apart, so that the large
     # testbenches compile in minutes rather than tens of minutes. Modules kept
     # apart also keep their C++ files unchanged under a one-line mutant, so
-    # a mutant's build compiles only the files it changes.
+    # a mutant's build compiles only the joined files that hold those it
+    # changes.
     "--output-split-cfuncs", "400", "-fno-inline",
 ]
 # Simulation code at -O2 for the two-slice top: its functional cases then take
 # about a tenth less CPU time, far more in all than the longer compile. The
-# option stays out of the file list, which Poppy reads as well.
+# ten-slice top at -O1 compiles in a tenth less CPU time than at Verilator's
+# -Os and runs a tenth faster. The option stays out of the file list, which
+# Poppy reads as well.
 LIST_FLAGS = {
     "dv/tb/tb_top_small.f": ["-MAKEFLAGS", "OPT_FAST=-O2"],
+    "dv/tb/tb_top.f": ["-MAKEFLAGS", "OPT_FAST=-O1"],
 }
+# The engine testbenches keep thousands of module instances apart, and their
+# symbol table constructor came out as 88 files of 400 statements, each
+# loading the precompiled header. At 2000 the engine testbench compiled with
+# 18 of them in about 30 CPU seconds less, and engine_smoke ran no slower.
+for engine_list in ("dv/unit/engine/engine.f", "dv/unit/engine/engine_slice.f",
+                    "dv/unit/slice/slice.f"):
+    LIST_FLAGS[engine_list] = ["--output-split-cfuncs", "2000"]
+# Files of joined C++ a kind (fast and slow) in the build that mutants are
+# built on. Every file loads the model's precompiled header of about 100 MB,
+# so one file a module, as Verilator writes it with 0, costs the engine
+# testbench twice the compile time, and a mutant that changes a header then
+# compiles every file again. With 8 a mutant that changes one module compiles
+# about an eighth of the model.
+MUTANT_BASE_GROUPS = 8
 # Line and branch coverage and the checkers' cover properties. Toggle
 # coverage stays off: it is not a requirement and slows the runs most. The
 # counters keep Verilator from splitting some always blocks, which it then
@@ -43,6 +63,9 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT"]
 # builds and runs are kept as fast as they can be.
 NO_COVERAGE_LISTS = ["dv/tb/tb_top.f"]
 COVERAGE_DIR = ROOT / "build/coverage"
+# Objects of Verilator's run-time library, kept for the other builds of the
+# same run, one file per compile command
+RUNTIME_DIR = ROOT / "build/sim/runtime"
 PASS_LINE = "TEST PASSED"
 # Mutant verdicts that do not fail the run
 MUTANT_GOOD = ("KILLED", "PROVED", "WAIVED", "OPEN")
@@ -211,10 +234,10 @@ def run_command(command, log, timeout=None, cpu_limit=None, stop=None, **options
     return (None if timed_out else process.returncode), seconds, stopped
 
 
-def ungrouped(key, args):
-    """True for a build whose C++ stays one file a module and function group,
-    as the base of a mutant's build must be."""
-    return args.ungrouped or key in args.mutant_bases
+def mutant_base(key, args):
+    """True for a build that mutants are built on, whose C++ is joined into
+    MUTANT_BASE_GROUPS files a kind."""
+    return args.mutant_groups or key in args.mutant_bases
 
 
 def verilator_command(key, args, mdir, compile_jobs, binary=True):
@@ -225,10 +248,10 @@ def verilator_command(key, args, mdir, compile_jobs, binary=True):
     if measured(filelist, args):
         command += COVERAGE_FLAGS
     # Verilator joins the C++ of all modules into one file per compile job
-    # unless told otherwise. A mutant's build changes one small file of its
-    # base build only when the base was not joined.
-    if ungrouped(key, args):
-        command += ["--output-groups", "0"]
+    # unless told otherwise. A mutant is verilated with the same group count
+    # as its base, so make compiles again only the groups that it changes.
+    if mutant_base(key, args):
+        command += ["--output-groups", str(MUTANT_BASE_GROUPS)]
     return command
 
 
@@ -266,14 +289,58 @@ def verilate(key, args, compile_jobs):
     return None, seconds
 
 
+def runtime_commands(key, mdir):
+    """The cached file of each of a build's run-time library objects, named by
+    the command that make would compile it with, or nothing when make does
+    not tell."""
+    try:
+        text = (mdir / f"V{key[1]}_classes.mk").read_text()
+    except OSError:
+        return {}
+    objects = []
+    for block in re.findall(r"^VM_GLOBAL_(?:FAST|SLOW) \+= \\\n((?:[ \t]+\S+ \\\n)*)", text, re.M):
+        objects += [line.split()[0] + ".o" for line in block.splitlines()]
+    dry_run = subprocess.run([*make_command(key, mdir, 1)[:-1], "-n", "-B", *objects],
+                             capture_output=True, text=True, cwd=ROOT)
+    cached = {}
+    for line in dry_run.stdout.splitlines():
+        words = line.split()
+        if "-o" in words[:-1] and words[words.index("-o") + 1] in objects:
+            digest = hashlib.sha256(" ".join(words).encode()).hexdigest()
+            cached[words[words.index("-o") + 1]] = RUNTIME_DIR / f"{digest}.o"
+    if dry_run.returncode != 0 or len(cached) != len(objects):
+        return {}
+    return cached
+
+
 def compile_build(key, args, compile_jobs):
-    """The binary or an error message, and the CPU seconds of the compiler."""
+    """The binary or an error message, and the CPU seconds of the compiler.
+
+    The run-time library compiles the same in every build with the same
+    flags, so a build takes the objects that an earlier build of the run left
+    in RUNTIME_DIR and leaves there those it compiled itself.
+    """
     mdir = ROOT / "build/sim" / build_name(*key, args)
     log = mdir / "build.log"
+    cached = runtime_commands(key, mdir)
+    for name, path in cached.items():
+        if path.exists() and not (mdir / name).exists():
+            try:
+                shutil.copyfile(path, mdir / name)
+            except OSError:
+                (mdir / name).unlink(missing_ok=True)
     code, seconds, _ = run_command(make_command(key, mdir, compile_jobs), log, cwd=ROOT)
     binary = mdir / f"V{key[1]}"
     if code != 0 or not binary.exists():
         return (None, f"build failed, see {log.relative_to(ROOT)}"), seconds
+    for name, path in cached.items():
+        if not path.exists() and (mdir / name).exists():
+            partial = path.with_name(f"{path.name}.{os.getpid()}.{threading.get_ident()}")
+            try:
+                shutil.copyfile(mdir / name, partial)
+                os.replace(partial, path)
+            except OSError:
+                partial.unlink(missing_ok=True)
     return (binary, None), seconds
 
 
@@ -513,6 +580,8 @@ def generators(args, tests):
 def schedule(tests, args, mutant_rows=(), judge=None, known=None):
     """Build and run with at most args.jobs processes busy, as Plan orders it."""
     plan = Plan(tests, args, mutant_rows, read_times(args.times))
+    shutil.rmtree(RUNTIME_DIR, ignore_errors=True)
+    RUNTIME_DIR.mkdir(parents=True)
     binaries = {}
     begun_build = {}
     cpu_build = {}
@@ -771,9 +840,9 @@ def main():
     parser.add_argument("--mutant-ids", help="comma-separated mutant ids to run")
     parser.add_argument("--mutant-units",
                         help="comma-separated units whose mutants run (default: dv/mutants/enabled.txt)")
-    parser.add_argument("--ungrouped", action="store_true",
-                        help="keep the C++ of each module apart in every build, as the builds "
-                             "that mutants are built on are kept")
+    parser.add_argument("--mutant-groups", action="store_true",
+                        help="join the C++ of every build into as many files as the builds "
+                             "that mutants are built on")
     parser.add_argument("--save-times",
                         help="write the seconds of every job into this table, keeping the lines "
                              "of the jobs that did not run")
