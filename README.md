@@ -192,15 +192,15 @@ tests), but the figures it printed were not read again.
 | 4,096 new flows of minimum-size packets, flow tracker alone | 2.69 cycles a packet (148.8 Mpps) | 1.88 cycles on an empty index, 2.13 with the record pool empty | `make test` (`flow_new_flows`, `flow_new_flows_full`) |
 | Minimum-size packets of established flows whose records are all in DRAM, random order, DRAM at 60 cycles, flow tracker alone | 2.69 cycles a packet and 23 misses in flight | 2.40 cycles a packet, 32 misses in flight at the peak (8,192 packets over 7,000 flows at the `make pnr` size); at full size 2.67 cycles a packet and 32 misses in flight at the peak, 16,384 packets over 65,536 flows with 15,583 misses (RTL of commit 101d9ce) | `make test` (`flow_miss_rate`), `make rate` (`flow_miss_rate_long`) |
 | Flow index placement, 1,000,000 live flows, five seeds | no displacement | no stash use, no displacement, fullest row 6 of 8 | `make test` (`test_placement.py`) |
-| Chain step alone at full size (continuation RAM, compare, 16 ranges, select), ASAP7 slow corner, 2.5 ns | no negative slack | +445 ps by the estimate, +597 ps with ideal clocks | `make synth` (`chain_step`) |
-| Units, synthesis estimate, 2.5 ns | no negative slack | every unit meets by the estimate: engine slice +16 ps, dispatcher +3 ps (+25 ps with ideal clocks), packet buffer +47 ps, egress +571 ps, flow tracker +65 ps at full size (+12 ps with ideal clocks) and +1 ps at the `make pnr` sizes, where it misses with ideal clocks, -184 ps (RTL of commit 1cab8e0), in I1's search into the tag rows' read address | `make synth` |
-| Full top with the flow tracker, ten slices, engine slice kept | no negative slack | -284 ps by the estimate, at the block's output ports under the new budgets (DRAM write data, egress data), -225 ps inside (the parser's header walk); -608 ps with ideal clocks (the header walk, then the job bus into every slice's feeder at -467 ps); RTL of commit 754c4f0 | `make synth` (`top`) |
-| Engine slice at full size between its neighbours' registers, border paths timed whole | no negative slack | every border path meets: +5 ps by the estimate for the whole run (its latest path inside the slice), and with ideal clocks +357 ps from the input registers and +900 ps into the output registers; one slice, so the ten-slice fan-out of the shared buses is not in it; RTL of commit d1e4b50 | `make synth` (`slice_border`) |
-| `make pnr` top with the flow tracker, two slices | no negative slack | +2 ps by the estimate, -297 ps with ideal clocks (the flow tracker's C1 entry register into the lookup array's write data, the parser's header walk at -269 ps), RTL of commit d1e4b50; with the engine slice kept (`top_pnr_kept`) -14 ps and -520 ps, in the tracker's parking links | `make synth` (`top_pnr`, `top_pnr_kept`) |
-| Units laid out on ASAP7, slow and fast corners, 2.5 ns | no negative slack, no DRC violation, every net routed | under the earlier port budgets of 500 ps each way, 30 of 30 finished runs meet setup and hold at both corners with no DRC violation and no unrouted net: 13 units at full size, the reset synchronizer, and 16 at `make pnr` sizes, the verdict unit (RTL of commit 2d312af), on the RTL of commit ee0912c the packet buffer, scan engine, chain lane, alert DMA, egress and the flow tracker's descriptor queue, the carry pacer on that of commit 6a0e175 (its queue on a RAM, on a die set for the macro), and on the RTL of commit d1e4b50 the dispatcher, release scheduler, scan policy (on a 40 um die set for its 1,034 pins), the engine slice's verdict queue, table manager, completion, register block and parser (+190.7 ps setup and +2.9 ps hold at worst at `make pnr` sizes); the chain resolver at `make pnr` sizes did not finish in two layouts on the RTL of commit 2d312af (worst setup -3,776 ps after placement with the macro placer alone; with its continuation RAMs placed together -2,351 ps after placement, -1,182 ps after repair with the clock tree and -665.2 ps routed with no DRC violation or unrouted net, hold met; equivalence and reset checks not run); the flow tracker at `make pnr` sizes, unit by unit on the RTL of commit d1e4b50 (the index, parking lists and entry flags on that of commit ef2e960): 13 of 13 runs routed, every one meeting setup and hold at both corners with no DRC violation or unrouted net (+79.5 ps setup and +14.0 ps hold at worst); C0 with its context arrays, the record pool and the tracker's glue not laid out (runs `flow_c0`, `flow_pool`, `flow_glue`); under the new port budgets (2,000 ps out, 800 ps in): register block, reset synchronizer, table manager, TriBiCa lookup at `ADDR_W` 11, index skid and verdict unit meet (+60.6 ps setup and +11.4 ps hold at worst), the tag rows miss setup (-812.8 ps at WC), the alert DMA and the chain lane stopped at detailed routing under an address-space cap, the entry flags stopped with a router short; the chain resolver's own logic meets under the earlier budgets (+1,038.5 ps) | `make pnr` |
-| Routed netlists against their RTL | equivalent | 30 of 30 equivalent, and 13 of 13 routed runs of the flow tracker's sub-units | `make pnr` |
-| Routed units started from X, control outputs after reset | every control output known | 19 of 19 tested: scan policy (full and `make pnr` sizes), egress (full and `make pnr` sizes), release scheduler, packet buffer, chain lane, scan engine, verdict unit, dispatcher, alert DMA, descriptor queue, carry pacer, and on the RTL of commit d1e4b50 the reset synchronizer, the engine slice's verdict queue, register block, table manager (each of its seeds and port ranges), parser and completion unit; 12 of 12 routed runs of the flow tracker's sub-units; the chain lane's test now also checks the flags of its carries, which are now reset, and passes on the RTL from x but has not run on a netlist since; the chain resolver's own logic passes on its routed netlist; the register block, reset synchronizer, table manager, index skid and verdict unit pass again on their layouts under the new budgets; the entry flags pass on their synthesized and routed netlists (160,130 cells before layout, RTL of commit 101d9ce), run by `tools/gate_poppy.sh` outside `make pnr`; the scan engine, flow index and aging sweep tests now also check the job pop, urgent read flag, queued valid and aging pointer, and pass on the RTL from x but have not run on a netlist since | `make pnr` |
-| One top-level test on the synthesized `make pnr` top | passes | passes on the RTL of commit 101d9ce (1,341,223 cells, engine slice kept) in Poppy's four-state simulator with every register and macro word started at a random value (seed 45): 119 of 119 frames matched and 7 alerts checked in 1,518 s at 2.8 GB. Verilator's two-state build of the netlist does not fit in 11 GB, and neither did Poppy's Verilator-compatible build; a start from x stopped at the tag stage's unknown read valid on the RTL of commit d1e4b50 | `make pnr PNR_ONLY=top_gate` |
+| Chain step alone at full size (continuation RAM, compare, 16 ranges, select), ASAP7 slow corner, 2.5 ns | no negative slack | +181 ps by the estimate, +373 ps with ideal clocks (+467 ps into the chain state), RTL of commit 754c4f0 | `make synth` (`chain_step`) |
+| Units, synthesis estimate, 2.5 ns, under the port, hold and reset budgets of `syn/mgd.sdc` | no negative slack | 8 of 30 unit runs meet (register block +15 ps, alert DMA +132, table manager +24, verdict unit +84, TriBiCa lookup at `ADDR_W` 11 +183, chain step +181, slice border +9, record pool +162). 22 miss, each on a latest path that starts or ends at a port: inputs straight to outputs in the scan policy (-597), release scheduler (-501), completion (-715), egress (-352), packet buffer (-871), scan engine (-339), top glue (-413) and the flow tracker's C0 (-1,000), cache (-1,302), tag rows (-752), entry flags (-435) and glue (-493); registers to outputs in the parser (-184), dispatcher (-187), dispatcher's job queue (-45), engine slice (-287), flow tracker (-313 full, -389 `make pnr`), TriBiCa lookup at `ADDR_W` 14 (-17), chain lane (-125), scan lane (-52) and chain resolver (-22); RTL of commit 754c4f0 | `make synth` |
+| Full top with the flow tracker, ten slices, engine slice kept | no negative slack | -263 ps by the estimate, at the flow tracker's DRAM write data (`u_dram.head_q` to `dram_wdata`); -465 ps with ideal clocks (the dispatcher's job bus into a slice's feeder, `saved_next_seq_q`); 6,177,137 cells, 869 s, 4,757 MB; RTL of commit 754c4f0 | `make synth` (`top`) |
+| Engine slice at full size between its neighbours' registers, border paths timed whole | no negative slack | +9 ps by the estimate; -115 ps with ideal clocks, from the feeder's job queue read pointer into `walk_packet_q`; one slice, so the ten-slice fan-out of the shared buses is not in it; RTL of commit 754c4f0 | `make synth` (`slice_border`) |
+| `make pnr` top with the flow tracker, two slices | no negative slack | -313 ps by the estimate (egress beat queue read pointer to `egress_tlast`), -271 ps with ideal clocks (C1's entry register into the lookup array's write data); with the engine slice kept (`top_pnr_kept`) -305 ps (DRAM write data) and -507 ps (the parser's header walk, `frame_tags_q` to `walk_word_s1`); RTL of commit 754c4f0 | `make synth` (`top_pnr`, `top_pnr_kept`) |
+| Units laid out on ASAP7, slow and fast corners, 2.5 ns, under the port, hold and reset budgets of `syn/mgd.sdc` | no negative slack, no DRC violation, every net routed | 48 of 50 runs finished, each with no DRC violation and no unrouted net. 16 meet setup and hold at both corners: the reset synchronizer, the dispatcher's job queue, the table manager, alert DMA and register block at both sizes, the TriBiCa lookup at `ADDR_W` 11 and 14, the verdict unit, and the flow tracker's descriptor queue, table sweep, index skid, output queue and record pool (+19.2 ps setup and +1.1 ps hold at worst). 32 miss (worst setup -1,550.1 ps, worst hold -85.8 ps; see Known issues). The full-size chain step and the chain resolver have no layout. RTL of commits 754c4f0, 73c94cb (register block) and 1880bb1 (flow tracker) | `make pnr` |
+| Routed netlists against their RTL | equivalent | 48 of 48 equivalent | `make pnr` |
+| Routed units started from X, control outputs after reset | every control output known | 36 of 36 reset tests pass on the routed netlists of the runs above; 12 runs have no reset test (the top's glue, the dispatcher's job queue, the TriBiCa lookups, the scan lane and seven full-size runs of units tested at `make pnr` sizes) | `make pnr` |
+| One top-level test on the synthesized `make pnr` top | passes | passes on the RTL of commit 754c4f0 (1,446,432 cells, engine slice kept) in Poppy's four-state simulator with every register and macro word started at a random value (seed 45): 119 of 119 frames matched and 7 alerts checked, 166 s, 3.4 GB. Not run from x, and not on this release's flow tracker and register block RTL. Verilator's two-state build of the netlist does not fit in the machine's memory | `make pnr PNR_ONLY=top_gate` |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
 | Formal proofs | proved | 15 proofs, 7 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; the return slots' result order, age rows and pick bound at 4 slots proved in full (abc pdr, the pick bound with no fairness assumption), and the dropped range's overlap and hull rule by induction (`side_range`); 25 of 26 deliberate faults caught (F18 to F26 by the runs of `dv/formal/faults.py` when their proofs were written or changed). The four-state runs include the two-slice top from x with every checker on | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
 | Line and branch coverage of `rtl/` | 90% | lines 99.5%, branches 99.1%, 37 of 37 cover points (Verilator coverage points from 224 passed tests, `.ci/run` of commit dcb2e37) | `make ci` (`coverage-report`) |
@@ -214,23 +214,21 @@ single units, not of the block (see `syn/results.rst`).
 ## Release status
 
 This is not release 1.0. Every feature of the requirements is built, but
-the sign-off is not met:
+the sign-off and one target are not met:
 
-- Most units have not been laid out under the port budgets that leave the
-  wire between units 300 ps, and the synthesis survey shows most of them
-  missing at outputs that are not registered. Of the units laid out under
-  them, the flow cache's tag rows miss setup, and the alert DMA and the
-  flow tracker's entry flags did not finish.
-- The chain resolver has no layout on the current RTL. Its lanes stopped
-  at detailed routing for lack of memory, and only its own logic meets.
-- The full top misses 2.5 ns by the estimate (-284 ps at its own output
-  ports, -225 ps inside, in the parser's header walk) and with ideal clocks
-  (-608 ps), and the flow tracker at the `make pnr` sizes misses with
-  ideal clocks (-184 ps).
-- Several new modules have layout runs that were not made, and a few
-  registers of the engine slice and the flow cache lie in no layout run.
+- Under the port, hold and reset budgets, 32 of 48 unit layouts miss
+  setup or hold, almost all on unit outputs that are not registered or on
+  paths from an input straight to an output, which need RTL changes.
+- The full-size chain step and the chain resolver have no layout, and the
+  chain lane misses by 34.4 ps of setup and 25.2 ps of hold.
+- The full top misses 2.5 ns by the estimate (-263 ps at its own output
+  ports) and with ideal clocks (-465 ps), and so does the `make pnr` top.
+- A few registers of the engine slice and the flow cache lie in no layout
+  run, and no top-level assembly is made.
 - The synthesized top passes its top-level test only from random values,
-  and has not been run again on the RTL whose runs from x pass.
+  on RTL before this release's flow tracker and register block changes.
+- The latency target is missed over eight flows (1,848 cycles against
+  1,200).
 - Release and dispatch order are proved only to a bounded depth, and the
   return slots' pick bound only at 4 slots.
 - CI is not shown to finish within its limits on a machine of 2 cores.
@@ -240,145 +238,68 @@ that measured it.
 
 ## Known issues
 
-- The flow tracker at the `make pnr` sizes meets 2.5 ns by the synthesis
-  estimate (+1 ps) but misses with ideal clocks by 184 ps (`make synth
-  SYNTH_ONLY=flow_tracker_pnr`, RTL of commit 1cab8e0), in I1's search
-  into the tag rows' read address, which are flops at that size. The new
-  head registers of the drain queue miss by 28 ps there, from I2's result
-  through C0's decision. At full size it meets by the estimate (+65 ps) and
-  with ideal clocks (+12 ps, `make synth SYNTH_ONLY=flow_tracker`, same
-  RTL), where the pop of the parking lists (-252 ps before) and C0's
-  decision from the displaced record (-255 ps before) are no longer among
-  the 200 listed endpoints. Paths that a change does not touch have moved
-  by more than 200 ps between runs, so a single run does not settle a
-  slack (see Synthesis results, Misses).
-- The full top, with the engine slice kept, misses 2.5 ns by the estimate
-  by 284 ps and with ideal clocks by 608 ps (`make synth SYNTH_ONLY=top`,
-  RTL of commit 754c4f0, 5,696,309 cells, 1,351 s, 4,493 MB). By the
-  estimate the worst paths end at the block's own output ports, which the
-  new port budgets give 500 ps after the clock: the DRAM write data from
-  the flow tracker's beat register through its select (-284 ps) and the
-  egress data from the egress beat queue's read select (-282 ps). Inside
-  the block the parser's header walk misses by 225 ps (`walk_word_s1`
-  from the capture's frame tags, and `walk_state` into the L4 stage's
-  descriptor), and the flow tracker's I1 op register into the tag rows'
-  read address and I2's result into C1's set generation by about 216 ps.
-  At the kept slice's border the chain resolver's `carry_valid` misses by
-  17 ps and the verdict unit's `verdict_unrecorded` by 1 ps. With ideal
-  clocks the header walk leads (-608 ps), then the job bus from the
-  dispatcher's new output register into every slice's feeder, whose saved
-  sequence number compare it feeds (-467 ps). Since the last run on the RTL
-  of commit d1e4b50 (-33 ps and -266 ps, under the earlier port budgets)
-  the table manager gives each slice a registered copy of the epoch state,
-  the dispatcher drives the job bus from an output register, the top sums
-  the slices' unrecorded events over three registered stages and the
-  packet buffer's free counts take the writer's take directly (see
-  Synthesis results, Pipelined top paths). None of the four named paths of
-  that run is among the worst now. A split of the header walk with a third
-  window slot moved the miss into the IP stage (-415 ps) and was not kept.
-  The two `make pnr` tops (RTL of commit b9bf67b, before the new budgets
-  were merged) meet by the estimate (+1 ps and, with the slice kept,
-  +85 ps) and miss with ideal clocks (-446 ps and -227 ps), worst from the
-  flow tracker's displaced record register.
-- The new port budgets (output plus input delay at least the period plus
-  300 ps) are not met by several outputs of the top's units, in synthesis
-  at the `make pnr` sizes on the RTL of commit 101d9ce: combinational
-  paths from input to output in the scan policy (`desc` to `fate`,
-  -620 ps), the release scheduler (`slice_verdict_valid` to
-  `slice_verdict_ready`, -415 ps), the completion unit (`direct_valid` to
-  `completion`, -541 ps), egress (`egress_link_next` to `egress_link_cell`,
-  -356 ps) and the packet buffer (`read_cell` to `read_ready`, -615 ps),
-  and FIFO read selects in front of the parser's `desc` (-188 ps by the
-  estimate), the completion unit's `release_direct` (-215 ps) and egress
-  (-65 ps). These outputs are not registered yet. The dispatcher's `job`
-  output (-243 ps by the estimate) now comes from a register.
-- Layout (`make pnr`, unit by unit) under the port budgets of
-  `syn/mgd.sdc`, 2,000 ps of output delay and 800 ps of input delay, so
-  that the two ends of a connection leave the wire 300 ps (the
-  architecture's budget row on timing sign-off). Under these budgets the
-  register block (RTL of commit 47bc649), the reset synchronizer, table
-  manager, the TriBiCa lookup at `ADDR_W` 11, the tracker's index skid and
-  the verdict unit (RTL of commit 517ebb7) meet setup and hold at both
-  corners with no DRC violation and no unrouted net, equivalent to their
-  RTL, with their reset tests passed. The table manager and the verdict
-  unit changed after those runs (the slices' epoch copies, and the
-  verdict unit's flag resets) and were not laid out again. The flow
-  cache's tag rows miss setup by 812.8 ps at WC on a path from an input
-  to an output (`carry_lookup_record` to `carry_read_ok`), the alert DMA
-  stopped at detailed routing because the router could not allocate its
-  grid under an 8 GB address-space cap, and the entry flags stopped with
-  one router short among their dense pins (RTL of commit 32e3d69). Every
-  other unit was laid out only under the earlier budgets of 500 ps each
-  way (the figures of Synthesis results, Layout results), and the
-  synthesis survey under the new budgets (Synthesis results, Port survey)
-  shows most of them missing at outputs that are not registered. Units
-  with large RAM macros still count their port delays from the clock at
-  their registers (`syn/mgd_tree.sdc`). The new modules of this release,
-  the top's own logic (`top_glue`), the dispatcher's job queue
-  (`dispatch_jobs_pnr`) and the flow tracker's C0, record pool and glue
-  (`flow_c0`, `flow_pool`, `flow_glue`), have layout runs in `make pnr`
-  that were not made, the engine slice's in-flight count, epoch use counts
-  and job credit register (19 registers) and two counter registers of the
-  flow cache (`collisions_owed_q`, `set_full_counted_q`) are in no run, and
-  no top-level assembly of the laid-out units is made. The RAM macros are
-  abstracts scaled from the ASAP7 fakeram.
-- The flow tracker at `make pnr` sizes (413,361 cells) is too large to lay
-  out whole on this machine, so it is laid out unit by unit, one run for
-  each module instance, with the context cache split into its five
-  sub-units (`make pnr PNR_ONLY=flow_<unit>`, RTL of commit d1e4b50, see
-  Synthesis results, Flow tracker). All 13 runs are routed and meet
-  setup and hold at both corners with no DRC violation and no unrouted
-  net, each is equivalent to its RTL, and all but the entry flags pass a
-  reset test from X on their routed netlist. The entry flags' test
-  passes on their synthesized netlist and on the routed netlist of a new
-  layout of the same RTL, run by hand with `tools/gate_poppy.sh`.
-  Two needed a second run. The aging sweep missed setup by 292.2 ps on a
-  503 um die set by its 17,488 port bits, and met once the pins of the
-  cache's sub-units were placed on two layers each way, one track apart
-  (`pnr/config.mk`). The parking lists stopped at the floorplan, because
-  their RAM did not fit the default core. The entry flags (160,130 cells,
-  224,116 in layout) were laid out last and meet (+438.7 ps of setup at
-  WC, hold +39.2 ps at BC). C0's decision (about
-  2,000 cells) with its five context arrays, the index's record pool and
-  the tracker's glue (the skid's input select and two registers) are now
-  modules of their own with runs in `make pnr` (`flow_c0`, `flow_pool`,
-  `flow_glue`), but none of the three has been laid out. Paths between the units are timed only in halves, against the
-  port budgets. The index, tag rows and parking lists changed after
-  these layouts (the tag stage's head set and the parking links written a
-  cycle after C0). The index and the parking lists were laid out again on
-  the RTL of commit ef2e960 and meet (+629.6 ps and +734.0 ps of setup at
-  WC, reset tests from X passed). The tag rows, laid out again under the
-  new port budgets, miss setup (see the item above).
-- The chain resolver has no layout on the current RTL. The handover of a
-  continued flow now passes a register, so no path runs from one lane's
-  RAM into another lane's step, and a packet that continues the flow
-  scanned last in the same slice starts one cycle later. The resolver's
-  own logic is a module of its own (`mgd_chain_records`) and meets in
-  layout under the earlier port budgets (+1,038.5 ps of setup at WC,
-  +22.8 ps of hold at BC, equivalent, reset test passed, `make pnr
-  PNR_ONLY=chain_records`, RTL of commit b542134). The chain lane's layout
-  (54,839 cells, +3 ps by its synthesis estimate, RTL of commit b2fabd6)
-  stopped at the start of detailed routing, because the router could not
-  allocate its grid under a 10 GB address-space cap, so the lanes have no
-  layout figure, and the lane's reset test has not run on a netlist since
-  its carry flags were reset. The whole resolver was not laid out again.
-  Its best figure stays that of the layout before the register, -665.2 ps
-  of setup at WC (RTL of commit 2d312af). `mgd_chain_records` also rotates
-  the saved lanes into the start states from its inputs straight to its
-  outputs, which the new port budgets cannot meet. The rotation would have
-  to move into the lanes.
+- Layout under the budgets of `syn/mgd.sdc` (`make pnr`, unit by unit,
+  RTL of commits 754c4f0, 73c94cb and 1880bb1): 48 of 50 runs finished, each
+  routed with no DRC violation and no unrouted net and equivalent to its
+  RTL, and 16 of them meet setup and hold at both corners. 32 miss. 24
+  miss on paths from an input straight to an output, which the port
+  budgets leave 300 ps short before any logic: the scan policy, release
+  scheduler, completion unit and egress at both sizes, the top's glue, the
+  chain resolver's records, the packet buffer, the scan engine and twelve
+  of the flow tracker's seventeen runs (worst -1,550.1 ps at WC, C0). Six
+  miss on outputs taken from a FIFO's read select: the verdict queue
+  (-143.1 ps), the carry pacer (-7.4 ps), the dispatcher (-123.7 ps at
+  `make pnr` sizes, -432.8 ps at full size) and the parser (-149.7 ps at
+  both sizes). The chain lane misses after two attempts (-34.4 ps of setup
+  at WC, from `events_rule_q` across its 954 um die to the `events`
+  output, and -25.2 ps of hold at BC), and the scan lane misses hold after
+  two attempts (-10.1 ps at BC, a register straight to its `detect`
+  output). Every miss but the chain and scan lanes needs an RTL change
+  (registered outputs, no path from an input to an output), which was not
+  made. See Synthesis results, Under the minimum budgets, hold uncertainty
+  and reset budgets, for every path.
+- Hold in the unit layouts: a path from an input straight to an output
+  also misses hold, because the layout cannot pad a path that misses setup
+  (scan policy -28.2 ps, scan engine -19.1 ps, the side path -23.9 ps, C0
+  and the tracker's glue). Elsewhere hold repair stopped at its cap of one
+  buffer for five cells or routing moved the slack after repair (full-size
+  dispatcher -85.8 ps, verdict queue -8.5 ps, packet buffer -0.8 ps,
+  parking lists -4.9 ps on an internal path, DRAM side -1.4 ps). The 30 ps
+  of hold uncertainty applies to internal paths too, an input's minimum
+  delay is counted from the ideal clock at the port while the capturing
+  register sees the unit's own tree (about 120 ps at BC in the verdict
+  queue), so nearly every input takes hold buffers, and the flow repairs
+  nothing after detailed routing, where routed wires moved slacks by 20 to
+  45 ps on the large dies.
+- The full-size chain step and the chain resolver have no layout. The
+  router could not allocate its grid for the chain step's 1,688 um die
+  within the machine's memory, and the resolver's last layout needed
+  15.4 GB, which was not started again in time. The resolver's best whole
+  figure stays -665.2 ps of setup at WC (RTL of commit 2d312af, before the
+  registered handover). Its lanes (the chain lane run above) and its own
+  logic (`chain_records`, which misses on inputs straight to outputs) are
+  laid out apart.
+- Synthesis estimate under the same budgets (`make synth`, RTL of commit
+  754c4f0): 22 of 30 unit runs miss, each at a port (see the results
+  table), the full top by 263 ps at the flow tracker's DRAM write data
+  (-465 ps with ideal clocks, the dispatcher's job bus into a slice's
+  feeder), and the `make pnr` top by 313 ps at `egress_tlast` (-271 ps with
+  ideal clocks, C1's entry register into the lookup array's write data).
+  The runs were made before this release's changes to the flow tracker's
+  side path and return slots and the register block's reset value, which
+  were laid out but not synthesized whole again.
+- No top-level assembly of the laid-out units is made, so the block-level
+  budgets are assumed, never timed: 300 ps for every wire between units,
+  60 ps of clock skew between two units on hold (30 ps of uncertainty at
+  each end), and 700 ps for the reset tree from the synchronizer's output
+  register to every unit's `rst_n`. Recovery and removal are timed inside
+  every unit's layout from its `rst_n` port.
 - `tb_top_gate`, the top-level test on the synthesized `make pnr` top,
-  passes only from random register and macro values, on the RTL of commit
-  101d9ce. It runs in Poppy's four-state simulator, because Verilator's
-  two-state build of the 1,341,223-cell netlist does not fit in the
-  machine's memory (an estimated 14 GB from the entry flags' build), and
-  Poppy's own Verilator-compatible build stopped for memory too. A run of
-  the netlist from x, on the RTL of commit d1e4b50, saw `egress_tvalid`
-  unknown 333 cycles after the table load. The RTL causes of that x (the
-  tag rows read at unknown addresses, and the tag stage's behind register
-  taking such a row as valid) are fixed, and the two-slice top now runs
-  from x with every checker on (next item), but the netlist has not been
-  synthesized and run again on the fixed RTL.
+  passes from random register and macro values on the RTL of commit
+  754c4f0 (`make pnr PNR_ONLY=top_gate`), and has not been run from x or
+  on this release's flow tracker and register block. It runs in Poppy's
+  four-state simulator, because Verilator's two-state build of the
+  1.4-million-cell netlist does not fit in the machine's memory.
 - The two-slice top runs from x in four-state simulation with every
   register and RAM word at x and every checker on (`top_flow_header_mix`,
   384 frames, in `make formal`), and passes. The unit tests of `make test`
@@ -394,21 +315,6 @@ that measured it.
   chunk IDs and other pure data stay without reset. The start carries of
   `mgd_chain_records` come from delay-line data and are unknown after
   reset; they are read only with a packet's first meta.
-- With the port budgets of `syn/mgd.sdc` raised to a sum of the period
-  plus 300 ps, a synthesis survey of the flow tracker's units at the `make
-  pnr` sizes (synthesis estimate, RTL of commit 101d9ce) finds ports that
-  miss in most of them. The worst are combinational paths between units
-  of the tracker, which the unit-by-unit layout times in two halves: the
-  pending-write and miss queries of the DRAM side (`busy_query` to
-  `busy_result`, -845 ps), C1's outputs from the entry flags (-862 ps),
-  the tag rows' carry lookup (-871 ps), the index's sweep handshake
-  (-865 ps), the return slots' `i1_slot` to `i1_before` (-768 ps), the
-  aging sweep's strobes (-745 ps), the side path's counter pulses and
-  range flags (-797 ps), the parking lists' `drain_done` and
-  `dram_fill_take` (-414 ps), the hash stage's ready (-345 ps) and the
-  sweep's `flow_sweep_interval` input (-100 ps). None of these outputs has
-  been registered yet. Most are same-cycle handshakes between C0 and its
-  neighbours, so a register there moves a decision by a cycle.
 - In four-state runs from x in Poppy of the flow unit tests
   `flow_dram_errors`, `flow_evict_remiss`, `flow_stash`,
   `flow_sweep_lock_install`, `flow_held_behind_miss`, `flow_overload` and
@@ -525,8 +431,9 @@ that measured it.
   feeds and reads it (the verification document says why each size holds
   its line), not at full size. The mutant runner counts them only when
   their proofs pass again in the same run. A mutant is built on its test's
-  build, and a mutant that changes a module's header compiles the whole
-  model again. Keeping the base build's headers and building without
+  build, whose C++ is joined into eight files of fast and eight of slow
+  code, and a mutant that changes a module's header compiles all sixteen
+  again. Keeping the base build's headers and building without
   Verilator's DFG optimizer were tried to cut that cost, and gave a false
   survivor (M039), so they are not used.
   M007, M023, M028, M032 and M056 left the table because
