@@ -163,9 +163,10 @@ because the full tables do not fit a simulation. They run all ten slices
 with the flow tracker, flows scanned one packet at a time, and the DRAM
 model at 150 ns (60 cycles) with reordered responses. The figures were read on
 earlier commits, where a row names no commit, and those of `make rate` on
-the RTL of commit 101d9ce. Every test of `make test` below passed its bound
-again in the `.ci/run` of commit dcb2e37 (237 tests, 246 reference-model
-tests), but the figures it printed were not read again.
+the RTL of commit 101d9ce. Every test of `make test` below but
+`top_imix_8_latency`, a known failure, passed its bound again in the
+`.ci/run` of commit 55e3981 (241 tests, 255 reference-model tests), but
+the figures it printed were not read again.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
@@ -203,8 +204,8 @@ tests), but the figures it printed were not read again.
 | One top-level test on the synthesized `make pnr` top | passes | passes on the RTL of commit 754c4f0 (1,446,432 cells, engine slice kept) in Poppy's four-state simulator with every register and macro word started at a random value (seed 45): 119 of 119 frames matched and 7 alerts checked, 166 s, 3.4 GB. Not run from x, and not on this release's flow tracker and register block RTL. Verilator's two-state build of the netlist does not fit in the machine's memory | `make pnr PNR_ONLY=top_gate` |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
 | Formal proofs | proved | 15 proofs, 7 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; the return slots' result order, age rows and pick bound at 4 slots proved in full (abc pdr, the pick bound with no fairness assumption), and the dropped range's overlap and hull rule by induction (`side_range`); 25 of 26 deliberate faults caught (F18 to F26 by the runs of `dv/formal/faults.py` when their proofs were written or changed). The four-state runs include the two-slice top from x with every checker on | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
-| Line and branch coverage of `rtl/` | 90% | lines 99.5%, branches 99.1%, 37 of 37 cover points (Verilator coverage points from 224 passed tests, `.ci/run` of commit dcb2e37) | `make ci` (`coverage-report`) |
-| Mutants killed | all but at most 2 waived | 56 rows: 51 killed, 3 proved equivalent by eqy in the same run at reduced sizes (M034, M018, M026), 2 waived as equivalent, none open (`.ci/run` of commit dcb2e37) | `make ci` (`test`) |
+| Line and branch coverage of `rtl/` | 90% | lines 99.6%, branches 99.1%, 37 of 37 cover points (`.ci/run` of commit 55e3981) | `make ci` (`coverage-report`) |
+| Mutants killed | all but at most 2 waived | 56 rows: 51 killed, 3 proved equivalent by eqy in the same run at reduced sizes (M034, M018, M026), 2 waived as equivalent, none open (`.ci/run` of commit 55e3981) | `make ci` (`test`) |
 | Murphi message and pipeline models | no error | no error, 3,249,680 and 533,180 states (models unchanged since) | `make model` |
 | CI run on 8 cores | half an hour; within 120 minutes on 2 cores, under 100 with the other cores idle | 51 min 24 s (3,084 s) from a clean clone of commit dcb2e37 with nothing else running (lint 456 s, elab 25 s, test 3,068 s, formal 1,117 s beside it), about 400 CPU minutes by the kernel's busy-time counters of all cores over the run; on 2 cores (`taskset -c 0,1`, commit 4257281, other cores idle) stopped unfinished after 59 minutes and 118 CPU minutes (see Known issues) | `.ci/run` |
 
