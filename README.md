@@ -207,7 +207,7 @@ the figures it printed were not read again.
 | Line and branch coverage of `rtl/` | 90% | lines 99.6%, branches 99.1%, 37 of 37 cover points (`.ci/run` of commit 55e3981) | `make ci` (`coverage-report`) |
 | Mutants killed | all but at most 2 waived | 56 rows: 51 killed, 3 proved equivalent by eqy in the same run at reduced sizes (M034, M018, M026), 2 waived as equivalent, none open (`.ci/run` of commit 55e3981) | `make ci` (`test`) |
 | Murphi message and pipeline models | no error | no error, 3,249,680 and 533,180 states (models unchanged since) | `make model` |
-| CI run on 8 cores | half an hour; within 120 minutes on 2 cores, under 100 with the other cores idle | 51 min 24 s (3,084 s) from a clean clone of commit dcb2e37 with nothing else running (lint 456 s, elab 25 s, test 3,068 s, formal 1,117 s beside it), about 400 CPU minutes by the kernel's busy-time counters of all cores over the run; on 2 cores (`taskset -c 0,1`, commit 4257281, other cores idle) stopped unfinished after 59 minutes and 118 CPU minutes (see Known issues) | `.ci/run` |
+| CI run | half an hour on 8 cores; within 120 minutes on 2 cores, under 100 with the other cores idle | 8 cores: 23 min 28 s (1,408 s) from a clean clone of commit 55e3981, with layouts running beside its first minutes (lint 278 s, elab 13 s, test 1,394 s, formal 775 s beside it). 2 cores: 80 min 51 s (4,851 s) with `taskset -c 0,1` from a clean clone of commit 29af4a9 (the same checks; only documents and layout settings changed after 55e3981), the other six cores idle (lint 313 s, elab 29 s, test 4,840 s, formal 1,404 s beside it), 241 tests passed and 1 known failure, mutants as above | `.ci/run` |
 
 The synthesis estimate is not sign-off, and the layout figures are those of
 single units, not of the block (see `syn/results.rst`).
@@ -232,7 +232,6 @@ the sign-off and one target are not met:
   1,200).
 - Release and dispatch order are proved only to a bounded depth, and the
   return slots' pick bound only at 4 slots.
-- CI is not shown to finish within its limits on a machine of 2 cores.
 
 See the known issues below for each, with its figure and the make target
 that measured it.
@@ -455,24 +454,9 @@ that measured it.
 - With `+account_policy`, `FLOW_NEW` (counter 45) is checked only as a
   range, from the model's count less the packets shed at the tracker's head
   up to the model's count, because a new flow shed there gets no record.
-- CI is over its half-hour aim on 8 cores (51 min 24 s from a clean clone
-  of commit dcb2e37) and is not shown to finish within 100 minutes on a
-  machine of 2 cores.
-  `taskset -c 0,1 .ci/run` from a clean clone of commit 101d9ce, with the
-  other six cores idle, passed in 87 min 12 s (173 CPU minutes). This
-  release adds the handover, return-slot, overload and sink cases, two
-  proofs and a four-state top-level run. The same measurement from a clean
-  clone of commit 4257281 (the RTL and checks of this release; only the
-  README changed after it), with the other six cores idle, was stopped
-  after 59 minutes to leave time for the 8-core run: lint (357 s),
-  elab (42 s) and formal (1,540 s) had passed, and the test target had
-  built its largest testbenches (the ten-slice top in 1,490 s, the
-  two-slice top in 932 s, the engine in 693 s), both case generators and
-  14 of its about 280 tests and mutants, with no failure, using 118 CPU
-  minutes. At that pace it would not finish within 100 minutes, and
-  likely not within CI's 120-minute limit. The mutant proofs now run at reduced sizes and lint
-  and formal take one process a core, but no test case was shortened. The
-  largest costs are the builds of the two top-level testbenches, the
-  engine mutants M019 and M022, whose builds compile the whole engine
-  testbench again (427 s and 345 s on two cores), and the long two-slice
-  top-level cases.
+- CI's time on 2 cores has little margin under its 100-minute aim: 80 min
+  51 s with `taskset -c 0,1 .ci/run` and the other cores idle, of which
+  the test target took 4,840 s with the formal proofs beside it. The
+  largest costs are the builds of the two top-level testbenches (the
+  two-slice top 752 s on two cores) and the long two-slice top-level
+  cases.
