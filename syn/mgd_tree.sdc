@@ -11,8 +11,8 @@
 # input delay still add up to the period plus 300 ps, and the minimum delays
 # still meet, each counted from the clock at its own registers. The reset
 # budget is counted the same way, since the synchronizer is one more
-# register of the parent. Before the clock tree is built the pin has the ideal clock, so
-# synthesis times the ports as before.
+# register of the parent. Before the clock tree is built the pin has the
+# ideal clock, so synthesis times the ports as before.
 set register_clock_pins {}
 foreach pin [all_registers -clock_pins] {
   lappend register_clock_pins [get_full_name $pin]
