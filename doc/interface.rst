@@ -131,9 +131,10 @@ entry for every buffer cell, so a slow flow tracker fills the packet buffer
 and never holds ingress by itself. The MAC source is expected to hold a
 frame while ``tready`` is low. Egress follows ``tready`` on every beat. Its
 reads share the buffer's banks with the writer and with urgent engine reads,
-so ``egress_tvalid`` can drop for a cycle between two beats of one frame
-while ``tready`` is high, and the forwarding pipeline must accept such a
-pause. Frames of different flows can leave in a different order from the one they arrived in.
+so ``egress_tvalid`` can drop for one or more cycles between two beats of
+one frame while ``tready`` is high, and the forwarding pipeline must accept
+such a pause. This specification gives no bound on its length. Frames of
+different flows can leave in a different order from the one they arrived in.
 Frames of one flow leave in arrival order, also when the flow tracker's
 fingerprints falsely match another flow's record. The one exception is a
 packet that meets a fourth false match: it passes untracked, unordered
