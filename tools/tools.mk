@@ -93,8 +93,8 @@ synth:
 # -D,MGD_CFG_PNR builds a unit at the make pnr sizes, and the
 # units whose RAM macros give them a long clock tree read syn/mgd_tree.sdc
 # after the constraints, and the reset synchronizer syn/mgd_raw_reset.sdc.
-# Runs go one after another, since a large layout
-# takes several GB. The table goes to build/pnr/summary.txt. PNR_ONLY names
+# Runs go side by side as the pnr target below says. The table goes to
+# build/pnr/summary.txt, in the order of the list. PNR_ONLY names
 # the runs to make, with their gate-level tests, as in
 # `make pnr PNR_ONLY="alert_dma chain_step"`.
 PNR_RUNS ?= \
@@ -202,15 +202,42 @@ PNR_GATE_TESTS ?= \
 PNR_TOP_TEST ?= top_pnr_kept,dv/gate/tb_top_gate.f,tb_top,+case=flow_split_slices,+seed=45,+dram_latency=60,+dram_reorder=1
 GATE_TOP_SIM ?= poppy
 
+# Layouts run PNR_JOBS at a time, each on PNR_CORES cores, and one starts
+# only while PNR_FREE_GB of memory is free. A run of PNR_ALONE starts once
+# every other has ended and runs alone, because it takes most of the memory.
+# Each run's output goes to build/pnr/RUN.log and is printed when it ends.
+PNR_CORES ?= 2
+PNR_JOBS ?= $(shell cores=$$(nproc); gb=$$(awk '/^MemTotal:/ { print int($$2 / 1048576) }' /proc/meminfo); \
+  jobs=$$(( cores / $(PNR_CORES) < gb / 8 ? cores / $(PNR_CORES) : gb / 8 )); echo $$(( jobs > 0 ? jobs : 1 )))
+PNR_FREE_GB ?= 6
+PNR_ALONE ?=
+
 pnr:
-	@set -f; status=0; rm -f build/pnr/summary.txt; mkdir -p build/pnr; \
+	@set -f; status=0; rm -f build/pnr/summary.txt; mkdir -p build/pnr; names=(); \
+	free_gb() { awk '/^MemAvailable:/ { print int($$2 / 1048576) }' /proc/meminfo; }; \
+	layout() { \
+	  GATESYN="$(GATESYN)" PNR_CORES=$(PNR_CORES) tools/pnr.sh "$$@" >build/pnr/$$1.log 2>&1; \
+	  echo $$? >build/pnr/$$1.status; echo "-- pnr $$1 ended"; cat build/pnr/$$1.log; \
+	}; \
 	for run in $(PNR_RUNS); do \
 	  IFS=, read -r -a words <<<"$$run"; \
 	  if [ -n "$(PNR_ONLY)" ] && [[ " $(PNR_ONLY) " != *" $${words[0]} "* ]]; then continue; fi; \
-	  echo "== pnr $${words[0]} ($${words[1]})"; \
-	  GATESYN="$(GATESYN)" tools/pnr.sh "$${words[@]}" || status=1; \
-	  cat "build/pnr/$${words[0]}/summary.txt" >>build/pnr/summary.txt 2>/dev/null \
-	    || echo "$${words[0]}|$${words[1]}|no result" >>build/pnr/summary.txt; \
+	  names+=("$${words[0]}"); rm -f build/pnr/$${words[0]}.status; \
+	  if [[ " $(PNR_ALONE) " == *" $${words[0]} "* ]]; then \
+	    wait; echo "== pnr $${words[0]} ($${words[1]}), alone"; layout "$${words[@]}"; continue; \
+	  fi; \
+	  while [ "$$(jobs -rp | wc -l)" -ge $(PNR_JOBS) ] || \
+	      { [ "$$(jobs -rp | wc -l)" -gt 0 ] && [ "$$(free_gb)" -lt $(PNR_FREE_GB) ]; }; do \
+	    wait -n || true; sleep 1; \
+	  done; \
+	  echo "== pnr $${words[0]} ($${words[1]})"; layout "$${words[@]}" & \
+	done; \
+	wait; \
+	for name in "$${names[@]}"; do \
+	  code=$$(cat build/pnr/$$name.status 2>/dev/null || echo missing); \
+	  if [ "$$code" != 0 ]; then status=1; echo "FAILED pnr $$name (exit status $$code)"; fi; \
+	  cat "build/pnr/$$name/summary.txt" >>build/pnr/summary.txt 2>/dev/null \
+	    || echo "$$name||no result" >>build/pnr/summary.txt; \
 	done; \
 	for test in $(PNR_GATE_TESTS); do \
 	  IFS=, read -r -a words <<<"$$test"; \
