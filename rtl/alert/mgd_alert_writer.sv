@@ -198,10 +198,17 @@ module mgd_alert_writer
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wlast_q <= 1'b0;
+    end else if (w_load) begin
+      wlast_q <= (w_beat_q[$clog2(BEATS_PER_ENTRY)-1:0] == '1);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (w_load) begin
       wdata_q <= head_image[HOST_DATA_W*w_beat_q[BEAT_W-2:0]+:HOST_DATA_W];
-      wlast_q <= (w_beat_q[$clog2(BEATS_PER_ENTRY)-1:0] == '1);
     end
   end
 
