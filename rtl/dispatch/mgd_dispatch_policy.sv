@@ -1,12 +1,13 @@
 // Scan policy of each packet, decided ahead of the flow tracker
 //
 // A descriptor is decided from its class and the policy registers as it
-// enters the flow tracker's queue, because the tracker needs to know whether
-// the packet will be scanned. The fate of an unscanned packet is written into
-// the dispatcher's fate table by head cell as the descriptor leaves, because
-// the tracker reorders packets of different flows. The tracker applies the
-// overload policy once more at its head, to packets that miss its cache, and
-// hands that fate to the dispatcher with the descriptor.
+// enters, because the tracker needs to know whether the packet will be
+// scanned. The descriptor and its scan flag leave for the flow tracker's
+// queue through a skid buffer, and the fate of an unscanned packet goes to
+// the dispatcher's fate table by head cell a cycle after the decision,
+// because the tracker reorders packets of different flows. The tracker
+// applies the overload policy once more at its head, to packets that miss
+// its cache, and hands that fate to the dispatcher with the descriptor.
 module mgd_dispatch_policy
   import mgd_pkg::*;
   import mgd_dispatch_pkg::*;
@@ -77,26 +78,40 @@ module mgd_dispatch_policy
     end
   end
 
-  // Closed in reset
-  logic open_q;
+  // Descriptor and scan flag to the flow tracker
+  logic [$bits(pkt_desc_t):0] tracker_out;
 
+  mgd_skid #(
+      .WIDTH($bits(pkt_desc_t) + 1)
+  ) u_tracker_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(desc_valid),
+      .in_ready(desc_ready),
+      .in_data({desc, decide_scan}),
+      .out_valid(tracker_desc_valid),
+      .out_ready(tracker_desc_ready),
+      .out_data(tracker_out)
+  );
+
+  assign {tracker_desc, tracker_desc_scan} = tracker_out;
+  assign desc_take = desc_valid && desc_ready;
+
+  // Fate, a cycle after the decision
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_q <= 1'b0;
+      fate_valid <= 1'b0;
     end else begin
-      open_q <= 1'b1;
+      fate_valid <= desc_take;
     end
   end
 
-  assign tracker_desc_valid = desc_valid && open_q;
-  assign tracker_desc = desc;
-  assign tracker_desc_scan = decide_scan;
-  assign desc_ready = tracker_desc_ready && open_q;
-  assign desc_take = desc_valid && desc_ready;
-
-  assign fate_valid = desc_take;
-  assign fate_head = desc.id.head;
-  assign fate = decide_fate;
+  always_ff @(posedge clk) begin
+    if (desc_take) begin
+      fate_head <= desc.id.head;
+      fate <= decide_fate;
+    end
+  end
 
   // Counter pulses. A drop is final here. A forwarded packet can still be
   // dropped by its flow, so release counts it.

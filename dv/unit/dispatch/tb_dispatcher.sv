@@ -209,6 +209,7 @@ module tb_dispatcher;
   int release_at[$];
 
   // Tracker model, behind the descriptor queue
+  int decided[$];
   int queued[$];
   int tracker_queue[$];
   int tracker_due[$];
@@ -570,10 +571,6 @@ module tb_dispatcher;
         if (!counts.mac_error_valid) begin
           counts_expected.mac_error_port = '0;
         end
-        if (!tracker_desc_valid || tracker_desc !== desc || tracker_desc_scan !== scan) begin
-          $error("policy passed on %p scan %0d", tracker_desc, tracker_desc_scan);
-          errors++;
-        end
         n = pkt.size();
         p = '{default: 0};
         p.desc = desc;
@@ -609,6 +606,7 @@ module tb_dispatcher;
         end
         pkt.push_back(p);
         head_owner[desc.id.head] = n;
+        decided.push_back(n);
         queued.push_back(n);
         if (scan) fate_count[0]++;
         else fate_count[verdict.drop?2 : 1]++;
@@ -617,6 +615,20 @@ module tb_dispatcher;
       end
       if (desc_valid && !desc_ready && refusals_counted) begin
         refusals++;
+      end
+
+      // Policy output: every decided descriptor in order, with its scan flag
+      if (tracker_desc_valid && tracker_desc_ready) begin
+        int n;
+        if (decided.size() == 0) begin
+          $fatal(1, "policy passes on a descriptor it never took");
+        end
+        n = decided.pop_front();
+        if (tracker_desc !== pkt[n].desc || tracker_desc_scan !== pkt[n].policy_scan) begin
+          $error("policy passed on %p scan %0d, expected packet %0d", tracker_desc,
+                 tracker_desc_scan, n);
+          errors++;
+        end
       end
 
       // Descriptor queue: the policy's descriptors in order, to the tracker model
@@ -929,6 +941,7 @@ module tb_dispatcher;
   // Model state after a reset: every packet in the block is lost
   task automatic clear_model();
     pkt.delete();
+    decided.delete();
     queued.delete();
     tracker_queue.delete();
     tracker_due.delete();
