@@ -3,7 +3,8 @@ module mgd_dispatcher_chk
   import mgd_pkg::*;
   import mgd_dispatch_pkg::*;
 #(
-    localparam int unsigned CREDIT_W = $clog2(JOB_QUEUE_DEPTH + 1)
+    parameter  int unsigned FINISH_DEPTH = 4,
+    localparam int unsigned CREDIT_W     = $clog2(JOB_QUEUE_DEPTH + 1)
 ) (
     input logic                                clk,
     input logic                                rst_n,
@@ -50,7 +51,15 @@ module mgd_dispatcher_chk
     input logic                                request_in_ready,
     input logic                                response_in_ready,
     input logic                                direct_in_ready,
-    input logic             [LIST_COUNT_W-1:0] ready_list_count
+    input logic             [LIST_COUNT_W-1:0] ready_list_count,
+    input logic                                input_valid,
+    input logic                                input_in_ready,
+    input logic                                order_link_ready,
+    input logic                                direct_out_valid,
+    input logic                                direct_finish_room,
+    input logic             [$clog2(FINISH_DEPTH+1)-1:0] slice_finish_count,
+    input logic             [      SLICES-1:0] head_closed,
+    input logic                                request_valid
 );
 
   // Inputs known
@@ -102,6 +111,22 @@ module mgd_dispatcher_chk
       flow_desc_valid && !flow_desc_ready |=> flow_desc_valid && $stable(
       flow_desc
   ));
+
+  // Port handshakes come from registers, worked out a cycle ahead, and
+  // match the queues behind them
+  a_flow_desc_ready_room :
+  assert property (@(posedge clk) disable iff (!rst_n) flow_desc_ready |-> input_in_ready);
+  a_link_valid_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_valid == (input_valid && order_link_ready));
+  a_direct_valid_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      direct_valid == (direct_out_valid && direct_finish_room));
+  a_finish_ok_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slice_finish_ok == ((32'(slice_finish_count) + 32'(finish_push) < FINISH_DEPTH) ? head_closed : '0));
+  a_carry_read_valid_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) carry_read_valid == request_valid);
 
   // Output handshakes
   a_link_hold :
@@ -248,7 +273,9 @@ module mgd_dispatcher_chk
 
 endmodule
 
-bind mgd_dispatcher mgd_dispatcher_chk u_dispatcher_chk (
+bind mgd_dispatcher mgd_dispatcher_chk #(
+    .FINISH_DEPTH(FINISH_DEPTH)
+) u_dispatcher_chk (
     .clk(clk),
     .rst_n(rst_n),
     .sweep_done(sweep_done),
@@ -294,5 +321,13 @@ bind mgd_dispatcher mgd_dispatcher_chk u_dispatcher_chk (
     .request_in_ready(u_jobs.request_in_ready),
     .response_in_ready(u_jobs.response_in_ready),
     .direct_in_ready(direct_in_ready),
-    .ready_list_count(ready_list_count)
+    .ready_list_count(ready_list_count),
+    .input_valid(input_valid),
+    .input_in_ready(input_in_ready),
+    .order_link_ready(order_link_ready),
+    .direct_out_valid(direct_out_valid),
+    .direct_finish_room(direct_finish_room),
+    .slice_finish_count(slice_finish_count),
+    .head_closed(head_closed_q),
+    .request_valid(u_jobs.request_valid)
 );

@@ -5,6 +5,8 @@
 // queue with its carry response into one output register, which drives the
 // job bus of every slice. The job spent a credit of its slice at issue, so it
 // has a place in the slice's queue and is taken in the cycle it is offered.
+// Both queues present their heads from registers, because the carry reads
+// and the sent flags leave the unit.
 module mgd_dispatch_jobs
   import mgd_pkg::*;
   import mgd_dispatch_pkg::*;
@@ -50,6 +52,11 @@ module mgd_dispatch_jobs
   logic [$clog2(DEPTH+1)-1:0] response_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [$bits(carry_request_t)-1:0] request_out;
+  /* verilator lint_off UNUSEDSIGNAL */  // the queue's own valid, checked against carry_read_valid
+  logic request_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [$clog2(DEPTH+1)-1:0] request_count_next;
+  logic carry_read_valid_q;
   logic response_valid;
   logic [$bits(carry_response_t)-1:0] response_out;
   /* verilator lint_off UNUSEDSIGNAL */  // the response ID is checked against the job by the checker
@@ -59,7 +66,8 @@ module mgd_dispatch_jobs
   // Queues
   mgd_fifo #(
       .DEPTH(DEPTH),
-      .WIDTH($bits(job_out_t))
+      .WIDTH($bits(job_out_t)),
+      .OUTPUT_REGISTER(1'b1)
   ) u_job_queue (
       .clk(clk),
       .rst_n(rst_n),
@@ -74,19 +82,34 @@ module mgd_dispatch_jobs
 
   mgd_fifo #(
       .DEPTH(DEPTH),
-      .WIDTH($bits(carry_request_t))
+      .WIDTH($bits(carry_request_t)),
+      .OUTPUT_REGISTER(1'b1)
   ) u_carry_requests (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(issue_valid && issue_job.needs_carry),
       .in_ready(request_in_ready),
       .in_data({issue_flow, issue_job.job.id}),
-      .out_valid(carry_read_valid),
+      .out_valid(request_valid),
       .out_ready(carry_read_ready),
       .out_data(request_out),
       .count(request_count)
   );
 
+  // Read valid from a register, worked out from the count the queue takes next
+  assign request_count_next = request_count
+      + $bits(request_count)'(issue_valid && issue_job.needs_carry && request_in_ready)
+      - $bits(request_count)'(carry_read_valid && carry_read_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_read_valid_q <= 1'b0;
+    end else begin
+      carry_read_valid_q <= request_count_next != '0;
+    end
+  end
+
+  assign carry_read_valid = carry_read_valid_q;
   assign {carry_read_flow, carry_read_id} = request_out;
 
   // Every read waits for its response with a job in the job queue, so this
@@ -119,9 +142,7 @@ module mgd_dispatch_jobs
     if (job_head.needs_carry) begin
       job_next.carry_in = response_head.carry;
     end
-    for (int unsigned slice = 0; slice < SLICES; slice++) begin
-      job_next_valid[slice] = job_pop && (job_head.slice == SLICE_W'(slice));
-    end
+    job_next_valid = job_pop ? job_head.slice : '0;
   end
 
   assign job_sent = job_next_valid;

@@ -63,9 +63,10 @@ package mgd_dispatch_pkg;
     logic taken;
   } order_finish_t;
 
-  // Job on its way to a slice, and its carry read
+  // Job on its way to a slice, and its carry read. The slice is one-hot, so
+  // that the job queue's head names its slice without a decoder.
   typedef struct packed {
-    logic [SLICE_W-1:0] slice;
+    logic [SLICES-1:0] slice;
     logic needs_carry;
     scan_job_t job;
   } job_out_t;

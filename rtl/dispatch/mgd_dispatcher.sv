@@ -65,6 +65,9 @@ module mgd_dispatcher
   localparam int unsigned PLACE_W = $clog2(SLICES * SLICE_JOBS);
   localparam int unsigned SLICE_INDEX_W = (SLICES > 1) ? $clog2(SLICES) : 1;
   localparam int unsigned CREDIT_W = $clog2(JOB_QUEUE_DEPTH + 1);
+  localparam int unsigned INPUT_COUNT_W = $clog2(INPUT_DEPTH + 1);
+  localparam int unsigned DIRECT_COUNT_W = $clog2(DIRECT_DEPTH + 1);
+  localparam int unsigned FINISH_COUNT_W = $clog2(FINISH_DEPTH + 1);
 
   typedef struct packed {
     release_link_t link;
@@ -79,7 +82,9 @@ module mgd_dispatcher
 
   // Input
   logic input_in_ready;
+  /* verilator lint_off UNUSEDSIGNAL */  // the queue's own valid, checked against link_valid
   logic input_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [$bits(input_t)-1:0] input_out;
   input_t input_head;
   input_t input_new;
@@ -88,7 +93,7 @@ module mgd_dispatcher
   logic order_link_ready;
   logic order_link_valid;
   /* verilator lint_off UNUSEDSIGNAL */  // occupancies, watched by the checker
-  logic [$clog2(INPUT_DEPTH+1)-1:0] input_count;
+  logic [INPUT_COUNT_W-1:0] input_count;
   logic [LIST_COUNT_W-1:0] ready_list_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -123,6 +128,7 @@ module mgd_dispatcher
   successor_t cand_q[SLICES];
   logic [CREDIT_W-1:0] slice_credit_q[SLICES];
   logic [SLICES-1:0] head_closed_q;
+  logic [SLICES-1:0] head_closed_next;
 
   // Issue
   logic head_job;
@@ -166,10 +172,12 @@ module mgd_dispatcher
   /* verilator lint_off UNUSEDSIGNAL */  // room is reserved at issue, checked by the checker
   logic direct_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the queue's own valid, checked against direct_valid
   logic direct_out_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [$bits(direct_out_t)-1:0] direct_out_data;
   direct_out_t direct_head;
-  logic [$clog2(DIRECT_DEPTH+1)-1:0] direct_count;
+  logic [DIRECT_COUNT_W-1:0] direct_count;
 
   // Finishes
   logic finish_read;
@@ -180,7 +188,6 @@ module mgd_dispatcher
   logic finish_taken_q;
   pkt_id_t finish_id;
   order_finish_t slice_finish_in;
-  logic slice_finish_room;
   /* verilator lint_off UNUSEDSIGNAL */  // room is counted at the verdict, checked by the checker
   logic slice_finish_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -190,18 +197,32 @@ module mgd_dispatcher
   logic direct_finish_room;
   logic direct_finish_valid;
   logic direct_finish_take;
+  logic direct_finish_push;
   logic [$bits(order_finish_t)-1:0] direct_finish_out;
+
+  // Port handshakes
+  logic sweep_done_q;
+  logic flow_desc_ready_q;
+  logic link_valid_q;
+  logic direct_valid_q;
+  logic [SLICES-1:0] slice_finish_ok_q;
+  logic [INPUT_COUNT_W-1:0] input_count_next;
+  logic [DIRECT_COUNT_W-1:0] direct_count_next;
+  logic [FINISH_COUNT_W-1:0] slice_finish_count_next;
+  logic [FINISH_COUNT_W-1:0] direct_finish_count_next;
+  logic finish_waiting_next;
+  logic finish_room_next;
   /* verilator lint_off UNUSEDSIGNAL */  // occupancies, watched by the checker
-  logic [$clog2(FINISH_DEPTH+1)-1:0] slice_finish_count;
-  logic [$clog2(FINISH_DEPTH+1)-1:0] direct_finish_count;
+  logic [FINISH_COUNT_W-1:0] slice_finish_count;
+  logic [FINISH_COUNT_W-1:0] direct_finish_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Input: a packet leaves the input queue when its release link and its
   // order link go in the same cycle.
   logic order_sweep_done;
 
-  assign sweep_done = order_sweep_done;
-  assign flow_desc_ready = input_in_ready && order_sweep_done;
+  assign sweep_done = sweep_done_q;
+  assign flow_desc_ready = flow_desc_ready_q;
 
   always_comb begin
     input_new = '0;
@@ -248,11 +269,12 @@ module mgd_dispatcher
 
   mgd_fifo #(
       .DEPTH(INPUT_DEPTH),
-      .WIDTH($bits(input_t))
+      .WIDTH($bits(input_t)),
+      .OUTPUT_REGISTER(1'b1)
   ) u_input (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(flow_desc_valid && order_sweep_done),
+      .in_valid(flow_desc_valid && flow_desc_ready),
       .in_ready(input_in_ready),
       .in_data(input_new),
       .out_valid(input_valid),
@@ -262,10 +284,10 @@ module mgd_dispatcher
   );
 
   assign input_head = input_t'(input_out);
-  assign link_valid = input_valid && order_link_ready;
+  assign link_valid = link_valid_q;
   assign link = input_head.link;
-  assign order_link_valid = input_valid && link_ready;
-  assign input_take = input_valid && link_ready && order_link_ready;
+  assign order_link_valid = link_valid_q && link_ready;
+  assign input_take = link_valid_q && link_ready && order_link_ready;
 
   // Job fields by head cell
   mgd_ram_1r1w #(
@@ -427,6 +449,8 @@ module mgd_dispatcher
     assign second_here = i1_job_q && (i1_slice_q == SLICE_INDEX_W'(slice));
     assign ack_here = carry_ack_valid && (carry_ack_tag.slice == SLICE_W'(slice));
     assign previous_tail = slice_job_tail_q[slice] - 1'b1;
+    assign head_closed_next[slice] = !slice_done[slice] && (slice_job_count_q[slice] != '0)
+        && !slice_job_pending_q[slice][slice_job_head_q[slice]];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -452,8 +476,7 @@ module mgd_dispatcher
             - JOB_COUNT_W'(slice_done[slice]);
         slice_credit_q[slice] <= slice_credit_q[slice] - CREDIT_W'(issue_here)
             + CREDIT_W'(job_credit[slice]);
-        head_closed_q[slice] <= !slice_done[slice] && (slice_job_count_q[slice] != '0)
-            && !slice_job_pending_q[slice][slice_job_head_q[slice]];
+        head_closed_q[slice] <= head_closed_next[slice];
 
         // A probe answer and a link can both name the successor of the
         // last job, and then name the same packet.
@@ -502,8 +525,6 @@ module mgd_dispatcher
         cand_q[slice] <= probe_successor;
       end
     end
-
-    assign slice_finish_ok[slice] = slice_finish_room && head_closed_q[slice];
   end
 
   // Packet ID of every job place, written at issue and read when the
@@ -561,7 +582,7 @@ module mgd_dispatcher
 
   always_comb begin
     i1_job = '0;
-    i1_job.slice = i1_slice_q;
+    i1_job.slice[i1_slice_q] = 1'b1;
     i1_job.needs_carry = i1_packet.carry_in_use && !i1_continue_flow;
     i1_job.job.id = i1_id_q;
     i1_job.job.tag.slice = SLICE_W'(i1_slice_q);
@@ -610,7 +631,8 @@ module mgd_dispatcher
   // Direct verdicts
   mgd_fifo #(
       .DEPTH(DIRECT_DEPTH),
-      .WIDTH($bits(direct_out_t))
+      .WIDTH($bits(direct_out_t)),
+      .OUTPUT_REGISTER(1'b1)
   ) u_direct (
       .clk(clk),
       .rst_n(rst_n),
@@ -624,7 +646,7 @@ module mgd_dispatcher
   );
 
   assign direct_head = direct_out_t'(direct_out_data);
-  assign direct_valid = direct_out_valid && direct_finish_room;
+  assign direct_valid = direct_valid_q;
   assign direct = direct_head.verdict;
 
   // Finishes. Verdicts are taken one a cycle, so at most one slice finishes
@@ -664,7 +686,6 @@ module mgd_dispatcher
 
   assign slice_finish_in.id = finish_id;
   assign slice_finish_in.taken = finish_taken_q;
-  assign slice_finish_room = 32'(slice_finish_count) + 32'(finish_push_q) < FINISH_DEPTH;
 
   mgd_fifo #(
       .DEPTH(FINISH_DEPTH),
@@ -687,7 +708,7 @@ module mgd_dispatcher
   ) u_direct_finish (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(direct_valid && direct_ready && direct_head.tracked),
+      .in_valid(direct_finish_push),
       .in_ready(direct_finish_room),
       .in_data({direct_head.verdict.id, 1'b0}),
       .out_valid(direct_finish_valid),
@@ -701,5 +722,44 @@ module mgd_dispatcher
       : order_finish_t'(slice_finish_out);
   assign direct_finish_take = direct_finish_valid && order_finish_ready;
   assign slice_finish_take = !direct_finish_valid && slice_finish_valid && order_finish_ready;
+  assign direct_finish_push = direct_valid && direct_ready && direct_head.tracked;
+
+  // Port handshakes from registers. Each is worked out a cycle ahead from the
+  // counts that the queues take next, so it changes in the same cycle as the
+  // queues behind it. The ports open a cycle after the order tables' sweep.
+  assign input_count_next = input_count
+      + INPUT_COUNT_W'(flow_desc_valid && flow_desc_ready && input_in_ready)
+      - INPUT_COUNT_W'(input_take);
+  assign direct_count_next = direct_count + DIRECT_COUNT_W'(i1_direct_q && direct_in_ready)
+      - DIRECT_COUNT_W'(direct_valid && direct_ready);
+  assign slice_finish_count_next = slice_finish_count
+      + FINISH_COUNT_W'(finish_push_q && slice_finish_in_ready)
+      - FINISH_COUNT_W'(slice_finish_take);
+  assign direct_finish_count_next = direct_finish_count
+      + FINISH_COUNT_W'(direct_finish_push && direct_finish_room)
+      - FINISH_COUNT_W'(direct_finish_take);
+  assign finish_waiting_next = (slice_finish_count_next != '0) || (direct_finish_count_next != '0);
+  assign finish_room_next = 32'(slice_finish_count_next) + 32'(finish_read && finish_tracked)
+      < FINISH_DEPTH;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_done_q <= 1'b0;
+      flow_desc_ready_q <= 1'b0;
+      link_valid_q <= 1'b0;
+      direct_valid_q <= 1'b0;
+      slice_finish_ok_q <= '0;
+    end else begin
+      sweep_done_q <= order_sweep_done;
+      flow_desc_ready_q <= order_sweep_done && (input_count_next != INPUT_COUNT_W'(INPUT_DEPTH));
+      link_valid_q <= order_sweep_done && (input_count_next != '0)
+          && (!finish_waiting_next || !input_take);
+      direct_valid_q <= (direct_count_next != '0)
+          && (direct_finish_count_next != FINISH_COUNT_W'(FINISH_DEPTH));
+      slice_finish_ok_q <= finish_room_next ? head_closed_next : '0;
+    end
+  end
+
+  assign slice_finish_ok = slice_finish_ok_q;
 
 endmodule
