@@ -5,8 +5,10 @@
 # usage: gate_top.sh SYNTH_RUN FILE_LIST TESTBENCH_TOP PLUSARG ..
 #
 # With GATE_TOP_SIM=poppy the netlist runs in Poppy instead, in four states
-# with the kit's cell models, every register and macro word started at a
-# random value from the seed.
+# with the kit's cell models. GATE_TOP_START=random starts every register and
+# macro word at a random value from the seed, and GATE_TOP_START=x leaves them
+# all unknown. Results go to build/pnr/top_gate, or build/pnr/top_gate_x for
+# a start from x.
 set -euo pipefail
 
 usage="usage: gate_top.sh SYNTH_RUN FILE_LIST TESTBENCH_TOP PLUSARG .."
@@ -21,8 +23,18 @@ read -r -a verilator <<<"${VERILATOR:-verilator}"
 jobs=${GATE_TOP_JOBS:-2}
 memory_kb=${GATE_TOP_MEMORY_KB:-10000000}
 cells=${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow}/platforms/asap7/verilog/stdcell
+simulator=${GATE_TOP_SIM:-verilator}
+start_state=${GATE_TOP_START:-random}
 synth=build/synth/$run
-out=build/pnr/top_gate
+case $start_state in
+  random) out=build/pnr/top_gate ;;
+  x) out=build/pnr/top_gate_x ;;
+  *) echo "gate-top: GATE_TOP_START must be random or x, not $start_state" >&2; exit 1 ;;
+esac
+if [ "$start_state" = x ] && [ "$simulator" != poppy ]; then
+  echo "FAIL $run top-level run from x (a start from x needs four states, GATE_TOP_SIM=poppy)"
+  exit 1
+fi
 netlist=$synth/netlist.v
 [ -f "$netlist" ] || { echo "gate-top: no netlist in $synth, run make synth SYNTH_ONLY=$run first" >&2; exit 1; }
 [ -f "$synth/macros.txt" ] || { echo "gate-top: no macro list in $synth" >&2; exit 1; }
@@ -38,16 +50,25 @@ done
 
 # Models of the macro cells, one per shape: a registered read whose data
 # holds until the next read
-simulator=${GATE_TOP_SIM:-verilator}
-python3 - "$synth/macros.txt" "$out/macros.v" "$simulator" <<'PYTHON' || exit 1
+# An enable or address that is x makes the word it may have written x, or
+# every word when the address is unknown, and a read with an unknown enable
+# gives x. A plain if would take x as false and hide it.
+python3 - "$synth/macros.txt" "$out/macros.v" "$simulator" "$start_state" <<'PYTHON' || exit 1
 import re
 import sys
 
-listing, models_path, simulator = sys.argv[1:4]
+listing, models_path, simulator, start_state = sys.argv[1:5]
 ports = {
     "sp": ["clk", "ce_in", "we_in", "addr_in", "wd_in", "rd_out"],
     "1r1w": ["clk", "ren_in", "raddr_in", "rdata_out", "wen_in", "waddr_in", "wdata_in"],
 }
+
+
+def spoil(address, depth):
+    return [f"      if (!$isunknown({address})) memory[{address}] <= 'x;",
+            f"      else for (word = 0; word < {depth}; word = word + 1) memory[word] <= 'x;"]
+
+
 lines = []
 for line in open(listing):
     match = re.match(r"mgd_macro_(sp|1r1w)_(\d+)x(\d+) ", line)
@@ -60,20 +81,33 @@ for line in open(listing):
     if kind == "sp":
         lines += ["  input ce_in;", "  input we_in;", f"  input [{address - 1}:0] addr_in;",
                   f"  input [{width - 1}:0] wd_in;", f"  output reg [{width - 1}:0] rd_out;",
-                  f"  reg [{width - 1}:0] memory [0:{depth - 1}];",
-                  "  always @(posedge clk)", "    if (ce_in) begin",
-                  "      if (we_in) memory[addr_in] <= wd_in;",
-                  "      else rd_out <= memory[addr_in];", "    end"]
+                  f"  reg [{width - 1}:0] memory [0:{depth - 1}];", "  integer word;",
+                  "  always @(posedge clk)",
+                  "    if (ce_in === 1'b1 && we_in === 1'b1 && !$isunknown(addr_in))",
+                  "      memory[addr_in] <= wd_in;",
+                  "    else if (ce_in === 1'b1 && we_in === 1'b0)",
+                  "      rd_out <= memory[addr_in];",
+                  "    else if (ce_in !== 1'b0) begin",
+                  "      if (we_in !== 1'b1) rd_out <= 'x;",
+                  "      if (we_in !== 1'b0) begin"]
+        lines += ["  " + text for text in spoil("addr_in", depth)]
+        lines += ["      end", "    end"]
     else:
         lines += ["  input ren_in;", f"  input [{address - 1}:0] raddr_in;",
                   f"  output reg [{width - 1}:0] rdata_out;", "  input wen_in;",
                   f"  input [{address - 1}:0] waddr_in;", f"  input [{width - 1}:0] wdata_in;",
-                  f"  reg [{width - 1}:0] memory [0:{depth - 1}];",
-                  "  always @(posedge clk) begin", "    if (wen_in) memory[waddr_in] <= wdata_in;",
-                  "    if (ren_in) rdata_out <= memory[raddr_in];", "  end"]
-    # Poppy starts an array at x, so its words are drawn here
-    if simulator == "poppy":
-        lines += ["  integer word, bit;", "  initial begin",
+                  f"  reg [{width - 1}:0] memory [0:{depth - 1}];", "  integer word;",
+                  "  always @(posedge clk) begin",
+                  "    if (wen_in === 1'b1 && !$isunknown(waddr_in)) memory[waddr_in] <= wdata_in;",
+                  "    else if (wen_in !== 1'b0) begin"]
+        lines += spoil("waddr_in", depth)
+        lines += ["    end",
+                  "    if (ren_in === 1'b1) rdata_out <= memory[raddr_in];",
+                  "    else if (ren_in !== 1'b0) rdata_out <= 'x;",
+                  "  end"]
+    # Poppy starts an array at x, so for a random start its words are drawn here
+    if simulator == "poppy" and start_state == "random":
+        lines += ["  integer bit;", "  initial begin",
                   f"    for (word = 0; word < {depth}; word = word + 1)",
                   f"      for (bit = 0; bit < {width}; bit = bit + 32)",
                   "        memory[word][bit +: 32] = $urandom;",
@@ -86,24 +120,32 @@ if not lines:
 open(models_path, "w").write("\n".join(lines) + "\n")
 PYTHON
 
-# Four-state run in Poppy. The kit's register cells are sequential tables,
-# which -initreg starts at random values, and every cell keeps its model.
+# Four-state run in Poppy
+# The kit's register cells are sequential tables, which start at x, or at
+# random values from the seed with -initreg. Every cell keeps its model.
 if [ "$simulator" = poppy ]; then
+  start_options=()
+  start_text="from x"
+  if [ "$start_state" = random ]; then
+    start_options=(-initreg "random:$seed")
+    start_text="from random values"
+  fi
   log=$out/gate_top.log
-  start=$(date +%s)
+  started=$(date +%s)
   status=0
   /usr/bin/time -f "run peak_kb %M seconds %e" -o "$out/memory.txt" \
-    "${POPPY:-poppy}" sim -nospecify -initreg "random:$seed" --seed "$seed" \
+    "${POPPY:-poppy}" sim -nospecify "${start_options[@]}" --seed "$seed" \
     --threads "$jobs" --build-threads "$jobs" -f "$file_list" "$netlist" "$out/macros.v" \
     "$cells"/asap7sc7p5t_*_RVT_TT_*.v "$cells/empty.v" --top "$tb_top" "$@" >"$log" 2>&1 || status=$?
-  seconds=$(($(date +%s) - start))
+  seconds=$(($(date +%s) - started))
+  peak_mb=$(awk '/peak_kb/ { print int($3 / 1024) }' "$out/memory.txt" 2>/dev/null || true)
   last=$(grep -v -e '^\s*$' -e '^poppy: warning: ' "$log" | tail -n 1 || true)
   if [ $status -ne 0 ] || [ "$last" != "TEST PASSED" ]; then
     grep -v 'warning' "$log" | tail -n 20 || true
-    echo "FAIL $run top-level test on the synthesized netlist (poppy exited $status after ${seconds}s, see $log)"
+    echo "FAIL $run $tb_top on the synthesized netlist $start_text (poppy exited $status after ${seconds}s, see $log)"
     exit 1
   fi
-  echo "PASS $run top-level test on the synthesized netlist (poppy from random values, ${seconds}s)"
+  echo "PASS $run $tb_top on the synthesized netlist $start_text (poppy, ${seconds}s, ${peak_mb:-?} MB)"
   exit 0
 fi
 

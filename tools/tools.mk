@@ -194,12 +194,14 @@ PNR_GATE_TESTS ?= \
 # run,file list,testbench top,plusargs. It runs in Poppy with every register
 # and macro word started at a random value, because Verilator's two-state
 # build of the netlist needs more memory than the machine has
-# (GATE_TOP_SIM=verilator still selects it).
-# The run of SYNTH_RUNS of that name is synthesized again first when its
-# netlist is missing or older than a source, list or constraints file in
-# rtl/ or syn/. The test runs
-# last, and with PNR_ONLY only if that names top_gate.
+# (GATE_TOP_SIM=verilator still selects it). PNR_TOP_RESET runs the same
+# netlist in Poppy from x, with every register and macro word unknown, through
+# reset and the clears after it, and needs every control output known.
+# The runs of SYNTH_RUNS they name are synthesized again first when a netlist
+# is missing or older than a source, list or constraints file in rtl/ or syn/.
+# Both run last, and with PNR_ONLY only if that names top_gate.
 PNR_TOP_TEST ?= top_pnr_kept,dv/gate/tb_top_gate.f,tb_top,+case=flow_split_slices,+seed=45,+dram_latency=60,+dram_reorder=1
+PNR_TOP_RESET ?= top_pnr_kept,dv/gate/tb_gate_top.f,tb_gate_top
 GATE_TOP_SIM ?= poppy
 
 # Layouts run PNR_JOBS at a time, each on PNR_CORES cores, and one starts
@@ -244,19 +246,34 @@ pnr:
 	  if [ -n "$(PNR_ONLY)" ] && [[ " $(PNR_ONLY) " != *" $${words[0]} "* ]]; then continue; fi; \
 	  POPPY="$(POPPY)" tools/gate_poppy.sh "$${words[@]}" || status=1; \
 	done; \
-	if [ -n "$(PNR_TOP_TEST)" ] && { [ -z "$(PNR_ONLY)" ] || [[ " $(PNR_ONLY) " == *" top_gate "* ]]; }; then \
-	  IFS=, read -r -a words <<<"$(PNR_TOP_TEST)"; \
-	  for run in $(SYNTH_RUNS); do \
-	    IFS=, read -r -a synth_words <<<"$$run"; \
+	if [ -z "$(PNR_ONLY)" ] || [[ " $(PNR_ONLY) " == *" top_gate "* ]]; then \
+	  if [ -z "$(PNR_TOP_TEST)" ] || [ -z "$(PNR_TOP_RESET)" ]; then \
+	    echo "FAIL top_gate (PNR_TOP_TEST and PNR_TOP_RESET must both name a run)"; status=1; \
+	  fi; \
+	  synthesized=" "; \
+	  for top_test in "$(PNR_TOP_TEST)" "$(PNR_TOP_RESET)"; do \
+	    IFS=, read -r -a words <<<"$$top_test"; \
 	    netlist=build/synth/$${words[0]}/netlist.v; \
-	    if [ "$${synth_words[0]}" = "$${words[0]}" ] && \
-	        { [ ! -f $$netlist ] || [ -n "$$(find rtl syn -newer $$netlist \
-	          \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.sdc' \) -print -quit)" ]; }; then \
-	      echo "== synth $${words[0]} for the top-level test"; \
-	      GATESYN="$(GATESYN)" tools/synth.sh "$${synth_words[@]}" || status=1; \
-	    fi; \
+	    if [ -z "$${words[0]}" ] || [[ "$$synthesized" == *" $${words[0]} "* ]]; then continue; fi; \
+	    synthesized="$$synthesized$${words[0]} "; \
+	    for run in $(SYNTH_RUNS); do \
+	      IFS=, read -r -a synth_words <<<"$$run"; \
+	      if [ "$${synth_words[0]}" = "$${words[0]}" ] && \
+	          { [ ! -f $$netlist ] || [ -n "$$(find rtl syn -newer $$netlist \
+	            \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.sdc' \) -print -quit)" ]; }; then \
+	        echo "== synth $${words[0]} for the top-level tests"; \
+	        GATESYN="$(GATESYN)" tools/synth.sh "$${synth_words[@]}" || status=1; \
+	      fi; \
+	    done; \
 	  done; \
-	  GATE_TOP_SIM="$(GATE_TOP_SIM)" tools/gate_top.sh "$${words[@]}" || status=1; \
+	  if [ -n "$(PNR_TOP_TEST)" ]; then \
+	    IFS=, read -r -a words <<<"$(PNR_TOP_TEST)"; \
+	    GATE_TOP_SIM="$(GATE_TOP_SIM)" GATE_TOP_START=random tools/gate_top.sh "$${words[@]}" || status=1; \
+	  fi; \
+	  if [ -n "$(PNR_TOP_RESET)" ]; then \
+	    IFS=, read -r -a words <<<"$(PNR_TOP_RESET)"; \
+	    GATE_TOP_SIM=poppy GATE_TOP_START=x tools/gate_top.sh "$${words[@]}" || status=1; \
+	  fi; \
 	fi; \
 	echo "name|top|synthesis_cells|layout_cells|macros|die_um|die_area_um2|setup_WC_ps|hold_WC_ps|setup_BC_ps|hold_BC_ps|drc|unrouted_nets|equivalence|synthesis_s|layout_s|equivalence_s|total_s|peak_MB|registers|ram_bits|setup_path_WC|hold_path_WC|setup_path_BC|hold_path_BC"; \
 	cat build/pnr/summary.txt; \
