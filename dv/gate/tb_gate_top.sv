@@ -202,18 +202,26 @@ module tb_gate_top;
                unknown_last_phase[index]);
   endfunction
 
+  // At most this many lines of each kind of error, before the summary
+  localparam int unsigned SHOWN_ERRORS = 5;
+  int closed_errors;
+  int tlast_errors;
+
   function automatic void check_closed(string when);
     if (handshakes() !== '0 || egress_tlast !== 1'b0) begin
-      if (errors < 20)
+      if (closed_errors < SHOWN_ERRORS)
         $display("ERROR: a ready, valid or tlast output is not low %s, cycle %0d: %b", when, cycle,
                  control_outputs());
+      closed_errors++;
       errors++;
     end
   endfunction
 
   function automatic void check_tlast();
     if (egress_tvalid === 1'b0 && egress_tlast !== 1'b0) begin
-      if (errors < 20) $display("ERROR: egress_tlast is %b with egress_tvalid low, cycle %0d", egress_tlast, cycle);
+      if (tlast_errors < SHOWN_ERRORS)
+        $display("ERROR: egress_tlast is %b with egress_tvalid low, cycle %0d", egress_tlast, cycle);
+      tlast_errors++;
       errors++;
     end
   endfunction
@@ -222,6 +230,8 @@ module tb_gate_top;
   // unknown, so no control output may depend on one.
   initial begin
     errors = 0;
+    closed_errors = 0;
+    tlast_errors = 0;
     opened = -1;
     foreach (unknown_first[index]) unknown_first[index] = -1;
     rst_n = 1'b1;
