@@ -14,9 +14,14 @@ module tb_gate_chain_lane;
   lane_detect_t detect;
   logic carry_chunk_valid_detect;
   logic [CHUNK_ADDR_W-1:0] carry_chunk_detect;
+  logic carry_forward_detect;
+  logic [LANE_W-1:0] carry_rotate_detect;
   scan_meta_t meta_issue;
   logic carry_state_valid_issue;
   logic [STATE_W-1:0] carry_state_issue;
+  logic carry_forward_issue;
+  logic [LANE_W-1:0] carry_rotate_issue;
+  lane_carry_t [LANES-1:0] saved_lanes;
   scan_meta_t meta_result;
   lane_carry_t carry_out;
   lane_carry_t saved_carry;
@@ -37,9 +42,14 @@ module tb_gate_chain_lane;
       .detect                  (detect),
       .carry_chunk_valid_detect(carry_chunk_valid_detect),
       .carry_chunk_detect      (carry_chunk_detect),
+      .carry_forward_detect    (carry_forward_detect),
+      .carry_rotate_detect     (carry_rotate_detect),
       .meta_issue              (meta_issue),
       .carry_state_valid_issue (carry_state_valid_issue),
       .carry_state_issue       (carry_state_issue),
+      .carry_forward_issue     (carry_forward_issue),
+      .carry_rotate_issue      (carry_rotate_issue),
+      .saved_lanes             (saved_lanes),
       .meta_result             (meta_result),
       .carry_out               (carry_out),
       .saved_carry             (saved_carry),
@@ -106,6 +116,11 @@ module tb_gate_chain_lane;
     carry_chunk_detect = 'x;
     carry_state_valid_issue = 1'b0;
     carry_state_issue = 'x;
+    carry_forward_detect = 1'b0;
+    carry_rotate_detect = 'x;
+    carry_forward_issue = 1'b0;
+    carry_rotate_issue = 'x;
+    saved_lanes = 'x;
     table_write = 'x;
     table_write.valid = 1'b0;
     pair_seeds = 'x;

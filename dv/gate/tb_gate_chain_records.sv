@@ -19,10 +19,13 @@ module tb_gate_chain_records;
   scan_meta_t meta_event;
   logic [LANES-1:0] start_chunk_valid;
   logic [LANES-1:0][CHUNK_ADDR_W-1:0] start_chunk;
+  logic start_forward_detect;
+  logic [LANE_W-1:0] start_rotate_detect;
   logic [LANES-1:0] start_state_valid;
   logic [LANES-1:0][STATE_W-1:0] start_state;
+  logic start_forward_issue;
+  logic [LANE_W-1:0] start_rotate_issue;
   lane_carry_t [LANES-1:0] carry_lanes;
-  lane_carry_t [LANES-1:0] saved_lanes;
   logic scan_valid;
   logic scan_first;
   logic scan_last;
@@ -36,32 +39,35 @@ module tb_gate_chain_records;
   int errors;
 
   mgd_chain_records dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .window_meta      (window_meta),
-      .window_context   (window_context),
-      .window_tail      (window_tail),
-      .meta_detect      (meta_detect),
-      .meta_issue       (meta_issue),
-      .meta_result      (meta_result),
-      .meta_list        (meta_list),
-      .meta_event       (meta_event),
-      .start_chunk_valid(start_chunk_valid),
-      .start_chunk      (start_chunk),
-      .start_state_valid(start_state_valid),
-      .start_state      (start_state),
-      .carry_lanes      (carry_lanes),
-      .saved_lanes      (saved_lanes),
-      .scan_valid       (scan_valid),
-      .scan_first       (scan_first),
-      .scan_last        (scan_last),
-      .scan_packet      (scan_packet),
-      .carry_valid      (carry_valid),
-      .carry_id         (carry_id),
-      .carry_tag        (carry_tag),
-      .carry            (carry),
-      .scan_done_pulse  (scan_done_pulse),
-      .scan_overhead    (scan_overhead)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .window_meta         (window_meta),
+      .window_context      (window_context),
+      .window_tail         (window_tail),
+      .meta_detect         (meta_detect),
+      .meta_issue          (meta_issue),
+      .meta_result         (meta_result),
+      .meta_list           (meta_list),
+      .meta_event          (meta_event),
+      .start_chunk_valid   (start_chunk_valid),
+      .start_chunk         (start_chunk),
+      .start_forward_detect(start_forward_detect),
+      .start_rotate_detect (start_rotate_detect),
+      .start_state_valid   (start_state_valid),
+      .start_state         (start_state),
+      .start_forward_issue (start_forward_issue),
+      .start_rotate_issue  (start_rotate_issue),
+      .carry_lanes         (carry_lanes),
+      .scan_valid          (scan_valid),
+      .scan_first          (scan_first),
+      .scan_last           (scan_last),
+      .scan_packet         (scan_packet),
+      .carry_valid         (carry_valid),
+      .carry_id            (carry_id),
+      .carry_tag           (carry_tag),
+      .carry               (carry),
+      .scan_done_pulse     (scan_done_pulse),
+      .scan_overhead       (scan_overhead)
   );
 
   initial begin
@@ -71,7 +77,8 @@ module tb_gate_chain_records;
 
   // Control outputs: the valid flag of every stage's meta, the scan strobes,
   // the carry strobe, the carry's valid flag and the done pulse. The start
-  // carries are lane data, read only with a packet's first meta.
+  // carries and the forward flags are lane data, read only with a packet's
+  // first meta.
   function automatic logic [10:0] control_outputs();
     return {
       meta_detect.valid,
@@ -101,7 +108,6 @@ module tb_gate_chain_records;
     window_context = 'x;
     window_tail = 'x;
     carry_lanes = 'x;
-    saved_lanes = 'x;
 
     `include "dv/gate/mgd_gate_reset_check.svh"
   end

@@ -21,10 +21,16 @@ module mgd_chain_lane
     input lane_detect_t detect,
     input logic carry_chunk_valid_detect,
     input logic [CHUNK_ADDR_W-1:0] carry_chunk_detect,
+    input logic carry_forward_detect,
+    input logic [LANE_W-1:0] carry_rotate_detect,
     // Issue stage
     input scan_meta_t meta_issue,
     input logic carry_state_valid_issue,
     input logic [STATE_W-1:0] carry_state_issue,
+    input logic carry_forward_issue,
+    input logic [LANE_W-1:0] carry_rotate_issue,
+    // Saved carries of all four lanes, this one's included
+    input lane_carry_t [LANES-1:0] saved_lanes,
     // Result stage
     input scan_meta_t meta_result,
     output lane_carry_t carry_out,
@@ -56,7 +62,6 @@ module mgd_chain_lane
   } pair_side_t;
 
   typedef struct packed {
-    logic last_chunk_valid;
     logic [CHUNK_ADDR_W-1:0] last_chunk;
     logic [7:0] first_byte;
     logic short2_hit;
@@ -71,6 +76,29 @@ module mgd_chain_lane
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Start carry
+
+  // A continued flow starts from the saved carry of the lane at its own
+  // stream alignment, else from the job's. The saved carries come from
+  // registers in each lane, so this choice is the whole handover.
+  logic [LANE_W-1:0] chunk_source;
+  logic [LANE_W-1:0] state_source;
+  logic start_chunk_valid;
+  logic [CHUNK_ADDR_W-1:0] start_chunk;
+  logic start_state_valid;
+  logic [STATE_W-1:0] start_state;
+
+  assign chunk_source = LANE_W'(LANE) + carry_rotate_detect;
+  assign state_source = LANE_W'(LANE) + carry_rotate_issue;
+  assign start_chunk_valid = carry_forward_detect ? saved_lanes[chunk_source].last_chunk_valid :
+      carry_chunk_valid_detect;
+  assign start_chunk = carry_forward_detect ? saved_lanes[chunk_source].last_chunk :
+      carry_chunk_detect;
+  assign start_state_valid = carry_forward_issue ? saved_lanes[state_source].state_valid :
+      carry_state_valid_issue;
+  assign start_state = carry_forward_issue ? saved_lanes[state_source].state : carry_state_issue;
+
+  // ---------------------------------------------------------------------------
   // Detect stage, previous chunk
 
   logic cur_valid_detect;
@@ -82,8 +110,8 @@ module mgd_chain_lane
   logic [CHUNK_ADDR_W-1:0] prev_id_q;
 
   assign cur_valid_detect = fits(meta_detect.valid, meta_detect.remaining, 4) && detect.chunk_hit;
-  assign prev_valid_detect = meta_detect.first ? carry_chunk_valid_detect : prev_valid_q;
-  assign prev_id_detect = meta_detect.first ? carry_chunk_detect : prev_id_q;
+  assign prev_valid_detect = meta_detect.first ? start_chunk_valid : prev_valid_q;
+  assign prev_id_detect = meta_detect.first ? start_chunk : prev_id_q;
 
   // A miss clears the previous chunk, and a lane with no whole chunk keeps it
   always_comb begin
@@ -311,8 +339,8 @@ module mgd_chain_lane
       .step_default_valid(default_valid_q),
       .step_default      (default_state_q),
       .preload           (meta_issue.valid && meta_issue.first),
-      .preload_valid     (carry_state_valid_issue),
-      .preload_state     (carry_state_issue),
+      .preload_valid     (start_state_valid),
+      .preload_state     (start_state),
       .result_valid      (result_valid),
       .result_take       (result_take),
       .result_old_valid  (result_old_valid),
@@ -333,9 +361,10 @@ module mgd_chain_lane
 
   result_side_t result_side_detect;
   result_side_t result_side;
+  /* verilator lint_off UNUSEDSIGNAL */  // equal to the result stage meta valid
   logic result_side_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign result_side_detect.last_chunk_valid = prev_valid_next;
   assign result_side_detect.last_chunk = prev_id_next;
   assign result_side_detect.first_byte = detect.first_byte;
   assign result_side_detect.short2_hit = detect.short2_hit;
@@ -355,9 +384,27 @@ module mgd_chain_lane
       .out_data (result_side)
   );
 
+  // The carry-out leaves straight from registers. Its chunk flag rides a
+  // line of reset flops of its own, so it is known after reset, and the
+  // records zero the state of a lane at the root.
+  logic chunk_flag_q[RESULT_STAGES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < RESULT_STAGES; i++) begin
+        chunk_flag_q[i] <= 1'b0;
+      end
+    end else begin
+      chunk_flag_q[0] <= meta_detect.valid && prev_valid_next;
+      for (int i = 1; i < RESULT_STAGES; i++) begin
+        chunk_flag_q[i] <= chunk_flag_q[i-1];
+      end
+    end
+  end
+
   assign carry_out.state_valid = result_new_valid;
-  assign carry_out.state = result_new_valid ? result_new : '0;
-  assign carry_out.last_chunk_valid = result_side_valid && result_side.last_chunk_valid;
+  assign carry_out.state = result_new;
+  assign carry_out.last_chunk_valid = chunk_flag_q[RESULT_STAGES-1];
   assign carry_out.last_chunk = result_side.last_chunk;
 
   // Output detector, keyed by the new state
@@ -540,13 +587,16 @@ module mgd_chain_lane
     assign end_offset[k] = stream_end - PKT_LEN_W'(meta_event.carry_count);
   end
 
+  // An idle slot carries offset zero. Slots of one list share their offset,
+  // and synthesis joined their registers into one that drove a port of
+  // every slot, so each slot's own valid bit keeps them apart.
   function automatic lane_event_t make_event(input logic valid, input logic [SIG_ID_W-1:0] sig,
                                              input rule_t rule, input logic [PKT_LEN_W-1:0] offset);
     lane_event_t lane_event;
     lane_event.valid = valid;
     lane_event.rule = rule;
     lane_event.evt.sig = sig;
-    lane_event.evt.end_offset = offset;
+    lane_event.evt.end_offset = valid ? offset : '0;
     return lane_event;
   endfunction
 

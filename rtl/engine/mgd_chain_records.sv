@@ -3,10 +3,10 @@
 // Delay lines carry each packet's records beside its windows to the stage
 // that reads them: carried chunk IDs to the detect stage, carried states to
 // the issue stage, and the packet fields and carry tags to the event stage.
-// A packet that continues its flow starts from the lanes' saved chunks and
-// states, rotated to its own start alignment, in place of the job's. The
-// lanes' carries after a packet's last step wait until its last events
-// leave and go back to stream alignment for the carry-out.
+// A packet that continues its flow tells the lanes to start from their saved
+// carries, which each lane picks by the packet's rotation. The lanes'
+// carries after a packet's last step wait until its last events leave and
+// go back to stream alignment for the carry-out.
 module mgd_chain_records
   import mgd_pkg::*;
   import mgd_engine_pkg::*;
@@ -17,7 +17,7 @@ module mgd_chain_records
     input  scan_meta_t                                  window_meta,
     input  scan_context_t                               window_context,
     input  scan_tail_t                                  window_tail,
-    // Stage meta and start carries to the lanes
+    // Stage meta and the job's start carries to the lanes
     output scan_meta_t                                  meta_detect,
     output scan_meta_t                                  meta_issue,
     output scan_meta_t                                  meta_result,
@@ -25,11 +25,14 @@ module mgd_chain_records
     output scan_meta_t                                  meta_event,
     output logic          [LANES-1:0]                   start_chunk_valid,
     output logic          [LANES-1:0][CHUNK_ADDR_W-1:0] start_chunk,
+    output logic                                        start_forward_detect,
+    output logic          [   LANE_W-1:0]               start_rotate_detect,
     output logic          [LANES-1:0]                   start_state_valid,
     output logic          [LANES-1:0][     STATE_W-1:0] start_state,
-    // Lane carries after the last step, and the saved ones
+    output logic                                        start_forward_issue,
+    output logic          [   LANE_W-1:0]               start_rotate_issue,
+    // Lane carries after the last step
     input  lane_carry_t   [LANES-1:0]                   carry_lanes,
-    input  lane_carry_t   [LANES-1:0]                   saved_lanes,
     // Packet and carry-out
     output logic                                        scan_valid,
     output logic                                        scan_first,
@@ -304,28 +307,33 @@ module mgd_chain_records
   // ---------------------------------------------------------------------------
   // Lane carries
 
+  lane_carry_t [LANES-1:0] carry_lanes_in;
   lane_carry_t [LANES-1:0] carry_lanes_head;
 
-  // Start carry of each lane, from the job or from the saved lane of the
-  // same stream alignment
+  // Job's start carry of each lane, straight from the lines
   always_comb begin
     for (int a = 0; a < LANES; a++) begin
-      logic [LANE_W-1:0] chunk_source;
-      logic [LANE_W-1:0] state_source;
-      chunk_source = LANE_W'(a) + LANE_W'(lanes_head.rotate);
-      state_source = LANE_W'(a) + LANE_W'(states_head.rotate);
-      start_chunk_valid[a] = lanes_head.forward ? saved_lanes[chunk_source].last_chunk_valid :
-          lanes_head.lanes[a].last_chunk_valid;
-      start_chunk[a] = lanes_head.forward ? saved_lanes[chunk_source].last_chunk :
-          lanes_head.lanes[a].last_chunk;
-      start_state_valid[a] = states_head.forward ? saved_lanes[state_source].state_valid :
-          states_head.valid[a];
-      start_state[a] = states_head.forward ? saved_lanes[state_source].state : states_head.states[a];
+      start_chunk_valid[a] = lanes_head.lanes[a].last_chunk_valid;
+      start_chunk[a] = lanes_head.lanes[a].last_chunk;
+      start_state_valid[a] = states_head.valid[a];
+      start_state[a] = states_head.states[a];
     end
   end
 
+  assign start_forward_detect = lanes_head.forward;
+  assign start_rotate_detect  = LANE_W'(lanes_head.rotate);
+  assign start_forward_issue  = states_head.forward;
+  assign start_rotate_issue   = LANE_W'(states_head.rotate);
 
-  // Lane carries after the last step, until the packet's last events
+  // Lane carries after the last step, until the packet's last events. A
+  // lane at the root carries state zero.
+  always_comb begin
+    for (int a = 0; a < LANES; a++) begin
+      carry_lanes_in[a] = carry_lanes[a];
+      carry_lanes_in[a].state = carry_lanes[a].state_valid ? carry_lanes[a].state : '0;
+    end
+  end
+
   mgd_engine_delay #(
       .DEPTH(LOOKUP_STAGES + LIST_LATENCY),
       .WIDTH($bits(carry_lanes))
@@ -333,7 +341,7 @@ module mgd_chain_records
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (result_last),
-      .in_data  (carry_lanes),
+      .in_data  (carry_lanes_in),
       .out_valid(carry_out_valid),
       .out_data (carry_lanes_head)
   );
