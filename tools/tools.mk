@@ -93,6 +93,11 @@ synth:
 # -D,MGD_CFG_PNR builds a unit at the make pnr sizes, and the
 # units whose RAM macros give them a long clock tree read syn/mgd_tree.sdc
 # after the constraints, and the reset synchronizer syn/mgd_raw_reset.sdc.
+# The chain resolver, over 200,000 cells at the make pnr sizes, is laid out
+# in its parts: one run for each of its four lanes (chain_lane and
+# chain_lane_1 to chain_lane_3, by LANE) and one for its packet records
+# (chain_records). The resolver itself holds no register, and every path
+# between its parts starts at a register.
 # Runs go one after another, since a large layout
 # takes several GB. The table goes to build/pnr/summary.txt. PNR_ONLY names
 # the runs to make, with their gate-level tests, as in
@@ -116,7 +121,9 @@ PNR_RUNS ?= \
   verdict_unit,mgd_verdict_unit,rtl/verdict/verdict.f,-D,MGD_CFG_PNR,-U,18,-S,syn/mgd_tree.sdc \
   scan_engine,mgd_scan_engine,rtl/engine/engine.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
   chain_lane,mgd_chain_lane,rtl/engine/engine.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
-  chain_resolver,mgd_chain_resolver,rtl/engine/engine.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
+  chain_lane_1,mgd_chain_lane,rtl/engine/engine.f,-D,MGD_CFG_PNR,-G,LANE=1,-S,syn/mgd_tree.sdc \
+  chain_lane_2,mgd_chain_lane,rtl/engine/engine.f,-D,MGD_CFG_PNR,-G,LANE=2,-S,syn/mgd_tree.sdc \
+  chain_lane_3,mgd_chain_lane,rtl/engine/engine.f,-D,MGD_CFG_PNR,-G,LANE=3,-S,syn/mgd_tree.sdc \
   chain_records,mgd_chain_records,rtl/engine/engine.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
   flow_queue,mgd_flow_queue,rtl/flow/flow.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
   flow_sweep,mgd_flow_sweep,rtl/flow/flow.f,-D,MGD_CFG_PNR,-S,syn/mgd_tree.sdc \
@@ -159,7 +166,9 @@ PNR_GATE_TESTS ?= \
   verdict_unit,tb_gate_verdict_unit,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_verdict_unit.sv \
   scan_engine,tb_gate_scan_engine,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_scan_engine.sv \
   chain_lane,tb_gate_chain_lane,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_chain_lane.sv \
-  chain_resolver,tb_gate_chain_resolver,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_chain_resolver.sv \
+  chain_lane_1,tb_gate_chain_lane,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_chain_lane.sv \
+  chain_lane_2,tb_gate_chain_lane,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_chain_lane.sv \
+  chain_lane_3,tb_gate_chain_lane,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_chain_lane.sv \
   chain_records,tb_gate_chain_records,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/engine/mgd_engine_pkg.sv,dv/gate/tb_gate_chain_records.sv \
   flow_queue,tb_gate_flow_queue,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,dv/gate/tb_gate_flow_queue.sv \
   flow_sweep,tb_gate_flow_sweep,+define+MGD_CFG_PNR,rtl/mgd_pkg.sv,rtl/flow/mgd_flow_pkg.sv,dv/gate/tb_gate_flow_sweep.sv \
