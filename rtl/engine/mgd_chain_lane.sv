@@ -62,7 +62,6 @@ module mgd_chain_lane
   } pair_side_t;
 
   typedef struct packed {
-    logic [CHUNK_ADDR_W-1:0] last_chunk;
     logic [7:0] first_byte;
     logic short2_hit;
     logic [SHORT2_ADDR_W-1:0] short2_id;
@@ -317,6 +316,7 @@ module mgd_chain_lane
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   logic result_continued;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [STATE_W-1:0] carry_state;
 
   mgd_chain_step #(
       .STATES (STATES),
@@ -348,6 +348,7 @@ module mgd_chain_lane
       .result_new_valid  (result_new_valid),
       .result_new        (result_new),
       .result_continued  (result_continued),
+      .carry_state       (carry_state),
       .saved_valid       (saved_carry.state_valid),
       .saved_state       (saved_carry.state),
       .write_valid       (continuation_write_valid_q),
@@ -365,7 +366,6 @@ module mgd_chain_lane
   logic result_side_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign result_side_detect.last_chunk = prev_id_next;
   assign result_side_detect.first_byte = detect.first_byte;
   assign result_side_detect.short2_hit = detect.short2_hit;
   assign result_side_detect.short2_id = detect.short2_id;
@@ -384,10 +384,11 @@ module mgd_chain_lane
       .out_data (result_side)
   );
 
-  // The carry-out leaves straight from registers. Its chunk flag rides a
-  // line of reset flops of its own, so it is known after reset, and the
-  // records zero the state of a lane at the root.
+  // The carry-out leaves straight from registers. The last chunk rides a
+  // line of its own that shifts every cycle, with its flag reset so that it
+  // is known after reset, and an idle stage carries no chunk.
   logic chunk_flag_q[RESULT_STAGES];
+  logic [CHUNK_ADDR_W-1:0] chunk_id_q[RESULT_STAGES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -402,10 +403,17 @@ module mgd_chain_lane
     end
   end
 
+  always_ff @(posedge clk) begin
+    chunk_id_q[0] <= meta_detect.valid ? prev_id_next : '0;
+    for (int i = 1; i < RESULT_STAGES; i++) begin
+      chunk_id_q[i] <= chunk_id_q[i-1];
+    end
+  end
+
   assign carry_out.state_valid = result_new_valid;
-  assign carry_out.state = result_new;
+  assign carry_out.state = carry_state;
   assign carry_out.last_chunk_valid = chunk_flag_q[RESULT_STAGES-1];
-  assign carry_out.last_chunk = result_side.last_chunk;
+  assign carry_out.last_chunk = chunk_id_q[RESULT_STAGES-1];
 
   // Output detector, keyed by the new state
   logic output_result_valid;
@@ -587,9 +595,10 @@ module mgd_chain_lane
     assign end_offset[k] = stream_end - PKT_LEN_W'(meta_event.carry_count);
   end
 
-  // An idle slot carries offset zero. Slots of one list share their offset,
-  // and synthesis joined their registers into one that drove a port of
-  // every slot, so each slot's own valid bit keeps them apart.
+  // An idle slot carries offset zero. The slots of one list share their
+  // offset, and synthesis had joined their registers into one that drove
+  // the ports of every slot. Masking with each slot's valid bit keeps them
+  // apart.
   function automatic lane_event_t make_event(input logic valid, input logic [SIG_ID_W-1:0] sig,
                                              input rule_t rule, input logic [PKT_LEN_W-1:0] offset);
     lane_event_t lane_event;

@@ -307,7 +307,6 @@ module mgd_chain_records
   // ---------------------------------------------------------------------------
   // Lane carries
 
-  lane_carry_t [LANES-1:0] carry_lanes_in;
   lane_carry_t [LANES-1:0] carry_lanes_head;
 
   // Job's start carry of each lane, straight from the lines
@@ -325,15 +324,7 @@ module mgd_chain_records
   assign start_forward_issue  = states_head.forward;
   assign start_rotate_issue   = LANE_W'(states_head.rotate);
 
-  // Lane carries after the last step, until the packet's last events. A
-  // lane at the root carries state zero.
-  always_comb begin
-    for (int a = 0; a < LANES; a++) begin
-      carry_lanes_in[a] = carry_lanes[a];
-      carry_lanes_in[a].state = carry_lanes[a].state_valid ? carry_lanes[a].state : '0;
-    end
-  end
-
+  // Lane carries after the last step, until the packet's last events
   mgd_engine_delay #(
       .DEPTH(LOOKUP_STAGES + LIST_LATENCY),
       .WIDTH($bits(carry_lanes))
@@ -341,7 +332,7 @@ module mgd_chain_records
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (result_last),
-      .in_data  (carry_lanes_in),
+      .in_data  (carry_lanes),
       .out_valid(carry_out_valid),
       .out_data (carry_lanes_head)
   );
@@ -354,7 +345,10 @@ module mgd_chain_records
   logic carry_held_q;
   logic [IMAGE_GEN_W-1:0] carry_image_gen_q;
   logic [31:0] carry_next_seq_q;
-  lane_carry_t [LANES-1:0] carry_lanes_q;
+  // The lane carries are held inverted. The library's flops have only an
+  // inverted output, which then drives the port without an inverter, and
+  // the resolver's deep clock tree leaves little of the output budget.
+  lane_carry_t [LANES-1:0] carry_lanes_n_q;
   logic [CARRY_COUNT_W-1:0] carry_byte_count_q;
   logic [CARRY_BYTES*8-1:0] carry_bytes_q;
   pkt_id_t carry_id_q;
@@ -398,7 +392,7 @@ module mgd_chain_records
       carry_image_gen_q <= packet_head.packet.image_gen;
       carry_next_seq_q <= packet_head.next_seq;
       for (int k = 0; k < LANES; k++) begin
-        carry_lanes_q[k] <= carry_lanes_head[LANE_W'(k)-packet_head.start_align];
+        carry_lanes_n_q[k] <= ~carry_lanes_head[LANE_W'(k)-packet_head.start_align];
       end
       carry_byte_count_q <= tail_head.byte_count;
       carry_bytes_q <= tail_head.bytes;
@@ -416,7 +410,7 @@ module mgd_chain_records
   always_comb begin
     carry.image_gen = carry_image_gen_q;
     carry.next_seq = carry_next_seq_q;
-    carry.lanes = carry_lanes_q;
+    carry.lanes = ~carry_lanes_n_q;
     carry.byte_count = carry_byte_count_q;
     carry.bytes = carry_bytes_q;
     carry.valid = carry_held_q;

@@ -50,6 +50,8 @@ module mgd_chain_step #(
     output logic result_new_valid,
     output logic [STATE_W-1:0] result_new,
     output logic result_continued,
+    // New state for the carry-out, zero at the root, from a register of its own
+    output logic [STATE_W-1:0] carry_state,
 
     // Saved state for a continued flow
     output logic saved_valid,
@@ -246,6 +248,7 @@ module mgd_chain_step #(
     if (valid_q) begin
       result_old <= state_q.number;
       result_new <= state_final.number;
+      carry_state <= state_final.valid ? state_final.number : '0;
     end
   end
 

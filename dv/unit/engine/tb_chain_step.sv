@@ -61,6 +61,7 @@ module tb_chain_step;
   logic result_new_valid;
   logic [STATE_W-1:0] result_new;
   logic result_continued;
+  logic [STATE_W-1:0] carry_state;
   logic write_valid;
   logic write_epoch;
   logic [ADDR_W-1:0] write_addr;
@@ -98,6 +99,7 @@ module tb_chain_step;
       .result_continued  (result_continued),
       .saved_valid       (),
       .saved_state       (),
+      .carry_state       (carry_state),
       .write_valid       (write_valid),
       .write_epoch       (write_epoch),
       .write_addr        (write_addr),
@@ -128,7 +130,8 @@ module tb_chain_step;
         if (result_take !== want.take || result_old_valid !== want.old_valid ||
             result_new_valid !== want.new_valid ||
             (want.old_valid && result_old !== want.old_state) ||
-            (want.new_valid && result_new !== want.new_state)) begin
+            (want.new_valid && result_new !== want.new_state) ||
+            carry_state !== (want.new_valid ? want.new_state : '0)) begin
           $error(
               "step %0d: take %0b old %0b:%0d new %0b:%0d, expected take %0b old %0b:%0d new %0b:%0d",
               checked, result_take, result_old_valid, result_old, result_new_valid, result_new,
