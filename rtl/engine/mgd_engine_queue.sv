@@ -1,5 +1,7 @@
 // Queue on a two-port RAM with a four-entry flop queue in front of the
-// output, for one push and one pop a cycle.
+// output, for one push and one pop a cycle. The output queue keeps its head
+// in a register of its own, so out_data leaves a register and not the read
+// pointer's select.
 //
 // An entry that finds the RAM empty and no read on its way goes straight to
 // the output queue, so an idle queue adds no cycle. Otherwise it waits in the
@@ -107,8 +109,9 @@ module mgd_engine_queue #(
   assign out_in_data = read_pending_q ? read_data : in_data;
 
   mgd_fifo #(
-      .DEPTH(OUT_DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH          (OUT_DEPTH),
+      .WIDTH          (WIDTH),
+      .OUTPUT_REGISTER(1'b1)
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
