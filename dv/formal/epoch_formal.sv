@@ -372,7 +372,7 @@ bind mgd_engine_slice epoch_slice_formal u_epoch_slice_formal (
     .rst_n         (rst_n),
     .job_valid     (job_valid),
     .job           (job),
-    .job_take      (job_take),
+    .job_take      (job_valid && job_ready),
     .active_epoch  (active_epoch),
     .window_meta   (window_meta),
     .window_context(window_context),

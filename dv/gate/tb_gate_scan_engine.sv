@@ -15,8 +15,6 @@ module tb_gate_scan_engine;
   scan_job_t job;
   logic active_epoch;
   logic [EPOCHS*IMAGE_GEN_W-1:0] epoch_image_gen;
-  logic job_take;
-  logic job_take_epoch;
   logic job_pop;
   logic carry_mismatch_pulse;
   logic buffer_read_valid;
@@ -26,8 +24,9 @@ module tb_gate_scan_engine;
   logic buffer_data_valid;
   logic [DATA_W-1:0] buffer_data;
   logic [CELL_W-1:0] buffer_data_next;
-  logic scan_start_allow;
-  logic scan_start;
+  logic verdict_pop;
+  logic verdict_epoch;
+  logic [EPOCHS-1:0] epoch_busy;
   table_write_t table_write;
   logic [SEEDS_W-1:0] chunk_seeds;
   logic [SEEDS_W-1:0] short2_seeds;
@@ -48,8 +47,6 @@ module tb_gate_scan_engine;
       .job                 (job),
       .active_epoch        (active_epoch),
       .epoch_image_gen     (epoch_image_gen),
-      .job_take            (job_take),
-      .job_take_epoch      (job_take_epoch),
       .job_pop             (job_pop),
       .carry_mismatch_pulse(carry_mismatch_pulse),
       .buffer_read_valid   (buffer_read_valid),
@@ -59,8 +56,9 @@ module tb_gate_scan_engine;
       .buffer_data_valid   (buffer_data_valid),
       .buffer_data         (buffer_data),
       .buffer_data_next    (buffer_data_next),
-      .scan_start_allow    (scan_start_allow),
-      .scan_start          (scan_start),
+      .verdict_pop         (verdict_pop),
+      .verdict_epoch       (verdict_epoch),
+      .epoch_busy          (epoch_busy),
       .table_write         (table_write),
       .chunk_seeds         (chunk_seeds),
       .short2_seeds        (short2_seeds),
@@ -77,8 +75,9 @@ module tb_gate_scan_engine;
   end
 
   // Control outputs: handshakes, the job queue's pop, pulses, the urgent
-  // read flag, the window strobes and the hit flags of every lane
-  function automatic logic [7*LANES+9:0] control_outputs();
+  // read flag, the epoch use flags, the window strobes and the hit flags of
+  // every lane
+  function automatic logic [7*LANES+EPOCHS+7:0] control_outputs();
     logic [7*LANES-1:0] hits;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       hits[7*lane+:7] = {
@@ -93,12 +92,11 @@ module tb_gate_scan_engine;
     end
     return {
       job_ready,
-      job_take,
       job_pop,
       carry_mismatch_pulse,
       buffer_read_valid,
       buffer_read_urgent,
-      scan_start,
+      epoch_busy,
       window_meta.valid,
       window_meta.first,
       window_meta.last,
@@ -119,7 +117,8 @@ module tb_gate_scan_engine;
     buffer_data_valid = 1'b0;
     buffer_data = 'x;
     buffer_data_next = 'x;
-    scan_start_allow = 1'b1;
+    verdict_pop = 1'b0;
+    verdict_epoch = 1'b0;
     table_write = 'x;
     table_write.valid = 1'b0;
     chunk_seeds = 'x;

@@ -5,7 +5,8 @@
 // when its verdict leaves, so the verdict unit, which cannot be stalled, never
 // finds the queue full. The queue holds as many packets as the pipeline does
 // at one packet every two cycles, and sits in a RAM. The epoch use counts run
-// from the take of a job to the departure of its verdict.
+// from the take of a job to the departure of its verdict. The scan engine
+// keeps both counts, and we only tell it which verdicts leave.
 module mgd_engine_slice
   import mgd_pkg::*;
   import mgd_engine_pkg::*;
@@ -49,7 +50,6 @@ module mgd_engine_slice
     output logic [EVENT_COUNT_W-1:0] verdict_unrecorded
 );
 
-  localparam int unsigned BUSY_W = $clog2(SLICE_PACKETS + 1);
   localparam int unsigned VERDICT_COUNT_W = $clog2(VERDICT_QUEUE_DEPTH + 1);
 
   // ---------------------------------------------------------------------------
@@ -74,11 +74,8 @@ module mgd_engine_slice
   // ---------------------------------------------------------------------------
   // Scan engine
 
-  logic job_take;
-  logic job_take_epoch;
   logic job_pop;
-  logic scan_start_allow;
-  logic scan_start;
+  logic verdict_pop;
   scan_meta_t window_meta;
   scan_context_t window_context;
   scan_tail_t window_tail;
@@ -92,8 +89,6 @@ module mgd_engine_slice
       .job                 (job),
       .active_epoch        (active_epoch),
       .epoch_image_gen     (epoch_image_gen),
-      .job_take            (job_take),
-      .job_take_epoch      (job_take_epoch),
       .job_pop             (job_pop),
       .carry_mismatch_pulse(carry_mismatch_pulse),
       .buffer_read_valid   (buffer_read_valid),
@@ -103,8 +98,9 @@ module mgd_engine_slice
       .buffer_data_valid   (buffer_data_valid),
       .buffer_data         (buffer_data),
       .buffer_data_next    (buffer_data_next),
-      .scan_start_allow    (scan_start_allow),
-      .scan_start          (scan_start),
+      .verdict_pop         (verdict_pop),
+      .verdict_epoch       (verdict.epoch),
+      .epoch_busy          (epoch_busy),
       .table_write         (table_write),
       .chunk_seeds         (detector_seeds[int'(TABLE_CHUNK)]),
       .short2_seeds        (detector_seeds[int'(TABLE_SHORT2)]),
@@ -175,14 +171,12 @@ module mgd_engine_slice
   );
 
   // ---------------------------------------------------------------------------
-  // Verdict queue and its reservations
+  // Verdict queue
 
-  logic verdict_pop;
   /* verilator lint_off UNUSEDSIGNAL */  // queue status is read by the bound checker
   logic verdict_in_ready;
   logic [VERDICT_COUNT_W-1:0] verdict_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [INFLIGHT_W-1:0] inflight_q;
 
   mgd_engine_queue #(
       .DEPTH(VERDICT_QUEUE_DEPTH),
@@ -200,37 +194,5 @@ module mgd_engine_slice
   );
 
   assign verdict_pop = verdict_valid && verdict_ready;
-  assign scan_start_allow = (inflight_q < INFLIGHT_W'(VERDICT_QUEUE_DEPTH));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inflight_q <= '0;
-    end else begin
-      inflight_q <= inflight_q + INFLIGHT_W'(scan_start) - INFLIGHT_W'(verdict_pop);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Epoch use
-
-  logic [BUSY_W-1:0] epoch_count_q[EPOCHS];
-
-  for (genvar e = 0; e < EPOCHS; e++) begin : g_epoch
-    logic take;
-    logic leave;
-
-    assign take  = job_take && (job_take_epoch == 1'(e));
-    assign leave = verdict_pop && (verdict.epoch == 1'(e));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        epoch_count_q[e] <= '0;
-      end else begin
-        epoch_count_q[e] <= epoch_count_q[e] + BUSY_W'(take) - BUSY_W'(leave);
-      end
-    end
-
-    assign epoch_busy[e] = (epoch_count_q[e] != '0);
-  end
 
 endmodule

@@ -1,6 +1,8 @@
 // Scan engine: the window feeder and the chunk and short detectors of the
 // four lanes. Lane a looks at stream position 4t + a, so its window is bytes
-// a to a + 3 of the seven-byte window.
+// a to a + 3 of the seven-byte window. We also keep the slice's verdict queue
+// reservations and epoch use counts here, next to the job take and scan start
+// that move them, so that no input reaches an output within the unit.
 module mgd_scan_engine
   import mgd_pkg::*;
   import mgd_engine_pkg::*;
@@ -13,8 +15,6 @@ module mgd_scan_engine
     input  scan_job_t                       job,
     input  logic                            active_epoch,
     input  logic          [IMAGE_GEN_W-1:0] epoch_image_gen     [EPOCHS],
-    output logic                            job_take,
-    output logic                            job_take_epoch,
     output logic                            job_pop,
     output logic                            carry_mismatch_pulse,
     // Packet buffer
@@ -25,9 +25,10 @@ module mgd_scan_engine
     input  logic                            buffer_data_valid,
     input  logic          [     DATA_W-1:0] buffer_data,
     input  logic          [     CELL_W-1:0] buffer_data_next,
-    // Scan start
-    input  logic                            scan_start_allow,
-    output logic                            scan_start,
+    // Verdicts leaving the slice
+    input  logic                            verdict_pop,
+    input  logic                            verdict_epoch,
+    output logic          [     EPOCHS-1:0] epoch_busy,
     // Tables
     input  table_write_t                    table_write,
     input  logic          [     SEED_W-1:0] chunk_seeds         [EPOCHS][MAX_LEVELS],
@@ -41,7 +42,13 @@ module mgd_scan_engine
     output lane_detect_t  [      LANES-1:0] detect
 );
 
+  localparam int unsigned BUSY_W = $clog2(SLICE_PACKETS + 1);
+
   logic [WINDOW_BYTES*8-1:0] window_bytes;
+  logic job_take;
+  logic job_take_epoch;
+  logic scan_start_allow;
+  logic scan_start;
 
   mgd_scan_feeder u_feeder (
       .clk                 (clk),
@@ -69,6 +76,46 @@ module mgd_scan_engine
       .window_context      (window_context),
       .window_tail         (window_tail)
   );
+
+  // Verdict queue reservations
+  // A packet takes an entry when its scan starts and gives it back when its
+  // verdict leaves the slice.
+  logic [INFLIGHT_W-1:0] inflight_q;
+
+  assign scan_start_allow = (inflight_q < INFLIGHT_W'(VERDICT_QUEUE_DEPTH));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q <= '0;
+    end else begin
+      inflight_q <= inflight_q + INFLIGHT_W'(scan_start) - INFLIGHT_W'(verdict_pop);
+    end
+  end
+
+  // Epoch use
+  // The busy flags are registered from the next counts, so they change in
+  // the same cycle as the counts would.
+  logic [BUSY_W-1:0] epoch_count_q[EPOCHS];
+
+  for (genvar e = 0; e < EPOCHS; e++) begin : g_epoch
+    logic take;
+    logic leave;
+    logic [BUSY_W-1:0] count_next;
+
+    assign take  = job_take && (job_take_epoch == 1'(e));
+    assign leave = verdict_pop && (verdict_epoch == 1'(e));
+    assign count_next = epoch_count_q[e] + BUSY_W'(take) - BUSY_W'(leave);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        epoch_count_q[e] <= '0;
+        epoch_busy[e] <= 1'b0;
+      end else begin
+        epoch_count_q[e] <= count_next;
+        epoch_busy[e] <= (count_next != '0);
+      end
+    end
+  end
 
   for (genvar a = 0; a < LANES; a++) begin : g_lane
     mgd_scan_lane #(

@@ -20,8 +20,6 @@ module tb_engine;
   scan_job_t job;
   logic active_epoch;
   logic [IMAGE_GEN_W-1:0] epoch_image_gen[EPOCHS];
-  logic job_take;
-  logic job_take_epoch;
   logic job_credit;
   logic job_pop;
   logic carry_mismatch_pulse;
@@ -32,8 +30,6 @@ module tb_engine;
   logic buffer_data_valid;
   logic [DATA_W-1:0] buffer_data;
   logic [CELL_W-1:0] buffer_data_next;
-  logic scan_start_allow;
-  logic scan_start;
   table_write_t table_write;
   logic [SEED_W-1:0] seeds[HASHED_DETECTORS][EPOCHS][MAX_LEVELS];
   logic [SEED_W-1:0] suffix_seeds[3][EPOCHS][MAX_LEVELS];
@@ -59,11 +55,16 @@ module tb_engine;
     end
   end
 
+  logic [EPOCHS-1:0] epoch_busy;
+`ifndef ENGINE_SLICE
+  logic verdict_pop;
+  logic verdict_epoch;
+`endif
+
 `ifdef ENGINE_SLICE
   // Whole slice: the monitor reads the resolver outputs inside it
   logic [SEED_W-1:0] slice_seeds[EPOCHS][HASHED_DETECTORS][MAX_LEVELS];
   port_range_t port_ranges[EPOCHS][PORT_RANGES];
-  logic [EPOCHS-1:0] epoch_busy;
   logic verdict_valid;
   logic verdict_ready;
   verdict_t verdict;
@@ -127,8 +128,6 @@ module tb_engine;
       .job                 (job),
       .active_epoch        (active_epoch),
       .epoch_image_gen     (epoch_image_gen),
-      .job_take            (job_take),
-      .job_take_epoch      (job_take_epoch),
       .job_pop             (job_pop),
       .carry_mismatch_pulse(carry_mismatch_pulse),
       .buffer_read_valid   (buffer_read_valid),
@@ -138,8 +137,9 @@ module tb_engine;
       .buffer_data_valid   (buffer_data_valid),
       .buffer_data         (buffer_data),
       .buffer_data_next    (buffer_data_next),
-      .scan_start_allow    (scan_start_allow),
-      .scan_start          (scan_start),
+      .verdict_pop         (verdict_pop),
+      .verdict_epoch       (verdict_epoch),
+      .epoch_busy          (epoch_busy),
       .table_write         (table_write),
       .chunk_seeds         (seeds[int'(TABLE_CHUNK)]),
       .short2_seeds        (seeds[int'(TABLE_SHORT2)]),
@@ -486,23 +486,43 @@ module tb_engine;
   end
 
 `ifndef ENGINE_SLICE
-  int unsigned tb_inflight;
-  logic allow_roll;
+  // Verdicts leave at random some cycles after the last events of their
+  // packet, so the engine's reservations fill and hold back scan starts
+  logic leave_epochs[$];
+  int unsigned leave_busy_count[EPOCHS];
 
-  always_ff @(posedge clk) allow_roll <= ($urandom_range(0, 99) < 90);
-  assign scan_start_allow = allow_roll && (tb_inflight < VERDICT_QUEUE_DEPTH);
-`endif
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      leave_epochs.delete();
+      verdict_pop <= 1'b0;
+      verdict_epoch <= 1'b0;
+    end else begin
+      if (scan_valid && scan_last) leave_epochs.push_back(scan_packet.epoch);
+      if (leave_epochs.size() != 0 && $urandom_range(0, 99) < 50) begin
+        verdict_pop <= 1'b1;
+        verdict_epoch <= leave_epochs.pop_front();
+      end else begin
+        verdict_pop <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
-`ifndef ENGINE_SLICE
-    // Same reservation as the slice, released when the last events leave
     if (!rst_n) begin
-      tb_inflight <= 0;
+      for (int e = 0; e < EPOCHS; e++) leave_busy_count[e] <= 0;
     end else begin
-      tb_inflight <= tb_inflight + (scan_start ? 1 : 0) - ((scan_valid && scan_last) ? 1 : 0);
+      for (int e = 0; e < EPOCHS; e++) begin
+        if (epoch_busy[e] != (leave_busy_count[e] != 0)) begin
+          $fatal(1, "epoch_busy[%0d] is %0b with %0d packets", e, epoch_busy[e],
+                 leave_busy_count[e]);
+        end
+        leave_busy_count[e] <= leave_busy_count[e] +
+            ((job_valid && job_ready && active_epoch == 1'(e)) ? 1 : 0) -
+            ((verdict_pop && verdict_epoch == 1'(e)) ? 1 : 0);
+      end
     end
-`endif
   end
+`endif
 
 `ifdef ENGINE_SLICE
   // Verdicts in packet order, with the epoch each job was stamped with

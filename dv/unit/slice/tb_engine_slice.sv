@@ -346,7 +346,7 @@ module tb_engine_slice;
     if (rst_n) begin
       automatic bit slot = !dut.u_scan_engine.u_feeder.scan_active_q ||
           dut.u_scan_engine.u_feeder.scan_last;
-      if (dut.scan_start) begin
+      if (dut.u_scan_engine.scan_start) begin
         if (scan_starts == 0) scan_first_cycle <= cycle;
         scan_starts <= scan_starts + 1;
       end else if (slot && scan_starts != 0 && scan_starts < job_count) begin
@@ -354,7 +354,7 @@ module tb_engine_slice;
         automatic scan_job_t last_job = scan_job_t'(jobs[scan_starts-1][JOB_W-1:0]);
         automatic bit handover = dut.u_scan_engine.u_feeder.scan_last && last_job.carry_out_en &&
             next_job.continue_flow && dut.u_scan_engine.u_feeder.start_ready;
-        if (!dut.scan_start_allow) slots_held <= slots_held + 1;
+        if (!dut.u_scan_engine.scan_start_allow) slots_held <= slots_held + 1;
         else if (handover) slots_handover <= slots_handover + 1;
         else if (scan_starts < WARM_STARTS) slots_warm <= slots_warm + 1;
         else begin
@@ -366,7 +366,7 @@ module tb_engine_slice;
         end
       end
       if (dut.u_scan_engine.u_feeder.scan_active_q) scan_end_cycle <= cycle;
-      if (32'(dut.inflight_q) > inflight_peak) inflight_peak <= 32'(dut.inflight_q);
+      if (32'(dut.u_scan_engine.inflight_q) > inflight_peak) inflight_peak <= 32'(dut.u_scan_engine.inflight_q);
     end
   end
 
