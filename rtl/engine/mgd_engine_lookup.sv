@@ -7,7 +7,8 @@ module mgd_engine_lookup
     parameter int unsigned KEY_BITS    = 32,
     parameter int unsigned ITEM_W      = 108,
     parameter table_id_e   TABLE_ID    = TABLE_CHUNK,
-    parameter int unsigned ISSUE_DELAY = 0
+    parameter int unsigned ISSUE_DELAY = 0,
+    parameter bit          HOLD_RESULT = 1'b1
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -40,8 +41,9 @@ module mgd_engine_lookup
   mgd_tribica_lookup #(
       .ADDR_W  (ADDR_W),
       .KEY_BITS(KEY_BITS),
-      .ITEM_W  (ITEM_W),
-      .TABLE_ID(TABLE_ID)
+      .ITEM_W     (ITEM_W),
+      .TABLE_ID   (TABLE_ID),
+      .HOLD_RESULT(HOLD_RESULT)
   ) u_lookup (
       .clk         (clk),
       .rst_n       (rst_n),

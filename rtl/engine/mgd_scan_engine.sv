@@ -45,6 +45,8 @@ module mgd_scan_engine
   localparam int unsigned BUSY_W = $clog2(SLICE_PACKETS + 1);
 
   logic [WINDOW_BYTES*8-1:0] window_bytes;
+  logic window_lane_epoch;
+  scan_meta_t lane_meta;
   logic job_take;
   logic job_take_epoch;
   logic scan_start_allow;
@@ -72,6 +74,7 @@ module mgd_scan_engine
       .scan_start_allow    (scan_start_allow),
       .scan_start          (scan_start),
       .window_meta         (window_meta),
+      .window_lane_epoch   (window_lane_epoch),
       .window_bytes        (window_bytes),
       .window_context      (window_context),
       .window_tail         (window_tail)
@@ -117,13 +120,18 @@ module mgd_scan_engine
     end
   end
 
+  always_comb begin
+    lane_meta = window_meta;
+    lane_meta.epoch = window_lane_epoch;
+  end
+
   for (genvar a = 0; a < LANES; a++) begin : g_lane
     mgd_scan_lane #(
         .LANE(a)
     ) u_lane (
         .clk         (clk),
         .rst_n       (rst_n),
-        .window_meta (window_meta),
+        .window_meta (lane_meta),
         .lane_bytes  (window_bytes[a*8+:LANES*8]),
         .table_write (table_write),
         .chunk_seeds (chunk_seeds),

@@ -42,6 +42,7 @@ module mgd_scan_feeder
     output logic                               scan_start,
     // Window stage
     output scan_meta_t                         window_meta,
+    output logic                               window_lane_epoch,
     output logic          [WINDOW_BYTES*8-1:0] window_bytes,
     output scan_context_t                      window_context,
     output scan_tail_t                         window_tail
@@ -316,6 +317,7 @@ module mgd_scan_feeder
   logic [SLOT_COUNT_W-1:0] slot_count_q;
   logic [SLOT_COUNT_W-1:0] stream_reads_q;
   logic [LOOKAHEAD_W-1:0] lookahead_q;
+  logic [LOOKAHEAD_W-1:0] lookahead_next;
 
   // Stream bytes a cell holds, from its place in the packet
   function automatic logic [CELL_OFFSET_W:0] cell_bytes(
@@ -408,9 +410,7 @@ module mgd_scan_feeder
   read_request_t walk_chosen;
   logic request_push;
   logic request_valid;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   logic [1:0] request_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic head_stream;
   logic head_link;
   logic [WALKER_W-1:0] head_walker;
@@ -475,8 +475,9 @@ module mgd_scan_feeder
   end
 
   mgd_fifo #(
-      .DEPTH(2),
-      .WIDTH($bits(read_request_t))
+      .DEPTH          (2),
+      .WIDTH          ($bits(read_request_t)),
+      .OUTPUT_REGISTER(1'b1)
   ) u_request_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -491,8 +492,25 @@ module mgd_scan_feeder
 
   assign buffer_read_valid = request_valid;
   assign buffer_read_cell = request_head.address;
-  assign buffer_read_urgent = buffer_read_valid && (lookahead_q < LOOKAHEAD_W'(URGENT_BYTES));
   assign walk_grant = buffer_read_valid && buffer_read_ready;
+
+  // The urgent flag leaves a register, set from the next request count and
+  // look-ahead so that it changes in the same cycle as before
+  logic request_valid_next;
+  logic urgent_q;
+
+  assign request_valid_next = (32'(request_count) + 32'(request_push && request_in_ready) -
+      32'(walk_grant)) != 0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      urgent_q <= 1'b0;
+    end else begin
+      urgent_q <= request_valid_next && (lookahead_next < LOOKAHEAD_W'(URGENT_BYTES));
+    end
+  end
+
+  assign buffer_read_urgent = urgent_q;
 
   // Tags of the reads in flight, back with the data
   mgd_engine_delay #(
@@ -617,6 +635,7 @@ module mgd_scan_feeder
   end
 
   assign cell_push = walk_arrive && arrive_tag.stream;
+  assign lookahead_next = lookahead_q + tier_bytes_next[0] - LOOKAHEAD_W'(scan_consumed);
   assign slot_read = read_ticket_q[SLOT_W-1:0];
   assign read_ticket_next = read_ticket_q + TICKET_W'(cell_pop_count);
   assign slot_next = slot_read + 1'b1;
@@ -679,7 +698,7 @@ module mgd_scan_feeder
       slot_count_q <= slot_count_q + tier_cells_next[0] - SLOT_COUNT_W'(cell_pop_count);
       stream_reads_q <= stream_reads_q + SLOT_COUNT_W'(request_push && request_in.tag.stream) -
           SLOT_COUNT_W'(cell_push);
-      lookahead_q <= lookahead_q + tier_bytes_next[0] - LOOKAHEAD_W'(scan_consumed);
+      lookahead_q <= lookahead_next;
       for (int t = 0; t < WALKERS - 1; t++) begin
         tier_cells_q[t] <= tier_cells_next[t+1];
         tier_bytes_q[t] <= tier_bytes_next[t+1];
@@ -896,6 +915,15 @@ module mgd_scan_feeder
   logic [1:0] context_start_align_q;
   logic [31:0] context_next_seq_q;
   logic [PKT_LEN_W-1:0] context_len_cycles_q;
+
+  // The lanes take the epoch from a register of their own, which holds
+  // between packets. The epoch of window_meta then drives the port alone, and
+  // the seed selects of every lookup stay off the output.
+  always_ff @(posedge clk) begin
+    if (scan_active_q) begin
+      window_lane_epoch <= meta_next.epoch;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

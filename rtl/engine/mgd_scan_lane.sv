@@ -1,7 +1,11 @@
 // One lane of the scan engine: chunk, short 1, short 2 and short 3 detectors
 // at stream position 4t + LANE. Each lookup is issued late enough that all
 // four results meet at the detect stage, DETECT_STAGES cycles after the
-// window stage. Short 1 is a direct table of 256 outputs per epoch.
+// window stage. Short 1 is a direct table of 256 outputs per epoch. The
+// chunk lookup, the slowest, drives detect from its own result registers,
+// so the chunk id and state mean something only with the chunk hit. The
+// others are issued a cycle earlier, and their gated results leave from
+// detect registers of the lane.
 module mgd_scan_lane
   import mgd_pkg::*;
   import mgd_engine_pkg::*;
@@ -36,7 +40,9 @@ module mgd_scan_lane
   // ---------------------------------------------------------------------------
   // Chunk
 
+  /* verilator lint_off UNUSEDSIGNAL */  // the hit implies it
   logic chunk_result_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic chunk_result_hit;
   logic [CHUNK_ADDR_W-1:0] chunk_result_addr;
   /* verilator lint_off UNUSEDSIGNAL */  // stored keys are compared inside the lookup
@@ -48,7 +54,8 @@ module mgd_scan_lane
       .KEY_BITS   (CHUNK_KEY_W),
       .ITEM_W     (CHUNK_ITEM_W),
       .TABLE_ID   (TABLE_CHUNK),
-      .ISSUE_DELAY(DETECT_STAGES - CHUNK_LATENCY)
+      .ISSUE_DELAY(DETECT_STAGES - CHUNK_LATENCY),
+      .HOLD_RESULT(1'b0)
   ) u_chunk (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -78,7 +85,7 @@ module mgd_scan_lane
       .KEY_BITS   (SHORT_KEY_W),
       .ITEM_W     (SHORT_ITEM_W),
       .TABLE_ID   (TABLE_SHORT2),
-      .ISSUE_DELAY(DETECT_STAGES - SHORT2_LATENCY)
+      .ISSUE_DELAY(DETECT_STAGES - SHORT2_LATENCY - 1)
   ) u_short2 (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -105,7 +112,7 @@ module mgd_scan_lane
       .KEY_BITS   (SHORT_KEY_W),
       .ITEM_W     (SHORT_ITEM_W),
       .TABLE_ID   (TABLE_SHORT3),
-      .ISSUE_DELAY(DETECT_STAGES - SHORT3_LATENCY)
+      .ISSUE_DELAY(DETECT_STAGES - SHORT3_LATENCY - 1)
   ) u_short3 (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -132,7 +139,7 @@ module mgd_scan_lane
   short1_item_t short1_write_data_q;
 
   mgd_engine_delay #(
-      .DEPTH(DETECT_STAGES - SHORT1_LATENCY),
+      .DEPTH(DETECT_STAGES - SHORT1_LATENCY - 1),
       .WIDTH(9)
   ) u_short1_issue (
       .clk      (clk),
@@ -184,7 +191,7 @@ module mgd_scan_lane
   /* verilator lint_on UNUSEDSIGNAL */
 
   mgd_engine_delay #(
-      .DEPTH(DETECT_STAGES),
+      .DEPTH(DETECT_STAGES - 1),
       .WIDTH(8)
   ) u_first_byte (
       .clk      (clk),
@@ -207,22 +214,62 @@ module mgd_scan_lane
       .out_data (chunk_bytes)
   );
 
+  // Detect registers of the short detectors and the first byte
+  logic short2_hit_q;
+  logic short3_hit_q;
+  logic short2_out_valid_q;
+  logic short3_out_valid_q;
+  logic [SHORT2_ADDR_W-1:0] short2_id_q;
+  logic [SHORT3_ADDR_W-1:0] short3_id_q;
+  sig_out_t short2_out_q;
+  sig_out_t short3_out_q;
+  sig_out_t short1_out_q;
+  logic [7:0] first_byte_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      short2_hit_q <= 1'b0;
+      short3_hit_q <= 1'b0;
+      short2_out_valid_q <= 1'b0;
+      short3_out_valid_q <= 1'b0;
+      short1_out_q <= '0;
+      first_byte_q <= 8'h00;
+    end else begin
+      short2_hit_q <= short2_result_valid && short2_result_hit;
+      short3_hit_q <= short3_result_valid && short3_result_hit;
+      short2_out_valid_q <= short2_result_valid && short2_result_hit &&
+          short2_result_item.out.valid;
+      short3_out_valid_q <= short3_result_valid && short3_result_hit &&
+          short3_result_item.out.valid;
+      short1_out_q <= short1_result_valid_q ? short1_read_data.out : '0;
+      first_byte_q <= first_byte_valid ? first_byte : 8'h00;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    short2_id_q  <= short2_result_addr;
+    short3_id_q  <= short3_result_addr;
+    short2_out_q <= short2_result_item.out;
+    short3_out_q <= short3_result_item.out;
+  end
+
+  // The chunk hit implies its valid, both being set from the same stage
   always_comb begin
-    detect.chunk_hit = chunk_result_valid && chunk_result_hit;
-    detect.chunk_start = detect.chunk_hit && chunk_result_item.start;
+    detect.chunk_hit = chunk_result_hit;
+    detect.chunk_start = chunk_result_hit && chunk_result_item.start;
     detect.chunk_state = chunk_result_item.state;
     detect.chunk_id = chunk_result_addr;
     detect.chunk_bytes = chunk_bytes;
-    detect.short2_hit = short2_result_valid && short2_result_hit;
-    detect.short2_id = short2_result_addr;
-    detect.short2_out = short2_result_item.out;
-    detect.short2_out.valid = detect.short2_hit && short2_result_item.out.valid;
-    detect.short3_hit = short3_result_valid && short3_result_hit;
-    detect.short3_id = short3_result_addr;
-    detect.short3_out = short3_result_item.out;
-    detect.short3_out.valid = detect.short3_hit && short3_result_item.out.valid;
-    detect.short1_out = short1_result_valid_q ? short1_read_data.out : '0;
-    detect.first_byte = first_byte_valid ? first_byte : 8'h00;
+    detect.short2_hit = short2_hit_q;
+    detect.short2_id = short2_id_q;
+    detect.short2_out = short2_out_q;
+    detect.short2_out.valid = short2_out_valid_q;
+    detect.short3_hit = short3_hit_q;
+    detect.short3_id = short3_id_q;
+    detect.short3_out = short3_out_q;
+    detect.short3_out.valid = short3_out_valid_q;
+    detect.short1_out = short1_out_q;
+    detect.first_byte = first_byte_q;
   end
 
 endmodule

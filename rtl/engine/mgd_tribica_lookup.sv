@@ -3,14 +3,17 @@
 // stages, walks the aggregated levels with one RAM read per level, reads its
 // low node, picks the slot whose tag matches and compares the whole key with
 // the stored item. Both epochs are held in separate RAMs, and a lookup reads
-// the epoch it is given.
+// the epoch it is given. The result address and item hold until the next
+// result, or with HOLD_RESULT clear load in every cycle and mean something
+// only with a hit.
 module mgd_tribica_lookup
   import mgd_pkg::*;
 #(
-    parameter int unsigned ADDR_W   = 14,
-    parameter int unsigned KEY_BITS = 32,
-    parameter int unsigned ITEM_W   = 108,
-    parameter table_id_e   TABLE_ID = TABLE_CHUNK
+    parameter int unsigned ADDR_W      = 14,
+    parameter int unsigned KEY_BITS    = 32,
+    parameter int unsigned ITEM_W      = 108,
+    parameter table_id_e   TABLE_ID    = TABLE_CHUNK,
+    parameter bit          HOLD_RESULT = 1'b1
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -55,9 +58,13 @@ module mgd_tribica_lookup
   } low_slot_t;
 
   // Input register
+  // The seeds of the lookup's epoch are picked here rather than after the
+  // register, because the epoch register would select every seed bit of
+  // every hash, a load that made the first hash round the latest path.
   logic lookup_valid_s1;
   logic lookup_epoch_s1;
   logic [KEY_BITS-1:0] lookup_key_s1;
+  logic [SEED_W-1:0] lookup_seeds_s1[HASHES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -71,6 +78,9 @@ module mgd_tribica_lookup
     if (lookup_valid) begin
       lookup_epoch_s1 <= lookup_epoch;
       lookup_key_s1   <= lookup_key;
+      for (int h = 0; h < HASHES; h++) begin
+        lookup_seeds_s1[h] <= seeds[lookup_epoch][h];
+      end
     end
   end
 
@@ -110,7 +120,7 @@ module mgd_tribica_lookup
     logic [31:0] round2_sum;
     logic [31:0] round3_sum;
 
-    assign round1_mix = 32'(lookup_key_s1) ^ seeds[lookup_epoch_s1][h];
+    assign round1_mix = 32'(lookup_key_s1) ^ lookup_seeds_s1[h];
     assign round1_sum = round1_mix + (round1_mix << 10);
     assign round2_sum = hash_s2[h] + (hash_s2[h] << 3);
     assign round3_sum = hash_s3[h] + (hash_s3[h] << 15);
@@ -375,8 +385,18 @@ module mgd_tribica_lookup
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (compare_valid_q) begin
+  // Without the hold the result registers take no enable. Synthesis counts
+  // an enabled register as one behind a clock gate, whose later clock left
+  // too little of the output budget where the result drives a unit output.
+  if (HOLD_RESULT) begin : g_hold
+    always_ff @(posedge clk) begin
+      if (compare_valid_q) begin
+        result_addr <= compare_addr_q;
+        result_item <= item_read_data;
+      end
+    end
+  end else begin : g_load
+    always_ff @(posedge clk) begin
       result_addr <= compare_addr_q;
       result_item <= item_read_data;
     end
