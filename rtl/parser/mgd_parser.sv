@@ -143,7 +143,8 @@ module mgd_parser
   // Descriptor queue
   mgd_fifo #(
       .DEPTH(DESC_DEPTH),
-      .WIDTH(DESC_W)
+      .WIDTH(DESC_W),
+      .OUTPUT_REGISTER(1'b1)
   ) u_desc_fifo (
       .clk(clk),
       .rst_n(rst_n),
