@@ -37,32 +37,18 @@ module mgd_carry_pacer
   } write_t;
 
   write_t in_write;
-  logic [$bits(write_t)-1:0] queue_data;
+  logic [$bits(write_t)-1:0] out_data;
+  write_t out_write;
   logic queued;
-  logic queue_push;
-  logic queue_pop;
-  logic hold_load;
-  logic direct;
-  logic hold_valid_q;
-  write_t hold_q;
   logic [GAP_W-1:0] gap_q;
   /* verilator lint_off UNUSEDSIGNAL */  // room is bounded by the slice's jobs, checked by the checker
   logic in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [COUNT_W-1:0] count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign in_write.id = in_id;
   assign in_write.tag = in_tag;
   assign in_write.carry = in_carry;
-
-  // The write that leaves next waits in its own register, so the outputs
-  // come from flops rather than from the queue's read multiplexer. A write
-  // that finds the queue empty and the register free or leaving skips the
-  // queue, so the pace is the same as without the register.
-  assign hold_load = !hold_valid_q || out_valid;
-  assign queue_pop = queued && hold_load;
-  assign direct = in_valid && hold_load && (count == '0);
-  assign queue_push = in_valid && !direct;
 
   mgd_engine_queue #(
       .DEPTH(DEPTH),
@@ -70,31 +56,14 @@ module mgd_carry_pacer
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (queue_push),
+      .in_valid (in_valid),
       .in_ready (in_ready),
       .in_data  (in_write),
       .out_valid(queued),
-      .out_ready(queue_pop),
-      .out_data (queue_data),
+      .out_ready(out_valid),
+      .out_data (out_data),
       .count    (count)
   );
-
-  // Next write out
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_valid_q <= 1'b0;
-    end else if (hold_load) begin
-      hold_valid_q <= queued || direct;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (queue_pop) begin
-      hold_q <= write_t'(queue_data);
-    end else if (direct) begin
-      hold_q <= in_write;
-    end
-  end
 
   // Cycles left before the next write may leave
   always_ff @(posedge clk or negedge rst_n) begin
@@ -107,9 +76,10 @@ module mgd_carry_pacer
     end
   end
 
-  assign out_valid = hold_valid_q && (gap_q == '0);
-  assign out_id = hold_q.id;
-  assign out_tag = hold_q.tag;
-  assign out_carry = hold_q.carry;
+  assign out_valid = queued && (gap_q == '0);
+  assign out_write = write_t'(out_data);
+  assign out_id = out_write.id;
+  assign out_tag = out_write.tag;
+  assign out_carry = out_write.carry;
 
 endmodule
