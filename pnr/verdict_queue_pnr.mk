@@ -7,9 +7,3 @@
 export CORE_UTILIZATION =
 export DIE_AREA = 0 0 100 210
 export CORE_AREA = 2 2 98 208
-
-# Its in_data comes from the verdict unit's registers on the slice's clock
-# tree, so the run reads syn/mgd_tree.sdc (in PNR_RUNS) as the verdict unit
-# does. Counted from the clock port instead, each of the 502 input bits needed
-# a hold buffer chain into the RAM macro and the five registers of the output
-# queue, and hold repair stopped at its buffer limit 23.2 ps short at BC.

@@ -154,7 +154,7 @@ PNR_RUNS ?= \
   regs_pnr,mgd_regs,rtl/regs/regs.f,-D,MGD_CFG_PNR \
   parser_pnr,mgd_parser,rtl/parser/parser.f,-D,MGD_CFG_PNR \
   reset_sync,mgd_reset_sync,rtl/common/common.f,-S,syn/mgd_raw_reset.sdc \
-  verdict_queue_pnr,mgd_engine_queue,rtl/engine/engine.f,-G,DEPTH=32,-G,WIDTH=502,-S,syn/mgd_tree.sdc
+  verdict_queue_pnr,mgd_engine_queue,rtl/engine/engine.f,-G,DEPTH=32,-G,WIDTH=502
 
 # Routed netlists run from unknown register state through reset, with the
 # PDK's cell models. Each test is run,testbench top,files.
