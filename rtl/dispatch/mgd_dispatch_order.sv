@@ -15,6 +15,7 @@ module mgd_dispatch_order
     input  logic                       clk,
     input  logic                       rst_n,
     output logic                       sweep_done,
+    output logic                       sweep_done_next,
     // links of arriving packets
     input  logic                       link_valid,
     output logic                       link_ready,
@@ -110,6 +111,7 @@ module mgd_dispatch_order
   end
 
   assign sweep_done = sweep_done_q;
+  assign sweep_done_next = sweep_done_q || (sweep_index_q == CELL_W'(CELLS - 1));
 
   // Operation choice: links first, except in the cycle after a link, when a
   // waiting finish goes first. The ready of each input depends on the other

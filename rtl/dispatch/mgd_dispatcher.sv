@@ -219,7 +219,10 @@ module mgd_dispatcher
 
   // Input: a packet leaves the input queue when its release link and its
   // order link go in the same cycle.
+  /* verilator lint_off UNUSEDSIGNAL */  // the registers below load from the flag of the next cycle
   logic order_sweep_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic order_sweep_next;
 
   assign sweep_done = sweep_done_q;
   assign flow_desc_ready = flow_desc_ready_q;
@@ -338,6 +341,7 @@ module mgd_dispatcher
       .clk(clk),
       .rst_n(rst_n),
       .sweep_done(order_sweep_done),
+      .sweep_done_next(order_sweep_next),
       .link_valid(order_link_valid),
       .link_ready(order_link_ready),
       .link(input_head.order),
@@ -726,7 +730,7 @@ module mgd_dispatcher
 
   // Port handshakes from registers. Each is worked out a cycle ahead from the
   // counts that the queues take next, so it changes in the same cycle as the
-  // queues behind it. The ports open a cycle after the order tables' sweep.
+  // queues behind it. The ports open with the order tables' sweep done.
   assign input_count_next = input_count
       + INPUT_COUNT_W'(flow_desc_valid && flow_desc_ready && input_in_ready)
       - INPUT_COUNT_W'(input_take);
@@ -750,9 +754,9 @@ module mgd_dispatcher
       direct_valid_q <= 1'b0;
       slice_finish_ok_q <= '0;
     end else begin
-      sweep_done_q <= order_sweep_done;
-      flow_desc_ready_q <= order_sweep_done && (input_count_next != INPUT_COUNT_W'(INPUT_DEPTH));
-      link_valid_q <= order_sweep_done && (input_count_next != '0)
+      sweep_done_q <= order_sweep_next;
+      flow_desc_ready_q <= order_sweep_next && (input_count_next != INPUT_COUNT_W'(INPUT_DEPTH));
+      link_valid_q <= order_sweep_next && (input_count_next != '0)
           && (!finish_waiting_next || !input_take);
       direct_valid_q <= (direct_count_next != '0)
           && (direct_finish_count_next != FINISH_COUNT_W'(FINISH_DEPTH));
