@@ -183,7 +183,8 @@ apart, and an earlier build that passed the states straight from each
 step into the next packet's preload tied every lane's step to every other
 lane's RAMs. Its layout missed the clock by 665 ps on that path. The lanes
 now keep their end states and last chunk IDs in registers after their own
-step, and the resolver rotates them from there. A continued packet that
+step, and each lane picks its own start carry from those registers of every
+lane. A continued packet that
 directly follows the packet that saved the carry therefore starts one
 cycle after that packet's last scan cycle. The whole packet moves by that
 cycle, its feed-forward pair lookups included, because the pair key of its

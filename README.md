@@ -193,15 +193,13 @@ the figures it printed were not read again.
 | 4,096 new flows of minimum-size packets, flow tracker alone | 2.69 cycles a packet (148.8 Mpps) | 1.88 cycles on an empty index, 2.13 with the record pool empty | `make test` (`flow_new_flows`, `flow_new_flows_full`) |
 | Minimum-size packets of established flows whose records are all in DRAM, random order, DRAM at 60 cycles, flow tracker alone | 2.69 cycles a packet and 23 misses in flight | 2.40 cycles a packet, 32 misses in flight at the peak (8,192 packets over 7,000 flows at the `make pnr` size); at full size 2.67 cycles a packet and 32 misses in flight at the peak, 16,384 packets over 65,536 flows with 15,583 misses (RTL of commit 101d9ce) | `make test` (`flow_miss_rate`), `make rate` (`flow_miss_rate_long`) |
 | Flow index placement, 1,000,000 live flows, five seeds | no displacement | no stash use, no displacement, fullest row 6 of 8 | `make test` (`test_placement.py`) |
-| Chain step alone at full size (continuation RAM, compare, 16 ranges, select), ASAP7 slow corner, 2.5 ns | no negative slack | +181 ps by the estimate, +373 ps with ideal clocks (+467 ps into the chain state), RTL of commit 754c4f0 | `make synth` (`chain_step`) |
-| Units, synthesis estimate, 2.5 ns, under the port, hold and reset budgets of `syn/mgd.sdc` | no negative slack | 8 of 30 unit runs meet (register block +15 ps, alert DMA +132, table manager +24, verdict unit +84, TriBiCa lookup at `ADDR_W` 11 +183, chain step +181, slice border +9, record pool +162). 22 miss, each on a latest path that starts or ends at a port: inputs straight to outputs in the scan policy (-597), release scheduler (-501), completion (-715), egress (-352), packet buffer (-871), scan engine (-339), top glue (-413) and the flow tracker's C0 (-1,000), cache (-1,302), tag rows (-752), entry flags (-435) and glue (-493); registers to outputs in the parser (-184), dispatcher (-187), dispatcher's job queue (-45), engine slice (-287), flow tracker (-313 full, -389 `make pnr`), TriBiCa lookup at `ADDR_W` 14 (-17), chain lane (-125), scan lane (-52) and chain resolver (-22); RTL of commit 754c4f0 | `make synth` |
-| Full top with the flow tracker, ten slices, engine slice kept | no negative slack | -263 ps by the estimate, at the flow tracker's DRAM write data (`u_dram.head_q` to `dram_wdata`); -465 ps with ideal clocks (the dispatcher's job bus into a slice's feeder, `saved_next_seq_q`); 6,177,137 cells, 869 s, 4,757 MB; RTL of commit 754c4f0 | `make synth` (`top`) |
-| Engine slice at full size between its neighbours' registers, border paths timed whole | no negative slack | +9 ps by the estimate; -115 ps with ideal clocks, from the feeder's job queue read pointer into `walk_packet_q`; one slice, so the ten-slice fan-out of the shared buses is not in it; RTL of commit 754c4f0 | `make synth` (`slice_border`) |
-| `make pnr` top with the flow tracker, two slices | no negative slack | -313 ps by the estimate (egress beat queue read pointer to `egress_tlast`), -271 ps with ideal clocks (C1's entry register into the lookup array's write data); with the engine slice kept (`top_pnr_kept`) -305 ps (DRAM write data) and -507 ps (the parser's header walk, `frame_tags_q` to `walk_word_s1`); RTL of commit 754c4f0 | `make synth` (`top_pnr`, `top_pnr_kept`) |
-| Units laid out on ASAP7, slow and fast corners, 2.5 ns, under the port, hold and reset budgets of `syn/mgd.sdc` | no negative slack, no DRC violation, every net routed | 48 of 50 runs finished, each with no DRC violation and no unrouted net. 16 meet setup and hold at both corners: the reset synchronizer, the dispatcher's job queue, the table manager, alert DMA and register block at both sizes, the TriBiCa lookup at `ADDR_W` 11 and 14, the verdict unit, and the flow tracker's descriptor queue, table sweep, index skid, output queue and record pool (+19.2 ps setup and +1.1 ps hold at worst). 32 miss (worst setup -1,550.1 ps, worst hold -85.8 ps; see Known issues). The full-size chain step and the chain resolver have no layout. RTL of commits 754c4f0, 73c94cb (register block) and 1880bb1 (flow tracker) | `make pnr` |
-| Routed netlists against their RTL | equivalent | 48 of 48 equivalent | `make pnr` |
-| Routed units started from X, control outputs after reset | every control output known | 36 of 36 reset tests pass on the routed netlists of the runs above; 12 runs have no reset test (the top's glue, the dispatcher's job queue, the TriBiCa lookups, the scan lane and seven full-size runs of units tested at `make pnr` sizes) | `make pnr` |
-| One top-level test on the synthesized `make pnr` top | passes | passes on the RTL of commit 754c4f0 (1,446,432 cells, engine slice kept) in Poppy's four-state simulator with every register and macro word started at a random value (seed 45): 119 of 119 frames matched and 7 alerts checked, 166 s, 3.4 GB. Not run from x, and not on this release's flow tracker and register block RTL. Verilator's two-state build of the netlist does not fit in the machine's memory | `make pnr PNR_ONLY=top_gate` |
+| Chain step alone at full size (continuation RAM, compare, 16 ranges, select), ASAP7 slow corner, 2.5 ns | no negative slack | +37 ps by the estimate, on the current RTL | `make synth` (`chain_step`) |
+| Units, synthesis estimate, 2.5 ns, under the port, hold and reset budgets of `syn/mgd.sdc` | no negative slack | not met. On the current RTL (every unit changed after commit db881ee): the alert DMA +107 ps, scan policy +186, dispatcher's job queue +4, parser +6, TriBiCa lookup at `ADDR_W` 14 +83, chain step +37, chain lane +50, scan lane +109, engine slice +1 and slice border +26 meet; the dispatcher (-22), scan engine (-49) and chain resolver (-23) miss. On the RTL of commit db881ee, unchanged since: the register block +71, table manager +24, verdict unit +84, TriBiCa lookup at `ADDR_W` 11 +183 and record pool +162 meet; the release scheduler (-501), completion (-715), egress (-352), packet buffer (-871), top glue (-413), flow tracker (-324 full, -341 `make pnr`) and its cache, tag rows, entry flags, C0 and glue (-435 to -1,217) miss | `make synth SYNTH_ONLY=...` |
+| Full top and `make pnr` top | no negative slack | not synthesized on the current RTL; on commit db881ee -268 ps (`top`, egress beat queue to `egress_tdata`), -296 ps (`top_pnr`) and -286 ps (`top_pnr_kept`, DRAM write data) by the estimate | `make synth` (`top`, `top_pnr`, `top_pnr_kept`) |
+| Units laid out on ASAP7, slow and fast corners, 2.5 ns, under the port, hold and reset budgets of `syn/mgd.sdc` | no negative slack, no DRC violation, every net routed | not met. `make pnr` was not run whole on this RTL. Runs laid out on the RTL they now hold, each with no DRC violation and no unrouted net: the scan policy at both sizes (+241.5 ps setup and +14.4 ps hold at WC, +368.9 and +4.6 at BC), the dispatcher's job queue (+105.2, +51.4, +288.9, +2.5), the parser at both sizes (+76.6, +52.7, +268.8, +7.7) and the chain resolver's records (+239.6, +30.2, +376.9, +3.4) meet; the scan engine misses hold by 3.7 ps at WC (+67.6 setup). Laid out on RTL that changed after the run: the dispatcher (-55.2 ps setup at WC at `make pnr` size, -290.8 ps at full size, hold met), chain lane 0 (+6.1, +31.9, +233.5, +14.3, before the lookups' seed registers), the verdict queue (+69.5 setup, -23.2 ps hold at BC). Every other run holds the figures of the earlier layouts listed in Known issues | `make pnr PNR_ONLY=...` |
+| Routed netlists against their RTL | equivalent | every run above equivalent | `make pnr PNR_ONLY=...` |
+| Routed units started from X, control outputs after reset | every control output known | the reset tests of the runs above pass | `make pnr PNR_ONLY=...` |
+| Synthesized `make pnr` top, one top-level test, and a start from X | the test passes; every control output known after reset | on the netlist of commit db881ee (1,436,825 cells, engine slice kept): `flow_split_slices` passes from random register and macro values (119 of 119 frames, 7 alerts); from X every one of the 21 control outputs but `host_wlast` is known after reset, and `ingress_tready` rises 8,194 cycles after reset. `host_wlast` now has a reset, and the same check from X on the RTL of this landing passes in four-state simulation; the netlist has not been synthesized and run again | `make pnr PNR_ONLY=top_gate` |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
 | Formal proofs | proved | 15 proofs, 7 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; the return slots' result order, age rows and pick bound at 4 slots proved in full (abc pdr, the pick bound with no fairness assumption), and the dropped range's overlap and hull rule by induction (`side_range`); 25 of 26 deliberate faults caught (F18 to F26 by the runs of `dv/formal/faults.py` when their proofs were written or changed). The four-state runs include the two-slice top from x with every checker on | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
 | Line and branch coverage of `rtl/` | 90% | lines 99.6%, branches 99.1%, 37 of 37 cover points (`.ci/run` of commit 55e3981) | `make ci` (`coverage-report`) |
@@ -217,17 +215,15 @@ single units, not of the block (see `syn/results.rst`).
 This is not release 1.0. Every feature of the requirements is built, but
 the sign-off and one target are not met:
 
-- Under the port, hold and reset budgets, 32 of 48 unit layouts miss
-  setup or hold, almost all on unit outputs that are not registered or on
-  paths from an input straight to an output, which need RTL changes.
-- The full-size chain step and the chain resolver have no layout, and the
-  chain lane misses by 34.4 ps of setup and 25.2 ps of hold.
-- The full top misses 2.5 ns by the estimate (-263 ps at its own output
-  ports) and with ideal clocks (-465 ps), and so does the `make pnr` top.
-- A few registers of the engine slice and the flow cache lie in no layout
-  run, and no top-level assembly is made.
-- The synthesized top passes its top-level test only from random values,
-  on RTL before this release's flow tracker and register block changes.
+- `make pnr` fails: several unit layouts still miss (the release
+  scheduler, completion unit, egress, packet buffer and the top's glue on
+  paths from an input straight to an output, twelve of the flow tracker's
+  runs, the dispatcher and the scan engine), and more were not laid out
+  again after their RTL changed.
+- `make synth` fails: the full top and the `make pnr` top miss at their
+  own outputs, and so do some units (see Measured results).
+- No top-level assembly is made.
+- The synthesized top has not been run again on this landing's RTL.
 - The latency target is missed over eight flows (1,848 cycles against
   1,200).
 - Release and dispatch order are proved only to a bounded depth, and the
@@ -238,68 +234,58 @@ that measured it.
 
 ## Known issues
 
-- Layout under the budgets of `syn/mgd.sdc` (`make pnr`, unit by unit,
-  RTL of commits 754c4f0, 73c94cb and 1880bb1): 48 of 50 runs finished, each
-  routed with no DRC violation and no unrouted net and equivalent to its
-  RTL, and 16 of them meet setup and hold at both corners. 32 miss. 24
-  miss on paths from an input straight to an output, which the port
-  budgets leave 300 ps short before any logic: the scan policy, release
-  scheduler, completion unit and egress at both sizes, the top's glue, the
-  chain resolver's records, the packet buffer, the scan engine and twelve
-  of the flow tracker's seventeen runs (worst -1,550.1 ps at WC, C0). Six
-  miss on outputs taken from a FIFO's read select: the verdict queue
-  (-143.1 ps), the carry pacer (-7.4 ps), the dispatcher (-123.7 ps at
-  `make pnr` sizes, -432.8 ps at full size) and the parser (-149.7 ps at
-  both sizes). The chain lane misses after two attempts (-34.4 ps of setup
-  at WC, from `events_rule_q` across its 954 um die to the `events`
-  output, and -25.2 ps of hold at BC), and the scan lane misses hold after
-  two attempts (-10.1 ps at BC, a register straight to its `detect`
-  output). Every miss but the chain and scan lanes needs an RTL change
-  (registered outputs, no path from an input to an output), which was not
-  made. See Synthesis results, Under the minimum budgets, hold uncertainty
-  and reset budgets, for every path.
-- Hold in the unit layouts: a path from an input straight to an output
-  also misses hold, because the layout cannot pad a path that misses setup
-  (scan policy -28.2 ps, scan engine -19.1 ps, the side path -23.9 ps, C0
-  and the tracker's glue). Elsewhere hold repair stopped at its cap of one
-  buffer for five cells or routing moved the slack after repair (full-size
-  dispatcher -85.8 ps, verdict queue -8.5 ps, packet buffer -0.8 ps,
-  parking lists -4.9 ps on an internal path, DRAM side -1.4 ps). The 30 ps
-  of hold uncertainty applies to internal paths too, an input's minimum
-  delay is counted from the ideal clock at the port while the capturing
-  register sees the unit's own tree (about 120 ps at BC in the verdict
-  queue), so nearly every input takes hold buffers, and the flow repairs
-  nothing after detailed routing, where routed wires moved slacks by 20 to
-  45 ps on the large dies.
-- The full-size chain step and the chain resolver have no layout. The
-  router could not allocate its grid for the chain step's 1,688 um die
-  within the machine's memory, and the resolver's last layout needed
-  15.4 GB, which was not started again in time. The resolver's best whole
-  figure stays -665.2 ps of setup at WC (RTL of commit 2d312af, before the
-  registered handover). Its lanes (the chain lane run above) and its own
-  logic (`chain_records`, which misses on inputs straight to outputs) are
-  laid out apart.
-- Synthesis estimate under the same budgets (`make synth`, RTL of commit
-  754c4f0): 22 of 30 unit runs miss, each at a port (see the results
-  table), the full top by 263 ps at the flow tracker's DRAM write data
-  (-465 ps with ideal clocks, the dispatcher's job bus into a slice's
-  feeder), and the `make pnr` top by 313 ps at `egress_tlast` (-271 ps with
-  ideal clocks, C1's entry register into the lookup array's write data).
-  The runs were made before this release's changes to the flow tracker's
-  side path and return slots and the register block's reset value, which
-  were laid out but not synthesized whole again.
+- Layout under the budgets of `syn/mgd.sdc` (`make pnr`): `make pnr` was
+  not run whole on this RTL, and fails. Past 40,000 cells the block is laid
+  out unit by unit at the `make pnr` sizes, as `tools/tools.mk` lists; the
+  chain resolver in its four lanes (`chain_lane`, `chain_lane_1` to
+  `chain_lane_3`) and its records, since the resolver holds no register of
+  its own. Runs that miss on this RTL: the dispatcher (-55.2 ps of setup at
+  WC at `make pnr` size, -290.8 ps at full size, its output registers under
+  a clock tree of 400 to 600 ps on a die set by its RAM macros; laid out
+  before its ports were made to open in the cycle of the order tables'
+  sweep), the scan engine (-3.7 ps of hold at WC, `table_write` into
+  `short1_write_data_q`; with a larger hold margin it met hold and missed
+  setup by 3.2 ps) and the verdict queue (-23.2 ps of hold at BC, its data
+  input into the RAM macro, where hold repair stopped at its buffer cap).
+  Runs not laid out again since their RTL changed: chain lane 0 (met,
+  +6.1 ps setup at WC, before the TriBiCa lookup's seed registers), chain
+  lanes 1 to 3, the full-size chain step on its new 1,140 x 1,096 um die,
+  the scan lane (hold -10.1 ps at BC before), the TriBiCa lookup at
+  `ADDR_W` 14, the carry pacer (-7.4 ps before), the alert DMA at both
+  sizes (met before; one flag gained a reset). Runs whose RTL is unchanged
+  and whose earlier layouts miss on paths from an input straight to an
+  output: the release scheduler, completion unit and egress at both sizes,
+  the packet buffer, the top's glue and twelve of the flow tracker's
+  seventeen runs (worst -1,550.1 ps at WC, C0); their registers, and those
+  of `mgd_flow_cache` and `mgd_flow_tracker` themselves, need either
+  registered unit outputs or a layout of the whole tracker, which did not
+  finish within the machine's memory beside other work. The units that meet
+  on unchanged RTL are the reset synchronizer, table manager and register
+  block at both sizes, the TriBiCa lookup at `ADDR_W` 11, the verdict unit
+  and the tracker's descriptor queue, table sweep, index skid, output queue
+  and record pool.
+- Synthesis estimate (`make synth`): the dispatcher misses by 22 ps (its
+  input queue's head register also drives the order tables), the scan
+  engine by 49 ps (a lane's chunk hit through the chunk-start gate to
+  `detect`) and the chain resolver by 23 ps (the records' carry bytes to
+  `carry`). The release scheduler, completion unit, egress, packet buffer,
+  the top's glue and the flow tracker still miss on paths from an input
+  straight to an output or from a FIFO's read select to an output. The
+  three tops were not synthesized on the current RTL.
 - No top-level assembly of the laid-out units is made, so the block-level
   budgets are assumed, never timed: 300 ps for every wire between units,
   60 ps of clock skew between two units on hold (30 ps of uncertainty at
   each end), and 700 ps for the reset tree from the synchronizer's output
   register to every unit's `rst_n`. Recovery and removal are timed inside
   every unit's layout from its `rst_n` port.
-- `tb_top_gate`, the top-level test on the synthesized `make pnr` top,
-  passes from random register and macro values on the RTL of commit
-  754c4f0 (`make pnr PNR_ONLY=top_gate`), and has not been run from x or
-  on this release's flow tracker and register block. It runs in Poppy's
-  four-state simulator, because Verilator's two-state build of the
-  1.4-million-cell netlist does not fit in the machine's memory.
+- The top-level netlist checks of `make pnr` (`top_gate`) ran on the
+  synthesized `make pnr` top of commit db881ee only: the test passes from
+  random register and macro values in four-state simulation (1,415 s,
+  2.9 GB), and the reset check from X (`dv/gate/tb_gate_top.sv`, 71 s,
+  3.4 GB) failed on `host_wlast`, which had no reset. That flag is reset now
+  and the check passes on the RTL, but the netlist was not synthesized and
+  checked again. Verilator's two-state build of the 1.4-million-cell netlist
+  does not fit in the machine's memory.
 - The two-slice top runs from x in four-state simulation with every
   register and RAM word at x and every checker on (`top_flow_header_mix`,
   384 frames, in `make formal`), and passes. The unit tests of `make test`
