@@ -1,3 +1,6 @@
+# The full proof took 281 to 464 seconds beside a CI run's tests, and
+# more than the usual limit when other proofs held the cores longer
+# time-out: 1200
 [options]
 mode prove
 
