@@ -208,6 +208,9 @@ line ``# time-out:``, and a proof that stops counts as failed. The
 ``epoch`` proof names 1,800 seconds, because in a CI run beside the
 simulations it did not reach 17 cycles within 600 (it took 684 seconds in
 the run above, and 315 seconds alone at a load average of about 12). The
+``returns`` and ``returns_pick`` proofs name 1,200 seconds, because each
+took 281 to 591 seconds in CI runs and once went past 600 when the epoch
+proof held a core longer. The
 rows marked alone are new or changed since that CI run, and their seconds
 come from one run of all twelve proofs one after another on the current RTL
 (``FORMAL_JOBS=1 dv/formal/run.sh``), which passed every proof in 971

@@ -202,10 +202,10 @@ the figures it printed were not read again.
 | Synthesized `make pnr` top, one top-level test, and a start from X | the test passes; every control output known after reset | on the netlist of commit db881ee (1,436,825 cells, engine slice kept): `flow_split_slices` passes from random register and macro values (119 of 119 frames, 7 alerts); from X every one of the 21 control outputs but `host_wlast` is known after reset, and `ingress_tready` rises 8,194 cycles after reset. `host_wlast` now has a reset, and the same check from X on the RTL of this landing passes in four-state simulation; the netlist has not been synthesized and run again | `make pnr PNR_ONLY=top_gate` |
 | Table SRAM, one lane and epoch | reported | 42,814,208 bits full size, 4,796,416 `make pnr` | `make synth` (RAM bits), `test_compiler.py` |
 | Formal proofs | proved | 15 proofs, 7 full; release order (two environments), dispatch order, epoch switch, slice epoch, the urgent-read bound (two environments) and the cache over two aging passes bounded at 17 and 22, 16, 17, 12, 20 and 28 cycles; the return slots' result order, age rows and pick bound at 4 slots proved in full (abc pdr, the pick bound with no fairness assumption), and the dropped range's overlap and hull rule by induction (`side_range`); 25 of 26 deliberate faults caught (F18 to F26 by the runs of `dv/formal/faults.py` when their proofs were written or changed). The four-state runs include the two-slice top from x with every checker on | `make formal` (`dv/formal/run.sh`, `dv/formal/faults.py`) |
-| Line and branch coverage of `rtl/` | 90% | lines 99.6%, branches 99.1%, 37 of 37 cover points (`.ci/run` of commit 55e3981) | `make ci` (`coverage-report`) |
-| Mutants killed | all but at most 2 waived | 56 rows: 51 killed, 3 proved equivalent by eqy in the same run at reduced sizes (M034, M018, M026), 2 waived as equivalent, none open (`.ci/run` of commit 55e3981) | `make ci` (`test`) |
+| Line and branch coverage of `rtl/` | 90% | lines 99.6%, branches 99.1%, 37 of 37 cover points (`.ci/run` of commit f40d4c3) | `make ci` (`coverage-report`) |
+| Mutants killed | all but at most 2 waived | 56 rows: 51 killed, 3 proved equivalent by eqy in the same run at reduced sizes (M034, M018, M026), 2 waived as equivalent, none open (`.ci/run` of commit f40d4c3) | `make ci` (`test`) |
 | Murphi message and pipeline models | no error | no error, 3,249,680 and 533,180 states (models unchanged since) | `make model` |
-| CI run | half an hour on 8 cores; within 120 minutes on 2 cores, under 100 with the other cores idle | 8 cores: 23 min 28 s (1,408 s) from a clean clone of commit 55e3981, with layouts running beside its first minutes (lint 278 s, elab 13 s, test 1,394 s, formal 775 s beside it). 2 cores: 80 min 51 s (4,851 s) with `taskset -c 0,1` from a clean clone of commit 29af4a9 (the same checks; only documents and layout settings changed after 55e3981), the other six cores idle (lint 313 s, elab 29 s, test 4,840 s, formal 1,404 s beside it), 241 tests passed and 1 known failure, mutants as above | `.ci/run` |
+| CI run | half an hour on 8 cores; within 120 minutes on 2 cores, under 100 with the other cores idle | 8 cores: 32 min 50 s (1,970 s) from a clean clone of commit f40d4c3, the machine otherwise idle (lint 277 s, elab 17 s, test 1,955 s, formal 1,044 s beside it), 241 tests passed and 1 known failure, mutants 51 killed, 3 proved, 2 waived. 2 cores: not run on this RTL; the last run (commit 29af4a9) took 80 min 51 s, and the 8-core test target has since grown from about 1,040 s to 1,955 s, so the 2-core run is likely past its limit | `.ci/run` |
 
 The synthesis estimate is not sign-off, and the layout figures are those of
 single units, not of the block (see `syn/results.rst`).
@@ -440,9 +440,9 @@ that measured it.
 - With `+account_policy`, `FLOW_NEW` (counter 45) is checked only as a
   range, from the model's count less the packets shed at the tracker's head
   up to the model's count, because a new flow shed there gets no record.
-- CI's time on 2 cores has little margin under its 100-minute aim: 80 min
-  51 s with `taskset -c 0,1 .ci/run` and the other cores idle, of which
-  the test target took 4,840 s with the formal proofs beside it. The
-  largest costs are the builds of the two top-level testbenches (the
-  two-slice top 752 s on two cores) and the long two-slice top-level
-  cases.
+- CI's time: the 8-core run took 32 min 50 s on commit f40d4c3, past the
+  half-hour aim, and the 2-core run was not made on this RTL. Its last run
+  took 80 min 51 s, when the 8-core test target took about 1,040 s against
+  1,955 s now, so it is likely past the 100-minute aim and may be past the
+  120-minute limit. The largest costs are the builds of the two top-level
+  testbenches and the long two-slice top-level cases.
