@@ -165,7 +165,7 @@ model at 150 ns (60 cycles) with reordered responses. The figures were read on
 earlier commits, where a row names no commit, and those of `make rate` on
 the RTL of commit 101d9ce. Every test of `make test` below but
 `top_imix_8_latency`, a known failure, passed its bound again in the
-`.ci/run` of commit 55e3981 (241 tests, 255 reference-model tests), but
+`.ci/run` of commit f40d4c3 (241 tests, 255 reference-model tests), but
 the figures it printed were not read again.
 
 | Figure | Target | Measured | Measured by |
